@@ -1,0 +1,514 @@
+// =============================================================================
+// kz_pkg.sv : shared Konstanz-MBIST types and constants
+// =============================================================================
+
+package kz_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Instance limits
+  // ---------------------------------------------------------------------------
+  localparam int unsigned KZ_NUM_MEMS      = 16;
+  localparam int unsigned KZ_MEM_IDX_W     = 4;
+  localparam int unsigned KZ_ADDR_W        = 14;   // 16,384 words
+  localparam int unsigned KZ_DATA_W        = 72;
+  localparam int unsigned KZ_SPARE_MAX     = 4;
+  localparam int unsigned KZ_TDATA_W       = KZ_DATA_W + KZ_SPARE_MAX;
+  localparam int unsigned KZ_ROW_W         = KZ_ADDR_W;
+  localparam int unsigned KZ_COL_W         = 4;    // column mux up to 16
+  localparam int unsigned KZ_BIT_IDX_W     = 7;    // data bit index 0..75
+  localparam int unsigned KZ_SPARE_IDX_W   = 2;
+  localparam int unsigned KZ_STEP_W        = KZ_ADDR_W;
+  localparam int unsigned KZ_LOG2_W        = 4;    // holds log2 of a depth, 0..14
+  localparam int unsigned KZ_WEIGHT_W      = 4;
+  localparam int unsigned KZ_LANE_W        = 8;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer and microcode
+  // ---------------------------------------------------------------------------
+  localparam int unsigned KZ_UCODE_DEPTH   = 32;
+  localparam int unsigned KZ_UCODE_ADDR_W  = 5;
+  localparam int unsigned KZ_UCODE_W       = 32;
+  localparam int unsigned KZ_OPS_PER_ELEM  = 6;
+  localparam int unsigned KZ_OP_IDX_W      = 3;
+  localparam int unsigned KZ_ALG_W         = 4;
+  localparam int unsigned KZ_NUM_ALGS      = 6;    // 0 = instruction RAM, 1..5 built in
+  localparam int unsigned KZ_PAUSE_W       = 24;
+  localparam int unsigned KZ_SESSION_W     = 4;
+
+  // ---------------------------------------------------------------------------
+  // Diagnosis
+  // ---------------------------------------------------------------------------
+  localparam int unsigned KZ_PENDING_DEPTH = 16;   // Q, pending-op queue and fail buffers
+  localparam int unsigned KZ_PENDING_CNT_W = 5;
+  localparam int unsigned KZ_FIFO_DEPTH    = 32;
+  localparam int unsigned KZ_FIFO_CNT_W    = 6;
+  localparam int unsigned KZ_COUNT_W       = 24;   // fail counters and stop-on-nth count
+  localparam int unsigned KZ_SEQ_W         = 16;   // record sequence number
+  localparam int unsigned KZ_CYCLE_W       = 32;
+
+  // ---------------------------------------------------------------------------
+  // Pipeline timing, in clk_i cycles after the sequencer issue register (S0)
+  // ---------------------------------------------------------------------------
+  localparam int unsigned KZ_BUS_STAGES    = 2;    // forward and return stage count
+  localparam int unsigned KZ_AGEN_CYCLE    = 3;    // kz_agen output register valid
+  localparam int unsigned KZ_MEM_CYCLE     = 4;    // WBR input cells drive the memory pins
+  localparam int unsigned KZ_CMP_CYCLE     = 8;    // collar syndrome register valid
+  localparam int unsigned KZ_FAIL_LAT      = 10;   // fail vector at the kz_diag inputs
+  localparam int unsigned KZ_GRANT_LAT     = 5;    // grant register to syndrome at kz_diag
+
+  // ---------------------------------------------------------------------------
+  // Memory configuration
+  // ---------------------------------------------------------------------------
+  // Physical row bit i is taken from logical row bit row_perm[i] and then
+  // inverted where row_inv[i] is set. Columns work alike. Permutations must
+  // stay inside the bits the memory owns.
+  typedef struct packed {
+    logic [KZ_ROW_W-1:0][3:0] row_perm;
+    logic [KZ_ROW_W-1:0]      row_inv;
+    logic [KZ_COL_W-1:0][1:0] col_perm;
+    logic [KZ_COL_W-1:0]      col_inv;
+  } kz_scramble_t;
+
+  typedef struct packed {
+    logic [KZ_LOG2_W-1:0]   depth_log2;    // 6..14
+    logic [6:0]             width;         // 8..72
+    logic [2:0]             mux_log2;      // 0..4
+    logic [1:0]             read_latency;  // 1 or 2
+    logic [2:0]             spare_rows;    // 0..4
+    logic [2:0]             spare_cols;    // 0..4
+    logic [KZ_WEIGHT_W-1:0] weight;
+    kz_scramble_t           scramble;
+  } kz_mem_cfg_t;
+
+  typedef kz_mem_cfg_t [KZ_NUM_MEMS-1:0] kz_cluster_cfg_t;
+
+  localparam kz_scramble_t KZ_SCRAMBLE_NONE = '{
+    row_perm: {4'd13, 4'd12, 4'd11, 4'd10, 4'd9, 4'd8, 4'd7,
+               4'd6,  4'd5,  4'd4,  4'd3,  4'd2, 4'd1, 4'd0},
+    row_inv:  '0,
+    col_perm: {2'd3, 2'd2, 2'd1, 2'd0},
+    col_inv:  '0
+  };
+
+  // Rows 0 and 1 swapped, row 0 inverted, columns 0 and 1 swapped
+  localparam kz_scramble_t KZ_SCRAMBLE_SWAP = '{
+    row_perm: {4'd13, 4'd12, 4'd11, 4'd10, 4'd9, 4'd8, 4'd7,
+               4'd6,  4'd5,  4'd4,  4'd3,  4'd2, 4'd0, 4'd1},
+    row_inv:  14'h0001,
+    col_perm: {2'd3, 2'd2, 2'd0, 2'd1},
+    col_inv:  '0
+  };
+
+  // Row bits 1 and 2 swapped, column 0 inverted
+  localparam kz_scramble_t KZ_SCRAMBLE_FOLD = '{
+    row_perm: {4'd13, 4'd12, 4'd11, 4'd10, 4'd9, 4'd8, 4'd7,
+               4'd6,  4'd5,  4'd4,  4'd3,  4'd1, 4'd2, 4'd0},
+    row_inv:  '0,
+    col_perm: {2'd3, 2'd2, 2'd1, 2'd0},
+    col_inv:  4'h1
+  };
+
+  function automatic kz_mem_cfg_t kz_mem(input int unsigned depth_log2, input int unsigned width,
+                                         input int unsigned mux_log2, input int unsigned latency,
+                                         input int unsigned spare_rows,
+                                         input int unsigned spare_cols, input int unsigned weight,
+                                         input kz_scramble_t scramble);
+    kz_mem_cfg_t cfg;
+    cfg.depth_log2   = KZ_LOG2_W'(depth_log2);
+    cfg.width        = 7'(width);
+    cfg.mux_log2     = 3'(mux_log2);
+    cfg.read_latency = 2'(latency);
+    cfg.spare_rows   = 3'(spare_rows);
+    cfg.spare_cols   = 3'(spare_cols);
+    cfg.weight       = KZ_WEIGHT_W'(weight);
+    cfg.scramble     = scramble;
+    return cfg;
+  endfunction
+
+  // Representative radar cluster, memory 0 first
+  //                                 log2 width mux lat Rs Cs wt scramble
+  localparam kz_cluster_cfg_t KZ_DEFAULT_CFG = '{
+    15: kz_mem(10, 12, 2, 1, 2, 2, 1, KZ_SCRAMBLE_NONE),
+    14: kz_mem(8, 48, 1, 2, 2, 2, 2, KZ_SCRAMBLE_FOLD),
+    13: kz_mem(13, 16, 4, 1, 2, 2, 2, KZ_SCRAMBLE_NONE),
+    12: kz_mem(9, 64, 2, 2, 4, 4, 3, KZ_SCRAMBLE_SWAP),
+    11: kz_mem(11, 40, 3, 1, 0, 2, 2, KZ_SCRAMBLE_NONE),
+    10: kz_mem(10, 8, 2, 1, 2, 0, 1, KZ_SCRAMBLE_FOLD),
+    9:  kz_mem(12, 72, 2, 2, 2, 2, 4, KZ_SCRAMBLE_NONE),
+    8:  kz_mem(7, 24, 1, 1, 2, 2, 1, KZ_SCRAMBLE_SWAP),
+    7:  kz_mem(13, 36, 3, 2, 4, 4, 3, KZ_SCRAMBLE_FOLD),
+    6:  kz_mem(8, 16, 1, 1, 0, 0, 1, KZ_SCRAMBLE_NONE),
+    5:  kz_mem(9, 32, 2, 1, 2, 2, 2, KZ_SCRAMBLE_SWAP),
+    4:  kz_mem(11, 64, 3, 2, 2, 2, 3, KZ_SCRAMBLE_NONE),
+    3:  kz_mem(10, 72, 2, 2, 4, 4, 3, KZ_SCRAMBLE_SWAP),
+    2:  kz_mem(12, 16, 2, 1, 2, 2, 2, KZ_SCRAMBLE_SWAP),
+    1:  kz_mem(14, 32, 4, 2, 2, 2, 4, KZ_SCRAMBLE_FOLD),
+    0:  kz_mem(6, 8, 0, 1, 0, 0, 1, KZ_SCRAMBLE_NONE)
+  };
+
+  localparam int unsigned KZ_DEFAULT_BUDGET = 16;
+
+  // ---------------------------------------------------------------------------
+  // Microcode
+  // ---------------------------------------------------------------------------
+  // Operation nibble. A write carries its value and lane mask, a read the
+  // expected value of even and odd byte lanes. Zero ends an op list.
+  typedef enum logic [1:0] {
+    KZ_LANES_ALL  = 2'd0,
+    KZ_LANES_EVEN = 2'd1,
+    KZ_LANES_ODD  = 2'd2
+  } kz_lanes_e;
+
+  typedef struct packed {
+    logic       write;
+    logic [2:0] arg;    // write: {value, lanes}; read: {even, odd, 1'b1}
+  } kz_uop_t;
+
+  localparam kz_uop_t KZ_UOP_NONE = 4'h0;
+  localparam kz_uop_t KZ_UOP_R0   = 4'b0001;
+  localparam kz_uop_t KZ_UOP_R1   = 4'b0111;
+  localparam kz_uop_t KZ_UOP_R10  = 4'b0101;  // even lanes 1, odd lanes 0
+  localparam kz_uop_t KZ_UOP_R01  = 4'b0011;  // even lanes 0, odd lanes 1
+  localparam kz_uop_t KZ_UOP_W0   = 4'b1000;
+  localparam kz_uop_t KZ_UOP_W1   = 4'b1100;
+  localparam kz_uop_t KZ_UOP_W0E  = 4'b1001;
+  localparam kz_uop_t KZ_UOP_W1E  = 4'b1101;
+  localparam kz_uop_t KZ_UOP_W0O  = 4'b1010;
+  localparam kz_uop_t KZ_UOP_W1O  = 4'b1110;
+
+  typedef enum logic [1:0] {
+    KZ_INSN_ELEM  = 2'd0,
+    KZ_INSN_PAUSE = 2'd1,
+    KZ_INSN_LOOP  = 2'd2,
+    KZ_INSN_END   = 2'd3
+  } kz_insn_kind_e;
+
+  typedef enum logic [1:0] {
+    KZ_DIR_UP   = 2'd0,
+    KZ_DIR_DOWN = 2'd1,
+    KZ_DIR_ANY  = 2'd2
+  } kz_dir_e;
+
+  // Element: ops[0] runs first. Loop: ops[0][KZ_UCODE_ADDR_W-1:0] is the label.
+  typedef struct packed {
+    kz_insn_kind_e                   kind;
+    kz_dir_e                         dir;
+    logic [2:0]                      count;
+    logic                            reserved;
+    kz_uop_t [KZ_OPS_PER_ELEM-1:0]   ops;
+  } kz_insn_t;
+
+  // ---------------------------------------------------------------------------
+  // Setup and run configuration
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    KZ_BG_SOLID   = 4'b0001,
+    KZ_BG_CHECKER = 4'b0010,
+    KZ_BG_ROW     = 4'b0100,
+    KZ_BG_COLUMN  = 4'b1000
+  } kz_bg_set_e;
+
+  typedef enum logic [1:0] {
+    KZ_BGI_SOLID   = 2'd0,
+    KZ_BGI_CHECKER = 2'd1,
+    KZ_BGI_ROW     = 2'd2,
+    KZ_BGI_COLUMN  = 2'd3
+  } kz_bg_e;
+
+  typedef enum logic {
+    KZ_ORDER_FAST_COLUMN = 1'b0,
+    KZ_ORDER_FAST_ROW    = 1'b1
+  } kz_order_e;
+
+  typedef enum logic [1:0] {
+    KZ_STOP_NONE  = 2'd0,
+    KZ_STOP_FIRST = 2'd1,
+    KZ_STOP_NTH   = 2'd2
+  } kz_stop_e;
+
+  // KZ_SETUP data register, bit 0 shifted out first
+  typedef struct packed {
+    logic [KZ_PAUSE_W-1:0]  pause_cycles;
+    logic [KZ_COUNT_W-1:0]  stop_count;
+    kz_stop_e               stop_mode;
+    logic                   spare_region;
+    logic                   raw;
+    logic                   record_en;
+    kz_order_e              order;
+    logic [3:0]             bg_set;
+    logic [KZ_ALG_W-1:0]    alg;
+    logic [KZ_NUM_MEMS-1:0] mem_mask;
+  } kz_setup_t;
+
+  localparam int unsigned KZ_SETUP_W = $bits(kz_setup_t);
+
+  // Static for the whole run, broadcast beside the op stream
+  typedef struct packed {
+    kz_order_e               order;
+    logic                    raw;
+    logic                    spare_region;
+    logic                    record_en;
+    logic [KZ_NUM_MEMS-1:0]  session_mask;
+    logic [KZ_SESSION_W-1:0] session;
+  } kz_run_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+  // KZ_RUN data register codes. KZ_CMD_BYPASS is raised by the serial port
+  // itself on a WS_BYPASS update and never shifted in.
+  typedef enum logic [2:0] {
+    KZ_CMD_NONE        = 3'd0,
+    KZ_CMD_RUN         = 3'd1,
+    KZ_CMD_ABORT       = 3'd2,
+    KZ_CMD_RELEASE     = 3'd3,
+    KZ_CMD_SOFT_REPAIR = 3'd4,
+    KZ_CMD_CLEAR       = 3'd5,
+    KZ_CMD_BYPASS      = 3'd7
+  } kz_cmd_e;
+
+  // ---------------------------------------------------------------------------
+  // Broadcast op and its central context
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                 valid;
+    logic                 write;
+    logic [1:0]           pol;    // [0] even byte lanes, [1] odd byte lanes
+    kz_lanes_e            lanes;  // write lanes
+    logic                 down;
+    kz_bg_e               bg;
+    logic [KZ_STEP_W-1:0] step;
+  } kz_op_t;
+
+  typedef struct packed {
+    logic [KZ_SESSION_W-1:0]    session;
+    kz_bg_e                     bg;
+    logic [KZ_UCODE_ADDR_W-1:0] elem;
+    logic [KZ_OP_IDX_W-1:0]     op_idx;
+    kz_uop_t                    uop;
+    logic                       down;
+    logic [KZ_STEP_W-1:0]       step;
+  } kz_ctx_t;
+
+  // ---------------------------------------------------------------------------
+  // Fail record, bit 0 shifted out first after the valid bit
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [KZ_TDATA_W-1:0]      syndrome;
+    logic [KZ_ADDR_W-1:0]       addr;
+    kz_uop_t                    uop;
+    logic [KZ_OP_IDX_W-1:0]     op_idx;
+    logic [KZ_UCODE_ADDR_W-1:0] elem;
+    kz_bg_e                     bg;
+    logic [KZ_SESSION_W-1:0]    session;
+    logic [KZ_MEM_IDX_W-1:0]    mem;
+    logic [KZ_SEQ_W-1:0]        seq;
+  } kz_record_t;
+
+  localparam int unsigned KZ_RECORD_W = $bits(kz_record_t);
+
+  // ---------------------------------------------------------------------------
+  // Sticky errors
+  // ---------------------------------------------------------------------------
+  typedef enum int unsigned {
+    KZ_ERR_START_BUSY     = 0,
+    KZ_ERR_START_MASK     = 1,
+    KZ_ERR_START_ALG      = 2,
+    KZ_ERR_START_NOT_READY = 3,
+    KZ_ERR_UCODE_BUSY     = 4,
+    KZ_ERR_NO_END         = 5,
+    KZ_ERR_SERIAL_ABORT   = 6,
+    KZ_ERR_SATURATED      = 7,
+    KZ_ERR_FUSE_REFUSED   = 8,
+    KZ_ERR_FUSE_VERIFY    = 9,
+    KZ_ERR_OTP_CRC        = 10,
+    KZ_ERR_OTP_NONE       = 11,
+    KZ_ERR_REPAIR_REFUSED = 12,
+    KZ_ERR_CMD_REFUSED    = 13
+  } kz_err_e;
+
+  localparam int unsigned KZ_ERR_W = 16;
+
+  // ---------------------------------------------------------------------------
+  // Status snapshot, bit 0 shifted out first
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [KZ_NUM_MEMS-1:0][KZ_COUNT_W-1:0] fail_count;
+    logic [23:0]                            reserved;
+    logic [KZ_SESSION_W-1:0]                session_count;
+    logic [KZ_SESSION_W-1:0]                session;
+    logic [KZ_CYCLE_W-1:0]                  run_cycles;
+    logic [KZ_CYCLE_W-1:0]                  pause_cycles;
+    logic [KZ_CYCLE_W-1:0]                  frozen_cycles;
+    kz_ctx_t                                stop_point;
+    logic [7:0]                             snapshot;
+    logic [KZ_ERR_W-1:0]                    errors;
+    logic [KZ_NUM_MEMS-1:0]                 solution_valid;
+    logic [KZ_NUM_MEMS-1:0]                 repairable_mask;
+    logic [KZ_NUM_MEMS-1:0]                 owned;
+    logic [KZ_NUM_MEMS-1:0]                 fail_mask;
+    logic [KZ_FIFO_CNT_W-1:0]               record_count;
+    logic                                   wbr_on_wrck;
+    logic                                   ready;
+    logic                                   aborted;
+    logic                                   stopped;
+    logic                                   frozen;
+    logic                                   records_waiting;
+    logic                                   repairable;
+    logic                                   go;
+    logic                                   done;
+    logic                                   busy;
+  } kz_status_t;
+
+  localparam int unsigned KZ_STATUS_W = $bits(kz_status_t);
+
+  // Diagnosis summary gathered into the status snapshot
+  typedef struct packed {
+    logic [KZ_NUM_MEMS-1:0][KZ_COUNT_W-1:0] fail_count;
+    logic [KZ_NUM_MEMS-1:0]                 fail_mask;
+    logic [KZ_CYCLE_W-1:0]                  frozen_cycles;
+    logic [KZ_CYCLE_W-1:0]                  pause_cycles;
+    kz_ctx_t                                stop_point;
+    logic [KZ_FIFO_CNT_W-1:0]               record_count;
+    logic                                   stopped;
+    logic                                   frozen;
+    logic                                   saturated;
+  } kz_diag_status_t;
+
+  // ---------------------------------------------------------------------------
+  // Wrapper instruction register
+  // ---------------------------------------------------------------------------
+  localparam int unsigned KZ_WIR_W = 4;
+
+  typedef enum logic [KZ_WIR_W-1:0] {
+    KZ_WIR_BYPASS      = 4'h0,
+    KZ_WIR_EXTEST      = 4'h1,
+    KZ_WIR_INTEST_RING = 4'h2,
+    KZ_WIR_SETUP       = 4'h3,
+    KZ_WIR_RUN         = 4'h4,
+    KZ_WIR_STATUS      = 4'h5,
+    KZ_WIR_DIAG        = 4'h6,
+    KZ_WIR_UCODE       = 4'h7,
+    KZ_WIR_REPAIR      = 4'h8,
+    KZ_WIR_FUSE_PGM    = 4'h9,
+    KZ_WIR_FUSE_READ   = 4'hA
+  } kz_wir_e;
+
+  localparam logic [KZ_WIR_W-1:0] KZ_WIR_CAPTURE = 4'b0001;
+
+  // KZ_UCODE data register
+  typedef struct packed {
+    logic [KZ_UCODE_W-1:0]      data;
+    logic [KZ_UCODE_ADDR_W-1:0] addr;
+    logic                       write;
+  } kz_ucode_dr_t;
+
+  localparam int unsigned KZ_UCODE_DR_W = $bits(kz_ucode_dr_t);
+  localparam int unsigned KZ_RUN_DR_W   = 3;
+  localparam int unsigned KZ_DIAG_DR_W  = KZ_RECORD_W + 1;
+
+  // ---------------------------------------------------------------------------
+  // Memory ports
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                 ce;
+    logic                 we;
+    logic [KZ_ADDR_W-1:0] addr;
+    logic [KZ_DATA_W-1:0] wdata;
+    logic [KZ_DATA_W-1:0] wmask;
+  } kz_sys_req_t;
+
+  // Spare-column bits follow the data bits, so bit W+j is spare column j
+  typedef struct packed {
+    logic                  ce;
+    logic                  we;
+    logic [KZ_ADDR_W-1:0]  addr;
+    logic [KZ_TDATA_W-1:0] wdata;
+    logic [KZ_TDATA_W-1:0] wmask;
+    logic                  spare_row;
+    logic                  raw;
+  } kz_mem_req_t;
+
+  typedef struct packed {
+    logic [KZ_SPARE_MAX-1:0]                   row_en;
+    logic [KZ_SPARE_MAX-1:0][KZ_ROW_W-1:0]     row_addr;
+    logic [KZ_SPARE_MAX-1:0]                   col_en;
+    logic [KZ_SPARE_MAX-1:0][KZ_BIT_IDX_W-1:0] col_bit;
+  } kz_repair_t;
+
+  // ---------------------------------------------------------------------------
+  // OTP array
+  // ---------------------------------------------------------------------------
+  localparam int unsigned KZ_OTP_ADDR_W = 8;
+  localparam int unsigned KZ_OTP_DATA_W = 32;
+
+  // ---------------------------------------------------------------------------
+  // APB3 register offsets
+  // ---------------------------------------------------------------------------
+  localparam int unsigned KZ_APB_ADDR_W = 12;
+
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_ID            = 12'h000;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_CTRL          = 12'h004;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_SETUP         = 12'h008;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_PAUSE         = 12'h00C;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_STATUS        = 12'h010;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_ERRORS        = 12'h014;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_FAIL_MASK     = 12'h018;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_REPAIRABLE    = 12'h01C;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_IRQ_STATUS    = 12'h020;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_IRQ_ENABLE    = 12'h024;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_FROZEN_CYCLES = 12'h028;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_PAUSE_CYCLES  = 12'h02C;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_RUN_CYCLES    = 12'h030;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_SOFT_REPAIR   = 12'h034;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_FAIL_COUNT    = 12'h100;  // 16 words
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_UCODE         = 12'h200;  // 32 words
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_REPAIR        = 12'h300;  // 4 words per memory
+
+  localparam logic [31:0] KZ_ID_VALUE = 32'h4B5A_0100;
+
+  // ---------------------------------------------------------------------------
+  // Geometry helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic [KZ_LOG2_W-1:0] kz_ceil_log2(input logic [2:0] value);
+    unique case (value)
+      3'd0, 3'd1: return KZ_LOG2_W'(0);
+      3'd2:       return KZ_LOG2_W'(1);
+      default:    return KZ_LOG2_W'(2);
+    endcase
+  endfunction
+
+  // log2 of the visited depth D_i of one memory
+  function automatic logic [KZ_LOG2_W-1:0] kz_visit_log2(input kz_mem_cfg_t cfg,
+                                                        input logic spare_region);
+    if (spare_region) begin
+      return kz_ceil_log2(cfg.spare_rows) + KZ_LOG2_W'(cfg.mux_log2);
+    end
+    return cfg.depth_log2;
+  endfunction
+
+  // Logical word address of step k. A down element visits D_i - 1 - k, and
+  // fast-row order puts the low index bits into the row field. In a
+  // spare-region run the row field holds the spare index.
+  function automatic logic [KZ_ADDR_W-1:0] kz_logical_addr(input kz_mem_cfg_t cfg,
+                                                          input logic spare_region,
+                                                          input kz_order_e order,
+                                                          input logic down,
+                                                          input logic [KZ_STEP_W-1:0] step);
+    logic [KZ_LOG2_W-1:0] index_bits;
+    logic [KZ_LOG2_W-1:0] row_bits;
+    logic [KZ_ADDR_W-1:0] index_mask;
+    logic [KZ_ADDR_W-1:0] index;
+    logic [KZ_ADDR_W-1:0] row_mask;
+    index_bits = kz_visit_log2(cfg, spare_region);
+    row_bits   = index_bits - KZ_LOG2_W'(cfg.mux_log2);
+    index_mask = KZ_ADDR_W'((15'd1 << index_bits) - 15'd1);
+    row_mask   = KZ_ADDR_W'((15'd1 << row_bits) - 15'd1);
+    index      = (step ^ {KZ_ADDR_W{down}}) & index_mask;
+    if (order == KZ_ORDER_FAST_ROW) begin
+      return ((index & row_mask) << cfg.mux_log2) | (index >> row_bits);
+    end
+    return index;
+  endfunction
+
+endpackage

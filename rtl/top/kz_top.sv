@@ -1,0 +1,324 @@
+// =============================================================================
+// kz_top.sv : Konstanz-MBIST instance with sixteen memory slots
+// =============================================================================
+
+`include "kz_assert.svh"
+
+module kz_top
+  import kz_pkg::*;
+#(
+  parameter kz_cluster_cfg_t MEM_CFG      = KZ_DEFAULT_CFG,
+  parameter int unsigned     POWER_BUDGET = KZ_DEFAULT_BUDGET
+) (
+  input  logic                                   clk_i,
+  input  logic                                   rst_ni,
+
+  // Wrapper serial port
+  input  logic                                   wrck_i,
+  input  logic                                   wrstn_i,
+  input  logic                                   selectwir_i,
+  input  logic                                   shiftwr_i,
+  input  logic                                   capturewr_i,
+  input  logic                                   updatewr_i,
+  input  logic                                   wsi_i,
+  output logic                                   wso_o,
+
+  // APB3 slave
+  input  logic                                   psel_i,
+  input  logic                                   penable_i,
+  input  logic                                   pwrite_i,
+  input  logic [KZ_APB_ADDR_W-1:0]               paddr_i,
+  input  logic [31:0]                            pwdata_i,
+  output logic [31:0]                            prdata_o,
+  output logic                                   pready_o,
+  output logic                                   pslverr_o,
+  output logic                                   irq_o,
+
+  // OTP array
+  output logic                                   otp_rd_o,
+  output logic                                   otp_pgm_o,
+  output logic [KZ_OTP_ADDR_W-1:0]               otp_addr_o,
+  output logic [KZ_OTP_DATA_W-1:0]               otp_wdata_o,
+  input  logic [KZ_OTP_DATA_W-1:0]               otp_rdata_i,
+  input  logic                                   otp_busy_i,
+
+  // System side of each memory
+  input  kz_sys_req_t [KZ_NUM_MEMS-1:0]          sys_req_i,
+  output logic [KZ_NUM_MEMS-1:0][KZ_DATA_W-1:0]  sys_rdata_o,
+  output logic [KZ_NUM_MEMS-1:0]                 lock_o,
+
+  // Memory pins
+  output kz_mem_req_t [KZ_NUM_MEMS-1:0]          mem_req_o,
+  input  logic [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] mem_rdata_i,
+  output kz_repair_t [KZ_NUM_MEMS-1:0]           mem_repair_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  logic rst_clk_n;
+
+  kz_rst_sync u_rst_sync (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_clk_n)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Wrapper serial port
+  // ---------------------------------------------------------------------------
+  logic                       wsp_cmd_valid;
+  kz_cmd_e                    wsp_cmd;
+  kz_setup_t                  wsp_setup;
+  logic                       wsp_ucode_we;
+  logic [KZ_UCODE_ADDR_W-1:0] wsp_ucode_addr;
+  logic [KZ_UCODE_W-1:0]      wsp_ucode_data;
+  logic                       wir_extest;
+  logic                       wir_intest_ring;
+  kz_status_t                 status;
+  logic                       rec_valid;
+  kz_record_t                 rec;
+  logic                       rec_pop;
+
+  kz_wsp u_wsp (
+    .wrck_i            (wrck_i),
+    .wrstn_i           (wrstn_i),
+    .selectwir_i       (selectwir_i),
+    .shiftwr_i         (shiftwr_i),
+    .capturewr_i       (capturewr_i),
+    .updatewr_i        (updatewr_i),
+    .wsi_i             (wsi_i),
+    .wso_o             (wso_o),
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cmd_valid_o       (wsp_cmd_valid),
+    .cmd_o             (wsp_cmd),
+    .setup_o           (wsp_setup),
+    .ucode_we_o        (wsp_ucode_we),
+    .ucode_addr_o      (wsp_ucode_addr),
+    .ucode_data_o      (wsp_ucode_data),
+    .wir_extest_o      (wir_extest),
+    .wir_intest_ring_o (wir_intest_ring),
+    .status_i          (status),
+    .rec_valid_i       (rec_valid),
+    .rec_i             (rec),
+    .rec_pop_o         (rec_pop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scheduler
+  // ---------------------------------------------------------------------------
+  logic                       seq_start;
+  logic [KZ_ALG_W-1:0]        seq_alg;
+  logic [3:0]                 seq_bg_set;
+  logic [KZ_PAUSE_W-1:0]      seq_pause_cycles;
+  logic [KZ_LOG2_W-1:0]       seq_depth_log2;
+  logic                       seq_abort;
+  logic                       seq_ucode_we;
+  logic [KZ_UCODE_ADDR_W-1:0] seq_ucode_addr;
+  logic [KZ_UCODE_W-1:0]      seq_ucode_data;
+  logic                       seq_busy;
+  logic                       seq_done;
+  logic                       seq_no_end;
+  logic                       seq_pausing;
+  logic                       seq_frozen;
+  kz_run_cfg_t                run_cfg;
+  kz_setup_t                  run_setup;
+  logic                       diag_start;
+  logic                       diag_session_start;
+  logic                       diag_abort;
+  logic                       diag_idle;
+  kz_diag_status_t            diag_status;
+  logic [KZ_NUM_MEMS-1:0]     owned;
+  logic [KZ_NUM_MEMS-1:0]     testing;
+  logic                       ready;
+
+  // Power-up repair has no OTP sequencer yet, so the memories are released
+  // as soon as the clk_i reset ends.
+  assign ready = rst_clk_n;
+
+  kz_sched #(
+    .MEM_CFG      (MEM_CFG),
+    .POWER_BUDGET (POWER_BUDGET)
+  ) u_sched (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_clk_n),
+    .wsp_cmd_valid_i      (wsp_cmd_valid),
+    .wsp_cmd_i            (wsp_cmd),
+    .wsp_setup_i          (wsp_setup),
+    .wsp_ucode_we_i       (wsp_ucode_we),
+    .wsp_ucode_addr_i     (wsp_ucode_addr),
+    .wsp_ucode_data_i     (wsp_ucode_data),
+    .wir_extest_i         (wir_extest),
+    .wir_intest_ring_i    (wir_intest_ring),
+    .wbr_on_clk_i         (1'b1),
+    .ready_i              (ready),
+    .seq_start_o          (seq_start),
+    .seq_alg_o            (seq_alg),
+    .seq_bg_set_o         (seq_bg_set),
+    .seq_pause_cycles_o   (seq_pause_cycles),
+    .seq_depth_log2_o     (seq_depth_log2),
+    .seq_abort_o          (seq_abort),
+    .seq_ucode_we_o       (seq_ucode_we),
+    .seq_ucode_addr_o     (seq_ucode_addr),
+    .seq_ucode_data_o     (seq_ucode_data),
+    .seq_busy_i           (seq_busy),
+    .seq_done_i           (seq_done),
+    .seq_no_end_i         (seq_no_end),
+    .run_cfg_o            (run_cfg),
+    .run_setup_o          (run_setup),
+    .diag_start_o         (diag_start),
+    .diag_session_start_o (diag_session_start),
+    .diag_abort_o         (diag_abort),
+    .diag_idle_i          (diag_idle),
+    .diag_status_i        (diag_status),
+    .owned_o              (owned),
+    .testing_o            (testing),
+    .status_o             (status)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  kz_op_t  seq_op;
+  kz_ctx_t seq_ctx;
+  logic    diag_credit;
+  logic    diag_stop;
+
+  kz_seq u_seq (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_clk_n),
+    .start_i        (seq_start),
+    .alg_i          (seq_alg),
+    .bg_set_i       (seq_bg_set),
+    .pause_cycles_i (seq_pause_cycles),
+    .depth_log2_i   (seq_depth_log2),
+    .session_i      (run_cfg.session),
+    .abort_i        (seq_abort),
+    .stop_i         (diag_stop),
+    .credit_i       (diag_credit),
+    .ucode_we_i     (seq_ucode_we),
+    .ucode_addr_i   (seq_ucode_addr),
+    .ucode_data_i   (seq_ucode_data),
+    .op_o           (seq_op),
+    .ctx_o          (seq_ctx),
+    .busy_o         (seq_busy),
+    .done_o         (seq_done),
+    .no_end_o       (seq_no_end),
+    .pausing_o      (seq_pausing),
+    .frozen_o       (seq_frozen)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Diagnosis
+  // ---------------------------------------------------------------------------
+  logic                    grant_valid;
+  logic [KZ_MEM_IDX_W-1:0] grant_mem;
+  logic [KZ_NUM_MEMS-1:0]  fail_vec;
+  logic [KZ_TDATA_W-1:0]   grant_syndrome;
+
+  kz_diag #(
+    .MEM_CFG (MEM_CFG)
+  ) u_diag (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_clk_n),
+    .start_i         (diag_start),
+    .session_start_i (diag_session_start),
+    .abort_i         (diag_abort),
+    .run_cfg_i       (run_cfg),
+    .stop_mode_i     (run_setup.stop_mode),
+    .stop_count_i    (run_setup.stop_count),
+    .op_i            (seq_op),
+    .ctx_i           (seq_ctx),
+    .seq_pausing_i   (seq_pausing),
+    .seq_frozen_i    (seq_frozen),
+    .credit_o        (diag_credit),
+    .stop_o          (diag_stop),
+    .grant_valid_o   (grant_valid),
+    .grant_mem_o     (grant_mem),
+    .fail_i          (fail_vec),
+    .syndrome_i      (grant_syndrome),
+    .idle_o          (diag_idle),
+    .rec_valid_o     (rec_valid),
+    .rec_o           (rec),
+    .rec_pop_i       (rec_pop),
+    .status_o        (diag_status)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Broadcast bus
+  // ---------------------------------------------------------------------------
+  kz_op_t                                 slot_op;
+  kz_run_cfg_t                            slot_run_cfg;
+  logic                                   slot_flush;
+  logic [KZ_NUM_MEMS-1:0]                 slot_grant;
+  logic [KZ_NUM_MEMS-1:0]                 slot_fail;
+  logic [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] slot_syndrome;
+
+  kz_bus u_bus (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_clk_n),
+    .op_i          (seq_op),
+    .run_cfg_i     (run_cfg),
+    .flush_i       (diag_session_start),
+    .grant_valid_i (grant_valid),
+    .grant_mem_i   (grant_mem),
+    .op_o          (slot_op),
+    .run_cfg_o     (slot_run_cfg),
+    .flush_o       (slot_flush),
+    .grant_o       (slot_grant),
+    .fail_i        (slot_fail),
+    .syndrome_i    (slot_syndrome),
+    .fail_o        (fail_vec),
+    .syndrome_o    (grant_syndrome)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Memory slots
+  // ---------------------------------------------------------------------------
+  for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_slot
+    kz_slot #(
+      .CFG (MEM_CFG[m])
+    ) u_slot (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_clk_n),
+      .op_i        (slot_op),
+      .run_cfg_i   (slot_run_cfg),
+      .flush_i     (slot_flush),
+      .grant_i     (slot_grant[m]),
+      .ready_i     (ready),
+      .owned_i     (owned[m]),
+      .testing_i   (testing[m]),
+      .fail_o      (slot_fail[m]),
+      .syndrome_o  (slot_syndrome[m]),
+      .sys_req_i   (sys_req_i[m]),
+      .sys_rdata_o (sys_rdata_o[m]),
+      .lock_o      (lock_o[m]),
+      .mem_req_o   (mem_req_o[m]),
+      .mem_rdata_i (mem_rdata_i[m])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Units not built yet
+  // ---------------------------------------------------------------------------
+  // The APB3 register file, the OTP sequencer and the repair registers are
+  // absent, so their outputs hold reset values. Every APB access completes
+  // at once with PSLVERR.
+  assign prdata_o     = '0;
+  assign pready_o     = 1'b1;
+  assign pslverr_o    = 1'b1;
+  assign irq_o        = 1'b0;
+  assign otp_rd_o     = 1'b0;
+  assign otp_pgm_o    = 1'b0;
+  assign otp_addr_o   = '0;
+  assign otp_wdata_o  = '0;
+  assign mem_repair_o = '0;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `KZ_ASSERT_KNOWN(a_lock_known, lock_o, clk_i, rst_clk_n)
+  `KZ_ASSERT_NEVER(a_test_unowned, |(testing & ~owned), clk_i, rst_clk_n)
+
+endmodule
