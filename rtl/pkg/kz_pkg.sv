@@ -135,7 +135,7 @@ package kz_pkg;
     11: kz_mem(11, 40, 3, 1, 0, 2, 2, KZ_SCRAMBLE_NONE),
     10: kz_mem(10, 8, 2, 1, 2, 0, 1, KZ_SCRAMBLE_FOLD),
     9:  kz_mem(12, 72, 2, 2, 2, 2, 4, KZ_SCRAMBLE_NONE),
-    8:  kz_mem(7, 24, 1, 1, 2, 2, 1, KZ_SCRAMBLE_SWAP),
+    8:  kz_mem(7, 24, 1, 1, 2, 2, 1, KZ_SCRAMBLE_FOLD),
     7:  kz_mem(13, 36, 3, 2, 4, 4, 3, KZ_SCRAMBLE_FOLD),
     6:  kz_mem(8, 16, 1, 1, 0, 0, 1, KZ_SCRAMBLE_NONE),
     5:  kz_mem(9, 32, 2, 1, 2, 2, 2, KZ_SCRAMBLE_SWAP),

@@ -280,22 +280,27 @@ module kz_top
     kz_slot #(
       .CFG (MEM_CFG[m])
     ) u_slot (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_clk_n),
-      .op_i        (slot_op),
-      .run_cfg_i   (slot_run_cfg),
-      .flush_i     (slot_flush),
-      .grant_i     (slot_grant[m]),
-      .ready_i     (ready),
-      .owned_i     (owned[m]),
-      .testing_i   (testing[m]),
-      .fail_o      (slot_fail[m]),
-      .syndrome_o  (slot_syndrome[m]),
-      .sys_req_i   (sys_req_i[m]),
-      .sys_rdata_o (sys_rdata_o[m]),
-      .lock_o      (lock_o[m]),
-      .mem_req_o   (mem_req_o[m]),
-      .mem_rdata_i (mem_rdata_i[m])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_clk_n),
+      .op_i          (slot_op),
+      .run_cfg_i     (slot_run_cfg),
+      .flush_i       (slot_flush),
+      .grant_i       (slot_grant[m]),
+      .ready_i       (ready),
+      .owned_i       (owned[m]),
+      .testing_i     (testing[m]),
+      .fail_o        (slot_fail[m]),
+      .syndrome_o    (slot_syndrome[m]),
+      .sys_req_i     (sys_req_i[m]),
+      .sys_rdata_o   (sys_rdata_o[m]),
+      .lock_o        (lock_o[m]),
+      .mem_req_o     (mem_req_o[m]),
+      .mem_rdata_i   (mem_rdata_i[m]),
+      .wbr_si_i      (1'b0),
+      .wbr_so_o      (),
+      .wbr_shift_i   (1'b0),
+      .wbr_capture_i (1'b0),
+      .wbr_update_i  (1'b0)
     );
   end
 
