@@ -1,0 +1,184 @@
+// =============================================================================
+// kz_wsp.sv : IEEE 1500 wrapper serial port and its crossings
+// =============================================================================
+
+module kz_wsp
+  import kz_pkg::*;
+(
+    // Wrapper serial port
+    input  logic wrck_i,
+    input  logic wrstn_i,
+    input  logic selectwir_i,
+    input  logic shiftwr_i,
+    input  logic capturewr_i,
+    input  logic updatewr_i,
+    input  logic wsi_i,
+    output logic wso_o,
+
+    // BIST clock domain
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    output logic                             cmd_valid_o,
+    output kz_cmd_e                          cmd_o,
+    output kz_setup_t                        setup_o,
+    output logic                             ucode_we_o,
+    output logic       [KZ_UCODE_ADDR_W-1:0] ucode_addr_o,
+    output logic       [     KZ_UCODE_W-1:0] ucode_data_o,
+    output logic                             wir_extest_o,
+    output logic                             wir_intest_ring_o,
+    input  kz_status_t                       status_i,
+    input  logic                             rec_valid_i,
+    input  kz_record_t                       rec_i,
+    output logic                             rec_pop_o
+);
+
+  `include "kz_assert.svh"
+
+  // ---------------------------------------------------------------------------
+  // Resets
+  // ---------------------------------------------------------------------------
+  // Both halves of every crossing are reset by either reset, so neither side
+  // can see a toggle left over from before the other side restarted.
+  logic both_rst_n;
+  logic wrck_rst_n;
+  logic wrck_crossing_rst_n;
+  logic clk_rst_n;
+  logic clk_crossing_rst_n;
+
+  assign both_rst_n = rst_ni && wrstn_i;
+
+  kz_rst_sync u_wrck_rst_sync (
+      .clk_i (wrck_i),
+      .rst_ni(wrstn_i),
+      .rst_no(wrck_rst_n)
+  );
+
+  kz_rst_sync u_wrck_crossing_rst_sync (
+      .clk_i (wrck_i),
+      .rst_ni(both_rst_n),
+      .rst_no(wrck_crossing_rst_n)
+  );
+
+  kz_rst_sync u_clk_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(clk_rst_n)
+  );
+
+  kz_rst_sync u_clk_crossing_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(both_rst_n),
+      .rst_no(clk_crossing_rst_n)
+  );
+
+  // ---------------------------------------------------------------------------
+  // WRCK registers
+  // ---------------------------------------------------------------------------
+  logic         [KZ_WIR_W-1:0] wir;
+  kz_setup_t                   setup;
+  kz_status_t                  status_hold;
+  logic                        record_hold_valid;
+  kz_record_t                  record_hold;
+  logic                        send;
+  kz_cmd_e                     send_cmd;
+  kz_ucode_dr_t                send_ucode;
+  logic                        diag_capture;
+  logic                        diag_update;
+  logic                        diag_abandon;
+
+  kz_wsp_regs u_regs (
+      .wrck_i        (wrck_i),
+      .rst_ni        (wrck_rst_n),
+      .selectwir_i   (selectwir_i),
+      .shiftwr_i     (shiftwr_i),
+      .capturewr_i   (capturewr_i),
+      .updatewr_i    (updatewr_i),
+      .wsi_i         (wsi_i),
+      .wso_o         (wso_o),
+      .wir_o         (wir),
+      .setup_o       (setup),
+      .status_i      (status_hold),
+      .rec_valid_i   (record_hold_valid),
+      .rec_i         (record_hold),
+      .send_o        (send),
+      .send_cmd_o    (send_cmd),
+      .send_ucode_o  (send_ucode),
+      .diag_capture_o(diag_capture),
+      .diag_update_o (diag_update),
+      .diag_abandon_o(diag_abandon)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Commands and microcode writes
+  // ---------------------------------------------------------------------------
+  kz_wsp_cmd u_cmd (
+      .wrck_i      (wrck_i),
+      .wrck_rst_ni (wrck_crossing_rst_n),
+      .send_i      (send),
+      .send_cmd_i  (send_cmd),
+      .send_ucode_i(send_ucode),
+      .setup_i     (setup),
+      .clk_i       (clk_i),
+      .clk_rst_ni  (clk_crossing_rst_n),
+      .setup_rst_ni(clk_rst_n),
+      .cmd_valid_o (cmd_valid_o),
+      .cmd_o       (cmd_o),
+      .setup_o     (setup_o),
+      .ucode_we_o  (ucode_we_o),
+      .ucode_addr_o(ucode_addr_o),
+      .ucode_data_o(ucode_data_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Status snapshot
+  // ---------------------------------------------------------------------------
+  kz_wsp_mailbox u_mailbox (
+      .clk_i      (clk_i),
+      .clk_rst_ni (clk_crossing_rst_n),
+      .status_i   (status_i),
+      .wrck_i     (wrck_i),
+      .wrck_rst_ni(wrck_crossing_rst_n),
+      .status_o   (status_hold)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Record prefetch
+  // ---------------------------------------------------------------------------
+  kz_wsp_prefetch u_prefetch (
+      .clk_i       (clk_i),
+      .clk_rst_ni  (clk_crossing_rst_n),
+      .rec_valid_i (rec_valid_i),
+      .rec_i       (rec_i),
+      .rec_pop_o   (rec_pop_o),
+      .wrck_i      (wrck_i),
+      .wrck_rst_ni (wrck_crossing_rst_n),
+      .capture_i   (diag_capture),
+      .update_i    (diag_update),
+      .abandon_i   (diag_abandon),
+      .hold_valid_o(record_hold_valid),
+      .hold_o      (record_hold)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Instruction levels for the clk domain
+  // ---------------------------------------------------------------------------
+  logic [1:0] wir_levels;
+  logic [1:0] wir_levels_sync;
+
+  assign wir_levels = {wir == KZ_WIR_INTEST_RING, wir == KZ_WIR_EXTEST};
+
+  kz_sync #(
+      .WIDTH      (2),
+      .STAGES     (2),
+      .RESET_VALUE(2'b00)
+  ) u_wir_sync (
+      .clk_i (clk_i),
+      .rst_ni(clk_rst_n),
+      .d_i   (wir_levels),
+      .q_o   (wir_levels_sync)
+  );
+
+  assign wir_extest_o      = wir_levels_sync[0];
+  assign wir_intest_ring_o = wir_levels_sync[1];
+
+endmodule
