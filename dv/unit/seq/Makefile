@@ -1,0 +1,45 @@
+# =============================================================================
+# Makefile : kz_seq unit testbench build and run
+# =============================================================================
+
+ROOT  := $(abspath ../../..)
+BUILD ?= /tmp/kz_build/seq
+OBJ   := $(BUILD)/obj
+LOG   := $(BUILD)/kz_seq_tb.log
+SIM   := $(OBJ)/Vkz_seq_tb
+
+SOURCES := $(CURDIR)/kz_seq_tb.vlt            \
+           $(ROOT)/rtl/pkg/kz_pkg.sv           \
+           $(ROOT)/rtl/common/kz_ram_1r1w.sv   \
+           $(ROOT)/rtl/seq/kz_seq_rom.sv       \
+           $(ROOT)/rtl/seq/kz_seq.sv           \
+           $(CURDIR)/kz_seq_tb.sv
+
+VFLAGS := --binary --timing --assert -Wall --timescale 1ns/1ps -j 2 \
+          -I$(ROOT)/rtl/common --top-module kz_seq_tb -Mdir $(OBJ)
+
+MAKEFLAGS += --no-print-directory
+
+.PHONY: all test build clean
+
+all: test
+
+build: $(SIM)
+
+$(SIM): $(SOURCES)
+	mkdir -p $(BUILD)
+	verilator $(VFLAGS) $(SOURCES)
+
+# The summary line is printed last so it closes the output
+test: $(SIM)
+	@$(SIM) +verilator+quiet > $(LOG) 2>&1; rc=$$?; \
+	grep -v '^seq: ' $(LOG); \
+	if [ $$rc -eq 0 ] && grep -q '^seq: [0-9]* passed, 0 failed$$' $(LOG); then \
+	  grep '^seq: ' $(LOG); \
+	else \
+	  grep '^seq: ' $(LOG) || echo 'seq: 0 passed, 1 failed'; \
+	  exit 1; \
+	fi
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,518 @@
+// =============================================================================
+// kz_seq.sv : microcoded march sequencer
+// =============================================================================
+
+module kz_seq
+  import kz_pkg::*;
+#(
+    localparam int unsigned BG_SET_W = $bits(kz_bg_set_e)
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          start_i,
+    input  logic    [       KZ_ALG_W-1:0] alg_i,
+    input  logic    [       BG_SET_W-1:0] bg_set_i,
+    input  logic    [     KZ_PAUSE_W-1:0] pause_cycles_i,
+    input  logic    [      KZ_LOG2_W-1:0] depth_log2_i,
+    input  logic    [   KZ_SESSION_W-1:0] session_i,
+    input  logic                          abort_i,
+    input  logic                          stop_i,
+    input  logic                          credit_i,
+    input  logic                          ucode_we_i,
+    input  logic    [KZ_UCODE_ADDR_W-1:0] ucode_addr_i,
+    input  logic    [     KZ_UCODE_W-1:0] ucode_data_i,
+    output kz_op_t                        op_o,
+    output kz_ctx_t                       ctx_o,
+    output logic                          busy_o,
+    output logic                          done_o,
+    output logic                          no_end_o,
+    output logic                          pausing_o,
+    output logic                          frozen_o
+);
+
+  `include "kz_assert.svh"
+
+  // ---------------------------------------------------------------------------
+  // Local constants and types
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  localparam logic [KZ_ALG_W-1:0]  ALG_RAM     = '0;
+  localparam logic [KZ_LOG2_W-1:0] LOG2_MAX    = KZ_LOG2_W'(KZ_STEP_W);
+  localparam int unsigned          PC_W        = KZ_UCODE_ADDR_W + 1;
+  localparam int unsigned          MAX_OP_IDX  = KZ_OPS_PER_ELEM - 1;
+  localparam int unsigned          BG_W        = $bits(kz_bg_e);
+
+  // Pauses collected between two elements. Each of at most four background
+  // passes walks at most 31 pause entries, so 124 fits in seven bits.
+  localparam int unsigned          PAUSE_CNT_W = 7;
+  // verilog_format: on
+
+  typedef enum logic [1:0] {
+    SLOT_ELEM,
+    SLOT_END,
+    SLOT_NO_END
+  } slot_kind_e;
+
+  `KZ_ASSERT_INIT(step_width_a, KZ_STEP_W == KZ_ADDR_W)
+  `KZ_ASSERT_INIT(bg_set_width_a, BG_SET_W == (1 << BG_W))
+
+  // ---------------------------------------------------------------------------
+  // Background order
+  // ---------------------------------------------------------------------------
+  function automatic kz_bg_e first_bg(input logic [BG_SET_W-1:0] set);
+    first_bg = KZ_BGI_SOLID;
+    for (int bg = BG_SET_W - 1; bg >= 0; bg--) begin
+      if (set[bg]) begin
+        first_bg = kz_bg_e'(bg);
+      end
+    end
+  endfunction
+
+  function automatic logic [BG_SET_W-1:0] bgs_above(input logic [BG_SET_W-1:0] set,
+                                                    input kz_bg_e current);
+    bgs_above = '0;
+    for (int bg = 0; bg < BG_SET_W; bg++) begin
+      if (BG_W'(bg) > current) begin
+        bgs_above[bg] = set[bg];
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Run setup
+  // ---------------------------------------------------------------------------
+  logic                    run_q;
+  logic [    KZ_ALG_W-1:0] alg_q;
+  logic [    BG_SET_W-1:0] bg_set_q;
+  logic [  KZ_PAUSE_W-1:0] pause_len_q;
+  logic [   KZ_STEP_W-1:0] step_penult_q;
+  logic                    single_step_q;
+  logic [KZ_SESSION_W-1:0] session_q;
+  logic [   KZ_LOG2_W-1:0] depth_log2;
+  logic [     KZ_STEP_W:0] depth;
+  logic [   KZ_STEP_W-1:0] step_max;
+
+  // verilog_format: off
+  assign depth_log2 = (depth_log2_i > LOG2_MAX) ? LOG2_MAX : depth_log2_i;
+  assign depth      = (KZ_STEP_W + 1)'(1) << depth_log2;
+  assign step_max   = KZ_STEP_W'(depth - (KZ_STEP_W + 1)'(1));
+  // verilog_format: on
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alg_q         <= '0;
+      bg_set_q      <= '0;
+      pause_len_q   <= '0;
+      step_penult_q <= '0;
+      single_step_q <= 1'b0;
+      session_q     <= '0;
+    end else if (start_i && !run_q) begin
+      alg_q         <= alg_i;
+      bg_set_q      <= bg_set_i;
+      pause_len_q   <= pause_cycles_i;
+      step_penult_q <= step_max - KZ_STEP_W'(1);
+      single_step_q <= (depth_log2 == '0);
+      session_q     <= session_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Instruction fetch
+  // ---------------------------------------------------------------------------
+  logic     [PC_W-1:0] pc_q;
+  kz_insn_t            ram_insn;
+  kz_insn_t            rom_insn;
+  // The reserved bit of an instruction is ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  kz_insn_t            insn;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                past_end;
+
+  kz_ram_1r1w #(
+      .WIDTH(KZ_UCODE_W),
+      .DEPTH(KZ_UCODE_DEPTH)
+  ) u_ucode_ram (
+      .clk_i  (clk_i),
+      .we_i   (ucode_we_i),
+      .waddr_i(ucode_addr_i),
+      .wdata_i(ucode_data_i),
+      .raddr_i(pc_q[KZ_UCODE_ADDR_W-1:0]),
+      .rdata_o(ram_insn)
+  );
+
+  kz_seq_rom u_rom (
+      .alg_i (alg_q),
+      .addr_i(pc_q[KZ_UCODE_ADDR_W-1:0]),
+      .insn_o(rom_insn)
+  );
+
+  assign insn     = (alg_q == ALG_RAM) ? ram_insn : rom_insn;
+  assign past_end = pc_q[PC_W-1];
+
+  // ---------------------------------------------------------------------------
+  // Issue control
+  // ---------------------------------------------------------------------------
+  // The candidate registers hold the next op in the form it is issued, so the
+  // credit check only gates the load of the issue register. The next element
+  // waits in the slot and is taken in the same cycle as the last op of the
+  // current one.
+  logic                             cand_valid_q;
+  kz_uop_t                          cand_uop_q;
+  logic       [    KZ_OP_IDX_W-1:0] cand_idx_q;
+  logic       [      KZ_STEP_W-1:0] cand_step_q;
+  logic                             cand_last_op_q;
+  logic                             cand_last_step_q;
+  kz_uop_t    [KZ_OPS_PER_ELEM-1:0] elem_ops_q;
+  logic       [    KZ_OP_IDX_W-1:0] elem_last_idx_q;
+  logic                             elem_down_q;
+  logic       [KZ_UCODE_ADDR_W-1:0] elem_addr_q;
+  kz_bg_e                           elem_bg_q;
+
+  logic                             slot_valid_q;
+  slot_kind_e                       slot_kind_q;
+  kz_uop_t    [KZ_OPS_PER_ELEM-1:0] slot_ops_q;
+  logic       [    KZ_OP_IDX_W-1:0] slot_last_idx_q;
+  logic                             slot_down_q;
+  logic       [KZ_UCODE_ADDR_W-1:0] slot_addr_q;
+  kz_bg_e                           slot_bg_q;
+  logic       [    PAUSE_CNT_W-1:0] slot_pauses_q;
+
+  logic                             pause_active_q;
+  logic       [     KZ_PAUSE_W-1:0] pause_left_q;
+  logic       [    PAUSE_CNT_W-1:0] pause_insns_q;
+
+  logic                             stopping;
+  logic                             live;
+  logic                             issue;
+  logic                             hold;
+  logic                             elem_done;
+  logic                             waiting;
+  logic                             pause_last;
+  logic                             take_point;
+  logic                             slot_pause_due;
+  logic                             start_pause;
+  logic                             take_elem;
+  logic                             finish_prog;
+  logic                             finish;
+  logic                             start;
+
+  // verilog_format: off
+  assign start          = start_i && !run_q;
+  assign stopping       = run_q && (stop_i || abort_i);
+  assign live           = run_q && !stopping;
+  assign issue          = live && cand_valid_q && (cand_uop_q.write || credit_i);
+  assign hold           = live && cand_valid_q && !cand_uop_q.write && !credit_i;
+  assign elem_done      = issue && cand_last_op_q && cand_last_step_q;
+  assign waiting        = live && !cand_valid_q && !pause_active_q;
+  assign pause_last     = live && pause_active_q && (pause_left_q == KZ_PAUSE_W'(1)) &&
+                          (pause_insns_q == PAUSE_CNT_W'(1));
+  assign take_point     = elem_done || waiting || pause_last;
+  assign slot_pause_due = slot_valid_q && (slot_pauses_q != '0) && (pause_len_q != '0);
+  assign start_pause    = take_point && slot_pause_due;
+  assign take_elem      = take_point && slot_valid_q && !slot_pause_due &&
+                          (slot_kind_q == SLOT_ELEM);
+
+  // END and NO_END act only in a cycle without an op, so done_o always
+  // follows the last op or pausing cycle by one cycle.
+  assign finish_prog    = waiting && slot_valid_q && !slot_pause_due &&
+                          (slot_kind_q != SLOT_ELEM);
+  assign finish         = stopping || finish_prog;
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------
+  // Walker
+  // ---------------------------------------------------------------------------
+  // Runs ahead of issue one instruction per cycle. Pauses and loops are
+  // resolved here, and the walker stops only on an element or an end that
+  // finds the slot full.
+  kz_bg_e                       walk_bg_q;
+  logic                         walk_active_q;
+  logic       [PAUSE_CNT_W-1:0] walk_pauses_q;
+  logic                         slot_free;
+  logic       [   BG_SET_W-1:0] walk_bgs_above;
+  logic                         fill;
+  slot_kind_e                   fill_kind;
+  logic       [KZ_OP_IDX_W-1:0] fill_last_idx;
+  logic                         walk_stop;
+  logic                         walk_pause;
+  logic                         walk_jump;
+  logic                         walk_next;
+
+  assign slot_free      = !slot_valid_q || take_elem;
+  assign walk_bgs_above = bgs_above(bg_set_q, walk_bg_q);
+
+  always_comb begin
+    fill       = 1'b0;
+    fill_kind  = SLOT_ELEM;
+    walk_stop  = 1'b0;
+    walk_pause = 1'b0;
+    walk_jump  = 1'b0;
+    walk_next  = 1'b0;
+
+    if (live && walk_active_q) begin
+      if (past_end) begin
+        fill      = slot_free;
+        fill_kind = SLOT_NO_END;
+        walk_stop = slot_free;
+      end else begin
+        unique case (insn.kind)
+          KZ_INSN_ELEM: begin
+            fill      = slot_free;
+            walk_next = slot_free;
+          end
+          KZ_INSN_PAUSE: begin
+            walk_pause = 1'b1;
+            walk_next  = 1'b1;
+          end
+          KZ_INSN_LOOP: begin
+            walk_jump = (walk_bgs_above != '0);
+            walk_next = (walk_bgs_above == '0);
+          end
+          default: begin
+            fill      = slot_free;
+            fill_kind = SLOT_END;
+            walk_stop = slot_free;
+          end
+        endcase
+      end
+    end
+  end
+
+  // Counts outside 1 to 6 are clamped, so stray microcode cannot run an
+  // element without ops.
+  always_comb begin
+    if (insn.count == '0) begin
+      fill_last_idx = '0;
+    end else if (insn.count > KZ_OP_IDX_W'(KZ_OPS_PER_ELEM)) begin
+      fill_last_idx = KZ_OP_IDX_W'(MAX_OP_IDX);
+    end else begin
+      fill_last_idx = insn.count - KZ_OP_IDX_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_q          <= '0;
+      walk_bg_q     <= KZ_BGI_SOLID;
+      walk_active_q <= 1'b0;
+      walk_pauses_q <= '0;
+    end else if (start) begin
+      pc_q          <= '0;
+      walk_bg_q     <= first_bg(bg_set_i);
+      walk_active_q <= 1'b1;
+      walk_pauses_q <= '0;
+    end else if (finish || walk_stop) begin
+      walk_active_q <= 1'b0;
+    end else begin
+      if (walk_jump) begin
+        pc_q      <= {1'b0, insn[KZ_UCODE_ADDR_W-1:0]};
+        walk_bg_q <= first_bg(walk_bgs_above);
+      end else if (walk_next) begin
+        pc_q <= pc_q + PC_W'(1);
+      end
+
+      if (fill) begin
+        walk_pauses_q <= '0;
+      end else if (walk_pause) begin
+        walk_pauses_q <= walk_pauses_q + PAUSE_CNT_W'(1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q    <= 1'b0;
+      slot_kind_q     <= SLOT_ELEM;
+      slot_ops_q      <= '0;
+      slot_last_idx_q <= '0;
+      slot_down_q     <= 1'b0;
+      slot_addr_q     <= '0;
+      slot_bg_q       <= KZ_BGI_SOLID;
+      slot_pauses_q   <= '0;
+    end else if (start || finish) begin
+      slot_valid_q  <= 1'b0;
+      slot_pauses_q <= '0;
+    end else if (fill) begin
+      slot_valid_q    <= 1'b1;
+      slot_kind_q     <= fill_kind;
+      slot_ops_q      <= insn.ops;
+      slot_last_idx_q <= fill_last_idx;
+      slot_down_q     <= (insn.dir == KZ_DIR_DOWN);
+      slot_addr_q     <= pc_q[KZ_UCODE_ADDR_W-1:0];
+      slot_bg_q       <= walk_bg_q;
+      slot_pauses_q   <= walk_pauses_q;
+    end else if (take_elem) begin
+      slot_valid_q <= 1'b0;
+    end else if (start_pause) begin
+      slot_pauses_q <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pause timer
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pause_active_q <= 1'b0;
+      pause_left_q   <= '0;
+      pause_insns_q  <= '0;
+    end else if (start || finish) begin
+      pause_active_q <= 1'b0;
+    end else if (start_pause) begin
+      pause_active_q <= 1'b1;
+      pause_left_q   <= pause_len_q;
+      pause_insns_q  <= slot_pauses_q;
+    end else if (pause_active_q) begin
+      if (pause_left_q != KZ_PAUSE_W'(1)) begin
+        pause_left_q <= pause_left_q - KZ_PAUSE_W'(1);
+      end else if (pause_insns_q != PAUSE_CNT_W'(1)) begin
+        pause_left_q  <= pause_len_q;
+        pause_insns_q <= pause_insns_q - PAUSE_CNT_W'(1);
+      end else begin
+        pause_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Element and step counters
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q     <= 1'b0;
+      cand_uop_q       <= KZ_UOP_NONE;
+      cand_idx_q       <= '0;
+      cand_step_q      <= '0;
+      cand_last_op_q   <= 1'b0;
+      cand_last_step_q <= 1'b0;
+      elem_ops_q       <= '0;
+      elem_last_idx_q  <= '0;
+      elem_down_q      <= 1'b0;
+      elem_addr_q      <= '0;
+      elem_bg_q        <= KZ_BGI_SOLID;
+    end else if (start || finish) begin
+      cand_valid_q <= 1'b0;
+    end else if (take_elem) begin
+      cand_valid_q     <= 1'b1;
+      cand_uop_q       <= slot_ops_q[0];
+      cand_idx_q       <= '0;
+      cand_step_q      <= '0;
+      cand_last_op_q   <= (slot_last_idx_q == '0);
+      cand_last_step_q <= single_step_q;
+      elem_ops_q       <= slot_ops_q;
+      elem_last_idx_q  <= slot_last_idx_q;
+      elem_down_q      <= slot_down_q;
+      elem_addr_q      <= slot_addr_q;
+      elem_bg_q        <= slot_bg_q;
+    end else if (elem_done) begin
+      cand_valid_q <= 1'b0;
+    end else if (issue) begin
+      if (!cand_last_op_q) begin
+        cand_uop_q     <= elem_ops_q[cand_idx_q+KZ_OP_IDX_W'(1)];
+        cand_idx_q     <= cand_idx_q + KZ_OP_IDX_W'(1);
+        cand_last_op_q <= (cand_idx_q + KZ_OP_IDX_W'(1) == elem_last_idx_q);
+      end else begin
+        cand_uop_q       <= elem_ops_q[0];
+        cand_idx_q       <= '0;
+        cand_step_q      <= cand_step_q + KZ_STEP_W'(1);
+        cand_last_op_q   <= (elem_last_idx_q == '0);
+        cand_last_step_q <= (cand_step_q == step_penult_q);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue register
+  // ---------------------------------------------------------------------------
+  kz_op_t  op_q;
+  kz_ctx_t ctx_q;
+  logic    done_q;
+  logic    no_end_q;
+  logic    pausing_q;
+  logic    frozen_q;
+  kz_op_t  op_d;
+  kz_ctx_t ctx_d;
+
+  always_comb begin
+    op_d       = op_q;
+    op_d.valid = 1'b0;
+    ctx_d      = ctx_q;
+    if (issue) begin
+      op_d.valid = 1'b1;
+      op_d.write = cand_uop_q.write;
+      op_d.down  = elem_down_q;
+      op_d.bg    = elem_bg_q;
+      op_d.step  = cand_step_q;
+      if (cand_uop_q.write) begin
+        op_d.pol = {2{cand_uop_q.arg[2]}};
+        op_d.lanes = (cand_uop_q.arg[1:0] == 2'b11) ? KZ_LANES_ALL
+                                                     : kz_lanes_e'(cand_uop_q.arg[1:0]);
+      end else begin
+        op_d.pol   = {cand_uop_q.arg[1], cand_uop_q.arg[2]};
+        op_d.lanes = KZ_LANES_ALL;
+      end
+
+      ctx_d.session = session_q;
+      ctx_d.bg      = elem_bg_q;
+      ctx_d.elem    = elem_addr_q;
+      ctx_d.op_idx  = cand_idx_q;
+      ctx_d.uop     = cand_uop_q;
+      ctx_d.down    = elem_down_q;
+      ctx_d.step    = cand_step_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q     <= 1'b0;
+      op_q      <= '0;
+      ctx_q     <= '0;
+      done_q    <= 1'b0;
+      no_end_q  <= 1'b0;
+      pausing_q <= 1'b0;
+      frozen_q  <= 1'b0;
+    end else begin
+      run_q     <= start || (run_q && !finish);
+      op_q      <= op_d;
+      ctx_q     <= ctx_d;
+      done_q    <= finish;
+      no_end_q  <= finish_prog && (slot_kind_q == SLOT_NO_END);
+      pausing_q <= live && pause_active_q;
+      frozen_q  <= hold;
+    end
+  end
+
+  assign op_o      = op_q;
+  assign ctx_o     = ctx_q;
+  assign busy_o    = run_q || done_q;
+  assign done_o    = done_q;
+  assign no_end_o  = no_end_q;
+  assign pausing_o = pausing_q;
+  assign frozen_o  = frozen_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `KZ_ASSERT_NEVER(start_while_busy_a, start_i && run_q, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(ucode_write_busy_a, ucode_we_i && busy_o, clk_i, rst_ni)
+  `KZ_ASSERT(op_only_busy_a, op_o.valid |-> busy_o, clk_i, rst_ni)
+  `KZ_ASSERT(read_needs_credit_a, op_o.valid && !op_o.write |-> $past(credit_i), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(read_without_credit_a, issue && !cand_uop_q.write && !credit_i, clk_i, rst_ni)
+  `KZ_ASSERT(step_in_range_a, op_o.valid |-> (op_o.step & ~(step_penult_q + KZ_STEP_W'(1))) == '0,
+             clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(op_in_pause_a, op_o.valid && pausing_o, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(op_while_frozen_a, op_o.valid && frozen_o, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(frozen_in_pause_a, frozen_o && pausing_o, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(issue_in_pause_a, issue && pause_active_q, clk_i, rst_ni)
+  `KZ_ASSERT(no_end_with_done_a, no_end_o |-> done_o, clk_i, rst_ni)
+  `KZ_ASSERT(done_ends_run_a, done_o |-> !run_q, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(pause_count_wrap_a, walk_pause && walk_pauses_q == '1, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(take_empty_slot_a, take_elem && !slot_valid_q, clk_i, rst_ni)
+  `KZ_ASSERT_KNOWN(op_valid_known_a, op_o.valid, clk_i, rst_ni)
+  `KZ_ASSERT_KNOWN(busy_known_a, busy_o, clk_i, rst_ni)
+  `KZ_ASSERT_KNOWN(done_known_a, done_o, clk_i, rst_ni)
+
+endmodule
