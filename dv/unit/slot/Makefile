@@ -1,0 +1,44 @@
+# =============================================================================
+# Makefile : kz_slot unit testbench
+# =============================================================================
+
+ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD ?= $(ROOT)/build/unit_slot
+
+# -----------------------------------------------------------------------------
+# Sources
+# -----------------------------------------------------------------------------
+RTL := $(ROOT)/rtl/pkg/kz_pkg.sv \
+       $(ROOT)/rtl/common/kz_ram_1r1w.sv \
+       $(ROOT)/rtl/slot/kz_pattern.sv \
+       $(ROOT)/rtl/slot/kz_agen.sv \
+       $(ROOT)/rtl/slot/kz_wbr_in_cell.sv \
+       $(ROOT)/rtl/slot/kz_wbr_out_cell.sv \
+       $(ROOT)/rtl/slot/kz_wbr.sv \
+       $(ROOT)/rtl/slot/kz_collar.sv \
+       $(ROOT)/rtl/slot/kz_slot.sv
+
+TB  := $(ROOT)/dv/unit/slot/kz_slot_sram.sv \
+       $(ROOT)/dv/unit/slot/kz_slot_tb.sv
+
+VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j 2 \
+          -I$(ROOT)/rtl/common --top-module kz_slot_tb \
+          -CFLAGS -O1 --Mdir $(BUILD)/obj
+
+# -----------------------------------------------------------------------------
+# Targets
+# -----------------------------------------------------------------------------
+.PHONY: all run clean
+
+all: run
+
+$(BUILD)/obj/Vkz_slot_tb: $(RTL) $(TB)
+	mkdir -p $(BUILD)
+	verilator $(VFLAGS) $(ROOT)/rtl/lint/kz_top.vlt $(RTL) $(TB) > $(BUILD)/build.log 2>&1 \
+	  || (cat $(BUILD)/build.log; exit 1)
+
+run: $(BUILD)/obj/Vkz_slot_tb
+	$(BUILD)/obj/Vkz_slot_tb +verilator+seed+1
+
+clean:
+	rm -rf $(BUILD)

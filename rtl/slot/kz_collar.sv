@@ -1,0 +1,207 @@
+// =============================================================================
+// kz_collar.sv : read alignment, compare and fail buffer
+// =============================================================================
+
+module kz_collar
+  import kz_pkg::*;
+#(
+  parameter kz_mem_cfg_t CFG = KZ_DEFAULT_CFG[0]
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  input logic record_en_i,
+  input logic flush_i,
+  input logic grant_i,
+
+  // Expected-data descriptor from kz_agen (S3)
+  input logic         read_i,
+  input logic         raw_i,
+  input logic   [1:0] pol_i,
+  input kz_bg_e       bg_i,
+  input logic         row_i,
+  input logic         col_i,
+
+  // Output cells, S6 for latency 1 and S7 for latency 2
+  input logic [KZ_TDATA_W-1:0] rdata_i,
+
+  output logic                  fail_o,
+  output logic [KZ_TDATA_W-1:0] syndrome_o
+);
+
+  `include "kz_assert.svh"
+
+  localparam int unsigned MAX_LATENCY   = 2;
+  localparam int unsigned LATENCY       = 32'(CFG.read_latency);
+  localparam int unsigned WIDTH         = 32'(CFG.width);
+  localparam int unsigned TEST_W        = 32'(CFG.width) + 32'(CFG.spare_cols);
+  localparam int unsigned EXPECT_STAGES = KZ_CMP_CYCLE - 1 - KZ_AGEN_CYCLE;
+  localparam int unsigned PTR_W         = $clog2(KZ_PENDING_DEPTH);
+
+  localparam logic [KZ_TDATA_W-1:0] WIDTH_MASK = KZ_TDATA_W'((77'd1 << WIDTH) - 77'd1);
+  localparam logic [KZ_TDATA_W-1:0] TEST_MASK  = KZ_TDATA_W'((77'd1 << TEST_W) - 77'd1);
+
+  `KZ_ASSERT_INIT(a_latency, LATENCY >= 1 && LATENCY <= MAX_LATENCY)
+  `KZ_ASSERT_INIT(a_depth_pow2, KZ_PENDING_DEPTH == (1 << PTR_W))
+
+  // ---------------------------------------------------------------------------
+  // Expected-data pipeline (S4 to S7)
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic       read;
+    logic       raw;
+    logic [1:0] pol;
+    kz_bg_e     bg;
+    logic       row;
+    logic       col;
+  } expect_t;
+
+  expect_t [EXPECT_STAGES-1:0] expect_q;
+  expect_t                     compare;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_q <= '0;
+    end else begin
+      expect_q[0] <= '{
+          read: read_i,
+          raw: raw_i,
+          pol: pol_i,
+          bg: bg_i,
+          row: row_i,
+          col: col_i
+      };
+      for (int unsigned s = 1; s < EXPECT_STAGES; s++) begin
+        expect_q[s] <= expect_q[s-1];
+      end
+    end
+  end
+
+  assign compare = expect_q[EXPECT_STAGES-1];
+
+  // ---------------------------------------------------------------------------
+  // Read latency alignment
+  // ---------------------------------------------------------------------------
+  logic [KZ_TDATA_W-1:0] read_data;
+
+  if (LATENCY < MAX_LATENCY) begin : g_align
+    logic [KZ_TDATA_W-1:0] align_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        align_q <= '0;
+      end else begin
+        align_q <= rdata_i;
+      end
+    end
+
+    assign read_data = align_q;
+  end else begin : g_direct
+    assign read_data = rdata_i;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Compare (S7)
+  // ---------------------------------------------------------------------------
+  // Spare-column bits are only visible in raw mode, so without raw they are
+  // left out of the compare.
+  logic [KZ_TDATA_W-1:0] expected;
+  logic [KZ_TDATA_W-1:0] syndrome;
+  logic                  fail_d;
+  logic                  fail_q;
+
+  kz_pattern #(
+    .CFG(CFG)
+  ) u_pattern (
+    .bg_i  (compare.bg),
+    .pol_i (compare.pol),
+    .row_i (compare.row),
+    .col_i (compare.col),
+    .data_o(expected)
+  );
+
+  assign syndrome = (read_data ^ expected) & (compare.raw ? TEST_MASK : WIDTH_MASK);
+  assign fail_d   = compare.read && (syndrome != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_q <= 1'b0;
+    end else begin
+      fail_q <= fail_d;
+    end
+  end
+
+  assign fail_o = fail_q;
+
+  // ---------------------------------------------------------------------------
+  // Fail buffer
+  // ---------------------------------------------------------------------------
+  // The push happens at the edge that loads fail_q, so the entry is in the
+  // buffer by the time the fail bit leaves the collar.
+  logic                        push;
+  logic                        pop;
+  logic [           PTR_W-1:0] write_ptr_q;
+  logic [           PTR_W-1:0] read_ptr_q;
+  logic [KZ_PENDING_CNT_W-1:0] count_q;
+  logic [          TEST_W-1:0] head;
+  logic [      KZ_TDATA_W-1:0] syndrome_d;
+  logic [      KZ_TDATA_W-1:0] syndrome_q;
+
+  assign push = fail_d && record_en_i && !flush_i;
+  assign pop  = grant_i && !flush_i;
+
+  kz_ram_1r1w #(
+    .WIDTH(TEST_W),
+    .DEPTH(KZ_PENDING_DEPTH)
+  ) u_buffer (
+    .clk_i  (clk_i),
+    .we_i   (push),
+    .waddr_i(write_ptr_q),
+    .wdata_i(syndrome[TEST_W-1:0]),
+    .raddr_i(read_ptr_q),
+    .rdata_o(head)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      count_q     <= '0;
+    end else if (flush_i) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      count_q     <= '0;
+    end else begin
+      write_ptr_q <= write_ptr_q + PTR_W'(push);
+      read_ptr_q  <= read_ptr_q + PTR_W'(pop);
+      count_q     <= count_q + KZ_PENDING_CNT_W'(push) - KZ_PENDING_CNT_W'(pop);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Granted syndrome
+  // ---------------------------------------------------------------------------
+  assign syndrome_d = grant_i ? KZ_TDATA_W'(head) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      syndrome_q <= '0;
+    end else begin
+      syndrome_q <= syndrome_d;
+    end
+  end
+
+  assign syndrome_o = syndrome_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `KZ_ASSERT_KNOWN(a_grant_known, grant_i, clk_i, rst_ni)
+  `KZ_ASSERT_KNOWN(a_fail_known, fail_q, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_push_full, push && !pop && (count_q == KZ_PENDING_CNT_W'(KZ_PENDING_DEPTH)),
+                   clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_grant_empty, grant_i && (count_q == '0), clk_i, rst_ni)
+  `KZ_ASSERT(a_syndrome_idle, $past(grant_i) || (syndrome_o == '0), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_count_range, count_q > KZ_PENDING_CNT_W'(KZ_PENDING_DEPTH), clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,160 @@
+// =============================================================================
+// kz_slot.sv : test slot of one memory
+// =============================================================================
+
+module kz_slot
+  import kz_pkg::*;
+#(
+  parameter kz_mem_cfg_t CFG = KZ_DEFAULT_CFG[0]
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Broadcast bus
+  input  kz_op_t                       op_i,
+  // Session membership arrives as testing_i, so the session fields are unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  kz_run_cfg_t                  run_cfg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                         flush_i,
+  input  logic                         grant_i,
+  output logic                         fail_o,
+  output logic        [KZ_TDATA_W-1:0] syndrome_o,
+
+  // Ownership
+  input logic ready_i,
+  input logic owned_i,
+  input logic testing_i,
+
+  // System side
+  input  kz_sys_req_t                 sys_req_i,
+  output logic        [KZ_DATA_W-1:0] sys_rdata_o,
+  output logic                        lock_o,
+
+  // Memory pins
+  output kz_mem_req_t                  mem_req_o,
+  input  logic        [KZ_TDATA_W-1:0] mem_rdata_i,
+
+  // Boundary register serial chain
+  input  logic wbr_si_i,
+  output logic wbr_so_o,
+  input  logic wbr_shift_i,
+  input  logic wbr_capture_i,
+  // The compact cells have no update stage. The port is kept for the memory
+  // access of WS_INTEST_RING, which is not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic wbr_update_i
+  /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  `include "kz_assert.svh"
+
+  localparam int unsigned          APPLY_DELAY = KZ_MEM_CYCLE - KZ_BUS_STAGES;
+  localparam logic [KZ_DATA_W-1:0] WIDTH_MASK  = KZ_DATA_W'((73'd1 << CFG.width) - 73'd1);
+
+  // ---------------------------------------------------------------------------
+  // Mode levels
+  // ---------------------------------------------------------------------------
+  // testing_i is delayed to the cycle in which the input cells drive the pins,
+  // so an op accepted while testing_i was high always reaches the memory and
+  // stale cell contents never do.
+  logic                   functional;
+  logic                   apply;
+  logic [APPLY_DELAY-1:0] testing_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      testing_q <= '0;
+    end else begin
+      testing_q <= {testing_q[APPLY_DELAY-2:0], testing_i};
+    end
+  end
+
+  assign functional = ready_i && !owned_i;
+  assign apply      = ready_i && testing_q[APPLY_DELAY-1];
+  assign lock_o     = !ready_i || owned_i;
+
+  // ---------------------------------------------------------------------------
+  // Address and data generation (S3)
+  // ---------------------------------------------------------------------------
+  kz_mem_req_t       test_req;
+  logic              read;
+  logic        [1:0] pol;
+  kz_bg_e            bg;
+  logic              row;
+  logic              col;
+
+  kz_agen #(
+    .CFG(CFG)
+  ) u_agen (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .op_i          (op_i),
+    .order_i       (run_cfg_i.order),
+    .spare_region_i(run_cfg_i.spare_region),
+    .raw_i         (run_cfg_i.raw),
+    .testing_i     (testing_i),
+    .req_o         (test_req),
+    .read_o        (read),
+    .pol_o         (pol),
+    .bg_o          (bg),
+    .row_o         (row),
+    .col_o         (col)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Boundary register (S4 and S7)
+  // ---------------------------------------------------------------------------
+  logic [KZ_TDATA_W-1:0] test_rdata;
+
+  kz_wbr #(
+    .CFG(CFG)
+  ) u_wbr (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .functional_i(functional),
+    .apply_i     (apply),
+    .parallel_i  (owned_i),
+    .shift_i     (wbr_shift_i),
+    .capture_i   (wbr_capture_i),
+    .si_i        (wbr_si_i),
+    .so_o        (wbr_so_o),
+    .sys_req_i   (sys_req_i),
+    .sys_rdata_o (sys_rdata_o),
+    .test_req_i  (test_req),
+    .test_rdata_o(test_rdata),
+    .mem_req_o   (mem_req_o),
+    .mem_rdata_i (mem_rdata_i)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Collar (S8)
+  // ---------------------------------------------------------------------------
+  kz_collar #(
+    .CFG(CFG)
+  ) u_collar (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .record_en_i(run_cfg_i.record_en),
+    .flush_i    (flush_i),
+    .grant_i    (grant_i),
+    .read_i     (read),
+    .raw_i      (test_req.raw),
+    .pol_i      (pol),
+    .bg_i       (bg),
+    .row_i      (row),
+    .col_i      (col),
+    .rdata_i    (test_rdata),
+    .fail_o     (fail_o),
+    .syndrome_o (syndrome_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `KZ_ASSERT_NEVER(a_testing_unowned, testing_i && !owned_i, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_locked_access, !functional && !apply && mem_req_o.ce, clk_i, rst_ni)
+  `KZ_ASSERT(a_functional_rdata, !functional || (sys_rdata_o == (mem_rdata_i[KZ_DATA_W-1:0]
+             & WIDTH_MASK)), clk_i, rst_ni)
+
+endmodule
