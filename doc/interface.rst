@@ -67,8 +67,10 @@ Reset                      Effect
 ``wrstn_i`` alone          The WIR returns to WS_BYPASS and every WSP
                            register clears, including the KZ_SETUP update
                            stage. A run in progress continues and its
-                           results stay readable. No command is produced by
-                           the reset. A record that was prefetched but not
+                           results stay readable. The status snapshot keeps
+                           refreshing through the reset, so the first
+                           capture after it shows the current state. No
+                           command is produced by the reset. A record that was prefetched but not
                            confirmed is offered again, with the same
                            sequence number.
 =========================  ==================================================

@@ -44,6 +44,7 @@ module kz_wsp
   logic wrck_crossing_rst_n;
   logic clk_rst_n;
   logic clk_crossing_rst_n;
+  logic wrck_status_rst_n;
 
   assign both_rst_n = rst_ni && wrstn_i;
 
@@ -57,6 +58,14 @@ module kz_wsp
       .clk_i (wrck_i),
       .rst_ni(both_rst_n),
       .rst_no(wrck_crossing_rst_n)
+  );
+
+  // The status mailbox only follows rst_ni, so a capture right after a wrapper
+  // reset still returns the last snapshot instead of zeros.
+  kz_rst_sync u_wrck_status_rst_sync (
+      .clk_i (wrck_i),
+      .rst_ni(rst_ni),
+      .rst_no(wrck_status_rst_n)
   );
 
   kz_rst_sync u_clk_rst_sync (
@@ -134,10 +143,10 @@ module kz_wsp
   // ---------------------------------------------------------------------------
   kz_wsp_mailbox u_mailbox (
       .clk_i      (clk_i),
-      .clk_rst_ni (clk_crossing_rst_n),
+      .clk_rst_ni (clk_rst_n),
       .status_i   (status_i),
       .wrck_i     (wrck_i),
-      .wrck_rst_ni(wrck_crossing_rst_n),
+      .wrck_rst_ni(wrck_status_rst_n),
       .status_o   (status_hold)
   );
 

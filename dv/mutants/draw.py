@@ -1,0 +1,199 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw.py : draw one-line RTL faults into the mutant table
+# =============================================================================
+"""Append one-line faults on the logic lines of a unit to the mutant table."""
+
+import argparse
+import hashlib
+import random
+import re
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
+
+# -----------------------------------------------------------------------------
+# Line filter
+# -----------------------------------------------------------------------------
+SKIP_START = re.compile(
+    r"^(//|`|\.|\(|\)|input\b|output\b|inout\b|logic\b|wire\b|bit\b|int\b|integer\b|"
+    r"localparam\b|parameter\b|typedef\b|import\b|module\b|endmodule\b|function\b|"
+    r"endfunction\b|task\b|endtask\b|package\b|endpackage\b|genvar\b|always_ff\b|"
+    r"always_comb\b|always_latch\b|begin\b|end\b|endcase\b|endgenerate\b|generate\b|"
+    r"default\b|else\s*(begin)?$|initial\b|for\b|while\b|\$)")
+DECLARATION = re.compile(r"^[\w:]+(\s*\[[^\]]*\])*\s+\w+(\s*\[[^\]]*\])*\s*[,;]$")
+RESET_BRANCH = re.compile(r"^if\s*\(\s*!\s*rst_n\w*\s*\)")
+CONTROL = re.compile(
+    r"\bif\s*\(|\bcase\s*\(|\?|\w+_q\s*<=|"
+    r"\b\w*(_en|enable|valid|_we|ready|start|stop|abort|credit|grant|push|pop|busy|done)\w*\s*<?=[^=]")
+
+
+def expression_start(code):
+    """Offset where the right-hand side or condition of a line begins."""
+    match = re.match(r"^(assign\s+)?[\w.\[\]:'+\-\s]+?(<=|=)(?!=)", code)
+    if match and not re.match(r"^(if|else|case|for)\b", code):
+        return match.end()
+    return 0
+
+
+# -----------------------------------------------------------------------------
+# Fault operators
+# -----------------------------------------------------------------------------
+# Each entry is (name, pattern, replacement) on the expression part of a line.
+OPERATORS = [
+    ("eq-ne", r"==", "!="),
+    ("ne-eq", r"!=", "=="),
+    ("and-or", r"&&", "||"),
+    ("or-and", r"\|\|", "&&"),
+    ("lt-le", r"(?<![<=!>])<(?![<=])", "<="),
+    ("le-lt", r"(?<![<=!>])<=", "<"),
+    ("gt-ge", r"(?<![>=\-])>(?![>=])", ">="),
+    ("ge-gt", r"(?<![>=])>=", ">"),
+    ("plus-minus", r"\+\s*(?=(1'b1|1|'1)\b)", "- "),
+    ("minus-plus", r"-\s*(?=(1'b1|1|'1)\b)", "+ "),
+    ("bit-and-or", r"(?<=\s)&(?=\s)", "|"),
+    ("bit-or-and", r"(?<=\s)\|(?=\s)", "&"),
+    ("zero-one", r"1'b0", "1'b1"),
+    ("one-zero", r"1'b1", "1'b0"),
+]
+
+
+def matching_paren(text, start):
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
+    return -1
+
+
+def faults(code):
+    """Every mutated version of one stripped code line."""
+    result = []
+    start = expression_start(code)
+    for name, pattern, replacement in OPERATORS:
+        for match in re.finditer(pattern, code[start:]):
+            begin = start + match.start()
+            end = start + match.end()
+            result.append((name, code[:begin] + replacement + code[end:]))
+
+    match = re.search(r"\bif\s*\(", code)
+    if match:
+        close = matching_paren(code, match.end() - 1)
+        if close > 0:
+            condition = code[match.end():close]
+            result.append(("if-negate", code[:match.end()] + "!(" + condition + ")" +
+                           code[close:]))
+
+    match = re.match(r"^(\w+)_q(\s*<=\s*)\1_d\s*;", code)
+    if match:
+        result.append(("hold", f"{match.group(1)}_q{match.group(2)}{match.group(1)}_q;"))
+    return result
+
+
+def candidates(files):
+    """Logic lines of the unit as (file, number, code, is_control)."""
+    lines = []
+    for path in files:
+        relative = Path(path).resolve().relative_to(ROOT).as_posix()
+        in_reset = False
+        for number, text in enumerate(Path(path).read_text().splitlines(), start=1):
+            code = text.split("//")[0].strip()
+
+            # Reset values are left alone
+            if RESET_BRANCH.match(code):
+                in_reset = True
+                continue
+            if in_reset:
+                in_reset = not code.startswith("end")
+                continue
+
+            if not code or SKIP_START.match(code) or DECLARATION.match(code):
+                continue
+            if "\t" in code or not faults(code):
+                continue
+            lines.append((relative, number, code, bool(CONTROL.search(code))))
+    return lines
+
+
+# -----------------------------------------------------------------------------
+# Table
+# -----------------------------------------------------------------------------
+def read_table(table):
+    rows = []
+    for text in table.read_text().splitlines():
+        if text.startswith("#") or not text.strip() or text.startswith("id\t"):
+            continue
+        rows.append(dict(zip(COLUMNS, text.split("\t"))))
+    return rows
+
+
+def shuffled(items, seed):
+    """Order items with shuf, its random source a stream fixed by the seed."""
+    if not items:
+        return []
+    stream = b"".join(hashlib.sha256(f"{seed}:{block}".encode()).digest()
+                      for block in range(4096))
+    with tempfile.NamedTemporaryFile() as source:
+        source.write(stream)
+        source.flush()
+        order = subprocess.run(["shuf", f"--random-source={source.name}"],
+                               input="\n".join(str(i) for i in range(len(items))) + "\n",
+                               capture_output=True, text=True, check=True).stdout.split()
+    return [items[int(index)] for index in order]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("unit")
+    parser.add_argument("count", type=int)
+    parser.add_argument("files", nargs="+")
+    parser.add_argument("--test", help="unit/<name> or a test name of dv/tests/top.list")
+    parser.add_argument("--seed", help="defaults to the unit name")
+    parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants" / "mutants.tsv")
+    args = parser.parse_args()
+
+    test = args.test or f"unit/{args.unit}"
+    seed = args.seed or args.unit
+    if test.startswith("unit/") and not (ROOT / "dv" / test / "Makefile").exists():
+        sys.exit(f"draw: no testbench dv/{test}, give --test")
+
+    if not args.table.exists():
+        sys.exit(f"draw: {args.table} is missing")
+    rows = read_table(args.table)
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = [line for line in candidates(args.files) if (line[0], str(line[1])) not in taken]
+    control = shuffled([line for line in pool if line[3]], f"{seed}:control")
+    other = shuffled([line for line in pool if not line[3]], f"{seed}:other")
+
+    # Half from control logic, the rest from the other lines
+    control_count = min((args.count + 1) // 2, len(control))
+    other_count = min(args.count - control_count, len(other))
+    control_count = min(args.count - other_count, len(control))
+    picked = control[:control_count] + other[:other_count]
+    if len(picked) < args.count:
+        print(f"draw: only {len(picked)} lines available", file=sys.stderr)
+
+    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    new_rows = []
+    for file, number, code, _ in picked:
+        chooser = random.Random(f"{seed}:{file}:{number}")
+        _, mutated = chooser.choice(faults(code))
+        new_rows.append([f"M{next_id:03d}", args.unit, file, str(number), code, mutated, test])
+        next_id += 1
+
+    with args.table.open("a") as table:
+        for row in new_rows:
+            table.write("\t".join(row) + "\n")
+            print("\t".join(row))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,43 @@
+// =============================================================================
+// kz_top.f : shipped source list of the Konstanz-MBIST instance
+// =============================================================================
+
++incdir+rtl/common
+
+// -----------------------------------------------------------------------------
+// Package and wrappers
+// -----------------------------------------------------------------------------
+rtl/pkg/kz_pkg.sv
+rtl/common/kz_sync.sv
+rtl/common/kz_rst_sync.sv
+rtl/common/kz_clk_mux.sv
+rtl/common/kz_ram_1r1w.sv
+
+// -----------------------------------------------------------------------------
+// Units
+// -----------------------------------------------------------------------------
+rtl/wsp/kz_wsp.sv
+rtl/wsp/kz_wsp_cmd.sv
+rtl/wsp/kz_wsp_mailbox.sv
+rtl/wsp/kz_wsp_prefetch.sv
+rtl/wsp/kz_wsp_regs.sv
+rtl/sched/kz_sched.sv
+rtl/seq/kz_seq.sv
+rtl/seq/kz_seq_rom.sv
+rtl/bus/kz_bus.sv
+rtl/diag/kz_diag.sv
+rtl/diag/kz_diag_intake.sv
+rtl/diag/kz_diag_queue.sv
+rtl/diag/kz_diag_record.sv
+rtl/slot/kz_agen.sv
+rtl/slot/kz_collar.sv
+rtl/slot/kz_pattern.sv
+rtl/slot/kz_slot.sv
+rtl/slot/kz_wbr.sv
+rtl/slot/kz_wbr_in_cell.sv
+rtl/slot/kz_wbr_out_cell.sv
+
+// -----------------------------------------------------------------------------
+// Top level
+// -----------------------------------------------------------------------------
+rtl/top/kz_top.sv

@@ -1,0 +1,441 @@
+// =============================================================================
+// kz_sched.sv : run control, start checks, ownership and status
+// =============================================================================
+
+`include "kz_assert.svh"
+
+module kz_sched
+  import kz_pkg::*;
+#(
+    parameter kz_cluster_cfg_t MEM_CFG      = KZ_DEFAULT_CFG,
+    parameter int unsigned     POWER_BUDGET = KZ_DEFAULT_BUDGET
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Commands from the wrapper serial port
+    input logic                            wsp_cmd_valid_i,
+    input kz_cmd_e                         wsp_cmd_i,
+    input kz_setup_t                       wsp_setup_i,
+    input logic                            wsp_ucode_we_i,
+    input logic      [KZ_UCODE_ADDR_W-1:0] wsp_ucode_addr_i,
+    input logic      [     KZ_UCODE_W-1:0] wsp_ucode_data_i,
+    input logic                            wir_extest_i,
+    input logic                            wir_intest_ring_i,
+    input logic                            wbr_on_clk_i,
+    input logic                            ready_i,
+
+    // Sequencer
+    output logic                       seq_start_o,
+    output logic [       KZ_ALG_W-1:0] seq_alg_o,
+    output logic [                3:0] seq_bg_set_o,
+    output logic [     KZ_PAUSE_W-1:0] seq_pause_cycles_o,
+    output logic [      KZ_LOG2_W-1:0] seq_depth_log2_o,
+    output logic                       seq_abort_o,
+    output logic                       seq_ucode_we_o,
+    output logic [KZ_UCODE_ADDR_W-1:0] seq_ucode_addr_o,
+    output logic [     KZ_UCODE_W-1:0] seq_ucode_data_o,
+    input  logic                       seq_busy_i,
+    input  logic                       seq_done_i,
+    input  logic                       seq_no_end_i,
+
+    // Run configuration
+    output kz_run_cfg_t run_cfg_o,
+    output kz_setup_t   run_setup_o,
+
+    // Diagnosis
+    output logic            diag_start_o,
+    output logic            diag_session_start_o,
+    output logic            diag_abort_o,
+    input  logic            diag_idle_i,
+    input  kz_diag_status_t diag_status_i,
+
+    // Memory ownership and status
+    output logic       [KZ_NUM_MEMS-1:0] owned_o,
+    output logic       [KZ_NUM_MEMS-1:0] testing_o,
+    output kz_status_t                   status_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Run state
+  // ---------------------------------------------------------------------------
+  // A RUN accepted in cycle 0 raises diag_start_o in cycle 1 (PLAN, while the
+  // session depth is computed) and seq_start_o in cycle 2, so kz_diag is
+  // cleared before the first op. RUN waits for the sequencer and DRAIN for
+  // the fail pipeline.
+  typedef enum logic [1:0] {
+    SCHED_IDLE  = 2'd0,
+    SCHED_PLAN  = 2'd1,
+    SCHED_RUN   = 2'd2,
+    SCHED_DRAIN = 2'd3
+  } sched_state_e;
+
+  // The sequencer reports done one cycle after its last op, and a final write
+  // is then still in the forward pipeline. The drain lasts at least
+  // DRAIN_SKIP cycles, so ownership and testing_o hold until that write has
+  // reached the memory pins.
+  localparam int unsigned DRAIN_SKIP = KZ_MEM_CYCLE - 1;
+  localparam int unsigned DRAIN_SKIP_W = $clog2(DRAIN_SKIP + 1);
+  localparam int unsigned DEPTH_LEVELS = $clog2(KZ_NUM_MEMS);
+
+  sched_state_e                       state_q;
+  sched_state_e                       state_d;
+  logic         [   DRAIN_SKIP_W-1:0] skip_q;
+  logic         [   DRAIN_SKIP_W-1:0] skip_d;
+  kz_setup_t                          setup_q;
+  kz_setup_t                          setup_d;
+  kz_run_cfg_t                        run_cfg_q;
+  kz_run_cfg_t                        run_cfg_d;
+  logic         [      KZ_LOG2_W-1:0] depth_log2_q;
+  logic         [      KZ_LOG2_W-1:0] depth_log2_d;
+  logic                               seq_start_q;
+  logic                               seq_start_d;
+  logic                               seq_abort_q;
+  logic                               seq_abort_d;
+  logic                               diag_start_q;
+  logic                               diag_start_d;
+  logic                               diag_abort_q;
+  logic                               diag_abort_d;
+  logic                               ucode_we_q;
+  logic         [KZ_UCODE_ADDR_W-1:0] ucode_addr_q;
+  logic         [     KZ_UCODE_W-1:0] ucode_data_q;
+  logic         [    KZ_NUM_MEMS-1:0] owned_q;
+  logic         [    KZ_NUM_MEMS-1:0] owned_d;
+  logic         [    KZ_NUM_MEMS-1:0] testing_q;
+  logic         [    KZ_NUM_MEMS-1:0] testing_d;
+  logic                               release_pending_q;
+  logic                               release_pending_d;
+  logic                               done_q;
+  logic                               done_d;
+  logic                               go_q;
+  logic                               go_d;
+  logic                               aborted_q;
+  logic                               aborted_d;
+  logic         [       KZ_ERR_W-1:0] errors_q;
+  logic         [       KZ_ERR_W-1:0] errors_d;
+  logic         [     KZ_CYCLE_W-1:0] run_cycles_q;
+  logic         [     KZ_CYCLE_W-1:0] run_cycles_d;
+  logic                               serial_q;
+  logic                               saturated_q;
+  logic                               ready_q;
+  logic                               wbr_on_wrck_q;
+
+  // ---------------------------------------------------------------------------
+  // Command decode
+  // ---------------------------------------------------------------------------
+  logic                               busy;
+  logic                               serial_mode;
+  logic                               serial_rise;
+  logic                               run_request;
+  logic                               abort_request;
+  logic                               release_request;
+  logic                               repair_request;
+  logic                               clear_request;
+  logic                               refuse_busy;
+  logic                               refuse_mask;
+  logic                               refuse_alg;
+  logic                               refuse_not_ready;
+  logic                               accept;
+  logic                               abort_run;
+  logic                               seq_finished;
+  logic                               run_end;
+  logic                               release_apply;
+  logic                               fail_seen;
+  logic         [       KZ_ERR_W-1:0] errors_set;
+
+  assign busy = (state_q != SCHED_IDLE);
+  assign serial_mode = wir_extest_i | wir_intest_ring_i;
+  assign serial_rise = serial_mode & ~serial_q;
+
+  assign run_request = wsp_cmd_valid_i & (wsp_cmd_i == KZ_CMD_RUN);
+  assign abort_request = wsp_cmd_valid_i & (wsp_cmd_i == KZ_CMD_ABORT);
+  assign release_request = wsp_cmd_valid_i & (wsp_cmd_i inside {KZ_CMD_RELEASE, KZ_CMD_BYPASS});
+  assign repair_request = wsp_cmd_valid_i & (wsp_cmd_i == KZ_CMD_SOFT_REPAIR);
+  assign clear_request = wsp_cmd_valid_i & (wsp_cmd_i == KZ_CMD_CLEAR);
+
+  // Start checks
+  assign refuse_busy = busy;
+  assign refuse_mask = (wsp_setup_i.mem_mask == '0);
+  assign refuse_alg = (wsp_setup_i.alg >= KZ_ALG_W'(KZ_NUM_ALGS));
+  assign refuse_not_ready = ~ready_i | ~wbr_on_clk_i | serial_mode;
+
+  assign accept = run_request & ~refuse_busy & ~refuse_mask & ~refuse_alg & ~refuse_not_ready;
+  assign abort_run = busy & (abort_request | serial_rise | seq_no_end_i);
+
+  // ---------------------------------------------------------------------------
+  // Session depth
+  // ---------------------------------------------------------------------------
+  // Largest visited depth over the mask, taken from the latched setup in the
+  // PLAN cycle. A memory without spare rows is idle in a spare-region run and
+  // does not widen the session.
+  for (genvar level = 0; level <= DEPTH_LEVELS; level++) begin : g_depth
+    logic [KZ_LOG2_W-1:0] node[KZ_NUM_MEMS>>level];
+
+    if (level == 0) begin : g_leaf
+      for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_mem
+        localparam logic [KZ_LOG2_W-1:0] MAIN_LOG2 = kz_visit_log2(MEM_CFG[m], 1'b0);
+        localparam logic [KZ_LOG2_W-1:0] SPARE_LOG2 = kz_visit_log2(MEM_CFG[m], 1'b1);
+        localparam logic SPARE_USED = (MEM_CFG[m].spare_rows != '0);
+
+        logic [KZ_LOG2_W-1:0] visit_log2;
+
+        assign visit_log2 = !setup_q.spare_region ? MAIN_LOG2 : SPARE_USED ? SPARE_LOG2 : '0;
+        assign node[m]    = setup_q.mem_mask[m] ? visit_log2 : '0;
+      end
+    end else begin : g_max
+      for (genvar n = 0; n < (KZ_NUM_MEMS >> level); n++) begin : g_node
+        logic [KZ_LOG2_W-1:0] left;
+        logic [KZ_LOG2_W-1:0] right;
+
+        assign left    = g_depth[level-1].node[2*n];
+        assign right   = g_depth[level-1].node[2*n+1];
+        assign node[n] = (left > right) ? left : right;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Run control
+  // ---------------------------------------------------------------------------
+  assign seq_finished = (skip_q == '0) & ~seq_busy_i & diag_idle_i;
+  assign run_end      = (state_q == SCHED_DRAIN) & seq_finished;
+
+  always_comb begin
+    state_d      = state_q;
+    skip_d       = skip_q;
+    setup_d      = setup_q;
+    run_cfg_d    = run_cfg_q;
+    depth_log2_d = depth_log2_q;
+    seq_start_d  = 1'b0;
+    seq_abort_d  = 1'b0;
+    diag_start_d = 1'b0;
+    diag_abort_d = abort_run;
+
+    unique case (state_q)
+      SCHED_IDLE: begin
+        if (accept) begin
+          state_d                = SCHED_PLAN;
+          setup_d                = wsp_setup_i;
+          run_cfg_d.order        = wsp_setup_i.order;
+          run_cfg_d.raw          = wsp_setup_i.raw;
+          run_cfg_d.spare_region = wsp_setup_i.spare_region;
+          run_cfg_d.record_en    = wsp_setup_i.record_en;
+          run_cfg_d.session_mask = wsp_setup_i.mem_mask;
+          run_cfg_d.session      = '0;
+          diag_start_d           = 1'b1;
+        end
+      end
+
+      // An abort this early never reaches the sequencer, which has not
+      // started yet, so the run drops straight into the drain.
+      SCHED_PLAN: begin
+        depth_log2_d = g_depth[DEPTH_LEVELS].node[0];
+        skip_d       = DRAIN_SKIP_W'(DRAIN_SKIP);
+        if (abort_run) begin
+          state_d = SCHED_DRAIN;
+        end else begin
+          state_d     = SCHED_RUN;
+          seq_start_d = 1'b1;
+        end
+      end
+
+      SCHED_RUN: begin
+        seq_abort_d = abort_run & ~seq_done_i;
+        if (seq_done_i) begin
+          state_d = SCHED_DRAIN;
+        end
+      end
+
+      SCHED_DRAIN: begin
+        if (skip_q != '0) begin
+          skip_d = skip_q - 1'b1;
+        end
+        if (seq_finished) begin
+          state_d = SCHED_IDLE;
+        end
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ownership
+  // ---------------------------------------------------------------------------
+  assign release_apply     = (release_request | release_pending_q) & (~busy | run_end);
+  assign release_pending_d = (release_request | release_pending_q) & busy & ~run_end;
+
+  always_comb begin
+    owned_d = owned_q;
+    if (accept) begin
+      owned_d = owned_q | wsp_setup_i.mem_mask;
+    end else if (release_apply) begin
+      owned_d = '0;
+    end
+  end
+
+  assign testing_d = (state_d == SCHED_IDLE) ? '0 : run_cfg_d.session_mask;
+
+  // ---------------------------------------------------------------------------
+  // Run result
+  // ---------------------------------------------------------------------------
+  assign fail_seen = |(diag_status_i.fail_mask & run_cfg_q.session_mask);
+
+  always_comb begin
+    done_d       = done_q;
+    go_d         = go_q;
+    aborted_d    = aborted_q | abort_run;
+    run_cycles_d = run_cycles_q;
+
+    if (accept) begin
+      done_d       = 1'b0;
+      go_d         = 1'b0;
+      aborted_d    = 1'b0;
+      run_cycles_d = KZ_CYCLE_W'(1'b1);
+    end else if (busy && run_cycles_q != '1) begin
+      run_cycles_d = run_cycles_q + 1'b1;
+    end
+
+    if (run_end) begin
+      done_d = 1'b1;
+      go_d   = ~fail_seen & ~aborted_d & ~diag_status_i.stopped;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sticky errors
+  // ---------------------------------------------------------------------------
+  // The saturation flag is taken on its rising edge, so a clear still takes
+  // effect while a counter holds its maximum.
+  always_comb begin
+    errors_set                         = '0;
+    errors_set[KZ_ERR_START_BUSY]      = run_request & refuse_busy;
+    errors_set[KZ_ERR_START_MASK]      = run_request & refuse_mask;
+    errors_set[KZ_ERR_START_ALG]       = run_request & refuse_alg;
+    errors_set[KZ_ERR_START_NOT_READY] = run_request & refuse_not_ready;
+    errors_set[KZ_ERR_UCODE_BUSY]      = wsp_ucode_we_i & busy;
+    errors_set[KZ_ERR_NO_END]          = busy & seq_no_end_i;
+    errors_set[KZ_ERR_SERIAL_ABORT]    = busy & serial_rise;
+    errors_set[KZ_ERR_SATURATED]       = diag_status_i.saturated & ~saturated_q;
+    errors_set[KZ_ERR_REPAIR_REFUSED]  = repair_request;
+  end
+
+  assign errors_d = (clear_request ? '0 : errors_q) | errors_set;
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q           <= SCHED_IDLE;
+      skip_q            <= '0;
+      setup_q           <= '0;
+      run_cfg_q         <= '0;
+      depth_log2_q      <= '0;
+      seq_start_q       <= 1'b0;
+      seq_abort_q       <= 1'b0;
+      diag_start_q      <= 1'b0;
+      diag_abort_q      <= 1'b0;
+      ucode_we_q        <= 1'b0;
+      ucode_addr_q      <= '0;
+      ucode_data_q      <= '0;
+      owned_q           <= '0;
+      testing_q         <= '0;
+      release_pending_q <= 1'b0;
+      done_q            <= 1'b0;
+      go_q              <= 1'b0;
+      aborted_q         <= 1'b0;
+      errors_q          <= '0;
+      run_cycles_q      <= '0;
+      serial_q          <= 1'b0;
+      saturated_q       <= 1'b0;
+      ready_q           <= 1'b0;
+      wbr_on_wrck_q     <= 1'b0;
+    end else begin
+      state_q           <= state_d;
+      skip_q            <= skip_d;
+      setup_q           <= setup_d;
+      run_cfg_q         <= run_cfg_d;
+      depth_log2_q      <= depth_log2_d;
+      seq_start_q       <= seq_start_d;
+      seq_abort_q       <= seq_abort_d;
+      diag_start_q      <= diag_start_d;
+      diag_abort_q      <= diag_abort_d;
+      ucode_we_q        <= wsp_ucode_we_i & ~busy;
+      ucode_addr_q      <= wsp_ucode_addr_i;
+      ucode_data_q      <= wsp_ucode_data_i;
+      owned_q           <= owned_d;
+      testing_q         <= testing_d;
+      release_pending_q <= release_pending_d;
+      done_q            <= done_d;
+      go_q              <= go_d;
+      aborted_q         <= aborted_d;
+      errors_q          <= errors_d;
+      run_cycles_q      <= run_cycles_d;
+      serial_q          <= serial_mode;
+      saturated_q       <= diag_status_i.saturated;
+      ready_q           <= ready_i;
+      wbr_on_wrck_q     <= ~wbr_on_clk_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign seq_start_o          = seq_start_q;
+  assign seq_alg_o            = setup_q.alg;
+  assign seq_bg_set_o         = setup_q.bg_set;
+  assign seq_pause_cycles_o   = setup_q.pause_cycles;
+  assign seq_depth_log2_o     = depth_log2_q;
+  assign seq_abort_o          = seq_abort_q;
+  assign seq_ucode_we_o       = ucode_we_q;
+  assign seq_ucode_addr_o     = ucode_addr_q;
+  assign seq_ucode_data_o     = ucode_data_q;
+  assign run_cfg_o            = run_cfg_q;
+  assign run_setup_o          = setup_q;
+  assign diag_start_o         = diag_start_q;
+  assign diag_session_start_o = diag_start_q;
+  assign diag_abort_o         = diag_abort_q;
+  assign owned_o              = owned_q;
+  assign testing_o            = testing_q;
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+  // Diagnosis fields are taken straight from the kz_diag registers to avoid
+  // a second copy of the fail counters.
+  always_comb begin
+    status_o                 = '0;
+    status_o.busy            = busy;
+    status_o.done            = done_q;
+    status_o.go              = go_q;
+    status_o.records_waiting = (diag_status_i.record_count != '0);
+    status_o.frozen          = diag_status_i.frozen;
+    status_o.stopped         = diag_status_i.stopped;
+    status_o.aborted         = aborted_q;
+    status_o.ready           = ready_q;
+    status_o.wbr_on_wrck     = wbr_on_wrck_q;
+    status_o.record_count    = diag_status_i.record_count;
+    status_o.fail_mask       = diag_status_i.fail_mask;
+    status_o.owned           = owned_q;
+    status_o.errors          = errors_q;
+    status_o.stop_point      = diag_status_i.stop_point;
+    status_o.frozen_cycles   = diag_status_i.frozen_cycles;
+    status_o.pause_cycles    = diag_status_i.pause_cycles;
+    status_o.run_cycles      = run_cycles_q;
+    status_o.session_count   = KZ_SESSION_W'(1);
+    status_o.fail_count      = diag_status_i.fail_count;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `KZ_ASSERT_NEVER(a_testing_unowned, |(testing_q & ~owned_q), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_start_seq_busy, seq_start_q & seq_busy_i, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_start_not_plan, seq_start_d & (state_q != SCHED_PLAN), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_ucode_busy, ucode_we_q & seq_busy_i, clk_i, rst_ni)
+  `KZ_ASSERT(a_end_drained, busy & (state_d == SCHED_IDLE) |-> ~seq_busy_i & diag_idle_i, clk_i,
+             rst_ni)
+  `KZ_ASSERT(a_testing_busy, (testing_q != '0) |-> busy, clk_i, rst_ni)
+  `KZ_ASSERT_KNOWN(a_outputs_known, {seq_start_o, seq_abort_o, diag_start_o, diag_abort_o, owned_o,
+                                     testing_o}, clk_i, rst_ni)
+
+endmodule
