@@ -456,8 +456,9 @@ with ``raw`` low) differs from the expected value.
 
 With ``stop_mode`` set, fails are numbered in record order. The nth fail is
 counted and recorded, and every later fail in the same run is neither
-counted nor recorded. Issue stops, operations already issued still reach the
-memories, the run ends with ``stopped`` set, and ``stop_point`` holds the
+counted nor recorded. Issue stops, at most 16 operations are issued after
+the one that contained the nth fail, those still reach the memories, the run
+ends with ``stopped`` set, and ``stop_point`` holds the
 context of the operation that contained the nth fail.
 
 With ``record_en`` low no record is written and issue never freezes, but
