@@ -1,0 +1,137 @@
+// =============================================================================
+// kz_func_monitor.sv : functional-mode transparency and lock checks
+// =============================================================================
+
+module kz_func_monitor
+  import kz_pkg::*;
+  import kz_ref_pkg::*;
+#(
+    parameter kz_cluster_cfg_t MEM_CFG = KZ_DEFAULT_CFG
+) (
+    input logic                                          clk_i,
+    input logic                                          rst_ni,
+    input kz_sys_req_t [KZ_NUM_MEMS-1:0]                 sys_req_i,
+    input logic        [KZ_NUM_MEMS-1:0][ KZ_DATA_W-1:0] sys_rdata_i,
+    input logic        [KZ_NUM_MEMS-1:0]                 lock_i,
+    input kz_mem_req_t [KZ_NUM_MEMS-1:0]                 mem_req_i,
+    input logic        [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] mem_rdata_i
+);
+
+  typedef logic [KZ_TDATA_W-1:0] word_t;
+
+  // ---------------------------------------------------------------------------
+  // Reset release window
+  // ---------------------------------------------------------------------------
+  // lock_o may stay high for a few cycles after rst_ni rises while the
+  // release passes the internal synchronizer.
+  localparam int unsigned ReleaseCycles = 8;
+
+  int unsigned since_reset;
+  int unsigned reported;
+
+  initial begin
+    kz_func_state.present = 1'b1;
+    since_reset           = 0;
+    reported              = 0;
+  end
+
+  function automatic word_t low_bits(input int unsigned count);
+    return ~({KZ_TDATA_W{1'b1}} << count);
+  endfunction
+
+  function automatic void report(input string message);
+    reported++;
+    if (reported <= 20) tb_top.error({"func monitor: ", message});
+    else tb_top.errors++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Functional mode
+  // ---------------------------------------------------------------------------
+  // Bits the memory has must follow the request exactly. Data and mask bits
+  // between W and 72 may be passed on or driven 0, and spare-column bits
+  // must be 0.
+  function automatic void check_transparent(input int unsigned mem);
+    kz_sys_req_t                 sys;
+    kz_mem_req_t                 pins;
+    word_t                       data_bits;
+    word_t                       free_bits;
+    word_t                       sys_wdata;
+    word_t                       sys_wmask;
+    logic        [KZ_ADDR_W-1:0] addr_bits;
+    sys       = sys_req_i[mem];
+    pins      = mem_req_i[mem];
+    data_bits = low_bits(MEM_CFG[mem].width);
+    free_bits = low_bits(KZ_DATA_W) & ~data_bits;
+    sys_wdata = word_t'(sys.wdata);
+    sys_wmask = word_t'(sys.wmask);
+    addr_bits = KZ_ADDR_W'((1 << MEM_CFG[mem].depth_log2) - 1);
+
+    if (pins.ce !== sys.ce || pins.we !== sys.we || pins.spare_row !== 1'b0 || pins.raw !== 1'b0) begin
+      report($sformatf(
+             "mem %0d control ce=%b we=%b spare_row=%b raw=%b, system ce=%b we=%b",
+             mem,
+             pins.ce,
+             pins.we,
+             pins.spare_row,
+             pins.raw,
+             sys.ce,
+             sys.we
+             ));
+    end
+    if ((pins.addr & addr_bits) !== (sys.addr & addr_bits) ||
+        ((pins.addr & ~addr_bits) !== '0 && pins.addr !== sys.addr)) begin
+      report($sformatf("mem %0d addr 0x%0h, system 0x%0h", mem, pins.addr, sys.addr));
+    end
+    if ((pins.wdata & data_bits) !== (sys_wdata & data_bits) ||
+        ((pins.wdata & free_bits) !== '0 && (pins.wdata & free_bits) !== (sys_wdata & free_bits)) ||
+        (pins.wdata & ~low_bits(
+            KZ_DATA_W
+        )) !== '0) begin
+      report($sformatf("mem %0d wdata 0x%0h, system 0x%0h", mem, pins.wdata, sys.wdata));
+    end
+    if ((pins.wmask & data_bits) !== (sys_wmask & data_bits) ||
+        ((pins.wmask & free_bits) !== '0 && (pins.wmask & free_bits) !== (sys_wmask & free_bits)) ||
+        (pins.wmask & ~low_bits(
+            KZ_DATA_W
+        )) !== '0) begin
+      report($sformatf("mem %0d wmask 0x%0h, system 0x%0h", mem, pins.wmask, sys.wmask));
+    end
+    if (sys_rdata_i[mem] !== KZ_DATA_W'(mem_rdata_i[mem] & data_bits)) begin
+      report($sformatf(
+             "mem %0d sys_rdata 0x%0h, memory 0x%0h", mem, sys_rdata_i[mem], mem_rdata_i[mem]));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sampling
+  // ---------------------------------------------------------------------------
+  always @(posedge clk_i) begin
+    if (rst_ni !== 1'b1) since_reset = 0;
+    else if (since_reset < ReleaseCycles) since_reset++;
+
+    if (rst_ni === 1'b1) begin
+      for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+        if (lock_i[mem] === 1'b0) begin
+          check_transparent(mem);
+          if (kz_func_state.owned_known && kz_func_state.owned[mem]) begin
+            report($sformatf("mem %0d owned but lock_o low", mem));
+          end
+        end else if (lock_i[mem] === 1'b1) begin
+          if (sys_rdata_i[mem] !== '0) begin
+            report($sformatf("mem %0d locked with sys_rdata 0x%0h", mem, sys_rdata_i[mem]));
+          end
+          if (mem_req_i[mem].ce !== 1'b0 && !kz_func_state.run_mask[mem]) begin
+            report($sformatf("mem %0d locked with ce=%b outside a run", mem, mem_req_i[mem].ce));
+          end
+          if (kz_func_state.owned_known && !kz_func_state.owned[mem] && since_reset >= ReleaseCycles) begin
+            report($sformatf("mem %0d not owned but lock_o high", mem));
+          end
+        end else begin
+          report($sformatf("mem %0d lock_o=%b", mem, lock_i[mem]));
+        end
+      end
+    end
+  end
+
+endmodule

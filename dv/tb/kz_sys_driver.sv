@@ -1,0 +1,195 @@
+// =============================================================================
+// kz_sys_driver.sv : system-side memory requests and random traffic
+// =============================================================================
+
+module kz_sys_driver
+  import kz_pkg::*;
+  import kz_tb_pkg::*;
+#(
+  parameter kz_cluster_cfg_t MEM_CFG = KZ_DEFAULT_CFG
+) (
+  input  logic                                   clk_i,
+  output kz_sys_req_t [KZ_NUM_MEMS-1:0]          req_o,
+  input  logic [KZ_NUM_MEMS-1:0][KZ_DATA_W-1:0]  rdata_i,
+  input  logic [KZ_NUM_MEMS-1:0]                 lock_i,
+  output int unsigned                            error_count_o
+);
+
+
+  typedef logic [KZ_DATA_W-1:0] data_t;
+
+  // Written bits per memory, for the random-traffic read check
+  typedef struct {
+    data_t value;
+    data_t known;
+  } shadow_t;
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  shadow_t          shadow      [KZ_NUM_MEMS][int unsigned];
+  bit               random_on   [KZ_NUM_MEMS];
+  int unsigned      random_busy [KZ_NUM_MEMS];
+  int unsigned      random_reads[KZ_NUM_MEMS];
+  int unsigned      errors;
+  int unsigned      percent_active;
+
+  assign error_count_o = errors;
+
+  initial begin
+    req_o          = '0;
+    errors         = 0;
+    percent_active = 60;
+    foreach (random_on[i]) begin
+      random_on[i]    = 1'b0;
+      random_busy[i]  = 0;
+      random_reads[i] = 0;
+    end
+  end
+
+  function automatic int unsigned depth(input int unsigned mem);
+    return 1 << MEM_CFG[mem].depth_log2;
+  endfunction
+
+  function automatic data_t data_mask(input int unsigned mem);
+    return (data_t'(1) << MEM_CFG[mem].width) - data_t'(1);
+  endfunction
+
+  function automatic data_t random_data();
+    return data_t'({$urandom(), $urandom(), $urandom()});
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Directed access
+  // ---------------------------------------------------------------------------
+  // Requests are driven on the falling clk_i edge and sampled by the memory
+  // on the next rising edge.
+  task automatic sys_write(input int unsigned mem, input int unsigned addr, input data_t data,
+                           input data_t mask = '1);
+    @(negedge clk_i);
+    req_o[mem].ce    = 1'b1;
+    req_o[mem].we    = 1'b1;
+    req_o[mem].addr  = KZ_ADDR_W'(addr);
+    req_o[mem].wdata = data;
+    req_o[mem].wmask = mask;
+    @(negedge clk_i);
+    req_o[mem] = '0;
+  endtask
+
+  task automatic sys_read(input int unsigned mem, input int unsigned addr, output data_t data);
+    @(negedge clk_i);
+    req_o[mem].ce    = 1'b1;
+    req_o[mem].we    = 1'b0;
+    req_o[mem].addr  = KZ_ADDR_W'(addr);
+    req_o[mem].wdata = '0;
+    req_o[mem].wmask = '0;
+    @(negedge clk_i);
+    req_o[mem] = '0;
+    repeat (int'(MEM_CFG[mem].read_latency) - 1) @(negedge clk_i);
+    data = rdata_i[mem];
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random traffic
+  // ---------------------------------------------------------------------------
+  // Reads are checked against written bits only, and only when lock_o stayed
+  // low from the request to the data. A locked memory must return 0.
+  // The expected bits are taken when the read is issued, because a write to
+  // the same address can be issued before the read data is sampled.
+  task automatic random_check(input int unsigned mem, input int unsigned addr,
+                              input bit locked_at_request, input shadow_t expected);
+    data_t data;
+    bit    lock_seen;
+    lock_seen = locked_at_request;
+    repeat (int'(MEM_CFG[mem].read_latency)) begin
+      @(negedge clk_i);
+      lock_seen |= lock_i[mem];
+    end
+    data = rdata_i[mem];
+    if (locked_at_request && lock_i[mem]) begin
+      if (data != '0) begin
+        $display("%t ERROR sys %0d: locked read returned 0x%0h", $realtime, mem, data);
+        errors++;
+      end
+    end else if (!lock_seen) begin
+      if (((data ^ expected.value) & expected.known) != '0 || (data & ~data_mask(mem)) != '0) begin
+        $display("%t ERROR sys %0d: read 0x%0h gave 0x%0h, expected 0x%0h on bits 0x%0h",
+                 $realtime, mem, addr, data, expected.value, expected.known);
+        errors++;
+      end
+    end
+    random_reads[mem]++;
+    random_busy[mem]--;
+  endtask
+
+  task automatic random_traffic(input int unsigned mem);
+    while (random_on[mem]) begin
+      @(negedge clk_i);
+      req_o[mem] = '0;
+      if (!random_on[mem]) break;
+      if ($urandom_range(99) < percent_active) begin
+        int unsigned addr;
+        bit          write;
+        bit          locked;
+        data_t       data;
+        data_t       mask;
+        addr   = $urandom_range(depth(mem) - 1);
+        write  = 1'($urandom_range(1));
+        locked = lock_i[mem];
+        data   = random_data() & data_mask(mem);
+        mask   = ($urandom_range(3) == 0) ? (random_data() & data_mask(mem)) : data_mask(mem);
+        req_o[mem].ce    = 1'b1;
+        req_o[mem].we    = write;
+        req_o[mem].addr  = KZ_ADDR_W'(addr);
+        req_o[mem].wdata = data;
+        req_o[mem].wmask = write ? mask : '0;
+        if (write && !locked) begin
+          shadow_t entry;
+          entry = shadow[mem].exists(addr) ? shadow[mem][addr] : '{value: '0, known: '0};
+          entry.value = (entry.value & ~mask) | (data & mask);
+          entry.known |= mask;
+          shadow[mem][addr] = entry;
+        end else if (!write) begin
+          shadow_t expected;
+          expected = shadow[mem].exists(addr) ? shadow[mem][addr] : '{value: '0, known: '0};
+          random_busy[mem]++;
+          fork
+            random_check(mem, addr, locked, expected);
+          join_none
+        end
+      end
+    end
+  endtask
+
+  // One traffic process per memory, started here and not forked from a loop,
+  // because the simulator shares a loop variable between forked processes.
+  for (genvar mem = 0; mem < KZ_NUM_MEMS; mem++) begin : g_random
+    initial begin
+      @(negedge clk_i);
+      forever begin
+        wait (random_on[mem]);
+        random_traffic(mem);
+      end
+    end
+  end
+
+  function automatic void start_random(input logic [KZ_NUM_MEMS-1:0] mask);
+    foreach (random_on[mem]) begin
+      if (mask[mem]) random_on[mem] = 1'b1;
+    end
+  endfunction
+
+  // Stops at the next falling edge and waits for reads in flight
+  task automatic stop_random();
+    foreach (random_on[mem]) random_on[mem] = 1'b0;
+    @(negedge clk_i);
+    req_o = '0;
+    foreach (random_busy[mem]) wait (random_busy[mem] == 0);
+  endtask
+
+  // Written bits go stale when a test writes the memory behind the system
+  function automatic void forget(input int unsigned mem);
+    shadow[mem].delete();
+  endfunction
+
+endmodule

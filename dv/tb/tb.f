@@ -1,0 +1,15 @@
+// =============================================================================
+// tb.f : file list of the top-level testbench
+// =============================================================================
+--timescale 1ns/1ps
+-f rtl/kz_top.f
++incdir+dv/tb
++incdir+dv/tests/top
+dv/tb/kz_tb_pkg.sv
+dv/tb/kz_ref_pkg.sv
+dv/tb/kz_sram_model.sv
+dv/tb/kz_sys_driver.sv
+dv/tb/kz_wsp_bfm.sv
+dv/tb/kz_op_monitor.sv
+dv/tb/kz_func_monitor.sv
+dv/tb/tb_top.sv

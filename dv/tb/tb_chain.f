@@ -1,0 +1,9 @@
+// =============================================================================
+// tb_chain.f : file list of the two-instance chain testbench
+// =============================================================================
+--timescale 1ns/1ps
+-f rtl/kz_top.f
++incdir+dv/tb
+dv/tb/kz_tb_pkg.sv
+dv/tb/kz_wsp_bfm.sv
+dv/tb/tb_chain.sv

@@ -1,0 +1,407 @@
+// =============================================================================
+// tb_top.sv : top-level testbench for one kz_top instance
+// =============================================================================
+
+module tb_top;
+
+  import kz_pkg::*;
+  import kz_tb_pkg::*;
+
+
+  // ---------------------------------------------------------------------------
+  // Harness settings
+  // ---------------------------------------------------------------------------
+  localparam kz_cluster_cfg_t MEM_CFG          = KZ_DEFAULT_CFG;
+  localparam realtime         ClkPeriod        = 12.5;
+  localparam realtime         WrckPeriod       = 50.17;
+  localparam longint unsigned DefaultTimeout   = 20_000_000;
+  localparam int unsigned     ResetCycles      = 8;
+
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
+  logic                                   clk_i;
+  logic                                   rst_ni;
+  logic                                   wrck_i;
+  logic                                   wrstn;
+  logic                                   selectwir;
+  logic                                   shiftwr;
+  logic                                   capturewr;
+  logic                                   updatewr;
+  logic                                   wsi;
+  logic                                   wso;
+
+  logic                                   psel;
+  logic                                   penable;
+  logic                                   pwrite;
+  logic [KZ_APB_ADDR_W-1:0]               paddr;
+  logic [31:0]                            pwdata;
+  logic [31:0]                            prdata;
+  logic                                   pready;
+  logic                                   pslverr;
+  logic                                   irq;
+
+  logic                                   otp_rd;
+  logic                                   otp_pgm;
+  logic [KZ_OTP_ADDR_W-1:0]               otp_addr;
+  logic [KZ_OTP_DATA_W-1:0]               otp_wdata;
+  logic [KZ_OTP_DATA_W-1:0]               otp_rdata;
+  logic                                   otp_busy;
+
+  kz_sys_req_t [KZ_NUM_MEMS-1:0]          sys_req;
+  logic [KZ_NUM_MEMS-1:0][KZ_DATA_W-1:0]  sys_rdata;
+  logic [KZ_NUM_MEMS-1:0]                 lock;
+  kz_mem_req_t [KZ_NUM_MEMS-1:0]          mem_req;
+  logic [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] mem_rdata;
+  kz_repair_t [KZ_NUM_MEMS-1:0]           mem_repair;
+
+  // ---------------------------------------------------------------------------
+  // Harness state
+  // ---------------------------------------------------------------------------
+  longint unsigned                        seed;
+  string                                  test_name;
+  longint unsigned                        timeout_cycles;
+  longint unsigned                        clk_cycles;
+  int unsigned                            errors;
+  int unsigned                            folded_errors;
+  bit [KZ_NUM_MEMS-1:0]                   expect_no_access;
+  bit                                     monitors_on;
+  int unsigned                            mem_writes[KZ_NUM_MEMS];
+  int unsigned                            mem_reads[KZ_NUM_MEMS];
+  int unsigned                            mem_errors[KZ_NUM_MEMS];
+  int unsigned                            sys_errors;
+
+  function automatic void error(input string message);
+    $display("%t ERROR %s", $realtime, message);
+    errors++;
+  endfunction
+
+  function automatic void check(input bit condition, input string message);
+    if (!condition) error(message);
+  endfunction
+
+  // Errors of the BFM, driver and memories are folded into errors
+  function automatic void fold_errors();
+    int unsigned total;
+    total = u_wsp.errors + sys_errors;
+    foreach (mem_errors[i]) total += mem_errors[i];
+    if (total != folded_errors) begin
+      errors += total - folded_errors;
+      folded_errors = total;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clocks
+  // ---------------------------------------------------------------------------
+  initial begin
+    clk_i = 1'b0;
+    forever #(ClkPeriod / 2) clk_i = ~clk_i;
+  end
+
+  // WRCK starts at a seed-dependent phase, because it is asynchronous
+  initial begin
+    longint unsigned start_seed;
+    realtime         phase;
+    if (!$value$plusargs("SEED=%d", start_seed)) start_seed = 1;
+    phase  = real'(kz_mix64(start_seed) % 64'd5000) / 100.0;
+    wrck_i = 1'b0;
+    /* verilator lint_off ZERODLY */
+    #(phase);
+    /* verilator lint_on ZERODLY */
+    forever #(WrckPeriod / 2) wrck_i = ~wrck_i;
+  end
+
+  always @(posedge clk_i) begin
+    clk_cycles <= clk_cycles + 1;
+    fold_errors();
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  kz_top #(
+    .MEM_CFG     (MEM_CFG),
+    .POWER_BUDGET(KZ_DEFAULT_BUDGET)
+  ) u_dut (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .wrck_i      (wrck_i),
+    .wrstn_i     (wrstn),
+    .selectwir_i (selectwir),
+    .shiftwr_i   (shiftwr),
+    .capturewr_i (capturewr),
+    .updatewr_i  (updatewr),
+    .wsi_i       (wsi),
+    .wso_o       (wso),
+    .psel_i      (psel),
+    .penable_i   (penable),
+    .pwrite_i    (pwrite),
+    .paddr_i     (paddr),
+    .pwdata_i    (pwdata),
+    .prdata_o    (prdata),
+    .pready_o    (pready),
+    .pslverr_o   (pslverr),
+    .irq_o       (irq),
+    .otp_rd_o    (otp_rd),
+    .otp_pgm_o   (otp_pgm),
+    .otp_addr_o  (otp_addr),
+    .otp_wdata_o (otp_wdata),
+    .otp_rdata_i (otp_rdata),
+    .otp_busy_i  (otp_busy),
+    .sys_req_i   (sys_req),
+    .sys_rdata_o (sys_rdata),
+    .lock_o      (lock),
+    .mem_req_o   (mem_req),
+    .mem_rdata_i (mem_rdata),
+    .mem_repair_o(mem_repair)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Memories
+  // ---------------------------------------------------------------------------
+  for (genvar i = 0; i < KZ_NUM_MEMS; i++) begin : g_mem
+    kz_sram_model #(
+      .CFG  (MEM_CFG[i]),
+      .INDEX(i)
+    ) u_mem (
+      .clk_i        (clk_i),
+      .req_i        (mem_req[i]),
+      .repair_i     (mem_repair[i]),
+      .no_access_i  (expect_no_access[i]),
+      .rdata_o      (mem_rdata[i]),
+      .write_count_o(mem_writes[i]),
+      .read_count_o (mem_reads[i]),
+      .error_count_o(mem_errors[i])
+    );
+  end
+
+  // Main-array word of any memory, for checks indexed at run time
+  function automatic logic [KZ_TDATA_W-1:0] mem_peek(input int unsigned mem,
+                                                     input int unsigned index);
+    case (mem)
+      0:       return g_mem[0].u_mem.main_array[index];
+      1:       return g_mem[1].u_mem.main_array[index];
+      2:       return g_mem[2].u_mem.main_array[index];
+      3:       return g_mem[3].u_mem.main_array[index];
+      4:       return g_mem[4].u_mem.main_array[index];
+      5:       return g_mem[5].u_mem.main_array[index];
+      6:       return g_mem[6].u_mem.main_array[index];
+      7:       return g_mem[7].u_mem.main_array[index];
+      8:       return g_mem[8].u_mem.main_array[index];
+      9:       return g_mem[9].u_mem.main_array[index];
+      10:      return g_mem[10].u_mem.main_array[index];
+      11:      return g_mem[11].u_mem.main_array[index];
+      12:      return g_mem[12].u_mem.main_array[index];
+      13:      return g_mem[13].u_mem.main_array[index];
+      14:      return g_mem[14].u_mem.main_array[index];
+      15:      return g_mem[15].u_mem.main_array[index];
+      default: return '0;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Bus-functional models
+  // ---------------------------------------------------------------------------
+  kz_wsp_bfm #(
+    .NUM_INSTANCES(1)
+  ) u_wsp (
+    .wrck_i     (wrck_i),
+    .wrstn_o    (wrstn),
+    .selectwir_o(selectwir),
+    .shiftwr_o  (shiftwr),
+    .capturewr_o(capturewr),
+    .updatewr_o (updatewr),
+    .wsi_o      (wsi),
+    .wso_i      (wso)
+  );
+
+  kz_sys_driver #(
+    .MEM_CFG(MEM_CFG)
+  ) u_sys (
+    .clk_i        (clk_i),
+    .req_o        (sys_req),
+    .rdata_i      (sys_rdata),
+    .lock_i       (lock),
+    .error_count_o(sys_errors)
+  );
+
+  // APB3 master, single transfers
+  task automatic apb_write(input logic [KZ_APB_ADDR_W-1:0] addr, input logic [31:0] data,
+                           output logic slverr);
+    @(negedge clk_i);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = addr;
+    pwdata = data;
+    @(negedge clk_i);
+    penable = 1'b1;
+    do @(posedge clk_i); while (pready !== 1'b1);
+    slverr = pslverr;
+    @(negedge clk_i);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
+  task automatic apb_read(input logic [KZ_APB_ADDR_W-1:0] addr, output logic [31:0] data,
+                          output logic slverr);
+    @(negedge clk_i);
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = addr;
+    @(negedge clk_i);
+    penable = 1'b1;
+    do @(posedge clk_i); while (pready !== 1'b1);
+    data   = prdata;
+    slverr = pslverr;
+    @(negedge clk_i);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // OTP array is not part of this release
+  assign otp_rdata = '0;
+  assign otp_busy  = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+  // Ports of the parts not built in this release hold fixed values
+  always @(posedge clk_i) begin
+    if (monitors_on) begin
+      if (prdata !== '0 || pready !== 1'b1 || pslverr !== 1'b1 || irq !== 1'b0) begin
+        error($sformatf("APB outputs prdata=0x%0h pready=%b pslverr=%b irq=%b", prdata, pready,
+                        pslverr, irq));
+      end
+      if (otp_rd !== 1'b0 || otp_pgm !== 1'b0 || otp_addr !== '0 || otp_wdata !== '0) begin
+        error("OTP outputs not held at 0");
+      end
+      if (mem_repair !== '0) error("repair pins not held at 0");
+      if ($isunknown(lock)) error("lock_o unknown");
+    end
+  end
+
+  kz_op_monitor u_op_monitor (
+    .clk_i    (clk_i),
+    .mem_req_i(mem_req)
+  );
+
+  kz_func_monitor #(
+    .MEM_CFG(MEM_CFG)
+  ) u_func_monitor (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .sys_req_i  (sys_req),
+    .sys_rdata_i(sys_rdata),
+    .lock_i     (lock),
+    .mem_req_i  (mem_req),
+    .mem_rdata_i(mem_rdata)
+  );
+
+  // Reset locks every memory and holds CE and WE low
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (monitors_on && rst_ni === 1'b0) begin
+      #0.1;
+      for (int i = 0; i < KZ_NUM_MEMS; i++) begin
+        if (lock[i] !== 1'b1 || mem_req[i].ce !== 1'b0 || mem_req[i].we !== 1'b0) begin
+          error($sformatf("mem %0d not locked in reset (lock=%b ce=%b we=%b)", i, lock[i],
+                          mem_req[i].ce, mem_req[i].we));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Resets
+  // ---------------------------------------------------------------------------
+  task automatic wait_clk(input int unsigned cycles);
+    repeat (cycles) @(posedge clk_i);
+  endtask
+
+  // Asserts rst_ni at once and releases it on a falling clk_i edge
+  task automatic reset_core(input int unsigned cycles = ResetCycles);
+    rst_ni = 1'b0;
+    repeat (cycles) @(negedge clk_i);
+    rst_ni = 1'b1;
+  endtask
+
+  task automatic add_fault(input int unsigned mem, input kz_fault_t fault);
+    kz_add_fault(mem, fault);
+  endtask
+
+  task automatic clear_faults(input int unsigned mem);
+    kz_clear_faults(mem);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  `include "wsp_tests.svh"
+  `include "march_tests.svh"
+  `include "diag_tests.svh"
+
+  task automatic end_test(input string reason = "");
+    fold_errors();
+    if (reason != "") $display("TEST FAILED: %s", reason);
+    else if (errors != 0) $display("TEST FAILED: %0d errors", errors);
+    else $display("TEST PASSED");
+    $finish;
+
+    // $finish takes effect at the end of the time step, so block here
+    wait (1'b0);
+  endtask
+
+  task automatic watchdog();
+    if (!$value$plusargs("TIMEOUT_CYCLES=%d", timeout_cycles)) timeout_cycles = DefaultTimeout;
+    wait (clk_cycles >= timeout_cycles);
+    end_test("watchdog");
+  endtask
+
+  initial begin
+    bit known;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
+    void'($urandom(32'(seed)));
+    $display("tb_top: test %s seed %0d", test_name, seed);
+
+    // Idle ports
+    clk_cycles       = 0;
+    errors           = 0;
+    folded_errors    = 0;
+    expect_no_access = '0;
+    monitors_on      = 1'b0;
+    psel             = 1'b0;
+    penable          = 1'b0;
+    pwrite           = 1'b0;
+    paddr            = '0;
+    pwdata           = '0;
+    rst_ni           = 1'b1;
+    fork
+      watchdog();
+    join_none
+
+    // Give the asynchronous resets an edge at the start
+    #0.001;
+    rst_ni = 1'b0;
+
+    // Both resets from time 0
+    fork
+      u_wsp.reset_wsp(4);
+      repeat (ResetCycles) @(negedge clk_i);
+    join
+    rst_ni      = 1'b1;
+    monitors_on = 1'b1;
+    wait_clk(ResetCycles);
+
+    // Dispatch
+    known = 1'b0;
+    if (test_name == "") end_test("no +TEST given");
+    run_wsp_test(test_name, known);
+    if (!known) run_march_test(test_name, known);
+    if (!known) run_diag_test(test_name, known);
+    if (!known) end_test($sformatf("unknown test %s", test_name));
+    end_test();
+  end
+
+endmodule

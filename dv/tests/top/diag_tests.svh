@@ -1,0 +1,1060 @@
+// =============================================================================
+// diag_tests.svh : top-level diagnosis and reset tests
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Test settings
+// -----------------------------------------------------------------------------
+localparam int unsigned DIAG_PEEK_BITS     = 16;      // busy up to record_count
+localparam int unsigned DIAG_ABORT_BOUND   = 40;      // clk_i cycles after arrival
+localparam int unsigned DIAG_SYNC_JITTER   = 3;       // crossing phase spread
+localparam int unsigned DIAG_START_SETTLE  = 16;      // WRCK cycles after a command
+localparam int unsigned DIAG_RUN_MARGIN    = 64;      // clk_i cycles for crossings
+localparam int unsigned DIAG_CAPTURE_SLACK = 4;       // run_cycles spread allowed
+localparam int unsigned DIAG_READY_WRCK    = 8;       // RUN after rst_ni must be taken
+localparam int unsigned DIAG_POLL_LIMIT    = 20000;
+localparam int unsigned DIAG_RECORD_LIMIT  = 100000;
+localparam int unsigned DIAG_MIN_CYCLES    = 1000;    // shortest test in clk_i cycles
+
+// -----------------------------------------------------------------------------
+// Checks against the model
+// -----------------------------------------------------------------------------
+// Kept in a class because Verilator inlines module functions at every call.
+class diag_checker;
+  kz_ref_pkg::kz_ref_model    model;
+  kz_ref_pkg::kz_ref_access_t seen[KZ_NUM_MEMS][$];
+  int unsigned                errors;
+
+  function new(input kz_ref_pkg::kz_ref_model model);
+    this.model = model;
+    errors     = 0;
+  endfunction
+
+  function void fail(input string message);
+    $display("%t ERROR diag: %s", $realtime, message);
+    errors++;
+  endfunction
+
+  function void clear_seen();
+    foreach (seen[mem]) seen[mem].delete();
+  endfunction
+
+  // Read pins carry no data, so only a write compares data and enables
+  function bit same_access(input kz_ref_pkg::kz_ref_access_t observed,
+                           input kz_ref_pkg::kz_ref_access_t expected);
+    if (observed.we !== expected.we || observed.spare_row !== expected.spare_row ||
+        observed.raw !== expected.raw || observed.addr !== expected.addr) begin
+      return 1'b0;
+    end
+    if (!expected.we) return 1'b1;
+    return observed.wmask === expected.wmask &&
+           (observed.wdata & observed.wmask) === expected.wdata;
+  endfunction
+
+  function string access_str(input kz_ref_pkg::kz_ref_access_t access);
+    return $sformatf("we=%0b spare_row=%0b raw=%0b addr=0x%0h wdata=0x%0h wmask=0x%0h",
+                     access.we, access.spare_row, access.raw, access.addr, access.wdata,
+                     access.wmask);
+  endfunction
+
+  // After a stop the model's tail lists what may still follow. After an
+  // abort any prefix of the full run is allowed.
+  function void accesses(input bit prefix_only, input string where);
+    for (int mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      int unsigned expected_size;
+      int unsigned tail_size;
+      expected_size = model.accesses[mem].size();
+      tail_size     = model.tail[mem].size();
+
+      if (prefix_only) begin
+        if (seen[mem].size() > expected_size) begin
+          fail($sformatf("%s: mem %0d saw %0d accesses, the full run has %0d", where, mem,
+                         seen[mem].size(), expected_size));
+        end
+      end else if (seen[mem].size() < expected_size ||
+                   seen[mem].size() > expected_size + tail_size) begin
+        fail($sformatf("%s: mem %0d saw %0d accesses, model %0d (tail %0d)", where, mem,
+                       seen[mem].size(), expected_size, tail_size));
+      end
+
+      foreach (seen[mem][i]) begin
+        kz_ref_pkg::kz_ref_access_t expected;
+        if (i < expected_size) expected = model.accesses[mem][i];
+        else if (i < expected_size + tail_size) expected = model.tail[mem][i-expected_size];
+        else break;
+        if (!same_access(seen[mem][i], expected)) begin
+          fail($sformatf("%s: mem %0d access %0d\n  seen     %s\n  expected %s", where, mem, i,
+                         access_str(seen[mem][i]), access_str(expected)));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  function string record_diff(input kz_record_t observed, input kz_record_t expected);
+    string fields;
+    fields = "";
+    if (observed.seq !== expected.seq) fields = {fields, " seq"};
+    if (observed.mem !== expected.mem) fields = {fields, " mem"};
+    if (observed.session !== expected.session) fields = {fields, " session"};
+    if (observed.bg !== expected.bg) fields = {fields, " bg"};
+    if (observed.elem !== expected.elem) fields = {fields, " elem"};
+    if (observed.op_idx !== expected.op_idx) fields = {fields, " op_idx"};
+    if (observed.uop !== expected.uop) fields = {fields, " uop"};
+    if (observed.addr !== expected.addr) fields = {fields, " addr"};
+    if (observed.syndrome !== expected.syndrome) fields = {fields, " syndrome"};
+    return fields;
+  endfunction
+
+  function void records(ref kz_record_t drained[$], input bit prefix_only, input string where);
+    int unsigned expected_size;
+    int unsigned count;
+    expected_size = model.records.size();
+    if (prefix_only ? drained.size() > expected_size : drained.size() != expected_size) begin
+      fail($sformatf("%s: %0d records drained, model has %0d", where, drained.size(),
+                     expected_size));
+    end
+
+    count = (drained.size() < expected_size) ? drained.size() : expected_size;
+    for (int unsigned i = 0; i < count; i++) begin
+      if (drained[i] !== model.records[i]) begin
+        fail($sformatf("%s: record %0d differs in%s\n  seen     %s\n  expected %s", where, i,
+                       record_diff(drained[i], model.records[i]), kz_record_str(drained[i]),
+                       kz_record_str(model.records[i])));
+        return;
+      end
+    end
+  endfunction
+
+  function void counters(input kz_status_t status, input string where);
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      if (status.fail_count[mem] != KZ_COUNT_W'(model.fail_count[mem])) begin
+        fail($sformatf("%s: fail_count[%0d] %0d, model %0d", where, mem,
+                       status.fail_count[mem], model.fail_count[mem]));
+      end
+    end
+    if (status.fail_mask !== model.fail_mask) begin
+      fail($sformatf("%s: fail_mask 0x%04h, model 0x%04h", where, status.fail_mask,
+                     model.fail_mask));
+    end
+  endfunction
+
+  // Final status of a run that ended by itself
+  function void final_status(input kz_status_t status, input string where);
+    if (status.busy || !status.done) begin
+      fail($sformatf("%s: run not ended: %s", where, kz_status_str(status)));
+    end
+    if (status.go !== model.go || status.stopped !== model.stopped) begin
+      fail($sformatf("%s: go %0b stopped %0b, model go %0b stopped %0b", where, status.go,
+                     status.stopped, model.go, model.stopped));
+    end
+    if (model.stopped && status.stop_point !== model.stop_point) begin
+      fail($sformatf("%s: stop_point 0x%09h, model 0x%09h", where, status.stop_point,
+                     model.stop_point));
+    end
+    if (status.aborted || status.errors != '0) begin
+      fail($sformatf("%s: aborted or errors: %s", where, kz_status_str(status)));
+    end
+    counters(status, where);
+  endfunction
+
+  // Status once a drain has emptied the FIFO
+  function void drained_status(input kz_status_t status, input string where);
+    if (status.record_count != 0 || status.records_waiting || status.frozen) begin
+      fail($sformatf("%s: FIFO not empty after the drain: %s", where, kz_status_str(status)));
+    end
+  endfunction
+
+  function int unsigned model_total();
+    int unsigned total;
+    total = 0;
+    foreach (model.fail_count[mem]) total += model.fail_count[mem];
+    return total;
+  endfunction
+endclass
+
+kz_ref_pkg::kz_ref_model diag_model;
+diag_checker             diag_check;
+bit                      diag_watch;
+longint unsigned         diag_start_cycle;
+
+// -----------------------------------------------------------------------------
+// Pin access log
+// -----------------------------------------------------------------------------
+always @(posedge clk_i) begin
+  if (diag_watch) begin
+    for (int mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      if (mem_req[mem].ce === 1'b1) begin
+        kz_ref_pkg::kz_ref_access_t access;
+        access.we        = mem_req[mem].we;
+        access.spare_row = mem_req[mem].spare_row;
+        access.raw       = mem_req[mem].raw;
+        access.addr      = mem_req[mem].addr;
+        access.wdata     = mem_req[mem].wdata;
+        access.wmask     = mem_req[mem].wmask;
+        diag_check.seen[mem].push_back(access);
+      end
+    end
+  end
+end
+
+// -----------------------------------------------------------------------------
+// Serial port requests
+// -----------------------------------------------------------------------------
+// Every BFM call goes through one server process. Verilator inlines a task
+// at each call site, and this keeps one copy of each BFM scan.
+typedef enum int unsigned {
+  DIAG_WSP_IDLE,
+  DIAG_WSP_SETUP,
+  DIAG_WSP_COMMAND,
+  DIAG_WSP_STATUS,
+  DIAG_WSP_PEEK,
+  DIAG_WSP_RECORD,
+  DIAG_WSP_UCODE,
+  DIAG_WSP_RESET,
+  DIAG_WSP_SELECT,
+  DIAG_WSP_SCAN
+} diag_wsp_e;
+
+diag_wsp_e       diag_request;
+int unsigned     diag_request_count;
+kz_setup_t       diag_request_setup;
+kz_cmd_e         diag_request_cmd;
+kz_wir_e         diag_request_wir;
+int unsigned     diag_request_length;
+kz_scan_t        diag_request_data;
+bit              diag_request_capture;
+bit              diag_request_update;
+kz_status_t      diag_reply_status;
+bit              diag_reply_valid;
+kz_record_t      diag_reply_record;
+kz_scan_t        diag_reply_data;
+longint unsigned diag_requests_sent;
+longint unsigned diag_requests_done;
+
+initial begin
+  diag_requests_sent = 0;
+  diag_requests_done = 0;
+  forever begin
+    wait (diag_requests_sent != diag_requests_done);
+    case (diag_request)
+      DIAG_WSP_IDLE:    u_wsp.idle(diag_request_count);
+      DIAG_WSP_SETUP:   u_wsp.write_setup(diag_request_setup);
+      DIAG_WSP_COMMAND: u_wsp.run_cmd(diag_request_cmd);
+      DIAG_WSP_STATUS:  u_wsp.read_status(diag_reply_status);
+      DIAG_WSP_PEEK:    u_wsp.peek_status(diag_request_count, diag_reply_status);
+      DIAG_WSP_RECORD:  u_wsp.read_record(diag_reply_valid, diag_reply_record);
+      DIAG_WSP_UCODE: begin
+        u_wsp.ucode_write(diag_request_data[KZ_UCODE_ADDR_W-1:0],
+                          diag_request_data[KZ_UCODE_ADDR_W+:KZ_UCODE_W]);
+      end
+      DIAG_WSP_RESET:   u_wsp.reset_wsp();
+      DIAG_WSP_SELECT:  u_wsp.select(diag_request_wir);
+      default: begin
+        u_wsp.scan(1'b0, diag_request_length, diag_request_data, diag_reply_data,
+                   diag_request_capture, diag_request_update);
+      end
+    endcase
+    diag_requests_done++;
+  end
+end
+
+task automatic diag_send(input diag_wsp_e request);
+  diag_request = request;
+  diag_requests_sent++;
+  wait (diag_requests_done == diag_requests_sent);
+endtask
+
+task automatic diag_idle(input int unsigned cycles);
+  diag_request_count = cycles;
+  diag_send(DIAG_WSP_IDLE);
+endtask
+
+task automatic diag_write_setup(input kz_setup_t setup);
+  diag_request_setup = setup;
+  diag_send(DIAG_WSP_SETUP);
+endtask
+
+task automatic diag_run_cmd(input kz_cmd_e cmd);
+  diag_request_cmd = cmd;
+  diag_send(DIAG_WSP_COMMAND);
+endtask
+
+task automatic diag_read_status(output kz_status_t status);
+  diag_send(DIAG_WSP_STATUS);
+  status = diag_reply_status;
+endtask
+
+task automatic diag_peek_status(input int unsigned bits, output kz_status_t status);
+  diag_request_count = bits;
+  diag_send(DIAG_WSP_PEEK);
+  status = diag_reply_status;
+endtask
+
+task automatic diag_read_record(output bit valid, output kz_record_t rec);
+  diag_send(DIAG_WSP_RECORD);
+  valid = diag_reply_valid;
+  rec   = diag_reply_record;
+endtask
+
+task automatic diag_ucode_write(input logic [KZ_UCODE_ADDR_W-1:0] addr,
+                                input logic [KZ_UCODE_W-1:0] data);
+  diag_request_data = kz_scan_t'({data, addr});
+  diag_send(DIAG_WSP_UCODE);
+endtask
+
+task automatic diag_reset_wsp();
+  diag_send(DIAG_WSP_RESET);
+endtask
+
+task automatic diag_select(input kz_wir_e code);
+  diag_request_wir = code;
+  diag_send(DIAG_WSP_SELECT);
+endtask
+
+task automatic diag_scan(input int unsigned length, input kz_scan_t data_in,
+                         output kz_scan_t data_out, input bit capture, input bit update);
+  diag_request_length  = length;
+  diag_request_data    = data_in;
+  diag_request_capture = capture;
+  diag_request_update  = update;
+  diag_send(DIAG_WSP_SCAN);
+  data_out = diag_reply_data;
+endtask
+
+// -----------------------------------------------------------------------------
+// Setup and faults
+// -----------------------------------------------------------------------------
+function automatic kz_setup_t diag_setup(input logic [KZ_NUM_MEMS-1:0] mem_mask,
+                                        input int unsigned alg, input logic [3:0] bg_set,
+                                        input logic record_en);
+  kz_setup_t setup;
+  setup           = '0;
+  setup.mem_mask  = mem_mask;
+  setup.alg       = KZ_ALG_W'(alg);
+  setup.bg_set    = bg_set;
+  setup.order     = KZ_ORDER_FAST_COLUMN;
+  setup.record_en = record_en;
+  setup.stop_mode = KZ_STOP_NONE;
+  return setup;
+endfunction
+
+function automatic void diag_stuck(input int unsigned mem, input int unsigned addr,
+                                   input int unsigned bit_idx, input logic value);
+  kz_fault_t fault;
+  fault = kz_stuck_at(kz_cell(1'b0, addr, bit_idx), value);
+  kz_add_fault(mem, fault);
+  diag_model.add_fault(mem, fault);
+endfunction
+
+function automatic void diag_clear_faults();
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) kz_clear_faults(mem);
+  diag_model.clear_faults();
+endfunction
+
+// -----------------------------------------------------------------------------
+// Run control
+// -----------------------------------------------------------------------------
+// diag_start_cycle holds the clk_i count right after the RUN update
+task automatic diag_start(input kz_setup_t setup);
+  diag_check.clear_seen();
+  diag_watch = 1'b1;
+  diag_write_setup(setup);
+  diag_run_cmd(KZ_CMD_RUN);
+  diag_start_cycle = clk_cycles;
+  diag_model.run(setup);
+  diag_idle(DIAG_START_SETTLE);
+endtask
+
+// Polls until the run has ended. The FIFO must have room for every record.
+task automatic diag_wait_idle(output kz_status_t status);
+  int unsigned polls;
+  polls = 0;
+  do begin
+    diag_peek_status(DIAG_PEEK_BITS, status);
+    polls++;
+  end while (status.busy && polls < DIAG_POLL_LIMIT);
+  if (status.busy) error("run still busy after the poll limit");
+  diag_read_status(status);
+endtask
+
+// Polls until the march is held with a full FIFO
+task automatic diag_wait_frozen(output kz_status_t status);
+  int unsigned polls;
+  polls = 0;
+  do begin
+    diag_peek_status(DIAG_PEEK_BITS, status);
+    polls++;
+  end while (!(status.frozen && int'(status.record_count) == KZ_FIFO_DEPTH) && status.busy &&
+             polls < DIAG_POLL_LIMIT);
+  if (!(status.frozen && int'(status.record_count) == KZ_FIFO_DEPTH && status.busy)) begin
+    error($sformatf("march not frozen with a full FIFO: %s", kz_status_str(status)));
+  end
+endtask
+
+// Drains while the run goes on and returns once it has ended with the FIFO
+// empty. A status snapshot can be 8 WRCK cycles old, so one more KZ_DIAG
+// capture follows the status that reports an empty FIFO.
+task automatic diag_drain(ref kz_record_t records[$]);
+  bit          valid;
+  bit          last_try;
+  kz_record_t  rec;
+  kz_status_t  status;
+  int unsigned polls;
+  polls    = 0;
+  last_try = 1'b0;
+  forever begin
+    diag_read_record(valid, rec);
+    if (valid) begin
+      records.push_back(rec);
+      last_try = 1'b0;
+      if (records.size() > DIAG_RECORD_LIMIT) begin
+        error($sformatf("more than %0d records drained", DIAG_RECORD_LIMIT));
+        return;
+      end
+      continue;
+    end
+    if (last_try) return;
+
+    diag_peek_status(DIAG_PEEK_BITS, status);
+    polls++;
+    if (polls > DIAG_POLL_LIMIT) begin
+      error("drain did not finish within the poll limit");
+      return;
+    end
+    last_try = !status.busy && !status.records_waiting;
+  end
+endtask
+
+// Drain, then compare records, status and pin accesses
+task automatic diag_finish_run(input string where, output kz_status_t status);
+  kz_record_t records[$];
+  diag_drain(records);
+  diag_read_status(status);
+  diag_check.records(records, 1'b0, where);
+  diag_check.final_status(status, where);
+  diag_check.accesses(1'b0, where);
+  diag_check.drained_status(status, where);
+endtask
+
+// -----------------------------------------------------------------------------
+// Microcode
+// -----------------------------------------------------------------------------
+function automatic logic [KZ_UCODE_W-1:0] diag_element(input kz_dir_e dir,
+                                                       input kz_uop_t ops[$]);
+  kz_insn_t insn;
+  insn       = '0;
+  insn.kind  = KZ_INSN_ELEM;
+  insn.dir   = dir;
+  insn.count = 3'(ops.size());
+  foreach (ops[i]) insn.ops[i] = ops[i];
+  return insn;
+endfunction
+
+function automatic logic [KZ_UCODE_W-1:0] diag_end_insn();
+  kz_insn_t insn;
+  insn      = '0;
+  insn.kind = KZ_INSN_END;
+  return insn;
+endfunction
+
+task automatic diag_load_ucode(input logic [KZ_UCODE_W-1:0] image[$]);
+  foreach (image[i]) begin
+    diag_ucode_write(KZ_UCODE_ADDR_W'(i), image[i]);
+    diag_model.load_ucode(i, image[i]);
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Records on consecutive cycles
+// -----------------------------------------------------------------------------
+// Ten stuck-at-1 cells on memory 0 give 30 fails, so the FIFO never fills.
+// Element 5 reads every cycle, so its ten fails arrive back to back.
+task automatic diag_back_to_back();
+  kz_setup_t       setup;
+  kz_status_t      clean;
+  kz_status_t      status;
+
+  setup = diag_setup(16'h0001, 1, KZ_BG_SOLID, 1'b1);
+
+  // Reference run without faults
+  diag_start(setup);
+  diag_wait_idle(clean);
+  diag_check.final_status(clean, "clean run");
+
+  for (int unsigned addr = 0; addr < 10; addr++) diag_stuck(0, addr, 3, 1'b1);
+  diag_start(setup);
+  diag_wait_idle(status);
+  if (int'(status.record_count) != diag_model.records.size()) begin
+    error($sformatf("record_count %0d before the drain, model %0d", status.record_count,
+                    diag_model.records.size()));
+  end
+  if (status.frozen_cycles != 0) begin
+    error($sformatf("frozen for %0d cycles with room in the FIFO", status.frozen_cycles));
+  end
+  if (status.run_cycles != clean.run_cycles) begin
+    error($sformatf("run_cycles %0d with fails, %0d without", status.run_cycles,
+                    clean.run_cycles));
+  end
+  diag_finish_run("back to back", status);
+endtask
+
+// -----------------------------------------------------------------------------
+// Two thousand fails drained at the WRCK rate
+// -----------------------------------------------------------------------------
+// Stuck-at-1 cells fail the three R0 reads of March C- on a solid
+// background, so each cell is worth three records.
+task automatic diag_2000_fails();
+  kz_setup_t       setup;
+  kz_status_t      status;
+  kz_record_t      records[$];
+  int unsigned     total;
+
+  for (int unsigned addr = 0; addr < 400; addr++) diag_stuck(15, addr * 2, addr % 12, 1'b1);
+  for (int unsigned addr = 0; addr < 200; addr++) diag_stuck(6, addr, 0, 1'b1);
+  for (int unsigned addr = 0; addr < 64; addr++) diag_stuck(0, addr, 7, 1'b1);
+
+  setup = diag_setup(16'h8041, 1, KZ_BG_SOLID, 1'b1);
+  diag_start(setup);
+  total = diag_check.model_total();
+  if (total < 1950 || total > 2100) begin
+    error($sformatf("model predicts %0d fails, outside 1950 to 2100", total));
+  end
+
+  diag_drain(records);
+  diag_read_status(status);
+  diag_check.records(records, 1'b0, "2000 fails");
+  diag_check.final_status(status, "2000 fails");
+  diag_check.accesses(1'b0, "2000 fails");
+  for (int unsigned i = 1; i < records.size(); i++) begin
+    if (records[i].seq != records[i-1].seq + 1'b1) begin
+      error($sformatf("sequence gap after record %0d", i - 1));
+      break;
+    end
+  end
+  $display("TARGET diag_2000_frozen_cycles %0d - INFO", status.frozen_cycles);
+  $display("TARGET diag_2000_pause_cycles %0d - INFO", status.pause_cycles);
+endtask
+
+// -----------------------------------------------------------------------------
+// FIFO full on the last read of a down element
+// -----------------------------------------------------------------------------
+// March RAW on memory 0. Up to the end of element 3 the stuck-at-0 cells at
+// addresses 0 to 4 are worth five fails each and the stuck-at-1 cell at
+// address 5 seven, so record 31 is the R1 at address 0 that closes element 3.
+task automatic diag_fifo_full_down_last();
+  localparam int unsigned LastElem = 3;
+  localparam int unsigned LastOp   = 5;
+  kz_setup_t       setup;
+  kz_status_t      status;
+  kz_record_t      last;
+
+  for (int unsigned addr = 0; addr < 5; addr++) diag_stuck(0, addr, 0, 1'b0);
+  diag_stuck(0, 5, 0, 1'b1);
+  setup = diag_setup(16'h0001, 3, KZ_BG_SOLID, 1'b1);
+  diag_start(setup);
+
+  if (diag_model.records.size() <= KZ_FIFO_DEPTH) begin
+    error($sformatf("model predicts only %0d records", diag_model.records.size()));
+    return;
+  end
+  last = diag_model.records[KZ_FIFO_DEPTH-1];
+  if (last.mem != 0 || int'(last.elem) != LastElem || int'(last.op_idx) != LastOp ||
+      last.addr != 0) begin
+    error($sformatf("record 31 is not the last read of element 3: %s", kz_record_str(last)));
+  end
+
+  diag_wait_frozen(status);
+  diag_finish_run("fill on down element", status);
+  if (status.frozen_cycles == 0) error("frozen_cycles is 0 after a freeze");
+endtask
+
+// -----------------------------------------------------------------------------
+// Sixteen memories failing on disjoint ops with a full FIFO
+// -----------------------------------------------------------------------------
+// Memory 0 fails at steps 0 to 39 of element 1 and fills the FIFO. Memory i
+// then fails alone at step 41 + i while the FIFO is still full.
+task automatic diag_disjoint_16();
+  kz_setup_t       setup;
+  kz_status_t      status;
+
+  for (int unsigned addr = 0; addr < 40; addr++) diag_stuck(0, addr, 1, 1'b1);
+  for (int unsigned mem = 1; mem < KZ_NUM_MEMS; mem++) diag_stuck(mem, 41 + mem, 2, 1'b1);
+  setup = diag_setup(16'hFFFF, 1, KZ_BG_SOLID, 1'b1);
+  diag_start(setup);
+
+  diag_wait_frozen(status);
+  diag_finish_run("disjoint 16", status);
+endtask
+
+// -----------------------------------------------------------------------------
+// Grants against a nearly full FIFO
+// -----------------------------------------------------------------------------
+// Every memory fails at addresses 0 to 7, so element 1 offers sixteen
+// records per read while the drain keeps the FIFO near full.
+task automatic diag_grant_near_full();
+  kz_setup_t       setup;
+  kz_status_t      status;
+
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    for (int unsigned addr = 0; addr < 8; addr++) diag_stuck(mem, addr, (addr + mem) % 8, 1'b1);
+  end
+  setup = diag_setup(16'hFFFF, 1, KZ_BG_SOLID, 1'b1);
+  diag_start(setup);
+  diag_finish_run("near full", status);
+endtask
+
+// -----------------------------------------------------------------------------
+// Go/no-go beyond 65,535 fails
+// -----------------------------------------------------------------------------
+// A program that writes 1 and then reads 0 five times fails every read with
+// no fault at all, 81,920 fails on the 16,384 words of memory 1.
+task automatic diag_gonogo_65k();
+  logic [KZ_UCODE_W-1:0] image[$];
+  kz_uop_t         ops[$];
+  kz_setup_t       setup;
+  kz_status_t      status;
+  kz_record_t      rec;
+  bit              valid;
+
+  ops = '{KZ_UOP_W1, KZ_UOP_R0, KZ_UOP_R0, KZ_UOP_R0, KZ_UOP_R0, KZ_UOP_R0};
+  image.push_back(diag_element(KZ_DIR_UP, ops));
+  image.push_back(diag_end_insn());
+  diag_load_ucode(image);
+
+  setup = diag_setup(16'h0002, 0, KZ_BG_SOLID, 1'b0);
+  diag_start(setup);
+  if (diag_model.fail_count[1] <= 65535) begin
+    error($sformatf("model predicts only %0d fails", diag_model.fail_count[1]));
+  end
+
+  diag_wait_idle(status);
+  diag_check.final_status(status, "go/no-go");
+  diag_check.accesses(1'b0, "go/no-go");
+  if (status.records_waiting || status.record_count != 0 || status.frozen_cycles != 0) begin
+    error($sformatf("record written or freeze in go/no-go: %s", kz_status_str(status)));
+  end
+  diag_read_record(valid, rec);
+  if (valid) error($sformatf("record offered in go/no-go: %s", kz_record_str(rec)));
+endtask
+
+// -----------------------------------------------------------------------------
+// One status capture after a long march
+// -----------------------------------------------------------------------------
+task automatic diag_status_once_after();
+  kz_setup_t       setup;
+  kz_status_t      status;
+  kz_record_t      records[$];
+
+  diag_stuck(13, 100, 4, 1'b1);
+  diag_stuck(13, 8000, 9, 1'b0);
+  diag_stuck(3, 700, 70, 1'b1);
+  diag_stuck(1, 16383, 31, 1'b0);
+  setup = diag_setup(16'hFFFF, 1, KZ_BG_SOLID, 1'b1);
+  diag_start(setup);
+
+  // End of the run from the model, then the snapshot age
+  wait_clk(int'(diag_model.run_limit()) + DIAG_RUN_MARGIN);
+  diag_idle(KZ_TB_STATUS_AGE);
+  diag_read_status(status);
+  diag_check.final_status(status, "single capture");
+  if (int'(status.record_count) != diag_model.records.size()) begin
+    error($sformatf("record_count %0d, model %0d", status.record_count,
+                    diag_model.records.size()));
+  end
+
+  diag_drain(records);
+  diag_check.records(records, 1'b0, "single capture");
+  diag_check.accesses(1'b0, "single capture");
+endtask
+
+// -----------------------------------------------------------------------------
+// Status captures during a march
+// -----------------------------------------------------------------------------
+task automatic diag_status_during();
+  kz_setup_t       setup;
+  kz_status_t      quiet;
+  kz_status_t      status;
+  kz_status_t      previous;
+  int unsigned     busy_captures;
+
+  for (int unsigned addr = 0; addr < 16384; addr += 512) begin
+    diag_stuck(1, addr, (addr / 512) % 32, 1'b1);
+  end
+  for (int unsigned addr = 0; addr < 64; addr += 2) diag_stuck(0, addr, 5, 1'b1);
+  setup = diag_setup(16'hFFFF, 1, KZ_BG_SOLID | KZ_BG_CHECKER, 1'b0);
+
+  // Run without captures
+  diag_start(setup);
+  wait_clk(int'(diag_model.run_limit()) + DIAG_RUN_MARGIN);
+  diag_idle(KZ_TB_STATUS_AGE);
+  diag_read_status(quiet);
+  diag_check.final_status(quiet, "quiet run");
+
+  // Same run with back-to-back captures
+  diag_start(setup);
+  busy_captures = 0;
+  previous      = '0;
+  forever begin
+    diag_read_status(status);
+    if (!status.busy) break;
+    busy_captures++;
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      if (status.fail_count[mem] < previous.fail_count[mem]) begin
+        error($sformatf("fail_count[%0d] fell from %0d to %0d", mem, previous.fail_count[mem],
+                        status.fail_count[mem]));
+      end
+    end
+    if (status.run_cycles < previous.run_cycles || status.done || status.frozen) begin
+      error($sformatf("bad capture during the run: %s", kz_status_str(status)));
+    end
+    previous = status;
+  end
+
+  if (busy_captures < 3) error($sformatf("only %0d captures while busy", busy_captures));
+  diag_check.final_status(status, "captured run");
+  diag_check.accesses(1'b0, "captured run");
+  if (status.run_cycles > quiet.run_cycles + DIAG_CAPTURE_SLACK ||
+      status.run_cycles + DIAG_CAPTURE_SLACK < quiet.run_cycles) begin
+    error($sformatf("run_cycles %0d with captures, %0d without", status.run_cycles,
+                    quiet.run_cycles));
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Wrapper reset during a KZ_DIAG shift
+// -----------------------------------------------------------------------------
+task automatic diag_wrstn_mid_drain();
+  kz_setup_t       setup;
+  kz_status_t      status;
+  kz_record_t      records[$];
+  kz_record_t      rec;
+  bit              valid;
+
+  for (int unsigned addr = 0; addr < 6; addr++) diag_stuck(8, addr * 3, addr, 1'b1);
+  setup = diag_setup(16'h0100, 1, KZ_BG_SOLID, 1'b1);
+  diag_start(setup);
+  diag_wait_idle(status);
+
+  // One record confirmed normally
+  diag_read_record(valid, rec);
+  if (!valid) error("no record offered before the wrapper reset");
+  else records.push_back(rec);
+
+  // The next one interrupted halfway through its shift. The second branch
+  // only counts edges, because u_wsp.idle would drive the scan controls.
+  fork
+    diag_read_record(valid, rec);
+    begin
+      repeat (KZ_TB_DIAG_GAP + KZ_DIAG_DR_W / 2) @(negedge wrck_i);
+      u_wsp.pulse_wrstn();
+    end
+  join
+  if (!u_wsp.scan_interrupted) error("KZ_DIAG shift ended before the wrapper reset");
+  diag_idle(2);
+
+  // The run results survive and the record is offered again
+  diag_drain(records);
+  diag_read_status(status);
+  diag_check.records(records, 1'b0, "wrapper reset");
+  diag_check.final_status(status, "wrapper reset");
+  diag_check.accesses(1'b0, "wrapper reset");
+endtask
+
+// -----------------------------------------------------------------------------
+// Core reset in mid-march
+// -----------------------------------------------------------------------------
+// A KZ_DIAG capture and shift straddle rst_ni, and its update follows the
+// release. Nothing may be confirmed by it, and the next run starts at
+// sequence 0 with all of its records.
+task automatic diag_rst_mid_march();
+  kz_setup_t       setup;
+  kz_status_t      status;
+  kz_record_t      records[$];
+  kz_record_t      rec;
+  kz_scan_t        data_out;
+  bit              valid;
+
+  for (int unsigned addr = 0; addr < 64; addr++) diag_stuck(0, addr, 6, 1'b1);
+  setup = diag_setup(16'h0003, 1, KZ_BG_SOLID, 1'b1);
+  diag_start(setup);
+  diag_wait_frozen(status);
+
+  diag_read_record(valid, rec);
+  if (!valid || rec !== diag_model.records[0]) begin
+    error($sformatf("first record before the reset: valid %0b %s", valid, kz_record_str(rec)));
+  end
+  diag_idle(KZ_TB_DIAG_GAP);
+
+  // Capture and shift with rst_ni asserted halfway
+  fork
+    diag_scan(KZ_DIAG_DR_W, '0, data_out, 1'b1, 1'b0);
+    begin
+      repeat (KZ_DIAG_DR_W / 2) @(negedge wrck_i);
+      fork
+        reset_core();
+        begin
+          #0.1;
+          diag_watch       = 1'b0;
+          expect_no_access = '1;
+        end
+      join
+    end
+  join
+  diag_model.reset();
+  if (data_out[0] !== 1'b1) error("KZ_DIAG capture before rst_ni was not a valid record");
+
+  // Update of the stale capture right after the release
+  diag_scan(0, '0, data_out, 1'b0, 1'b1);
+  diag_idle(KZ_TB_DIAG_GAP);
+
+  // Empty FIFO and cleared run state
+  diag_read_record(valid, rec);
+  if (valid) error($sformatf("record offered after rst_ni: %s", kz_record_str(rec)));
+  diag_read_status(status);
+  if (status.busy || status.records_waiting || status.record_count != 0 ||
+      status.fail_mask != '0 || status.owned != '0 || status.errors != '0 || !status.ready) begin
+    error($sformatf("state after rst_ni: %s", kz_status_str(status)));
+  end
+  foreach (status.fail_count[mem]) begin
+    if (status.fail_count[mem] != 0) error($sformatf("fail_count[%0d] kept through rst_ni", mem));
+  end
+  if (lock !== '0) error($sformatf("memories still locked after rst_ni: 0x%04h", lock));
+  expect_no_access = '0;
+
+  // A new run keeps every record from sequence 0
+  diag_clear_faults();
+  for (int unsigned addr = 0; addr < 4; addr++) diag_stuck(8, 20 + addr, 23 - addr, 1'b1);
+  setup = diag_setup(16'h0100, 1, KZ_BG_SOLID, 1'b1);
+  diag_start(setup);
+  diag_finish_run("run after rst_ni", status);
+endtask
+
+// -----------------------------------------------------------------------------
+// First access after each reset
+// -----------------------------------------------------------------------------
+// The RUN code waits in the shift stage across rst_ni and its update comes
+// the given number of WRCK cycles after the release. An early command may be
+// refused or dropped while the crossing leaves reset, but it must never half
+// start a run, and after DIAG_READY_WRCK cycles it must be taken.
+task automatic diag_run_after_rst(input kz_setup_t setup, input int unsigned delay);
+  kz_status_t      status;
+  kz_scan_t        data_out;
+  logic [KZ_ERR_W-1:0] allowed;
+
+  diag_select(KZ_WIR_RUN);
+  diag_scan(KZ_RUN_DR_W, kz_scan_t'(KZ_CMD_RUN), data_out, 1'b1, 1'b0);
+  reset_core();
+  diag_model.reset();
+  diag_check.clear_seen();
+  diag_watch = 1'b1;
+  if (delay != 0) diag_idle(delay);
+  diag_scan(0, '0, data_out, 1'b0, 1'b1);
+
+  diag_idle(DIAG_START_SETTLE);
+  diag_peek_status(DIAG_PEEK_BITS, status);
+  if (status.busy || status.done) begin
+    diag_model.run(setup);
+    diag_finish_run($sformatf("RUN %0d WRCK after rst_ni", delay), status);
+    return;
+  end
+
+  diag_read_status(status);
+  allowed                         = '0;
+  allowed[KZ_ERR_START_NOT_READY] = 1'b1;
+  if ((status.errors & ~allowed) != '0 || status.records_waiting || status.fail_mask != '0) begin
+    error($sformatf("RUN %0d WRCK after rst_ni left state: %s", delay, kz_status_str(status)));
+  end
+  if (delay >= DIAG_READY_WRCK) error($sformatf("RUN %0d WRCK after rst_ni not taken", delay));
+  $display("%t diag: RUN %0d WRCK after rst_ni not taken", $realtime, delay);
+endtask
+
+task automatic diag_first_access_after_reset();
+  kz_setup_t       setup;
+  kz_status_t      status;
+  kz_record_t      records[$];
+  kz_record_t      rec;
+  bit              valid;
+  int unsigned     delays[4] = '{0, 1, 2, DIAG_READY_WRCK};
+
+  diag_stuck(8, 9, 17, 1'b1);
+  diag_stuck(8, 77, 3, 1'b0);
+  setup = diag_setup(16'h0100, 2, KZ_BG_SOLID, 1'b1);
+  diag_write_setup(setup);
+
+  // clk_i side, the setup update stage survives rst_ni
+  foreach (delays[i]) diag_run_after_rst(setup, delays[i]);
+
+  // WRCK side, a fresh run with its records waiting
+  diag_start(setup);
+  diag_wait_idle(status);
+  diag_reset_wsp();
+  diag_read_record(valid, rec);
+  if (!valid) error("first KZ_DIAG capture after wrstn_i returned valid 0");
+  else records.push_back(rec);
+
+  diag_reset_wsp();
+  diag_read_status(status);
+  diag_check.final_status(status, "status after wrstn_i");
+  if (!status.ready) error("ready low after wrstn_i");
+
+  diag_drain(records);
+  diag_check.records(records, 1'b0, "records after wrstn_i");
+  diag_check.accesses(1'b0, "records after wrstn_i");
+endtask
+
+// -----------------------------------------------------------------------------
+// Stop on the first or nth fail
+// -----------------------------------------------------------------------------
+// Memories 0 and 6 fail together at steps 0 to 19 of element 1, two fails
+// every other cycle, so fail 37 lands while the FIFO is full.
+task automatic diag_stop(input int unsigned nth);
+  kz_setup_t       setup;
+  kz_status_t      status;
+
+  for (int unsigned addr = 0; addr < 20; addr++) begin
+    diag_stuck(0, addr, 2, 1'b1);
+    diag_stuck(6, addr, 11, 1'b1);
+  end
+  setup = diag_setup(16'h0041, 1, KZ_BG_SOLID, 1'b1);
+  if (nth == 1) begin
+    setup.stop_mode = KZ_STOP_FIRST;
+  end else begin
+    setup.stop_mode  = KZ_STOP_NTH;
+    setup.stop_count = KZ_COUNT_W'(nth);
+  end
+  diag_start(setup);
+  if (!diag_model.stopped || diag_model.records.size() != nth) begin
+    error($sformatf("model stops after %0d records, stopped %0b", diag_model.records.size(),
+                    diag_model.stopped));
+  end
+  diag_finish_run($sformatf("stop on fail %0d", nth), status);
+endtask
+
+// -----------------------------------------------------------------------------
+// Abort while frozen
+// -----------------------------------------------------------------------------
+// run_cycles starts when RUN arrives and both commands cross the same way,
+// so the run must end within the bound after the RUN-to-ABORT distance.
+task automatic diag_abort_frozen();
+  kz_setup_t       setup;
+  kz_status_t      status;
+  kz_record_t      records[$];
+  longint unsigned distance;
+  int unsigned     recorded[KZ_NUM_MEMS];
+
+  for (int unsigned addr = 0; addr < 64; addr++) diag_stuck(0, addr, 4, 1'b1);
+  diag_stuck(1, 3, 0, 1'b1);
+  setup = diag_setup(16'h0003, 1, KZ_BG_SOLID, 1'b1);
+  diag_start(setup);
+  diag_wait_frozen(status);
+
+  diag_run_cmd(KZ_CMD_ABORT);
+  distance = clk_cycles - diag_start_cycle;
+  diag_idle(DIAG_START_SETTLE);
+  diag_wait_idle(status);
+  if (!status.done || !status.aborted || status.go || status.stopped) begin
+    error($sformatf("abort not reported: %s", kz_status_str(status)));
+  end
+  if (longint'(status.run_cycles) > distance + DIAG_ABORT_BOUND + DIAG_SYNC_JITTER) begin
+    error($sformatf("run_cycles %0d, abort sent %0d cycles after RUN", status.run_cycles,
+                    distance));
+  end
+
+  diag_drain(records);
+  diag_check.records(records, 1'b1, "abort");
+  diag_check.accesses(1'b1, "abort");
+  if (records.size() < KZ_FIFO_DEPTH) begin
+    error($sformatf("only %0d records after the abort", records.size()));
+  end
+
+  // Counted fails cover the records and stay within the full run
+  foreach (recorded[mem]) recorded[mem] = 0;
+  foreach (records[i]) recorded[records[i].mem]++;
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    if (int'(status.fail_count[mem]) < recorded[mem] ||
+        int'(status.fail_count[mem]) > diag_model.fail_count[mem]) begin
+      error($sformatf("fail_count[%0d] %0d, %0d recorded, full run %0d", mem,
+                      status.fail_count[mem], recorded[mem], diag_model.fail_count[mem]));
+    end
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Tester polling busy and draining on demand
+// -----------------------------------------------------------------------------
+task automatic diag_tester_polls_busy();
+  kz_setup_t       setup;
+  kz_status_t      status;
+  kz_record_t      records[$];
+  kz_record_t      rec;
+  bit              valid;
+  int unsigned     polls;
+
+  for (int unsigned addr = 0; addr < 2048; addr += 64) begin
+    diag_stuck(4, addr, (addr / 64) % 64, 1'b1);
+  end
+  for (int unsigned addr = 0; addr < 256; addr += 8) diag_stuck(14, addr, 47, 1'b0);
+  setup = diag_setup(16'h4010, 1, KZ_BG_SOLID, 1'b1);
+  diag_start(setup);
+
+  polls = 0;
+  forever begin
+    diag_peek_status(DIAG_PEEK_BITS, status);
+    polls++;
+    if (status.records_waiting) begin
+      do begin
+        diag_read_record(valid, rec);
+        if (valid) records.push_back(rec);
+      end while (valid);
+    end else if (!status.busy) begin
+      break;
+    end
+    if (polls > DIAG_POLL_LIMIT) begin
+      error("run did not complete under polling");
+      break;
+    end
+  end
+
+  diag_read_status(status);
+  diag_check.records(records, 1'b0, "polled drain");
+  diag_check.final_status(status, "polled drain");
+  diag_check.accesses(1'b0, "polled drain");
+endtask
+
+// -----------------------------------------------------------------------------
+// Dispatch
+// -----------------------------------------------------------------------------
+task automatic run_diag_test(input string name, output bit known);
+  longint unsigned first_cycle;
+  first_cycle = clk_cycles;
+  known       = 1'b1;
+  diag_watch  = 1'b0;
+  diag_model  = new(MEM_CFG);
+  diag_check  = new(diag_model);
+  case (name)
+    "diag_back_to_back":             diag_back_to_back();
+    "diag_2000_fails":               diag_2000_fails();
+    "diag_fifo_full_down_last":      diag_fifo_full_down_last();
+    "diag_disjoint_16":              diag_disjoint_16();
+    "diag_grant_near_full":          diag_grant_near_full();
+    "diag_gonogo_65k":               diag_gonogo_65k();
+    "diag_status_once_after":        diag_status_once_after();
+    "diag_status_during":            diag_status_during();
+    "diag_wrstn_mid_drain":          diag_wrstn_mid_drain();
+    "diag_rst_mid_march":            diag_rst_mid_march();
+    "diag_first_access_after_reset": diag_first_access_after_reset();
+    "diag_stop_first":               diag_stop(1);
+    "diag_stop_nth_5":               diag_stop(5);
+    "diag_stop_nth_37":              diag_stop(37);
+    "diag_abort_frozen":             diag_abort_frozen();
+    "diag_tester_polls_busy":        diag_tester_polls_busy();
+    default:                         known = 1'b0;
+  endcase
+  errors += diag_check.errors;
+
+  // Every test here spans at least one march, so a short one did not run
+  if (known && clk_cycles - first_cycle < DIAG_MIN_CYCLES) begin
+    error($sformatf("%s ended after %0d clk_i cycles", name, clk_cycles - first_cycle));
+  end
+endtask

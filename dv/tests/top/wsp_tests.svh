@@ -1,0 +1,499 @@
+// =============================================================================
+// wsp_tests.svh : wrapper serial port tests
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Helpers
+// -----------------------------------------------------------------------------
+localparam int unsigned WspMarker    = 64;   // random bits pushed behind a register
+localparam int unsigned WspPeekBits  = 16;
+localparam int unsigned WspPollLimit = 2000;
+localparam int unsigned WspSettle    = 4;    // WRCK cycles after a WRSTN release
+
+// MATS+ on memory 0: three writes and two reads per address and background
+localparam int unsigned WspRunMem    = 0;
+localparam int unsigned WspMatsOps   = 5;
+localparam int unsigned WspMatsW     = 3;
+localparam int unsigned WspMatsR     = 2;
+localparam int unsigned WspRunSlack  = 40;
+
+function automatic kz_setup_t wsp_run_setup(input logic [3:0] bg_set);
+  kz_setup_t setup;
+  setup              = '0;
+  setup.mem_mask     = KZ_NUM_MEMS'(1) << WspRunMem;
+  setup.alg          = KZ_ALG_W'(2);
+  setup.bg_set       = bg_set;
+  setup.order        = KZ_ORDER_FAST_COLUMN;
+  setup.record_en    = 1'b1;
+  setup.stop_mode    = KZ_STOP_NONE;
+  return setup;
+endfunction
+
+function automatic kz_scan_t wsp_random_bits();
+  kz_scan_t bits;
+  for (int i = 0; i < KZ_TB_SCAN_MAX; i += 32) bits[i+:32] = $urandom();
+  return bits;
+endfunction
+
+// Offset at which the shifted-in bits reappear at WSO, or -1
+function automatic int wsp_find_length(input kz_scan_t data_in, input kz_scan_t data_out,
+                                       input int unsigned total);
+  for (int offset = 0; offset + WspMarker / 2 <= int'(total); offset++) begin
+    bit match = 1'b1;
+    for (int k = 0; offset + k < int'(total); k++) begin
+      if (data_out[offset+k] !== data_in[k]) begin
+        match = 1'b0;
+        break;
+      end
+    end
+    if (match) return offset;
+  end
+  return -1;
+endfunction
+
+// Capture and shift without update, then check length and capture value
+task automatic wsp_probe(input bit select_wir, input string label, input int unsigned length,
+                         input kz_scan_t expected, input kz_scan_t care);
+  kz_scan_t data_in;
+  kz_scan_t data_out;
+  kz_scan_t window;
+  int       seen;
+  data_in = wsp_random_bits();
+  u_wsp.scan(select_wir, length + WspMarker, data_in, data_out, 1'b1, 1'b0);
+  seen = wsp_find_length(data_in, data_out, length + WspMarker);
+  check(seen == int'(length), $sformatf("%s: length %0d, expected %0d", label, seen, length));
+  window = data_out & ((kz_scan_t'(1) << length) - kz_scan_t'(1));
+  check(!$isunknown(window), $sformatf("%s: unknown bits in the capture", label));
+  check(((window ^ expected) & care) == '0,
+        $sformatf("%s: capture 0x%0h, expected 0x%0h under mask 0x%0h", label,
+                  window, expected & care, care));
+endtask
+
+function automatic kz_scan_t wsp_ones(input int unsigned length);
+  return (kz_scan_t'(1) << length) - kz_scan_t'(1);
+endfunction
+
+// Fields of an idle status that are fixed in this release
+function automatic kz_status_t wsp_release_care();
+  kz_status_t care;
+  care                 = '0;
+  care.busy            = '1;
+  care.repairable      = '1;
+  care.wbr_on_wrck     = '1;
+  care.repairable_mask = '1;
+  care.solution_valid  = '1;
+  care.session         = '1;
+  care.reserved        = '1;
+  return care;
+endfunction
+
+// Polls busy, then reads a snapshot that is surely younger than the end
+task automatic wsp_wait_idle(output kz_status_t status);
+  int unsigned polls;
+  polls = 0;
+  do begin
+    u_wsp.peek_status(WspPeekBits, status);
+    polls++;
+  end while (status.busy && polls < WspPollLimit);
+  check(!status.busy, "run still busy after the poll limit");
+  u_wsp.idle(KZ_TB_STATUS_AGE);
+  u_wsp.read_status(status);
+endtask
+
+// Checks a finished fault-free MATS+ run on the run memory
+task automatic wsp_check_clean_run(input kz_status_t status, input int unsigned passes,
+                                   input int unsigned writes_before,
+                                   input int unsigned reads_before);
+  int unsigned depth;
+  int unsigned ops;
+  depth = 1 << MEM_CFG[WspRunMem].depth_log2;
+  ops   = WspMatsOps * depth * passes;
+  check(!status.busy && status.done && status.go,
+        $sformatf("run end: %s", kz_status_str(status)));
+  check(!status.aborted && !status.stopped && status.fail_mask == '0 && status.errors == '0,
+        $sformatf("run flags: %s", kz_status_str(status)));
+  check(status.fail_count[WspRunMem] == '0, "fail count of the run memory");
+  check(status.record_count == '0, "records after a clean run");
+  check(status.owned[WspRunMem], "run memory not owned after the run");
+  check(status.session_count == KZ_SESSION_W'(1), "session count");
+  check(status.run_cycles >= ops && status.run_cycles <= ops + WspRunSlack,
+        $sformatf("run_cycles %0d outside %0d..%0d", status.run_cycles, ops, ops + WspRunSlack));
+  check(mem_writes[WspRunMem] - writes_before == WspMatsW * depth * passes,
+        $sformatf("memory writes %0d, expected %0d",
+                  mem_writes[WspRunMem] - writes_before, WspMatsW * depth * passes));
+  check(mem_reads[WspRunMem] - reads_before == WspMatsR * depth * passes,
+        $sformatf("memory reads %0d, expected %0d",
+                  mem_reads[WspRunMem] - reads_before, WspMatsR * depth * passes));
+endtask
+
+function automatic int unsigned wsp_passes(input logic [3:0] bg_set);
+  return (bg_set == '0) ? 1 : $countones(bg_set);
+endfunction
+
+// -----------------------------------------------------------------------------
+// WIR capture and length
+// -----------------------------------------------------------------------------
+task automatic wsp_wir_capture();
+  wsp_probe(1'b1, "WIR", KZ_WIR_W, kz_scan_t'(KZ_WIR_CAPTURE), wsp_ones(KZ_WIR_W));
+
+  // The probe must not have changed the instruction
+  wsp_probe(1'b0, "WBY after WIR probe", 1, '0, '1);
+endtask
+
+// -----------------------------------------------------------------------------
+// Data register lengths and capture values of every code
+// -----------------------------------------------------------------------------
+task automatic wsp_dr_lengths();
+  kz_setup_t  setup;
+  kz_status_t care;
+  kz_status_t expected;
+  kz_wir_e    code;
+
+  setup = kz_setup_t'({$urandom(), $urandom(), $urandom()});
+  u_wsp.write_setup(setup);
+
+  care           = wsp_release_care();
+  care.ready     = 1'b1;
+  expected       = '0;
+  expected.ready = 1'b1;
+
+  for (int unsigned value = 0; value < (1 << KZ_WIR_W); value++) begin
+    string label;
+    code  = kz_wir_e'(value);
+    label = $sformatf("code 0x%0h", value);
+    u_wsp.wir1(code);
+    case (code)
+      KZ_WIR_SETUP:  wsp_probe(1'b0, label, KZ_SETUP_W, kz_scan_t'(setup), '1);
+      KZ_WIR_RUN:    wsp_probe(1'b0, label, KZ_RUN_DR_W, '0, '1);
+      KZ_WIR_STATUS: wsp_probe(1'b0, label, KZ_STATUS_W, kz_scan_t'(expected), kz_scan_t'(care));
+      KZ_WIR_DIAG:   wsp_probe(1'b0, label, KZ_DIAG_DR_W, '0, '1);
+      KZ_WIR_UCODE:  wsp_probe(1'b0, label, KZ_UCODE_DR_W, '0, '1);
+      default:       wsp_probe(1'b0, label, 1, '0, '1);
+    endcase
+  end
+
+  // Probes never update, so the setup is unchanged
+  u_wsp.wir1(KZ_WIR_SETUP);
+  wsp_probe(1'b0, "setup after probes", KZ_SETUP_W, kz_scan_t'(setup), '1);
+  u_wsp.wir1(KZ_WIR_BYPASS);
+endtask
+
+// -----------------------------------------------------------------------------
+// KZ_SETUP read-back
+// -----------------------------------------------------------------------------
+task automatic wsp_setup_readback();
+  kz_setup_t written;
+  kz_setup_t seen;
+  kz_setup_t again;
+  kz_status_t status;
+
+  for (int round = 0; round < 8; round++) begin
+    case (round)
+      0:       written = '0;
+      1:       written = '1;
+      default: written = kz_setup_t'({$urandom(), $urandom(), $urandom()});
+    endcase
+    u_wsp.write_setup(written);
+    u_wsp.read_setup(seen);
+    u_wsp.read_setup(again);
+    check(seen == written, $sformatf("setup read 0x%0h, wrote 0x%0h", seen, written));
+    check(again == written, "second capture of the setup differs");
+  end
+
+  // Setup updates alone start nothing
+  u_wsp.idle(KZ_TB_STATUS_AGE);
+  u_wsp.read_status(status);
+  check(!status.busy && !status.done && status.owned == '0,
+        $sformatf("setup alone changed the run state: %s", kz_status_str(status)));
+endtask
+
+// -----------------------------------------------------------------------------
+// Status while a march runs and after it ends
+// -----------------------------------------------------------------------------
+task automatic wsp_status_run();
+  kz_setup_t   setup;
+  kz_status_t  during;
+  kz_status_t  after;
+  kz_status_t  released;
+  int unsigned writes_before;
+  int unsigned reads_before;
+  int unsigned depth;
+
+  setup         = wsp_run_setup(KZ_BG_SOLID);
+  depth         = 1 << MEM_CFG[WspRunMem].depth_log2;
+  writes_before = mem_writes[WspRunMem];
+  reads_before  = mem_reads[WspRunMem];
+  expect_no_access = ~(KZ_NUM_MEMS'(1) << WspRunMem);
+
+  u_wsp.write_setup(setup);
+  u_wsp.run_cmd(KZ_CMD_RUN);
+
+  // Full status shifted out while the march runs
+  u_wsp.wir1(KZ_WIR_STATUS);
+  u_wsp.idle(KZ_TB_STATUS_AGE);
+  u_wsp.read_status(during);
+  check(during.busy && !during.done, $sformatf("status during the run: %s", kz_status_str(during)));
+  check(during.ready && during.owned[WspRunMem], "run memory not owned during the run");
+  check(lock[WspRunMem] === 1'b1, "lock_o low on the memory under test");
+
+  wsp_wait_idle(after);
+  wsp_check_clean_run(after, 1, writes_before, reads_before);
+  check(after.snapshot != during.snapshot, "snapshot counter did not move");
+
+  // Solid W0 is the last write
+  for (int unsigned addr = 0; addr < depth; addr++) begin
+    logic [KZ_TDATA_W-1:0] word;
+    word = mem_peek(WspRunMem, addr);
+    if (word != '0) begin
+      error($sformatf("memory word 0x%0h holds 0x%0h after MATS+", addr, word));
+      break;
+    end
+  end
+
+  // A WS_BYPASS update releases the memory
+  u_wsp.wir1(KZ_WIR_BYPASS);
+  u_wsp.idle(KZ_TB_STATUS_AGE);
+  u_wsp.read_status(released);
+  check(released.owned == '0, $sformatf("owned after release: %s", kz_status_str(released)));
+  check(lock[WspRunMem] === 1'b0, "lock_o still high after release");
+  check(released.done && released.go, "release cleared the run result");
+endtask
+
+// -----------------------------------------------------------------------------
+// WRSTN alone in the middle of a shift
+// -----------------------------------------------------------------------------
+task automatic wsp_wrstn_mid_shift();
+  kz_setup_t   setup;
+  kz_status_t  status;
+  kz_scan_t    data_out;
+  int unsigned writes_before;
+  int unsigned reads_before;
+  logic [3:0]  bg_set;
+
+  bg_set        = 4'b1111;
+  setup         = wsp_run_setup(bg_set);
+  writes_before = mem_writes[WspRunMem];
+  reads_before  = mem_reads[WspRunMem];
+  expect_no_access = ~(KZ_NUM_MEMS'(1) << WspRunMem);
+
+  u_wsp.write_setup(setup);
+  u_wsp.run_cmd(KZ_CMD_RUN);
+
+  // Reset arrives after 20 bits of a new setup
+  u_wsp.wir1(KZ_WIR_SETUP);
+  fork
+    u_wsp.scan(1'b0, KZ_SETUP_W, wsp_random_bits(), data_out);
+    begin
+      automatic int unsigned start = u_wsp.shift_count;
+      wait (u_wsp.shift_count == start + 20);
+      #(WrckPeriod / 4);
+      u_wsp.pulse_wrstn(2);
+    end
+  join
+  check(u_wsp.scan_interrupted, "the setup scan was not cut by the reset");
+
+  // WIR back at WS_BYPASS. The first cycle after release is left to
+  // wsp_first_access, so that one fault does not fail two tests.
+  u_wsp.idle(WspSettle);
+  wsp_probe(1'b0, "WBY after WRSTN", 1, '0, '1);
+
+  // The run goes on
+  u_wsp.wir1(KZ_WIR_STATUS);
+  u_wsp.peek_status(WspPeekBits, status);
+  check(status.busy, $sformatf("run not busy after WRSTN: %s", kz_status_str(status)));
+
+  // Setup update stage cleared
+  u_wsp.wir1(KZ_WIR_SETUP);
+  wsp_probe(1'b0, "setup after WRSTN", KZ_SETUP_W, '0, '1);
+
+  wsp_wait_idle(status);
+  wsp_check_clean_run(status, wsp_passes(bg_set), writes_before, reads_before);
+
+  u_wsp.wir1(KZ_WIR_BYPASS);
+endtask
+
+// -----------------------------------------------------------------------------
+// rst_ni alone in the middle of a shift
+// -----------------------------------------------------------------------------
+task automatic wsp_rstn_mid_shift();
+  kz_setup_t  first;
+  kz_setup_t  second;
+  kz_setup_t  seen;
+  kz_status_t status;
+  kz_scan_t   data_out;
+
+  first  = wsp_run_setup(4'b1111);
+  second = kz_setup_t'({$urandom(), $urandom(), $urandom()});
+  expect_no_access = ~(KZ_NUM_MEMS'(1) << WspRunMem);
+  u_wsp.write_setup(first);
+  u_wsp.run_cmd(KZ_CMD_RUN);
+
+  // Reset the clk_i domain after 20 bits of the second setup
+  u_wsp.wir1(KZ_WIR_SETUP);
+  fork
+    u_wsp.scan(1'b0, KZ_SETUP_W, kz_scan_t'(second), data_out);
+    begin
+      automatic int unsigned start = u_wsp.shift_count;
+      wait (u_wsp.shift_count == start + 20);
+      #(WrckPeriod / 3);
+      expect_no_access = '1;
+      reset_core();
+    end
+  join
+  check(!u_wsp.scan_interrupted, "scan cut by rst_ni");
+  check(data_out[KZ_SETUP_W-1:0] == first, "capture before rst_ni lost the first setup");
+
+  // WIR and setup kept, so no WIR load here
+  wsp_probe(1'b0, "setup after rst_ni", KZ_SETUP_W, kz_scan_t'(second), '1);
+  u_wsp.read_setup(seen);
+  check(seen == second, $sformatf("setup 0x%0h after rst_ni, expected 0x%0h", seen, second));
+
+  // The run stopped and the clk_i side is cleared
+  u_wsp.wir1(KZ_WIR_STATUS);
+  u_wsp.idle(KZ_TB_STATUS_AGE);
+  u_wsp.read_status(status);
+  check(!status.busy && status.ready && status.owned == '0,
+        $sformatf("status after rst_ni: %s", kz_status_str(status)));
+  check(status.fail_mask == '0 && status.record_count == '0 && status.errors == '0,
+        "clk_i state not cleared by rst_ni");
+  check(lock == '0, $sformatf("memories locked after rst_ni: 0x%0h", lock));
+
+  u_wsp.wir1(KZ_WIR_BYPASS);
+  wait_clk(64);
+  expect_no_access = '0;
+endtask
+
+// -----------------------------------------------------------------------------
+// First access after each reset
+// -----------------------------------------------------------------------------
+task automatic wsp_first_access();
+  kz_scan_t                captured;
+  logic [KZ_WIR_W-1:0]     codes[];
+  kz_setup_t               setup;
+  kz_setup_t               seen;
+  logic [KZ_DATA_W-1:0]    data;
+  logic [KZ_DATA_W-1:0]    written;
+  int unsigned             writes_before;
+  int unsigned             address;
+
+  // WRSTN, then a WIR capture on the first rising edge
+  codes = new[1];
+  codes[0] = KZ_WIR_SETUP;
+  u_wsp.pulse_wrstn(3);
+  u_wsp.wir_raw(codes, captured);
+  check(captured[KZ_WIR_W-1:0] === KZ_WIR_CAPTURE,
+        $sformatf("WIR captured %b in the first cycle after WRSTN", captured[KZ_WIR_W-1:0]));
+  wsp_probe(1'b0, "setup after first WIR load", KZ_SETUP_W, '0, '1);
+
+  // On a miss, report how many idle cycles the wrapper needed
+  if (captured[KZ_WIR_W-1:0] !== KZ_WIR_CAPTURE) begin
+    for (int unsigned settle = 1; settle <= 2 * WspSettle; settle++) begin
+      u_wsp.pulse_wrstn(3);
+      u_wsp.idle(settle);
+      u_wsp.wir_raw(codes, captured);
+      if (captured[KZ_WIR_W-1:0] === KZ_WIR_CAPTURE) begin
+        $display("%t NOTE first WIR capture after WRSTN works after %0d idle WRCK cycles",
+                 $realtime, settle);
+        break;
+      end
+    end
+  end
+
+  // Reload, so that a lost first load does not hide the rst_ni case
+  u_wsp.wir1(KZ_WIR_SETUP);
+  setup = kz_setup_t'({$urandom(), $urandom(), $urandom()});
+  u_wsp.write_setup(setup);
+
+  // rst_ni with a system write held from the start of the reset
+  address          = 5;
+  written          = KZ_DATA_W'({$urandom(), $urandom(), $urandom()}) &
+                     ((KZ_DATA_W'(1) << MEM_CFG[0].width) - KZ_DATA_W'(1));
+  writes_before    = mem_writes[0];
+  expect_no_access = '1;
+  fork
+    reset_core();
+    begin
+      @(negedge clk_i);
+      u_sys.req_o[0].ce    = 1'b1;
+      u_sys.req_o[0].we    = 1'b1;
+      u_sys.req_o[0].addr  = KZ_ADDR_W'(address);
+      u_sys.req_o[0].wdata = written;
+      u_sys.req_o[0].wmask = '1;
+    end
+  join
+  fork
+    u_wsp.read_setup(seen);
+    begin
+      while (lock[0] !== 1'b0) @(negedge clk_i);
+      expect_no_access[0] = 1'b0;
+      @(negedge clk_i);
+      u_sys.req_o[0] = '0;
+    end
+  join
+  check(seen == setup, "setup capture in the first WRCK cycle after rst_ni");
+  check(mem_writes[0] - writes_before == 1,
+        $sformatf("%0d writes reached memory 0, expected exactly 1",
+                  mem_writes[0] - writes_before));
+  u_sys.sys_read(0, address, data);
+  check(data == written, $sformatf("first write after rst_ni: read 0x%0h, expected 0x%0h", data,
+                                   written));
+  expect_no_access = '0;
+endtask
+
+// -----------------------------------------------------------------------------
+// Functional memories stay transparent under serial-port traffic
+// -----------------------------------------------------------------------------
+task automatic wsp_functional_traffic();
+  kz_status_t  status;
+  kz_setup_t   setup;
+  kz_record_t  records[$];
+  int unsigned writes_before[KZ_NUM_MEMS];
+  int unsigned reads_before[KZ_NUM_MEMS];
+
+  foreach (writes_before[i]) begin
+    writes_before[i] = mem_writes[i];
+    reads_before[i]  = mem_reads[i];
+  end
+  u_sys.start_random('1);
+
+  // Every instruction but a run, with updates
+  for (int round = 0; round < 3; round++) begin
+    setup = kz_setup_t'({$urandom(), $urandom(), $urandom()});
+    u_wsp.write_setup(setup);
+    u_wsp.read_status(status);
+    check(status.owned == '0 && !status.busy, "serial traffic took a memory");
+    u_wsp.drain_records(records, 4);
+    u_wsp.run_cmd(KZ_CMD_RELEASE);
+    u_wsp.run_cmd(KZ_CMD_CLEAR);
+    u_wsp.wir1(kz_wir_e'(4'hD));
+    u_wsp.idle(3);
+    u_wsp.wir1(KZ_WIR_BYPASS);
+  end
+  check(records.size() == 0, "records without a run");
+
+  u_sys.stop_random();
+  check(lock == '0, $sformatf("lock_o 0x%0h without a run", lock));
+  for (int i = 0; i < KZ_NUM_MEMS; i++) begin
+    check(mem_writes[i] > writes_before[i] && mem_reads[i] > reads_before[i],
+          $sformatf("memory %0d saw no system traffic", i));
+    check(u_sys.random_reads[i] > 0, $sformatf("no system read of memory %0d was checked", i));
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Dispatch
+// -----------------------------------------------------------------------------
+task automatic run_wsp_test(input string name, output bit known);
+  known = 1'b1;
+  case (name)
+    "wsp_wir_capture":        wsp_wir_capture();
+    "wsp_dr_lengths":         wsp_dr_lengths();
+    "wsp_setup_readback":     wsp_setup_readback();
+    "wsp_status_run":         wsp_status_run();
+    "wsp_wrstn_mid_shift":    wsp_wrstn_mid_shift();
+    "wsp_rstn_mid_shift":     wsp_rstn_mid_shift();
+    "wsp_first_access":       wsp_first_access();
+    "wsp_functional_traffic": wsp_functional_traffic();
+    default:                  known = 1'b0;
+  endcase
+endtask
