@@ -57,7 +57,8 @@ module kz_slot
   // ---------------------------------------------------------------------------
   // testing_i is delayed to the cycle in which the input cells drive the pins,
   // so an op accepted while testing_i was high always reaches the memory and
-  // stale cell contents never do.
+  // stale cell contents never do. A release waits for the delayed level too,
+  // so a memory never turns functional while its last op is still applied.
   logic                   functional;
   logic                   apply;
   logic [APPLY_DELAY-1:0] testing_q;
@@ -70,9 +71,9 @@ module kz_slot
     end
   end
 
-  assign functional = ready_i && !owned_i;
   assign apply      = ready_i && testing_q[APPLY_DELAY-1];
-  assign lock_o     = !ready_i || owned_i;
+  assign functional = ready_i && !owned_i && !apply;
+  assign lock_o     = !functional;
 
   // ---------------------------------------------------------------------------
   // Address and data generation (S3)
