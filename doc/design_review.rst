@@ -1,0 +1,181 @@
+====================
+Design Review Record
+====================
+
+.. sectnum::
+
+Findings
+========
+
+The architecture was reviewed before any RTL was written, by reviewers who
+had only the requirements and the plan. Each row below is a failing case that
+a reviewer worked through the plan, the change that was made, and the test or
+run that covers it. A second reading of the plan later added rows 13 to 18.
+Rows whose fix lies in a unit that is not built yet name the test that is
+planned for it, and section 2 lists them.
+
+The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - Fails wait for grants longer than a lockstep context line, so a record
+       gets the context of a later operation. With a full FIFO and each memory
+       failing on different operations about 176 contexts would need storage.
+     - high
+     - Pending-op queue of 16 entries holding context and remaining fail bits.
+       A read is issued only while pending operations plus reads in flight
+       stay below 16, and every fail buffer is 16 deep.
+     - ``diag_disjoint_16``, ``dv/unit/diag``
+   * - 2
+     - A grant reaches the FIFO several cycles later, so once the FIFO is full
+       each pop lets several grants out for one free entry and records are
+       dropped.
+     - high
+     - A grant is issued only while the FIFO count plus grants in flight is
+       below 32. An assertion checks that no write meets a full FIFO.
+     - ``diag_grant_near_full``, ``diag_2000_fails``, assertion in every test
+   * - 3
+     - An APB run in the field with records on fills the FIFO, nobody drains
+       it and done never comes. A tester that polls for busy low before
+       draining hangs the same way.
+     - high
+     - APB runs are always go/no-go. Abort discards the pending queue. Status
+       shows records waiting, and the tester drains while the run is busy.
+     - ``diag_tester_polls_busy``, ``diag_abort_frozen``. APB part: not built
+   * - 4
+     - After WS_EXTEST and a WRSTN with WRCK stopped, the WBR clock mux stays on
+       WRCK and every later run fails good memories. WS_EXTEST loaded during a
+       run leaves the WBR locked at speed.
+     - high
+     - WBR mode and mux select are levels from the current WIR and run state.
+       WRSTN clears the WRCK-side select asynchronously, and a start is
+       refused until the mux reports ``clk_i``.
+     - Abort on WS_EXTEST load: ``march_serial_abort``. Clock mux: not built
+   * - 5
+     - A burn interrupted by reset or a verify mismatch leaves a non-blank
+       region with a bad CRC, every retry is refused and the die stays
+       unrepaired.
+     - high
+     - Several OTP record slots, each closed by a commit word programmed last.
+       Power-up takes the last committed slot with a good CRC.
+     - Not built
+   * - 6
+     - A stuck bit in a 16,384-word memory over four backgrounds gives at
+       least 131,072 failing reads, beyond a 16-bit counter.
+     - high
+     - 24-bit saturating counters and stop-on-nth count.
+     - ``diag_gonogo_65k``
+   * - 7
+     - The customer's flow runs KZ_FUSE_PGM without a soft-repair command, so
+       a record built from empty segments is burned and blocks later burns.
+     - high
+     - KZ_FUSE_PGM builds the record from valid BIRA solutions merged with the
+       segments and is refused without a valid solution.
+     - Not built
+   * - 8
+     - Status captured once after a long march returns the snapshot requested
+       at the KZ_STATUS update, still showing busy.
+     - medium
+     - Free-running snapshot mailbox. A capture is at most 8 WRCK cycles old.
+     - ``diag_status_once_after``
+   * - 9
+     - Soft repair after a raw run of one memory wipes the fused repair of
+       another memory.
+     - high
+     - Per-memory solution-valid bit. Soft repair and the record use valid
+       solutions only and leave other segments unchanged.
+     - Not built
+   * - 10
+     - Visiting the spare rows inside the March C- run adds ``10 * Rs * mux``
+       cycles, beyond 10n + 40.
+     - medium
+     - Spare rows are tested in their own spare-region run. Spare columns
+       ride along as extra data bits.
+     - ``march_cminus_4096``, ``march_spare_region``
+   * - 11
+     - The default 16-memory instance is about 68,000 cells, above the
+       40,000-cell line for layout.
+     - medium
+     - ``make synth`` on the full default cluster, ``make pnr`` on a reduced
+       cluster from the same configuration and SDC.
+     - Not built
+   * - 12
+     - Exhaustive CRESTA at 4 and 4 spares needs 70 sub-analyzers per memory,
+       and an arbitrary subset of orders has no bound on its shortfall.
+     - high
+     - Full CRESTA up to 2 and 2. For larger counts the scheme is chosen in
+       the reference model first and must reach 95% for every spare pair.
+     - Not built
+   * - 13
+     - A later raw run replaces a memory's earlier repair, because the raw run
+       bypasses it and the analysis gives the same spare to a new line, and
+       KZ_FUSE_PGM burns the loss.
+     - high
+     - A raw run starts its analysis from the lines already held for that
+       memory, keeping their spare indices. Solution-valid is cleared at the
+       start of the run and set when it completes.
+     - Not built. Planned: hot and cold runs on one memory, both rows repaired
+   * - 14
+     - KZ_FUSE_PGM shifts the repair registers through the chain while they
+       drive live memories, so a memory in function sees its neighbours' bits
+       as repair addresses.
+     - high
+     - The chain shifts through a separate register and the repair pins change
+       only on a parallel update. KZ_FUSE_PGM is refused unless every memory
+       whose repair would change is locked.
+     - Not built. Planned: functional traffic on one memory during a burn for
+       another, repair pins checked every cycle
+   * - 15
+     - One dead row marks every spare column unusable through its spare-column
+       bits, and one dead column marks every spare row unusable, so a
+       repairable memory is reported unrepairable.
+     - high
+     - Spare-column fails inside a must-repair row are ignored. Each spare row
+       keeps up to Cs failing data bits and stays usable when the chosen
+       column repairs cover them.
+     - Not built. Planned: open word line plus dead bit line, repaired with
+       one spare row and one spare column
+   * - 16
+     - A faulty spare row can be burned, because a main-array run never
+       visits the spare rows and nothing ties the solution to a spare-region
+       run.
+     - high
+     - Soft repair and KZ_FUSE_PGM are refused for a memory whose spare rows
+       have not been tested since reset. Each spare-region run reassigns that
+       memory's spares and updates its verdict.
+     - Not built. Planned: the customer's flow with a faulty spare row 0
+   * - 17
+     - A reset of ``rst_ni`` alone leaves a prefetched record in the WRCK
+       domain. A new run writes record A, the tester drains the stale record,
+       and its confirmation removes A. An odd command toggle repeats the last
+       command the same way.
+     - high
+     - ``rst_ni`` also resets the WRCK half of every crossing, asserted
+       asynchronously and released on WRCK. The WIR and the setup keep their
+       contents.
+     - ``diag_rst_mid_march``
+   * - 18
+     - With three spare rows and a mux of 4, fast-row order in a spare-region
+       run addresses a missing spare row 3 and never visits column 3.
+     - medium
+     - The visited depth of a spare-region run rounds the spare-row count up
+       to a power of two, and CE stays low for spare indices at or above Rs.
+     - ``dv/unit/agen`` (Rs = 3, mux 4, both orders)
+
+Open rows
+=========
+
+Rows 5, 7, 9, 11, 12 and 13 to 16 belong to the redundancy analysis, the fuse
+path and the layout flow, which are not built in this release. Their rules
+are fixed in the interface specification, section 13, and their tests are
+part of the test plan for those units. The APB half of row 3 and the clock
+mux half of row 4 wait for the APB3 register file and the external-test
+modes.
