@@ -239,6 +239,10 @@ Parallel test   owned and part of the running session       Pins driven by the b
                                                             operation per cycle. System side as locked.
 ==============  ==========================================  =====================================================
 
+After a release, a memory turns functional once its last test operation has
+been applied, which is at most 3 ``clk_i`` cycles after the release takes
+effect. ``lock_o`` stays high until then.
+
 The transition from functional to locked happens without any memory access,
 so an owned memory never sees a write that the system did not request or the
 test did not issue. In functional mode the memory pins stay transparent
@@ -291,7 +295,9 @@ Updates that send a command
 
 An update of KZ_RUN with a non-zero code, an update of KZ_UCODE with the
 write bit set and a WIR update that makes WS_BYPASS current each send one
-command to the ``clk_i`` domain. Commands are delivered in order. Two such
+command to the ``clk_i`` domain. Commands are delivered in order, and each
+arrives in the ``clk_i`` domain within 5 ``clk_i`` cycles of its UpdateWR
+edge. Two such
 updates must be at least 4 WRCK cycles apart. If they come closer, either
 command can be lost. A command samples the KZ_SETUP update stage when it is
 delivered, so a KZ_SETUP update followed by KZ_RUN needs no extra wait.
@@ -357,7 +363,8 @@ Code  Command      Action
 4     soft repair  Refused in this release (KZ_ERR_REPAIR_REFUSED)
 5     clear        Clear every sticky error bit
 6     reserved     No action
-7     (bypass)     Sent by a WS_BYPASS update, acts as release
+7     (bypass)     Sent by a WS_BYPASS update, acts as release. Shifted into
+                   KZ_RUN it has no effect.
 ====  ===========  ==============================================================
 
 A run is accepted when no run is busy, the memory mask is not zero, the
@@ -474,20 +481,20 @@ The algorithms are listed below. The notation gives each element's direction
 (up, down, or any, which runs up) and its operations in order. ``n`` is the
 session's largest visited depth.
 
-===  ===========  ===============================================================  ======
-Alg  Name         Program                                                          Issue
-===  ===========  ===============================================================  ======
-0    RAM          The 32-entry instruction RAM                                     -
-1    March C-     0 any(W0) 1 up(R0,W1) 2 up(R1,W0) 3 down(R0,W1) 4 down(R1,W0)   10n
+===  ===========  ================================================================  ======
+Alg  Name         Program                                                           Issue
+===  ===========  ================================================================  ======
+0    RAM          The 32-entry instruction RAM                                      -
+1    March C-     0 any(W0) 1 up(R0,W1) 2 up(R1,W0) 3 down(R0,W1) 4 down(R1,W0)     10n
                   5 any(R0) 6 loop 0 7 end
-2    MATS+        0 any(W0) 1 up(R0,W1) 2 down(R1,W0) 3 loop 0 4 end               5n
-3    March RAW    0 any(W0) 1 up(R0,W0,R0,R0,W1,R1) 2 up(R1,W1,R1,R1,W0,R0)        26n
+2    MATS+        0 any(W0) 1 up(R0,W1) 2 down(R1,W0) 3 loop 0 4 end                5n
+3    March RAW    0 any(W0) 1 up(R0,W0,R0,R0,W1,R1) 2 up(R1,W1,R1,R1,W0,R0)         26n
                   3 down(R0,W0,R0,R0,W1,R1) 4 down(R1,W1,R1,R1,W0,R0) 5 any(R0)
                   6 loop 0 7 end
-4    Byte mask    0 any(W0) 1 up(R0,W1E,R10,W1O,R1) 2 down(R1,W0O,R10,W0E,R0)      11n
+4    Byte mask    0 any(W0) 1 up(R0,W1E,R10,W1O,R1) 2 down(R1,W0O,R10,W0E,R0)       11n
                   3 loop 0 4 end
-5    Retention    0 any(W0) 1 pause 2 any(R0,W1) 3 pause 4 any(R1) 5 loop 0 6 end  4n
-===  ===========  ===============================================================  ======
+5    Retention    0 any(W0) 1 pause 2 any(R0,W1) 3 pause 4 any(R1) 5 loop 0 6 end   4n
+===  ===========  ================================================================  ======
 
 W1E writes 1 to the even byte lanes only, W0O writes 0 to the odd lanes only,
 and R10 expects 1 in the even lanes and 0 in the odd lanes. Issue counts are
@@ -631,6 +638,8 @@ Microcode write while busy                      Refused, KZ_ERR_UCODE_BUSY
 KZ_STATUS capture during a run                  Allowed, never delays issue
 KZ_DIAG drain during a run                      Allowed, the freeze lifts as records leave
 WS_EXTEST or WS_INTEST_RING update while busy   Run aborted, KZ_ERR_SERIAL_ABORT
+WS_EXTEST update right after a RUN update       Refused with KZ_ERR_START_NOT_READY, or
+                                                started and aborted with KZ_ERR_SERIAL_ABORT
 Two command updates closer than 4 WRCK cycles   Not allowed, either command can be lost
 WSP and APB start in the same cycle             The WSP start wins (APB not in this release)
 ``rst_ni`` during a KZ_DIAG shift               Capture afterwards returns valid 0
