@@ -7,18 +7,25 @@ set -uo pipefail
 cd "$(dirname "$0")/.."
 
 ROOT=$PWD
-BUILD=$ROOT/build
+BUILD=${BUILD:-build}
+[[ $BUILD == /* ]] || BUILD=$ROOT/$BUILD
 TOP_LIST=dv/tests/top.list
 KNOWN_LIST=dv/tests/known_issues.list
 TB_FILELIST=dv/tb/tb.f
 TB_BIN=$BUILD/tb/Vtb_top
+CHAIN_FILELIST=dv/tb/tb_chain.f
+CHAIN_BIN=$BUILD/tb_chain/Vtb_chain
+CHAIN_TESTS="wsp_chain_bypass"
 DEFAULT_SEED=1
 UNIT_TIMEOUT=${UNIT_TIMEOUT:-600}
-TEST_TIMEOUT=${TEST_TIMEOUT:-600}
+TEST_TIMEOUT=${TEST_TIMEOUT:-300}
 JOBS=${JOBS:-$(nproc)}
 ((JOBS > 8)) && JOBS=8
+UNIT_JOBS=${UNIT_JOBS:-2}
+TB_JOBS=${TB_JOBS:-4}
+CHAIN_JOBS=${CHAIN_JOBS:-2}
 
-export ROOT BUILD TB_BIN DEFAULT_SEED UNIT_TIMEOUT TEST_TIMEOUT
+export ROOT BUILD TB_BIN CHAIN_BIN CHAIN_TESTS DEFAULT_SEED UNIT_TIMEOUT TEST_TIMEOUT
 
 # -----------------------------------------------------------------------------
 # One entry
@@ -65,9 +72,11 @@ run_top() {
   local verdict=PASS
   local reason=""
   local start=$SECONDS
+  local bin=$TB_BIN
+  [[ " $CHAIN_TESTS " == *" $name "* ]] && bin=$CHAIN_BIN
 
   # shellcheck disable=SC2086
-  timeout "$TEST_TIMEOUT" "$TB_BIN" +TEST="$name" $args \
+  timeout "$TEST_TIMEOUT" "$bin" +TEST="$name" $args \
     +verilator+rand+reset+2 +verilator+seed+$((seed == 0 ? 1 : seed)) >"$log" 2>&1
   local status=$?
 
@@ -111,6 +120,9 @@ if [[ -f $TOP_LIST ]]; then
 else
   setup_errors+=("$TOP_LIST is missing")
 fi
+for name in $CHAIN_TESTS; do
+  top_lines+=("$name")
+done
 
 # Entries named on the command line (unit/<name> or a top-level test name)
 if (($# > 0)); then
@@ -151,30 +163,69 @@ mkdir -p "$BUILD/results" "$BUILD/unit" "$BUILD/tests" "$BUILD/tb"
 # -----------------------------------------------------------------------------
 # Builds and unit testbenches
 # -----------------------------------------------------------------------------
-# The top-level testbench builds in the background while the unit benches run.
-# Its C++ is compiled without optimization, because the test dispatch becomes
-# one very large coroutine that takes gcc many times longer at -Os than the
-# whole regression takes to run.
+# Both top-level testbenches build in the background while the unit benches
+# run. Test tasks are kept out of line (no_inline_task), so that no C++
+# function grows past what gcc optimizes in reasonable time. Verilator reports
+# such tasks as IMPURE because they touch module variables. The waiver is safe
+# here because they write testbench variables only. The design pins are driven
+# by inlined processes or by event-triggered copies, whose scheduling is exact.
+# The C++ is compiled at -O1, because gcc 12 at -O2 miscompiled a test
+# coroutine (a KZ_SETUP read-back returned stale words) and ran no faster.
+TB_FLAGS=(--binary --timing --assert -Wno-fatal -Wno-IMPURE --x-assign unique --x-initial unique
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1)
+
+build_tb() {
+  local filelist=$1
+  local top=$2
+  local dir=$3
+  local jobs=$4
+  local start=$SECONDS
+  mkdir -p "$dir"
+  verilator "${TB_FLAGS[@]}" -j "$jobs" -f "$filelist" --top-module "$top" -Mdir "$dir" \
+    -o "V$top" >"$dir/build.log" 2>&1
+  local status=$?
+  echo "build: $top in $((SECONDS - start)) s, exit $status"
+  return $status
+}
+
 build_error=""
-build_pid=""
-if ((${#top_lines[@]} > 0)); then
+build_pids=()
+main_lines=0
+chain_lines=0
+for line in "${top_lines[@]}"; do
+  if [[ " $CHAIN_TESTS " == *" ${line%% *} "* ]]; then
+    chain_lines=$((chain_lines + 1))
+  else
+    main_lines=$((main_lines + 1))
+  fi
+done
+
+if ((main_lines > 0)); then
   if [[ -f $TB_FILELIST ]]; then
-    verilator --binary --timing --assert -j 2 -Wno-fatal --x-assign unique --x-initial unique \
-      -MAKEFLAGS OPT_FAST=-O0 -f "$TB_FILELIST" --top-module tb_top -Mdir "$BUILD/tb" -o Vtb_top \
-      >"$BUILD/tb/build.log" 2>&1 &
-    build_pid=$!
+    build_tb "$TB_FILELIST" tb_top "$BUILD/tb" "$TB_JOBS" &
+    build_pids+=($!)
   else
     build_error="$TB_FILELIST is missing"
   fi
 fi
+if ((chain_lines > 0)); then
+  if [[ -f $CHAIN_FILELIST ]]; then
+    build_tb "$CHAIN_FILELIST" tb_chain "$BUILD/tb_chain" "$CHAIN_JOBS" &
+    build_pids+=($!)
+  else
+    build_error="$CHAIN_FILELIST is missing"
+  fi
+fi
 
 if ((${#units[@]} > 0)); then
-  printf '%s\n' "${units[@]}" | xargs -d '\n' -P 2 -I{} bash -c 'run_unit "$1"' _ {}
+  printf '%s\n' "${units[@]}" | xargs -d '\n' -P "$UNIT_JOBS" -I{} bash -c 'run_unit "$1"' _ {}
 fi
 
-if [[ -n $build_pid ]] && ! wait "$build_pid"; then
-  build_error="tb_top did not build, see build/tb/build.log"
-fi
+for pid in "${build_pids[@]}"; do
+  if ! wait "$pid"; then
+    build_error="a top-level testbench did not build, see build.log in $BUILD/tb and $BUILD/tb_chain"
+  fi
+done
 
 # -----------------------------------------------------------------------------
 # Top-level tests

@@ -27,6 +27,7 @@ module kz_sys_driver
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
+  kz_sys_req_t [KZ_NUM_MEMS-1:0] requests;
   shadow_t          shadow      [KZ_NUM_MEMS][int unsigned];
   bit               random_on   [KZ_NUM_MEMS];
   int unsigned      random_busy [KZ_NUM_MEMS];
@@ -36,8 +37,17 @@ module kz_sys_driver
 
   assign error_count_o = errors;
 
+  // The processes below write requests and then trigger requests_changed,
+  // never req_o itself. Design logic that reads a variable written by a
+  // delayed process is evaluated again on every simulator event, and this
+  // copy keeps the memory slots out of that.
+  event requests_changed;
+
+  always @(requests_changed) req_o = requests;
+
   initial begin
-    req_o          = '0;
+    requests       = '0;
+    ->requests_changed;
     errors         = 0;
     percent_active = 60;
     foreach (random_on[i]) begin
@@ -67,24 +77,28 @@ module kz_sys_driver
   task automatic sys_write(input int unsigned mem, input int unsigned addr, input data_t data,
                            input data_t mask = '1);
     @(negedge clk_i);
-    req_o[mem].ce    = 1'b1;
-    req_o[mem].we    = 1'b1;
-    req_o[mem].addr  = KZ_ADDR_W'(addr);
-    req_o[mem].wdata = data;
-    req_o[mem].wmask = mask;
+    requests[mem].ce    = 1'b1;
+    requests[mem].we    = 1'b1;
+    requests[mem].addr  = KZ_ADDR_W'(addr);
+    requests[mem].wdata = data;
+    requests[mem].wmask = mask;
+    ->requests_changed;
     @(negedge clk_i);
-    req_o[mem] = '0;
+    requests[mem] = '0;
+    ->requests_changed;
   endtask
 
   task automatic sys_read(input int unsigned mem, input int unsigned addr, output data_t data);
     @(negedge clk_i);
-    req_o[mem].ce    = 1'b1;
-    req_o[mem].we    = 1'b0;
-    req_o[mem].addr  = KZ_ADDR_W'(addr);
-    req_o[mem].wdata = '0;
-    req_o[mem].wmask = '0;
+    requests[mem].ce    = 1'b1;
+    requests[mem].we    = 1'b0;
+    requests[mem].addr  = KZ_ADDR_W'(addr);
+    requests[mem].wdata = '0;
+    requests[mem].wmask = '0;
+    ->requests_changed;
     @(negedge clk_i);
-    req_o[mem] = '0;
+    requests[mem] = '0;
+    ->requests_changed;
     repeat (int'(MEM_CFG[mem].read_latency) - 1) @(negedge clk_i);
     data = rdata_i[mem];
   endtask
@@ -125,7 +139,8 @@ module kz_sys_driver
   task automatic random_traffic(input int unsigned mem);
     while (random_on[mem]) begin
       @(negedge clk_i);
-      req_o[mem] = '0;
+      requests[mem] = '0;
+      ->requests_changed;
       if (!random_on[mem]) break;
       if ($urandom_range(99) < percent_active) begin
         int unsigned addr;
@@ -138,11 +153,12 @@ module kz_sys_driver
         locked = lock_i[mem];
         data   = random_data() & data_mask(mem);
         mask   = ($urandom_range(3) == 0) ? (random_data() & data_mask(mem)) : data_mask(mem);
-        req_o[mem].ce    = 1'b1;
-        req_o[mem].we    = write;
-        req_o[mem].addr  = KZ_ADDR_W'(addr);
-        req_o[mem].wdata = data;
-        req_o[mem].wmask = write ? mask : '0;
+        requests[mem].ce    = 1'b1;
+        requests[mem].we    = write;
+        requests[mem].addr  = KZ_ADDR_W'(addr);
+        requests[mem].wdata = data;
+        requests[mem].wmask = write ? mask : '0;
+        ->requests_changed;
         if (write && !locked) begin
           shadow_t entry;
           entry = shadow[mem].exists(addr) ? shadow[mem][addr] : '{value: '0, known: '0};
@@ -183,7 +199,8 @@ module kz_sys_driver
   task automatic stop_random();
     foreach (random_on[mem]) random_on[mem] = 1'b0;
     @(negedge clk_i);
-    req_o = '0;
+    requests = '0;
+    ->requests_changed;
     foreach (random_busy[mem]) wait (random_busy[mem] == 0);
   endtask
 

@@ -151,6 +151,7 @@ module tb_chain;
   // Capture and shift without update, then check length and capture value
   task automatic probe(input bit select_wir, input string label, input int unsigned length,
                        input kz_scan_t expected);
+    /* verilator no_inline_task */
     kz_scan_t data_in;
     kz_scan_t data_out;
     int       seen;
@@ -234,6 +235,10 @@ module tb_chain;
   task automatic watchdog();
     longint unsigned limit;
     if (!$value$plusargs("TIMEOUT_CYCLES=%d", limit)) limit = DefaultTimeout;
+
+    // Sleep to two cycles before the limit, because a wait on the count
+    // alone would wake on every clock edge
+    if (limit > 2) #(real'(limit - 2) * ClkPeriod);
     wait (clk_cycles >= limit);
     end_test("watchdog");
   endtask

@@ -118,6 +118,22 @@ module tb_top;
   end
 
   // ---------------------------------------------------------------------------
+  // Core reset pin
+  // ---------------------------------------------------------------------------
+  // rst_ni is copied from rst_n_value by an event, never written by a delayed
+  // process. Design logic that reads such a variable is evaluated again on
+  // every simulator event, and the reset fans out to every memory port.
+  logic rst_n_value;
+  event rst_n_changed;
+
+  always @(rst_n_changed) rst_ni = rst_n_value;
+
+  function automatic void drive_rst_n(input logic value);
+    rst_n_value = value;
+    ->rst_n_changed;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
   kz_top #(
@@ -299,15 +315,21 @@ module tb_top;
     .mem_rdata_i(mem_rdata)
   );
 
-  // Reset locks every memory and holds CE and WE low
+  // Reset locks every memory and holds CE and WE low. The check runs in its
+  // own process, so that only edges inside a reset wake a delayed process.
+  event reset_sample;
+
   always @(posedge clk_i or negedge rst_ni) begin
-    if (monitors_on && rst_ni === 1'b0) begin
-      #0.1;
-      for (int i = 0; i < KZ_NUM_MEMS; i++) begin
-        if (lock[i] !== 1'b1 || mem_req[i].ce !== 1'b0 || mem_req[i].we !== 1'b0) begin
-          error($sformatf("mem %0d not locked in reset (lock=%b ce=%b we=%b)", i, lock[i],
-                          mem_req[i].ce, mem_req[i].we));
-        end
+    if (monitors_on && rst_ni === 1'b0) ->reset_sample;
+  end
+
+  always begin
+    @(reset_sample);
+    #0.1;
+    for (int i = 0; i < KZ_NUM_MEMS; i++) begin
+      if (lock[i] !== 1'b1 || mem_req[i].ce !== 1'b0 || mem_req[i].we !== 1'b0) begin
+        error($sformatf("mem %0d not locked in reset (lock=%b ce=%b we=%b)", i, lock[i],
+                        mem_req[i].ce, mem_req[i].we));
       end
     end
   end
@@ -321,9 +343,9 @@ module tb_top;
 
   // Asserts rst_ni at once and releases it on a falling clk_i edge
   task automatic reset_core(input int unsigned cycles = ResetCycles);
-    rst_ni = 1'b0;
+    drive_rst_n(1'b0);
     repeat (cycles) @(negedge clk_i);
-    rst_ni = 1'b1;
+    drive_rst_n(1'b1);
   endtask
 
   task automatic add_fault(input int unsigned mem, input kz_fault_t fault);
@@ -340,6 +362,29 @@ module tb_top;
   `include "wsp_tests.svh"
   `include "march_tests.svh"
   `include "diag_tests.svh"
+  `include "cmd_tests.svh"
+
+  // One out-of-line function per group, so that no group is compiled into
+  // the dispatch process
+  task automatic dispatch_wsp(input string name, output bit known);
+    /* verilator no_inline_task */
+    run_wsp_test(name, known);
+  endtask
+
+  task automatic dispatch_march(input string name, output bit known);
+    /* verilator no_inline_task */
+    run_march_test(name, known);
+  endtask
+
+  task automatic dispatch_diag(input string name, output bit known);
+    /* verilator no_inline_task */
+    run_diag_test(name, known);
+  endtask
+
+  task automatic dispatch_cmd(input string name, output bit known);
+    /* verilator no_inline_task */
+    run_cmd_test(name, known);
+  endtask
 
   task automatic end_test(input string reason = "");
     fold_errors();
@@ -354,6 +399,10 @@ module tb_top;
 
   task automatic watchdog();
     if (!$value$plusargs("TIMEOUT_CYCLES=%d", timeout_cycles)) timeout_cycles = DefaultTimeout;
+
+    // Sleep to two cycles before the limit, because a wait on the count
+    // alone would wake on every clock edge
+    if (timeout_cycles > 2) #(real'(timeout_cycles - 2) * ClkPeriod);
     wait (clk_cycles >= timeout_cycles);
     end_test("watchdog");
   endtask
@@ -376,30 +425,31 @@ module tb_top;
     pwrite           = 1'b0;
     paddr            = '0;
     pwdata           = '0;
-    rst_ni           = 1'b1;
+    drive_rst_n(1'b1);
     fork
       watchdog();
     join_none
 
     // Give the asynchronous resets an edge at the start
     #0.001;
-    rst_ni = 1'b0;
+    drive_rst_n(1'b0);
 
     // Both resets from time 0
     fork
       u_wsp.reset_wsp(4);
       repeat (ResetCycles) @(negedge clk_i);
     join
-    rst_ni      = 1'b1;
+    drive_rst_n(1'b1);
     monitors_on = 1'b1;
     wait_clk(ResetCycles);
 
     // Dispatch
     known = 1'b0;
     if (test_name == "") end_test("no +TEST given");
-    run_wsp_test(test_name, known);
-    if (!known) run_march_test(test_name, known);
-    if (!known) run_diag_test(test_name, known);
+    dispatch_wsp(test_name, known);
+    if (!known) dispatch_march(test_name, known);
+    if (!known) dispatch_diag(test_name, known);
+    if (!known) dispatch_cmd(test_name, known);
     if (!known) end_test($sformatf("unknown test %s", test_name));
     end_test();
   end

@@ -12,6 +12,8 @@ localparam int unsigned DIAG_START_SETTLE  = 16;      // WRCK cycles after a com
 localparam int unsigned DIAG_RUN_MARGIN    = 64;      // clk_i cycles for crossings
 localparam int unsigned DIAG_CAPTURE_SLACK = 4;       // run_cycles spread allowed
 localparam int unsigned DIAG_READY_WRCK    = 8;       // RUN after rst_ni must be taken
+localparam int unsigned DIAG_READY_EDGE    = 3;       // first WRCK edge taken after rst_ni
+localparam int unsigned DIAG_RESET_EDGES   = 2;       // WRCK edges ignored after wrstn_i
 localparam int unsigned DIAG_POLL_LIMIT    = 20000;
 localparam int unsigned DIAG_RECORD_LIMIT  = 100000;
 localparam int unsigned DIAG_MIN_CYCLES    = 1000;    // shortest test in clk_i cycles
@@ -201,125 +203,56 @@ end
 // -----------------------------------------------------------------------------
 // Serial port requests
 // -----------------------------------------------------------------------------
-// Every BFM call goes through one server process. Verilator inlines a task
-// at each call site, and this keeps one copy of each BFM scan.
-typedef enum int unsigned {
-  DIAG_WSP_IDLE,
-  DIAG_WSP_SETUP,
-  DIAG_WSP_COMMAND,
-  DIAG_WSP_STATUS,
-  DIAG_WSP_PEEK,
-  DIAG_WSP_RECORD,
-  DIAG_WSP_UCODE,
-  DIAG_WSP_RESET,
-  DIAG_WSP_SELECT,
-  DIAG_WSP_SCAN
-} diag_wsp_e;
-
-diag_wsp_e       diag_request;
-int unsigned     diag_request_count;
-kz_setup_t       diag_request_setup;
-kz_cmd_e         diag_request_cmd;
-kz_wir_e         diag_request_wir;
-int unsigned     diag_request_length;
-kz_scan_t        diag_request_data;
-bit              diag_request_capture;
-bit              diag_request_update;
-kz_status_t      diag_reply_status;
-bit              diag_reply_valid;
-kz_record_t      diag_reply_record;
-kz_scan_t        diag_reply_data;
-longint unsigned diag_requests_sent;
-longint unsigned diag_requests_done;
-
-initial begin
-  diag_requests_sent = 0;
-  diag_requests_done = 0;
-  forever begin
-    wait (diag_requests_sent != diag_requests_done);
-    case (diag_request)
-      DIAG_WSP_IDLE:    u_wsp.idle(diag_request_count);
-      DIAG_WSP_SETUP:   u_wsp.write_setup(diag_request_setup);
-      DIAG_WSP_COMMAND: u_wsp.run_cmd(diag_request_cmd);
-      DIAG_WSP_STATUS:  u_wsp.read_status(diag_reply_status);
-      DIAG_WSP_PEEK:    u_wsp.peek_status(diag_request_count, diag_reply_status);
-      DIAG_WSP_RECORD:  u_wsp.read_record(diag_reply_valid, diag_reply_record);
-      DIAG_WSP_UCODE: begin
-        u_wsp.ucode_write(diag_request_data[KZ_UCODE_ADDR_W-1:0],
-                          diag_request_data[KZ_UCODE_ADDR_W+:KZ_UCODE_W]);
-      end
-      DIAG_WSP_RESET:   u_wsp.reset_wsp();
-      DIAG_WSP_SELECT:  u_wsp.select(diag_request_wir);
-      default: begin
-        u_wsp.scan(1'b0, diag_request_length, diag_request_data, diag_reply_data,
-                   diag_request_capture, diag_request_update);
-      end
-    endcase
-    diag_requests_done++;
-  end
-end
-
-task automatic diag_send(input diag_wsp_e request);
-  diag_request = request;
-  diag_requests_sent++;
-  wait (diag_requests_done == diag_requests_sent);
-endtask
-
 task automatic diag_idle(input int unsigned cycles);
-  diag_request_count = cycles;
-  diag_send(DIAG_WSP_IDLE);
+  /* verilator no_inline_task */
+  u_wsp.idle(cycles);
 endtask
 
 task automatic diag_write_setup(input kz_setup_t setup);
-  diag_request_setup = setup;
-  diag_send(DIAG_WSP_SETUP);
+  /* verilator no_inline_task */
+  u_wsp.write_setup(setup);
 endtask
 
 task automatic diag_run_cmd(input kz_cmd_e cmd);
-  diag_request_cmd = cmd;
-  diag_send(DIAG_WSP_COMMAND);
+  /* verilator no_inline_task */
+  u_wsp.run_cmd(cmd);
 endtask
 
 task automatic diag_read_status(output kz_status_t status);
-  diag_send(DIAG_WSP_STATUS);
-  status = diag_reply_status;
+  /* verilator no_inline_task */
+  u_wsp.read_status(status);
 endtask
 
 task automatic diag_peek_status(input int unsigned bits, output kz_status_t status);
-  diag_request_count = bits;
-  diag_send(DIAG_WSP_PEEK);
-  status = diag_reply_status;
+  /* verilator no_inline_task */
+  u_wsp.peek_status(bits, status);
 endtask
 
 task automatic diag_read_record(output bit valid, output kz_record_t rec);
-  diag_send(DIAG_WSP_RECORD);
-  valid = diag_reply_valid;
-  rec   = diag_reply_record;
+  /* verilator no_inline_task */
+  u_wsp.read_record(valid, rec);
 endtask
 
 task automatic diag_ucode_write(input logic [KZ_UCODE_ADDR_W-1:0] addr,
                                 input logic [KZ_UCODE_W-1:0] data);
-  diag_request_data = kz_scan_t'({data, addr});
-  diag_send(DIAG_WSP_UCODE);
+  /* verilator no_inline_task */
+  u_wsp.ucode_write(addr, data);
 endtask
 
 task automatic diag_reset_wsp();
-  diag_send(DIAG_WSP_RESET);
+  /* verilator no_inline_task */
+  u_wsp.reset_wsp();
 endtask
 
 task automatic diag_select(input kz_wir_e code);
-  diag_request_wir = code;
-  diag_send(DIAG_WSP_SELECT);
+  /* verilator no_inline_task */
+  u_wsp.select(code);
 endtask
 
 task automatic diag_scan(input int unsigned length, input kz_scan_t data_in,
                          output kz_scan_t data_out, input bit capture, input bit update);
-  diag_request_length  = length;
-  diag_request_data    = data_in;
-  diag_request_capture = capture;
-  diag_request_update  = update;
-  diag_send(DIAG_WSP_SCAN);
-  data_out = diag_reply_data;
+  /* verilator no_inline_task */
+  u_wsp.scan(1'b0, length, data_in, data_out, capture, update);
 endtask
 
 // -----------------------------------------------------------------------------
@@ -357,6 +290,7 @@ endfunction
 // -----------------------------------------------------------------------------
 // diag_start_cycle holds the clk_i count right after the RUN update
 task automatic diag_start(input kz_setup_t setup);
+  /* verilator no_inline_task */
   diag_check.clear_seen();
   diag_watch = 1'b1;
   diag_write_setup(setup);
@@ -368,6 +302,7 @@ endtask
 
 // Polls until the run has ended. The FIFO must have room for every record.
 task automatic diag_wait_idle(output kz_status_t status);
+  /* verilator no_inline_task */
   int unsigned polls;
   polls = 0;
   do begin
@@ -380,6 +315,7 @@ endtask
 
 // Polls until the march is held with a full FIFO
 task automatic diag_wait_frozen(output kz_status_t status);
+  /* verilator no_inline_task */
   int unsigned polls;
   polls = 0;
   do begin
@@ -396,6 +332,7 @@ endtask
 // empty. A status snapshot can be 8 WRCK cycles old, so one more KZ_DIAG
 // capture follows the status that reports an empty FIFO.
 task automatic diag_drain(ref kz_record_t records[$]);
+  /* verilator no_inline_task */
   bit          valid;
   bit          last_try;
   kz_record_t  rec;
@@ -428,6 +365,7 @@ endtask
 
 // Drain, then compare records, status and pin accesses
 task automatic diag_finish_run(input string where, output kz_status_t status);
+  /* verilator no_inline_task */
   kz_record_t records[$];
   diag_drain(records);
   diag_read_status(status);
@@ -459,6 +397,7 @@ function automatic logic [KZ_UCODE_W-1:0] diag_end_insn();
 endfunction
 
 task automatic diag_load_ucode(input logic [KZ_UCODE_W-1:0] image[$]);
+  /* verilator no_inline_task */
   foreach (image[i]) begin
     diag_ucode_write(KZ_UCODE_ADDR_W'(i), image[i]);
     diag_model.load_ucode(i, image[i]);
@@ -471,6 +410,7 @@ endtask
 // Ten stuck-at-1 cells on memory 0 give 30 fails, so the FIFO never fills.
 // Element 5 reads every cycle, so its ten fails arrive back to back.
 task automatic diag_back_to_back();
+  /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_status_t      clean;
   kz_status_t      status;
@@ -505,6 +445,7 @@ endtask
 // Stuck-at-1 cells fail the three R0 reads of March C- on a solid
 // background, so each cell is worth three records.
 task automatic diag_2000_fails();
+  /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_status_t      status;
   kz_record_t      records[$];
@@ -543,6 +484,7 @@ endtask
 // addresses 0 to 4 are worth five fails each and the stuck-at-1 cell at
 // address 5 seven, so record 31 is the R1 at address 0 that closes element 3.
 task automatic diag_fifo_full_down_last();
+  /* verilator no_inline_task */
   localparam int unsigned LastElem = 3;
   localparam int unsigned LastOp   = 5;
   kz_setup_t       setup;
@@ -575,6 +517,7 @@ endtask
 // Memory 0 fails at steps 0 to 39 of element 1 and fills the FIFO. Memory i
 // then fails alone at step 41 + i while the FIFO is still full.
 task automatic diag_disjoint_16();
+  /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_status_t      status;
 
@@ -593,6 +536,7 @@ endtask
 // Every memory fails at addresses 0 to 7, so element 1 offers sixteen
 // records per read while the drain keeps the FIFO near full.
 task automatic diag_grant_near_full();
+  /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_status_t      status;
 
@@ -610,6 +554,7 @@ endtask
 // A program that writes 1 and then reads 0 five times fails every read with
 // no fault at all, 81,920 fails on the 16,384 words of memory 1.
 task automatic diag_gonogo_65k();
+  /* verilator no_inline_task */
   logic [KZ_UCODE_W-1:0] image[$];
   kz_uop_t         ops[$];
   kz_setup_t       setup;
@@ -642,6 +587,7 @@ endtask
 // One status capture after a long march
 // -----------------------------------------------------------------------------
 task automatic diag_status_once_after();
+  /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_status_t      status;
   kz_record_t      records[$];
@@ -672,6 +618,7 @@ endtask
 // Status captures during a march
 // -----------------------------------------------------------------------------
 task automatic diag_status_during();
+  /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_status_t      quiet;
   kz_status_t      status;
@@ -725,6 +672,7 @@ endtask
 // Wrapper reset during a KZ_DIAG shift
 // -----------------------------------------------------------------------------
 task automatic diag_wrstn_mid_drain();
+  /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_status_t      status;
   kz_record_t      records[$];
@@ -768,6 +716,7 @@ endtask
 // release. Nothing may be confirmed by it, and the next run starts at
 // sequence 0 with all of its records.
 task automatic diag_rst_mid_march();
+  /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_status_t      status;
   kz_record_t      records[$];
@@ -836,20 +785,26 @@ endtask
 // The RUN code waits in the shift stage across rst_ni and its update comes
 // the given number of WRCK cycles after the release. An early command may be
 // refused or dropped while the crossing leaves reset, but it must never half
-// start a run, and after DIAG_READY_WRCK cycles it must be taken.
+// start a run. An update at the third rising WRCK edge after the release or
+// later must be taken.
 task automatic diag_run_after_rst(input kz_setup_t setup, input int unsigned delay);
+  /* verilator no_inline_task */
   kz_status_t      status;
   kz_scan_t        data_out;
   logic [KZ_ERR_W-1:0] allowed;
+  longint unsigned release_rise;
+  longint unsigned update_edge;
 
   diag_select(KZ_WIR_RUN);
   diag_scan(KZ_RUN_DR_W, kz_scan_t'(KZ_CMD_RUN), data_out, 1'b1, 1'b0);
   reset_core();
+  release_rise = u_wsp.rise_count;
   diag_model.reset();
   diag_check.clear_seen();
   diag_watch = 1'b1;
   if (delay != 0) diag_idle(delay);
   diag_scan(0, '0, data_out, 1'b0, 1'b1);
+  update_edge = u_wsp.last_update_rise - release_rise;
 
   diag_idle(DIAG_START_SETTLE);
   diag_peek_status(DIAG_PEEK_BITS, status);
@@ -865,14 +820,20 @@ task automatic diag_run_after_rst(input kz_setup_t setup, input int unsigned del
   if ((status.errors & ~allowed) != '0 || status.records_waiting || status.fail_mask != '0) begin
     error($sformatf("RUN %0d WRCK after rst_ni left state: %s", delay, kz_status_str(status)));
   end
-  if (delay >= DIAG_READY_WRCK) error($sformatf("RUN %0d WRCK after rst_ni not taken", delay));
-  $display("%t diag: RUN %0d WRCK after rst_ni not taken", $realtime, delay);
+  if (delay >= DIAG_READY_WRCK || update_edge >= DIAG_READY_EDGE) begin
+    error($sformatf("RUN %0d WRCK after rst_ni, update at WRCK edge %0d, not taken", delay,
+                    update_edge));
+  end
+  $display("%t diag: RUN %0d WRCK after rst_ni, update at WRCK edge %0d, not taken", $realtime,
+           delay, update_edge);
 endtask
 
 task automatic diag_first_access_after_reset();
+  /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_status_t      status;
   kz_record_t      records[$];
+  kz_record_t      later[$];
   kz_record_t      rec;
   bit              valid;
   int unsigned     delays[4] = '{0, 1, 2, DIAG_READY_WRCK};
@@ -885,20 +846,32 @@ task automatic diag_first_access_after_reset();
   // clk_i side, the setup update stage survives rst_ni
   foreach (delays[i]) diag_run_after_rst(setup, delays[i]);
 
-  // WRCK side, a fresh run with its records waiting
+  // WRCK side, a fresh run with its records waiting. The wrapper ignores the
+  // first two rising WRCK edges after the release, so each access starts at
+  // the third.
   diag_start(setup);
   diag_wait_idle(status);
   diag_reset_wsp();
+  diag_idle(DIAG_RESET_EDGES);
   diag_read_record(valid, rec);
   if (!valid) error("first KZ_DIAG capture after wrstn_i returned valid 0");
   else records.push_back(rec);
 
   diag_reset_wsp();
+  diag_idle(DIAG_RESET_EDGES);
   diag_read_status(status);
   diag_check.final_status(status, "status after wrstn_i");
   if (!status.ready) error("ready low after wrstn_i");
 
-  diag_drain(records);
+  // This reset follows the confirming update by less than 8 WRCK cycles, so
+  // the confirmed record may be offered again. The tester drops it by its
+  // sequence number, and any other repeat stays an error.
+  diag_drain(later);
+  if (records.size() != 0 && later.size() != 0 && later[0] === records[records.size()-1]) begin
+    $display("%t diag: record seq %0d offered again after wrstn_i", $realtime, later[0].seq);
+    void'(later.pop_front());
+  end
+  foreach (later[i]) records.push_back(later[i]);
   diag_check.records(records, 1'b0, "records after wrstn_i");
   diag_check.accesses(1'b0, "records after wrstn_i");
 endtask
@@ -909,6 +882,7 @@ endtask
 // Memories 0 and 6 fail together at steps 0 to 19 of element 1, two fails
 // every other cycle, so fail 37 lands while the FIFO is full.
 task automatic diag_stop(input int unsigned nth);
+  /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_status_t      status;
 
@@ -937,6 +911,7 @@ endtask
 // run_cycles starts when RUN arrives and both commands cross the same way,
 // so the run must end within the bound after the RUN-to-ABORT distance.
 task automatic diag_abort_frozen();
+  /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_status_t      status;
   kz_record_t      records[$];
@@ -984,6 +959,7 @@ endtask
 // Tester polling busy and draining on demand
 // -----------------------------------------------------------------------------
 task automatic diag_tester_polls_busy();
+  /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_status_t      status;
   kz_record_t      records[$];
@@ -1026,6 +1002,7 @@ endtask
 // Dispatch
 // -----------------------------------------------------------------------------
 task automatic run_diag_test(input string name, output bit known);
+  /* verilator no_inline_task */
   longint unsigned first_cycle;
   first_cycle = clk_cycles;
   known       = 1'b1;

@@ -53,16 +53,19 @@ function automatic void march_seed_contents(input int unsigned mem);
 endfunction
 
 task automatic march_add_fault(input int unsigned mem, input kz_fault_t fault);
+  /* verilator no_inline_task */
   add_fault(mem, fault);
   march_model.add_fault(mem, fault);
 endtask
 
 task automatic march_clear_faults();
+  /* verilator no_inline_task */
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) clear_faults(mem);
   march_model.clear_faults();
 endtask
 
 task automatic march_begin();
+  /* verilator no_inline_task */
   if (!kz_op_check.present) end_test("kz_op_monitor is not instantiated");
   if (!kz_func_state.present) end_test("kz_func_monitor is not instantiated");
   march_model = new(MEM_CFG);
@@ -77,6 +80,7 @@ endtask
 // Run and wait
 // -----------------------------------------------------------------------------
 task automatic march_drain(ref kz_record_t records[$]);
+  /* verilator no_inline_task */
   int unsigned previous;
   do begin
     previous = records.size();
@@ -86,6 +90,7 @@ endtask
 
 // Polls until the run has ended, draining records on the way
 task automatic march_wait_done(ref kz_record_t records[$], output kz_status_t status);
+  /* verilator no_inline_task */
   kz_status_t peek;
   u_wsp.idle(KZ_TB_STATUS_AGE + 2);
   forever begin
@@ -99,6 +104,7 @@ task automatic march_wait_done(ref kz_record_t records[$], output kz_status_t st
 endtask
 
 task automatic march_start(input kz_setup_t setup);
+  /* verilator no_inline_task */
   kz_func_state.owned_known = 1'b0;
   kz_func_state.run_mask    = setup.mem_mask;
   u_wsp.write_setup(setup);
@@ -108,6 +114,7 @@ endtask
 // After the run the memories of the mask stay owned and locked
 task automatic march_finish(input kz_setup_t setup, ref kz_record_t records[$],
                             output kz_status_t status);
+  /* verilator no_inline_task */
   string messages[$];
   march_wait_done(records, status);
   march_owned               = march_owned | setup.mem_mask;
@@ -190,6 +197,7 @@ endfunction
 
 // Predicts, runs and checks one march
 task automatic march_run(input string label, input kz_setup_t setup, output kz_status_t status);
+  /* verilator no_inline_task */
   kz_record_t records[$];
   march_model.run(setup);
   kz_op_check.arm(march_model);
@@ -201,6 +209,7 @@ task automatic march_run(input string label, input kz_setup_t setup, output kz_s
 endtask
 
 task automatic march_release();
+  /* verilator no_inline_task */
   kz_status_t status;
   kz_func_state.owned_known = 1'b0;
   u_wsp.run_cmd(KZ_CMD_RELEASE);
@@ -214,6 +223,7 @@ endtask
 
 task automatic march_target(input string name, input longint unsigned measured,
                             input longint unsigned limit);
+  /* verilator no_inline_task */
   bit pass = measured <= limit;
   $display("TARGET %s %0d %0d %s", name, measured, limit, pass ? "PASS" : "MISS");
   if (!pass) error($sformatf("target %s missed: %0d cycles, limit %0d", name, measured, limit));
@@ -228,6 +238,7 @@ endfunction
 
 // MATS+ and March C- on memory 0 (64 x 8, no mux) and memory 2, no design run
 task automatic march_model_check();
+  /* verilator no_inline_task */
   kz_ref_model model;
   kz_setup_t   setup;
 
@@ -339,6 +350,7 @@ endtask
 // Built-in algorithms and backgrounds
 // -----------------------------------------------------------------------------
 task automatic march_alg_all(input int unsigned alg);
+  /* verilator no_inline_task */
   kz_setup_t  setup;
   kz_status_t status;
   setup              = march_setup('1, alg);
@@ -351,6 +363,7 @@ endtask
 localparam logic [KZ_NUM_MEMS-1:0] MarchSmallMask = 16'hDF7D;
 
 task automatic march_backgrounds();
+  /* verilator no_inline_task */
   kz_setup_t  setup;
   kz_status_t status;
   for (int order = 0; order < 2; order++) begin
@@ -371,6 +384,7 @@ endtask
 localparam logic [KZ_NUM_MEMS-1:0] MarchFaultMask = 16'h4125;
 
 task automatic march_fault_runs(input string label, input bit with_raw);
+  /* verilator no_inline_task */
   kz_status_t                   status;
   logic       [KZ_NUM_MEMS-1:0] detected;
   march_run({label, " march c-"}, march_setup(MarchFaultMask, 1, 4'b0011), status);
@@ -385,6 +399,7 @@ task automatic march_fault_runs(input string label, input bit with_raw);
 endtask
 
 task automatic march_fault_stuck();
+  /* verilator no_inline_task */
   march_add_fault(0, kz_stuck_at(kz_cell(1'b0, 'h15, 3), 1'b0));
   march_add_fault(2, kz_stuck_at(kz_cell(1'b0, 'h7A3, 9), 1'b1));
   march_add_fault(8, kz_stuck_at(kz_cell(1'b0, 'h40, 23), 1'b0));
@@ -393,6 +408,7 @@ task automatic march_fault_stuck();
 endtask
 
 task automatic march_fault_transition();
+  /* verilator no_inline_task */
   march_add_fault(0, kz_transition(kz_cell(1'b0, 'h10, 0), 1'b1));
   march_add_fault(5, kz_transition(kz_cell(1'b0, 'h1F0, 31), 1'b0));
   march_add_fault(14, kz_transition(kz_cell(1'b0, 'h80, 20), 1'b1));
@@ -400,6 +416,7 @@ task automatic march_fault_transition();
 endtask
 
 task automatic march_fault_coupling();
+  /* verilator no_inline_task */
   march_add_fault(2, kz_coupling(kz_cell(1'b0, 'h100, 2), 1'b1, kz_cell(1'b0, 'h300, 2), 1'b1));
   march_add_fault(5, kz_coupling(kz_cell(1'b0, 'h1FF, 0), 1'b0, kz_cell(1'b0, 'h000, 5), 1'b1));
   march_add_fault(8, kz_coupling(kz_cell(1'b0, 'h10, 4), 1'b1, kz_cell(1'b0, 'h10, 5), 1'b0));
@@ -407,6 +424,7 @@ task automatic march_fault_coupling();
 endtask
 
 task automatic march_fault_decoder();
+  /* verilator no_inline_task */
   march_add_fault(0, kz_decoder(1'b0, 'h20, 'h21));
   march_add_fault(8, kz_decoder(1'b0, 'h05, 'h45));
   march_add_fault(14, kz_decoder(1'b0, 'h10, 'h11));
@@ -414,6 +432,7 @@ task automatic march_fault_decoder();
 endtask
 
 task automatic march_fault_disturb();
+  /* verilator no_inline_task */
   march_add_fault(0, kz_read_disturb(kz_cell(1'b0, 'h33, 1)));
   march_add_fault(2, kz_read_disturb(kz_cell(1'b0, 'h444, 15)));
   march_add_fault(14, kz_read_disturb(kz_cell(1'b0, 'h20, 40)));
@@ -422,6 +441,7 @@ endtask
 
 // Faults only in odd byte lanes, found by the byte-mask algorithm
 task automatic march_byte_mask();
+  /* verilator no_inline_task */
   kz_status_t status;
   march_add_fault(3, kz_stuck_at(kz_cell(1'b0, 'h12, 12), 1'b0));
   march_add_fault(9, kz_stuck_at(kz_cell(1'b0, 'hABC, 60), 1'b1));
@@ -432,6 +452,7 @@ endtask
 
 // Hold time far above the element time and far below the pause
 task automatic march_retention();
+  /* verilator no_inline_task */
   kz_setup_t  setup;
   kz_status_t status;
   march_add_fault(0, kz_retention(kz_cell(1'b0, 5, 0), 1'b0, 3000));
@@ -446,6 +467,7 @@ task automatic march_retention();
 endtask
 
 task automatic march_stop_nth();
+  /* verilator no_inline_task */
   kz_setup_t  setup;
   kz_status_t status;
   march_add_fault(0, kz_stuck_at(kz_cell(1'b0, 3, 1), 1'b0));
@@ -464,6 +486,7 @@ endtask
 // Spare rows and raw access
 // -----------------------------------------------------------------------------
 task automatic march_spare_region();
+  /* verilator no_inline_task */
   kz_setup_t  setup;
   kz_status_t status;
   march_add_fault(3, kz_stuck_at(kz_cell(1'b1, (3 << 2) | 1, 5), 1'b1));
@@ -479,6 +502,7 @@ task automatic march_spare_region();
 endtask
 
 task automatic march_raw_column();
+  /* verilator no_inline_task */
   kz_setup_t  setup;
   kz_status_t status;
   march_add_fault(2, kz_stuck_at(kz_cell(1'b0, 100, 17), 1'b1));
@@ -496,6 +520,7 @@ endtask
 // Microcode
 // -----------------------------------------------------------------------------
 task automatic march_load(input logic [31:0] image[$]);
+  /* verilator no_inline_task */
   foreach (image[i]) begin
     u_wsp.ucode_write(KZ_UCODE_ADDR_W'(i), image[i]);
     march_model.load_ucode(i, image[i]);
@@ -503,6 +528,7 @@ task automatic march_load(input logic [31:0] image[$]);
 endtask
 
 task automatic march_ucode();
+  /* verilator no_inline_task */
   kz_setup_t setup;
   kz_status_t status;
   logic [31:0] image[$];
@@ -538,6 +564,7 @@ task automatic march_ucode();
 endtask
 
 task automatic march_ucode_no_end();
+  /* verilator no_inline_task */
   kz_status_t status;
   logic [31:0] image[$];
   for (int unsigned i = 0; i < KZ_UCODE_DEPTH; i++) begin
@@ -553,6 +580,7 @@ endtask
 // Abort, refused starts and reset
 // -----------------------------------------------------------------------------
 task automatic march_abort();
+  /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_status_t      status;
   kz_record_t      records    [$];
@@ -596,6 +624,7 @@ endfunction
 // A refused start changes its error bit and nothing else, and touches no pin
 task automatic march_refused_one(input string label, input kz_setup_t setup,
                                  input kz_err_e bit_index);
+  /* verilator no_inline_task */
   kz_status_t previous;
   kz_status_t after;
   string      messages [$];
@@ -619,6 +648,7 @@ task automatic march_refused_one(input string label, input kz_setup_t setup,
 endtask
 
 task automatic march_refused();
+  /* verilator no_inline_task */
   kz_setup_t  setup;
   kz_status_t status;
   kz_record_t records[$];
@@ -650,6 +680,7 @@ endtask
 
 // rst_ni alone in mid-march: no spurious access, memories back in function
 task automatic march_reset_mid();
+  /* verilator no_inline_task */
   kz_setup_t  setup;
   kz_status_t status;
   string      messages[$];
@@ -701,6 +732,7 @@ endtask
 // Functional transparency
 // -----------------------------------------------------------------------------
 task automatic march_serial_noise(input int unsigned rounds, input kz_setup_t setup);
+  /* verilator no_inline_task */
   kz_status_t status;
   kz_setup_t  readback;
   for (int unsigned i = 0; i < rounds; i++) begin
@@ -716,6 +748,7 @@ task automatic march_serial_noise(input int unsigned rounds, input kz_setup_t se
 endtask
 
 task automatic march_transparency();
+  /* verilator no_inline_task */
   kz_setup_t  setup;
   kz_status_t status;
   kz_record_t records[$];
@@ -760,12 +793,14 @@ endtask
 // Cycle targets
 // -----------------------------------------------------------------------------
 task automatic march_cminus_4096();
+  /* verilator no_inline_task */
   kz_status_t status;
   march_run("march c- mem 2", march_setup(KZ_NUM_MEMS'(1) << MarchTargetMem, 1), status);
   march_target("march_cminus_4096", status.run_cycles, 10 * 4096 + 40);
 endtask
 
 task automatic march_session_16();
+  /* verilator no_inline_task */
   kz_status_t      status;
   longint unsigned session;
   longint unsigned largest;
@@ -780,6 +815,7 @@ endtask
 // Dispatch
 // -----------------------------------------------------------------------------
 task automatic run_march_test(input string name, output bit known);
+  /* verilator no_inline_task */
   known = 1'b1;
   if (name.substr(0, 5) == "march_" && name != "march_model_check") march_begin();
   case (name)

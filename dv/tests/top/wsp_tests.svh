@@ -9,6 +9,7 @@ localparam int unsigned WspMarker    = 64;   // random bits pushed behind a regi
 localparam int unsigned WspPeekBits  = 16;
 localparam int unsigned WspPollLimit = 2000;
 localparam int unsigned WspSettle    = 4;    // WRCK cycles after a WRSTN release
+localparam int unsigned WspResetEdges = 2;   // rising WRCK edges that end a reset
 
 // MATS+ on memory 0: three writes and two reads per address and background
 localparam int unsigned WspRunMem    = 0;
@@ -54,6 +55,7 @@ endfunction
 // Capture and shift without update, then check length and capture value
 task automatic wsp_probe(input bit select_wir, input string label, input int unsigned length,
                          input kz_scan_t expected, input kz_scan_t care);
+  /* verilator no_inline_task */
   kz_scan_t data_in;
   kz_scan_t data_out;
   kz_scan_t window;
@@ -89,6 +91,7 @@ endfunction
 
 // Polls busy, then reads a snapshot that is surely younger than the end
 task automatic wsp_wait_idle(output kz_status_t status);
+  /* verilator no_inline_task */
   int unsigned polls;
   polls = 0;
   do begin
@@ -104,6 +107,7 @@ endtask
 task automatic wsp_check_clean_run(input kz_status_t status, input int unsigned passes,
                                    input int unsigned writes_before,
                                    input int unsigned reads_before);
+  /* verilator no_inline_task */
   int unsigned depth;
   int unsigned ops;
   depth = 1 << MEM_CFG[WspRunMem].depth_log2;
@@ -134,6 +138,7 @@ endfunction
 // WIR capture and length
 // -----------------------------------------------------------------------------
 task automatic wsp_wir_capture();
+  /* verilator no_inline_task */
   wsp_probe(1'b1, "WIR", KZ_WIR_W, kz_scan_t'(KZ_WIR_CAPTURE), wsp_ones(KZ_WIR_W));
 
   // The probe must not have changed the instruction
@@ -144,6 +149,7 @@ endtask
 // Data register lengths and capture values of every code
 // -----------------------------------------------------------------------------
 task automatic wsp_dr_lengths();
+  /* verilator no_inline_task */
   kz_setup_t  setup;
   kz_status_t care;
   kz_status_t expected;
@@ -182,6 +188,7 @@ endtask
 // KZ_SETUP read-back
 // -----------------------------------------------------------------------------
 task automatic wsp_setup_readback();
+  /* verilator no_inline_task */
   kz_setup_t written;
   kz_setup_t seen;
   kz_setup_t again;
@@ -211,6 +218,7 @@ endtask
 // Status while a march runs and after it ends
 // -----------------------------------------------------------------------------
 task automatic wsp_status_run();
+  /* verilator no_inline_task */
   kz_setup_t   setup;
   kz_status_t  during;
   kz_status_t  after;
@@ -263,6 +271,7 @@ endtask
 // WRSTN alone in the middle of a shift
 // -----------------------------------------------------------------------------
 task automatic wsp_wrstn_mid_shift();
+  /* verilator no_inline_task */
   kz_setup_t   setup;
   kz_status_t  status;
   kz_scan_t    data_out;
@@ -316,6 +325,7 @@ endtask
 // rst_ni alone in the middle of a shift
 // -----------------------------------------------------------------------------
 task automatic wsp_rstn_mid_shift();
+  /* verilator no_inline_task */
   kz_setup_t  first;
   kz_setup_t  second;
   kz_setup_t  seen;
@@ -367,6 +377,7 @@ endtask
 // First access after each reset
 // -----------------------------------------------------------------------------
 task automatic wsp_first_access();
+  /* verilator no_inline_task */
   kz_scan_t                captured;
   logic [KZ_WIR_W-1:0]     codes[];
   kz_setup_t               setup;
@@ -376,18 +387,21 @@ task automatic wsp_first_access();
   int unsigned             writes_before;
   int unsigned             address;
 
-  // WRSTN, then a WIR capture on the first rising edge
+  // WRSTN, then a WIR capture on the third rising edge, the first one after
+  // the reset has ended
   codes = new[1];
   codes[0] = KZ_WIR_SETUP;
   u_wsp.pulse_wrstn(3);
+  u_wsp.idle(WspResetEdges);
   u_wsp.wir_raw(codes, captured);
   check(captured[KZ_WIR_W-1:0] === KZ_WIR_CAPTURE,
-        $sformatf("WIR captured %b in the first cycle after WRSTN", captured[KZ_WIR_W-1:0]));
+        $sformatf("WIR captured %b in the first cycle after the WRSTN reset",
+                  captured[KZ_WIR_W-1:0]));
   wsp_probe(1'b0, "setup after first WIR load", KZ_SETUP_W, '0, '1);
 
   // On a miss, report how many idle cycles the wrapper needed
   if (captured[KZ_WIR_W-1:0] !== KZ_WIR_CAPTURE) begin
-    for (int unsigned settle = 1; settle <= 2 * WspSettle; settle++) begin
+    for (int unsigned settle = WspResetEdges + 1; settle <= 2 * WspSettle; settle++) begin
       u_wsp.pulse_wrstn(3);
       u_wsp.idle(settle);
       u_wsp.wir_raw(codes, captured);
@@ -414,11 +428,12 @@ task automatic wsp_first_access();
     reset_core();
     begin
       @(negedge clk_i);
-      u_sys.req_o[0].ce    = 1'b1;
-      u_sys.req_o[0].we    = 1'b1;
-      u_sys.req_o[0].addr  = KZ_ADDR_W'(address);
-      u_sys.req_o[0].wdata = written;
-      u_sys.req_o[0].wmask = '1;
+      u_sys.requests[0].ce    = 1'b1;
+      u_sys.requests[0].we    = 1'b1;
+      u_sys.requests[0].addr  = KZ_ADDR_W'(address);
+      u_sys.requests[0].wdata = written;
+      u_sys.requests[0].wmask = '1;
+      ->u_sys.requests_changed;
     end
   join
   fork
@@ -427,7 +442,8 @@ task automatic wsp_first_access();
       while (lock[0] !== 1'b0) @(negedge clk_i);
       expect_no_access[0] = 1'b0;
       @(negedge clk_i);
-      u_sys.req_o[0] = '0;
+      u_sys.requests[0] = '0;
+      ->u_sys.requests_changed;
     end
   join
   check(seen == setup, "setup capture in the first WRCK cycle after rst_ni");
@@ -444,6 +460,7 @@ endtask
 // Functional memories stay transparent under serial-port traffic
 // -----------------------------------------------------------------------------
 task automatic wsp_functional_traffic();
+  /* verilator no_inline_task */
   kz_status_t  status;
   kz_setup_t   setup;
   kz_record_t  records[$];
@@ -484,6 +501,7 @@ endtask
 // Dispatch
 // -----------------------------------------------------------------------------
 task automatic run_wsp_test(input string name, output bit known);
+  /* verilator no_inline_task */
   known = 1'b1;
   case (name)
     "wsp_wir_capture":        wsp_wir_capture();
