@@ -58,7 +58,8 @@ The findings are listed below.
      - WBR mode and mux select are levels from the current WIR and run state.
        WRSTN clears the WRCK-side select asynchronously, and a start is
        refused until the mux reports ``clk_i``.
-     - Abort on WS_EXTEST load: ``march_serial_abort``. Clock mux: not built
+     - Abort on WS_EXTEST and WS_INTEST_RING load: ``cmd_serial_abort``.
+       Clock mux: not built
    * - 5
      - A burn interrupted by reset or a verify mismatch leaves a non-blank
        region with a bad CRC, every retry is refused and the die stays
