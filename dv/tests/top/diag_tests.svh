@@ -473,6 +473,7 @@ task automatic diag_2000_fails();
       break;
     end
   end
+  $display("TARGET diag_2000_fail_count %0d - INFO", total);
   $display("TARGET diag_2000_frozen_cycles %0d - INFO", status.frozen_cycles);
   $display("TARGET diag_2000_pause_cycles %0d - INFO", status.pause_cycles);
 endtask

@@ -58,8 +58,10 @@ synchronized RUN command to the last busy cycle.
 |---|---|---|---|
 | March C- on memory 2 (4,096 words) | 10n + 40 = 41,000 cycles | 40,977 cycles | `make test`, `march_cminus_4096` |
 | 16 mixed memories in one session, March C- | 1.02 x memory 1 alone (167,134 cycles) | 163,857 cycles, equal to memory 1 alone | `make test`, `march_session_16` |
-| Frozen cycles of a march with about 2,000 fails drained at the WRCK rate | reported | see below | `make test`, `diag_2000_fails` |
+| March C- with 1,992 fails on three memories, drained through KZ_DIAG at the WRCK rate | no record lost, frozen cycles reported | 1,992 records in order, none lost or duplicated, 1,069,915 frozen cycles (about 537 cycles per record, the serial drain time) | `make test`, `diag_2000_fails` |
+| Fail records accepted on consecutive cycles | one per cycle | one per cycle, 32 in a row | `make test`, `dv/unit/diag` and `diag_back_to_back` |
 | Mutants killed | 30 drawn over all units | 21 of 21 drawn so far | `make mutants` |
+| `bash .ci/run` (lint, elab, test, mutants) on 8 cores | about 10 minutes | 10 minutes | `.ci/run` |
 
 No synthesis or timing run has been made, so the 80 MHz target at the
 SG13G2 slow corner is not yet measured.
