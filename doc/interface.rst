@@ -602,7 +602,8 @@ Errors
 ======
 
 Each error sets a sticky bit of the ``errors`` field. The clear command
-clears them all. The bits are listed below.
+clears them all. A refused run sets the bit of every check that it failed.
+The bits are listed below.
 
 ===  =======================  ==============================================
 Bit  Name                     Cause and action
