@@ -50,9 +50,9 @@ The test command that CI runs is `bash .ci/run`.
 
 ## Measured results
 
-The figures below were measured by the top-level tests that `make test` runs.
-Each is the `run_cycles` field of the status register, counted from the
-synchronized RUN command to the last busy cycle.
+The figures below were measured by the make target named in each row. The
+cycle counts of the two march targets are the `run_cycles` field of the status
+register, counted from the synchronized RUN command to the last busy cycle.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -81,4 +81,7 @@ that fail, each with its reason.
 | `make coverage`, `make formal`, `make synth`, `make pnr` | Not built. No line or branch coverage, no SymbiYosys proof, no synthesis and no layout exist yet, so the 80 MHz timing and the cell count are unmeasured. |
 | SDC for the clock crossings | Not written. Five multi-bit words cross between `clk_i` and `wrck_i` held stable by their handshakes, and they need max-delay constraints. |
 | Mutants | 21 of the 30 rows are drawn. The rows of the APB3, BIRA and fuse units are drawn when those units' tests first pass. |
+| Start refusal with WS_EXTEST or WS_INTEST_RING current | Not reached by any committed test. The serial port cannot send RUN while either instruction is current, and a WIR update right after a RUN update always started and then aborted the run in `cmd_serial_abort`. |
+| Status snapshot area | The snapshot is held three times (the `clk_i` snapshot, the WRCK holding register and the shift stage), about 1,950 flops. Sharing one shift stage among the data registers is not done. |
+| Test build optimization | The testbench C++ is built at -O1 because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). |
 | Verible formatting | Files were formatted with `verible-verilog-format`, and column alignment was restored by hand or kept in `verilog_format: off` regions, so `--verify` reports differences. |
