@@ -233,11 +233,11 @@ endtask
 // Model self-check on hand-computed cases
 // -----------------------------------------------------------------------------
 function automatic void march_expect(input string what, input longint seen, input longint expected);
-  if (seen != expected) error($sformatf("model check %s: %0d, expected %0d", what, seen, expected));
+  if (seen != expected) error($sformatf("reference model %s: %0d, expected %0d", what, seen, expected));
 endfunction
 
 // MATS+ and March C- on memory 0 (64 x 8, no mux) and memory 2, no design run
-task automatic march_model_check();
+task automatic march_model_selftest();
   /* verilator no_inline_task */
   kz_ref_model model;
   kz_setup_t   setup;
@@ -817,9 +817,9 @@ endtask
 task automatic run_march_test(input string name, output bit known);
   /* verilator no_inline_task */
   known = 1'b1;
-  if (name.substr(0, 5) == "march_" && name != "march_model_check") march_begin();
+  if (name.substr(0, 5) == "march_" && name != "march_model_selftest") march_begin();
   case (name)
-    "march_model_check":      march_model_check();
+    "march_model_selftest":   march_model_selftest();
     "march_cminus_all":       march_alg_all(1);
     "march_mats_all":         march_alg_all(2);
     "march_raw_all":          march_alg_all(3);
