@@ -404,7 +404,8 @@ Bits       Field            Meaning
 232:201    run_cycles       Cycles of the last or current run
 236:233    session          Current session, 0 in this release
 240:237    session_count    Sessions of the run, 1 in this release
-264:241    reserved         0
+248:241    reserved         0
+264:249    fuse             Repair path summary (``kz_fuse_status_t``), 0 in this release
 648:265    fail_count       24-bit saturating fail counter per memory,
                             memory 0 in bits 288:265
 =========  ===============  ==================================================

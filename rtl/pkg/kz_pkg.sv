@@ -330,11 +330,27 @@ package kz_pkg;
   localparam int unsigned KZ_ERR_W = 16;
 
   // ---------------------------------------------------------------------------
+  // Repair path summary, part of the status snapshot
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [3:0] reserved;
+    logic [2:0] pgm_slot;      // slot written by the last FUSE_PGM
+    logic [2:0] loaded_slot;   // slot loaded at power-up
+    logic       loaded;        // a repair record was loaded at power-up
+    logic       pgm_fail;      // the last FUSE_PGM ended without a commit
+    logic       pgm_done;      // the last FUSE_PGM committed its slot
+    logic       pgm_busy;      // FUSE_PGM in progress
+    logic       loading;       // power-up load in progress
+    logic       ready;         // power-up load finished
+  } kz_fuse_status_t;
+
+  // ---------------------------------------------------------------------------
   // Status snapshot, bit 0 shifted out first
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [KZ_NUM_MEMS-1:0][KZ_COUNT_W-1:0] fail_count;
-    logic [23:0]                            reserved;
+    logic [7:0]                             reserved;
+    kz_fuse_status_t                        fuse;
     logic [KZ_SESSION_W-1:0]                session_count;
     logic [KZ_SESSION_W-1:0]                session;
     logic [KZ_CYCLE_W-1:0]                  run_cycles;
@@ -437,10 +453,60 @@ package kz_pkg;
   } kz_repair_t;
 
   // ---------------------------------------------------------------------------
+  // Redundancy analysis
+  // ---------------------------------------------------------------------------
+  // Run events for the analyzers. start comes with the accepted run, finish
+  // once every fail of the run has passed the collars, and complete is set
+  // with finish when the run was neither aborted nor stopped on the nth fail.
+  typedef struct packed {
+    logic                   start;
+    logic                   finish;
+    logic                   complete;
+    logic                   raw;
+    logic                   spare_region;
+    logic [KZ_NUM_MEMS-1:0] mask;
+  } kz_bira_ctl_t;
+
+  // Cycles from finish to a final verdict
+  localparam int unsigned KZ_BIRA_VERDICT_LAT = 4;
+
+  typedef struct packed {
+    kz_repair_t repair;
+    logic       spares_tested;  // a complete spare-region run since rst_ni
+    logic       repairable;
+    logic       valid;
+  } kz_bira_sol_t;
+
+  // ---------------------------------------------------------------------------
+  // Read views for KZ_REPAIR and KZ_FUSE_READ
+  // ---------------------------------------------------------------------------
+  typedef enum logic {
+    KZ_VIEW_REPAIR = 1'b0,
+    KZ_VIEW_OTP    = 1'b1
+  } kz_view_kind_e;
+
+  typedef struct packed {
+    logic [7:0]    index;  // memory index or OTP word address
+    kz_view_kind_e kind;
+  } kz_view_sel_t;
+
+  localparam int unsigned KZ_VIEW_DATA_W = $bits(kz_repair_t) + $bits(kz_bira_sol_t);
+
+  typedef struct packed {
+    logic [KZ_VIEW_DATA_W-1:0] data;
+    kz_view_sel_t              sel;
+    logic                      valid;
+  } kz_view_t;
+
+  localparam int unsigned KZ_VIEW_W = $bits(kz_view_t);
+
+  // ---------------------------------------------------------------------------
   // OTP array
   // ---------------------------------------------------------------------------
-  localparam int unsigned KZ_OTP_ADDR_W = 8;
-  localparam int unsigned KZ_OTP_DATA_W = 32;
+  localparam int unsigned KZ_OTP_ADDR_W     = 8;
+  localparam int unsigned KZ_OTP_DATA_W     = 32;
+  localparam int unsigned KZ_OTP_SLOTS      = 4;
+  localparam int unsigned KZ_OTP_SLOT_WORDS = 64;
 
   // ---------------------------------------------------------------------------
   // APB3 register offsets
