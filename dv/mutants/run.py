@@ -73,8 +73,14 @@ def apply(tree, row):
         return False
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
+
+    # Edits above a drawn line move it. The row then follows its text, but
+    # only where that text occurs exactly once in the file.
     if index >= len(lines) or row["old"] not in lines[index]:
-        return False
+        places = [number for number, text in enumerate(lines) if row["old"] in text]
+        if len(places) != 1:
+            return False
+        index = places[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
     return True
