@@ -247,7 +247,8 @@ The transition from functional to locked happens without any memory access,
 so an owned memory never sees a write that the system did not request or the
 test did not issue. In functional mode the memory pins stay transparent
 whatever the serial port does, because functional mode is left only through
-ownership or reset.
+ownership, reset, or the external-test instructions WS_EXTEST and
+WS_INTEST_RING. Their two modes are described in section External test.
 
 Wrapper serial port
 ===================
@@ -274,21 +275,23 @@ instruction takes effect on its update. The codes are listed below.
 Code  Instruction      DR length   Data register
 ====  ===============  ==========  =============================================
 0x0   WS_BYPASS        1           WBY, captures 0
-0x1   WS_EXTEST        1           WBY in this release (section 13)
-0x2   WS_INTEST_RING   1           WBY in this release (section 13)
+0x1   WS_EXTEST        2,003       Boundary register (External test)
+0x2   WS_INTEST_RING   2,003       Boundary register (External test)
 0x3   KZ_SETUP         78          Setup (section 6), captures its update stage
 0x4   KZ_RUN           3           Command code (section 7), captures 0
 0x5   KZ_STATUS        649         Status snapshot (section 8)
 0x6   KZ_DIAG          129         Valid bit and fail record (section 9)
 0x7   KZ_UCODE         38          Microcode write (section 10.3), captures 0
-0x8   KZ_REPAIR        1           WBY in this release
-0x9   KZ_FUSE_PGM      1           WBY in this release
-0xA   KZ_FUSE_READ     1           WBY in this release
+0x8   KZ_REPAIR        197         Read view of a memory's repair (section 5.6)
+0x9   KZ_FUSE_PGM      1           Fuse programming request, captures 0
+0xA   KZ_FUSE_READ     197         Read view of an OTP word (section 5.6)
 0xB+  unused           1           WBY
 ====  ===============  ==========  =============================================
 
 The lengths follow from the packed types in ``kz_pkg`` (``KZ_SETUP_W``,
-``KZ_RUN_DR_W``, ``KZ_STATUS_W``, ``KZ_DIAG_DR_W``, ``KZ_UCODE_DR_W``).
+``KZ_RUN_DR_W``, ``KZ_STATUS_W``, ``KZ_DIAG_DR_W``, ``KZ_UCODE_DR_W``,
+``KZ_VIEW_W``). The boundary register length is that of the default cluster
+and follows from the memory geometry as given in section External test.
 
 Updates that send a command
 ---------------------------
@@ -323,6 +326,48 @@ wrapper between capture and update leaves the record in the FIFO, and it is
 offered again with the same sequence number. A wrapper reset that follows a
 confirming update by less than 8 WRCK cycles can also repeat that record, so
 the tester discards a record whose sequence number it has already seen.
+
+Read views
+----------
+
+KZ_REPAIR and KZ_FUSE_READ share one read view (``kz_view_t``) of the repair
+unit. The view is refreshed continuously from the ``clk_i`` domain in the
+same way as the status snapshot, so a capture of either register loads the
+view as it was no more than 8 WRCK cycles before the CaptureWR edge. Both
+registers have the layout below, bit 0 first.
+
+=======  =====  ==============================================================
+Bits     Field  Meaning
+=======  =====  ==============================================================
+0        valid  The data belongs to the kind and index of this view
+1        kind   0 repair of a memory (KZ_REPAIR), 1 OTP word (KZ_FUSE_READ)
+9:2      index  Memory index for kind 0, OTP word address for kind 1
+104:10   sol    Kind 0: analyzer solution of the memory (``kz_bira_sol_t``)
+196:105  seg    Kind 0: repair segment of the memory (``kz_repair_t``)
+=======  =====  ==============================================================
+
+For kind 1 the OTP word is held in bits 41:10, and the remaining data bits
+are given with the OTP record format.
+
+An update of KZ_REPAIR or KZ_FUSE_READ selects what the view shows. The
+index is taken from bits 9:2 of the shifted value and the kind from the
+instruction, whatever bits 0 and 1 hold. The selection reaches the
+``clk_i`` domain within 5 ``clk_i`` cycles of the UpdateWR edge, and the
+repair unit presents the new kind and index within 4 further cycles. A
+capture taken at least 12 WRCK cycles after the selecting update therefore
+shows the new kind and index. The tester compares kind and index with its
+selection and captures again while they differ or while ``valid`` is 0,
+which it can be for as long as the OTP word is being read. A capture that
+follows no selecting update shows the last selection made by either
+register.
+
+An update of KZ_FUSE_PGM with bit 0 set sends one programming request to
+the repair unit, which arrives within 5 ``clk_i`` cycles of the UpdateWR
+edge. An update with bit 0 clear sends nothing. Selecting updates and
+programming requests use their own crossing, separate from the commands, and
+two of them must be at least 4 WRCK cycles apart. If they come closer,
+either one can be lost. A reset of either domain sends nothing, and the
+selection held by the repair unit is kept through a wrapper reset.
 
 Setup
 =====
@@ -390,7 +435,7 @@ Bits       Field            Meaning
 6          stopped          The stop-on-nth condition ended the run
 7          aborted          The run ended by abort or by a program error
 8          ready            The memories are out of reset
-9          wbr_on_wrck      0 in this release
+9          wbr_on_wrck      The boundary register is not clocked by clk_i
 15:10      record_count     Records in the FIFO, 0 to 32
 31:16      fail_mask        Memories with at least one counted fail
 47:32      owned            Memories owned by a run
@@ -612,8 +657,9 @@ Bit  Name                     Cause and action
 0    KZ_ERR_START_BUSY        Run while busy, refused
 1    KZ_ERR_START_MASK        Run with an empty mask, refused
 2    KZ_ERR_START_ALG         Run with algorithm 6 to 15, refused
-3    KZ_ERR_START_NOT_READY   Run while in reset or with WS_EXTEST or
-                              WS_INTEST_RING current, refused
+3    KZ_ERR_START_NOT_READY   Run while in reset, with WS_EXTEST or
+                              WS_INTEST_RING current, or before the boundary
+                              register is back on clk_i, refused
 4    KZ_ERR_UCODE_BUSY        Microcode write while busy, refused
 5    KZ_ERR_NO_END            Program without end, run aborted
 6    KZ_ERR_SERIAL_ABORT      WS_EXTEST or WS_INTEST_RING loaded while busy,
@@ -643,10 +689,152 @@ WS_EXTEST or WS_INTEST_RING update while busy   Run aborted, KZ_ERR_SERIAL_ABORT
 WS_EXTEST update right after a RUN update       Refused with KZ_ERR_START_NOT_READY, or
                                                 started and aborted with KZ_ERR_SERIAL_ABORT
 Two command updates closer than 4 WRCK cycles   Not allowed, either command can be lost
+RUN update less than 8 WRCK cycles after the    Refused with KZ_ERR_START_NOT_READY, or
+WIR update that leaves WS_EXTEST or             accepted
+WS_INTEST_RING
+KZ_REPAIR or KZ_FUSE_READ update while busy     Allowed, the view changes, the run goes on
+KZ_FUSE_PGM update while busy                   Sent, the repair unit decides
 WSP and APB start in the same cycle             The WSP start wins (APB not in this release)
 ``rst_ni`` during a KZ_DIAG shift               Capture afterwards returns valid 0
 ``wrstn_i`` during a KZ_DIAG shift              The record is offered again
 ==============================================  ==============================================
+
+External test
+=============
+
+Boundary register
+-----------------
+
+Every memory pin passes through one cell of the wrapper boundary register
+(WBR). The segments of the 16 memories form a single chain from WSI through
+memory 15 down to memory 0 and on to WSO, so bit 0 of memory 0 leaves first.
+The chain is the data register of WS_EXTEST and WS_INTEST_RING only. In every
+other instruction its cells are neither shifted nor captured and WSO does not
+see them.
+
+A memory with D address bits (``depth_log2``) and a test width of T = W + Cs
+bits has a segment of 4 + D + 3T cells. The cells of one segment are listed
+below, bit 0 nearest to WSO. Input cells drive the memory, output cells take
+its read data.
+
+=====================  ====  ======  ==========================================
+Segment bits           Kind  Pin     Description
+=====================  ====  ======  ==========================================
+0                      in    ce      Chip enable
+1                      in    we      Write enable
+D+1:2                  in    addr    Address bits 0 to D-1
+D+T+1:D+2              in    wdata   Write data bits 0 to T-1
+D+2T+1:D+T+2           in    wmask   Bit write enables 0 to T-1
+D+2T+2                 in    spare   ``spare_row``
+D+2T+3                 in    raw     ``raw``
+D+3T+3:D+2T+4          out   rdata   Read data bits 0 to T-1
+=====================  ====  ======  ==========================================
+
+The segments of the default cluster are listed below. Memory m starts at
+the sum of the lengths of memories 0 to m-1, and the register is 2,003 bits
+long.
+
+======  ==  ==  ======  ======
+Memory  D   T   Offset  Length
+======  ==  ==  ======  ======
+0       6   8   0       34
+1       14  34  34      120
+2       12  18  154     70
+3       10  76  224     242
+4       11  66  466     213
+5       9   34  679     115
+6       8   16  794     60
+7       13  40  854     137
+8       7   26  991     89
+9       12  74  1,080   238
+10      10  8   1,318   38
+11      11  42  1,356   141
+12      9   68  1,497   217
+13      13  18  1,714   71
+14      8   50  1,785   162
+15      10  14  1,947   56
+======  ==  ==  ======  ======
+
+Modes
+-----
+
+While WS_EXTEST or WS_INTEST_RING is current and no run is busy, every
+memory is in the mode of that instruction, whether it is owned or not.
+WS_EXTEST gives external test and WS_INTEST_RING gives ring test, as listed
+below. In both, the cells keep the value they held when
+the mode began, which is 0 after ``rst_ni`` or the last test word of a run,
+until the tester shifts new values in. UpdateWR changes no cell.
+
+==============  ================================  ================================  ================================
+Mode            Memory pins                       System side                       CaptureWR
+==============  ================================  ================================  ================================
+External test   CE and WE low. addr, wdata,       Requests dropped. sys_rdata_o     Input cells load the system
+                wmask, spare_row and raw from     bit b is output cell b for b      request. Output cells keep
+                the input cells.                  below W, 0 above. lock_o high.    their value.
+Ring test       All pins from the input cells.    Requests dropped, sys_rdata_o     Output cells load the memory
+                CE and WE high only in the        zero, lock_o high.                read data. Input cells keep
+                access cycle of an UpdateWR.                                        their value.
+==============  ================================  ================================  ================================
+
+In external test the input cells capture ``ce``, ``we``, the D address bits
+and the W data and mask bits of the system request. Data and mask cells at W
+and above, ``spare_row`` and ``raw`` capture 0.
+
+When the instruction changes away from WS_EXTEST or WS_INTEST_RING, a memory
+that is not owned turns functional at once and an owned memory is locked
+again. A run that is busy when either instruction is loaded is aborted with
+KZ_ERR_SERIAL_ABORT, and the memories stay in parallel test until it has
+ended. Its memories stay owned.
+
+Ring test access
+----------------
+
+In ring test the tester shifts a complete memory request into the input
+cells and then updates. Each UpdateWR of the chain with WS_INTEST_RING
+current makes exactly one memory access with the pins held in the input
+cells. CE and WE follow their cells for one ``clk_i`` cycle, which begins
+within 4 ``clk_i`` cycles of the UpdateWR edge, and are low at every other
+time, so shifting never reaches a memory. A ``ce`` cell of 0 gives no
+access. The access follows the memory pin rules (section 4.2), so a read
+with ``raw`` low returns W bits through the repair.
+
+After an UpdateWR the tester waits at least 4 WRCK cycles before the next
+CaptureWR or ShiftWR. The CaptureWR that follows then loads the read data of
+the access into the output cells. Two UpdateWR edges must be at least 4 WRCK
+cycles apart.
+
+WBR clock
+---------
+
+The cells are clocked through a glitch-free clock mux. The mux selects WRCK
+while WS_EXTEST or WS_INTEST_RING is current and no run is busy, and
+``clk_i`` at every other time. Its select and every cell mode are levels
+taken from the current instruction and the run state, so they are
+re-evaluated when a run ends and never depend on the order of updates.
+Status bit ``wbr_on_wrck`` is set while the cells are not clocked by
+``clk_i``, which includes the switch-over in either direction. Switching
+needs WRCK and ``clk_i`` to run, and the times below assume the clock ratio
+of section 2.
+
+==============================================  ===============================================
+Event                                           Cells clocked by the new source
+==============================================  ===============================================
+WIR update to WS_EXTEST or WS_INTEST_RING,      WRCK from the 8th rising WRCK edge after the
+no run busy                                     UpdateWR edge
+The same update while a run is busy             WRCK from the 32nd rising WRCK edge
+WIR update to any other instruction             ``clk_i`` within 8 WRCK cycles
+``wrstn_i`` asserted                            ``clk_i`` within 8 ``clk_i`` cycles, also with
+                                                WRCK stopped
+``rst_ni`` asserted                             No clock until ``rst_ni`` ends, then as for a
+                                                WIR update if the instruction is still current
+==============================================  ===============================================
+
+CaptureWR and ShiftWR that come before the cells are clocked by WRCK have no
+effect, and WSO is 0 while the chain is selected but not on WRCK. A run is
+refused with KZ_ERR_START_NOT_READY until the mux reports ``clk_i`` again, so
+a RUN update should follow the WIR update that leaves the mode by at least 8
+WRCK cycles. If WRCK stops before the mux has returned, a run is refused
+until ``wrstn_i`` is asserted.
 
 Not in this release
 ===================
@@ -659,9 +847,8 @@ ends because no repair is loaded.
 - APB3 register file and interrupt.
 - Session planning under the power budget. Every run is one session with all
   memories in the mask.
-- WS_EXTEST and WS_INTEST_RING data paths and the WBR clock mux.
-- Redundancy analysis, repair registers, KZ_REPAIR, KZ_FUSE_PGM, KZ_FUSE_READ
-  and power-up soft repair from the OTP.
+- Redundancy analysis, repair registers and power-up soft repair from the
+  OTP.
 
 The following rules are fixed for those parts:
 
