@@ -21,6 +21,8 @@ rtl/wsp/kz_wsp_cmd.sv
 rtl/wsp/kz_wsp_mailbox.sv
 rtl/wsp/kz_wsp_prefetch.sv
 rtl/wsp/kz_wsp_regs.sv
+rtl/wsp/kz_wsp_view.sv
+rtl/wsp/kz_wsp_wbr.sv
 rtl/sched/kz_sched.sv
 rtl/seq/kz_seq.sv
 rtl/seq/kz_seq_rom.sv

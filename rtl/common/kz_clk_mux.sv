@@ -9,7 +9,8 @@ module kz_clk_mux (
     input  logic rst1_ni,
     input  logic sel_i,
     output logic clk_o,
-    output logic on_clk0_o
+    output logic on_clk0_o,
+    output logic on_clk1_o
 );
 
   `include "kz_assert.svh"
@@ -77,5 +78,11 @@ module kz_clk_mux (
   // ---------------------------------------------------------------------------
   assign clk_o     = (clk0_i && enable0_q) || (clk1_i && enable1_q);
   assign on_clk0_o = enable0_q;
+  assign on_clk1_o = enable1_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `KZ_ASSERT_NEVER(clk_mux_both_a, enable0_q && enable1_q, clk0_i, rst0_ni)
 
 endmodule

@@ -34,10 +34,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/sched/kz_sched.sv" -match "*POWER_BUDGET*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kz_top.sv" -match "*'p*_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kz_top.sv" -match "*'otp_*_i'*"
 
-// The boundary register chains stay open until the WS_EXTEST and
-// WS_INTEST_RING data paths are built, so each serial output is left open.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/kz_top.sv" -match "*'wbr_so_o'*"
-
 // kz_diag reads only the stop fields of the latched setup. The sequencer
 // takes its fields on ports of their own.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kz_top.sv" -match "*'run_setup'*"

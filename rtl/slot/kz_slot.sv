@@ -35,16 +35,16 @@ module kz_slot
   output kz_mem_req_t                  mem_req_o,
   input  logic        [KZ_TDATA_W-1:0] mem_rdata_i,
 
-  // Boundary register serial chain
+  // Boundary register
+  input  logic wbr_clk_i,
+  input  logic wbr_serial_i,
+  input  logic wbr_ring_i,
+  input  logic wbr_access_i,
   input  logic wbr_si_i,
   output logic wbr_so_o,
   input  logic wbr_shift_i,
-  input  logic wbr_capture_i,
-  // The compact cells have no update stage. The port is kept for the memory
-  // access of WS_INTEST_RING, which is not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic wbr_update_i
-  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic wbr_capture_in_i,
+  input  logic wbr_capture_out_i
 );
 
   `include "kz_assert.svh"
@@ -59,8 +59,12 @@ module kz_slot
   // so an op accepted while testing_i was high always reaches the memory and
   // stale cell contents never do. A release waits for the delayed level too,
   // so a memory never turns functional while its last op is still applied.
+  // The external-test levels take every memory out of function, owned or not.
   logic                   functional;
   logic                   apply;
+  logic                   extest;
+  logic                   access;
+  logic                   parallel;
   logic [APPLY_DELAY-1:0] testing_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -72,7 +76,10 @@ module kz_slot
   end
 
   assign apply      = ready_i && testing_q[APPLY_DELAY-1];
-  assign functional = ready_i && !owned_i && !apply;
+  assign functional = ready_i && !owned_i && !apply && !wbr_serial_i;
+  assign extest     = wbr_serial_i && !wbr_ring_i;
+  assign access     = ready_i && wbr_serial_i && wbr_ring_i && wbr_access_i;
+  assign parallel   = owned_i && !wbr_serial_i;
   assign lock_o     = !functional;
 
   // ---------------------------------------------------------------------------
@@ -111,21 +118,25 @@ module kz_slot
   kz_wbr #(
     .CFG(CFG)
   ) u_wbr (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .functional_i(functional),
-    .apply_i     (apply),
-    .parallel_i  (owned_i),
-    .shift_i     (wbr_shift_i),
-    .capture_i   (wbr_capture_i),
-    .si_i        (wbr_si_i),
-    .so_o        (wbr_so_o),
-    .sys_req_i   (sys_req_i),
-    .sys_rdata_o (sys_rdata_o),
-    .test_req_i  (test_req),
-    .test_rdata_o(test_rdata),
-    .mem_req_o   (mem_req_o),
-    .mem_rdata_i (mem_rdata_i)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .wbr_clk_i    (wbr_clk_i),
+    .functional_i (functional),
+    .apply_i      (apply),
+    .extest_i     (extest),
+    .access_i     (access),
+    .parallel_i   (parallel),
+    .shift_i      (wbr_shift_i),
+    .capture_in_i (wbr_capture_in_i),
+    .capture_out_i(wbr_capture_out_i),
+    .si_i         (wbr_si_i),
+    .so_o         (wbr_so_o),
+    .sys_req_i    (sys_req_i),
+    .sys_rdata_o  (sys_rdata_o),
+    .test_req_i   (test_req),
+    .test_rdata_o (test_rdata),
+    .mem_req_o    (mem_req_o),
+    .mem_rdata_i  (mem_rdata_i)
   );
 
   // ---------------------------------------------------------------------------
@@ -154,7 +165,9 @@ module kz_slot
   // Assertions
   // ---------------------------------------------------------------------------
   `KZ_ASSERT_NEVER(a_testing_unowned, testing_i && !owned_i, clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_locked_access, !functional && !apply && mem_req_o.ce, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_locked_access, !functional && !apply && !access && mem_req_o.ce, clk_i,
+                   rst_ni)
+  `KZ_ASSERT_NEVER(a_serial_apply, wbr_serial_i && apply, clk_i, rst_ni)
   `KZ_ASSERT(a_functional_rdata, !functional || (sys_rdata_o == (mem_rdata_i[KZ_DATA_W-1:0]
              & WIDTH_MASK)), clk_i, rst_ni)
 

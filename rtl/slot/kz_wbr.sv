@@ -9,13 +9,19 @@ module kz_wbr
 ) (
   input logic clk_i,
   input logic rst_ni,
+  input logic wbr_clk_i,
 
-  // Mode levels and serial controls
-  input  logic functional_i,
-  input  logic apply_i,
+  // Mode levels on clk_i
+  input logic functional_i,
+  input logic apply_i,
+  input logic extest_i,
+  input logic access_i,
+
+  // Cell controls
   input  logic parallel_i,
   input  logic shift_i,
-  input  logic capture_i,
+  input  logic capture_in_i,
+  input  logic capture_out_i,
   input  logic si_i,
   output logic so_o,
 
@@ -49,6 +55,7 @@ module kz_wbr
   localparam int unsigned IN_RAW       = IN_SPARE_ROW + 1;
   localparam int unsigned NUM_IN       = IN_RAW + 1;
   localparam int unsigned NUM_OUT      = TEST_W;
+  localparam int unsigned LENGTH       = NUM_IN + NUM_OUT;
 
   // ---------------------------------------------------------------------------
   // Input terminals
@@ -73,11 +80,12 @@ module kz_wbr
       in_parallel[IN_ADDR+i] = test_req_i.addr[i];
     end
 
+    for (int unsigned b = 0; b < WIDTH; b++) begin
+      in_cfi[IN_WDATA+b] = sys_req_i.wdata[b];
+      in_cfi[IN_WMASK+b] = sys_req_i.wmask[b];
+    end
+
     for (int unsigned b = 0; b < TEST_W; b++) begin
-      if (b < WIDTH) begin
-        in_cfi[IN_WDATA+b] = sys_req_i.wdata[b];
-        in_cfi[IN_WMASK+b] = sys_req_i.wmask[b];
-      end
       in_parallel[IN_WDATA+b] = test_req_i.wdata[b];
       in_parallel[IN_WMASK+b] = test_req_i.wmask[b];
     end
@@ -89,55 +97,56 @@ module kz_wbr
   // ---------------------------------------------------------------------------
   // Cells and serial chain
   // ---------------------------------------------------------------------------
-  // The chain runs from si_i through the input cells and then the output
-  // cells to so_o.
-  logic [NUM_IN+NUM_OUT:0] chain;
-  logic [     NUM_OUT-1:0] out_q;
+  // chain[k] is the cell at segment bit k. Shifting moves every cell one
+  // place toward so_o, and si_i enters the last output cell.
+  logic [ LENGTH:0] chain;
+  logic [NUM_OUT-1:0] out_q;
 
-  assign chain[0] = si_i;
+  assign chain[LENGTH] = si_i;
 
   for (genvar i = 0; i < NUM_IN; i++) begin : g_in
     kz_wbr_in_cell u_cell (
-      .clk_i           (clk_i),
+      .clk_i           (wbr_clk_i),
       .rst_ni          (rst_ni),
       .parallel_shift_i(parallel_i),
       .serial_shift_i  (shift_i),
-      .capture_i       (capture_i),
+      .capture_i       (capture_in_i),
       .test_mode_i     (!functional_i),
       .cfi_i           (in_cfi[i]),
       .parallel_i      (in_parallel[i]),
-      .cti_i           (chain[i]),
+      .cti_i           (chain[i+1]),
       .cfo_o           (in_cfo[i]),
-      .cto_o           (chain[i+1])
+      .cto_o           (chain[i])
     );
   end
 
   for (genvar b = 0; b < NUM_OUT; b++) begin : g_out
     kz_wbr_out_cell u_cell (
-      .clk_i           (clk_i),
+      .clk_i           (wbr_clk_i),
       .rst_ni          (rst_ni),
       .parallel_shift_i(parallel_i),
       .serial_shift_i  (shift_i),
-      .capture_i       (capture_i),
+      .capture_i       (capture_out_i),
       .cfi_i           (mem_rdata_i[b]),
-      .cti_i           (chain[NUM_IN+b]),
-      .cto_o           (chain[NUM_IN+b+1])
+      .cti_i           (chain[NUM_IN+b+1]),
+      .cto_o           (chain[NUM_IN+b])
     );
 
-    assign out_q[b] = chain[NUM_IN+b+1];
+    assign out_q[b] = chain[NUM_IN+b];
   end
 
-  assign so_o = chain[NUM_IN+NUM_OUT];
+  assign so_o = chain[0];
 
   // ---------------------------------------------------------------------------
   // Memory pins
   // ---------------------------------------------------------------------------
-  // CE and WE from the cells pass only while apply_i is high. Both levels
-  // contain ready_i, so a reset turns CE and WE off without a clock edge.
+  // CE and WE from the cells pass only while apply_i or access_i is high.
+  // All three levels contain ready_i, so a reset turns CE and WE off without
+  // a clock edge.
   always_comb begin
     mem_req_o    = '0;
-    mem_req_o.ce = in_cfo[IN_CE] && (functional_i || apply_i);
-    mem_req_o.we = in_cfo[IN_WE] && (functional_i || apply_i);
+    mem_req_o.ce = in_cfo[IN_CE] && (functional_i || apply_i || access_i);
+    mem_req_o.we = in_cfo[IN_WE] && (functional_i || apply_i || access_i);
 
     for (int unsigned i = 0; i < ADDR_BITS; i++) begin
       mem_req_o.addr[i] = in_cfo[IN_ADDR+i];
@@ -160,7 +169,7 @@ module kz_wbr
     test_rdata_o = '0;
     for (int unsigned b = 0; b < TEST_W; b++) begin
       if (b < WIDTH) begin
-        sys_rdata_o[b] = functional_i && mem_rdata_i[b];
+        sys_rdata_o[b] = (functional_i && mem_rdata_i[b]) || (extest_i && out_q[b]);
       end
       test_rdata_o[b] = out_q[b];
     end
@@ -170,6 +179,8 @@ module kz_wbr
   // Assertions
   // ---------------------------------------------------------------------------
   `KZ_ASSERT_NEVER(a_functional_and_apply, functional_i && apply_i, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_access_mode, access_i && (functional_i || apply_i || extest_i), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_extest_mode, extest_i && (functional_i || apply_i), clk_i, rst_ni)
   `KZ_ASSERT(a_functional_ce, !functional_i || (mem_req_o.ce == sys_req_i.ce), clk_i, rst_ni)
   `KZ_ASSERT(a_functional_we, !functional_i || (mem_req_o.we == sys_req_i.we), clk_i, rst_ni)
 

@@ -79,6 +79,26 @@ module kz_top
   logic                       rec_valid;
   kz_record_t                 rec;
   logic                       rec_pop;
+  kz_view_t                   view;
+  // Held here until the repair unit takes them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       fuse_pgm;
+  logic                       view_sel_valid;
+  kz_view_sel_t               view_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       wbr_clk;
+  logic                       wbr_on_clk;
+  logic                       wbr_serial;
+  logic                       wbr_ring;
+  logic                       wbr_access;
+  logic                       wbr_shift;
+  logic                       wbr_capture_in;
+  logic                       wbr_capture_out;
+  logic [KZ_NUM_MEMS:0]       wbr_chain;
+
+  // The repair unit is not built, so no view is offered and every fuse
+  // programming request and view selection ends here.
+  assign view = '0;
 
   kz_wsp u_wsp (
     .wrck_i            (wrck_i),
@@ -102,7 +122,22 @@ module kz_top
     .status_i          (status),
     .rec_valid_i       (rec_valid),
     .rec_i             (rec),
-    .rec_pop_o         (rec_pop)
+    .rec_pop_o         (rec_pop),
+    .fuse_pgm_o        (fuse_pgm),
+    .view_sel_valid_o  (view_sel_valid),
+    .view_sel_o        (view_sel),
+    .view_i            (view),
+    .run_busy_i        (status.busy),
+    .wbr_clk_o         (wbr_clk),
+    .wbr_on_clk_o      (wbr_on_clk),
+    .wbr_serial_o      (wbr_serial),
+    .wbr_ring_o        (wbr_ring),
+    .wbr_access_o      (wbr_access),
+    .wbr_shift_o       (wbr_shift),
+    .wbr_capture_in_o  (wbr_capture_in),
+    .wbr_capture_out_o (wbr_capture_out),
+    .wbr_si_o          (wbr_chain[KZ_NUM_MEMS]),
+    .wbr_so_i          (wbr_chain[0])
   );
 
   // ---------------------------------------------------------------------------
@@ -151,7 +186,7 @@ module kz_top
     .wsp_ucode_data_i     (wsp_ucode_data),
     .wir_extest_i         (wir_extest),
     .wir_intest_ring_i    (wir_intest_ring),
-    .wbr_on_clk_i         (1'b1),
+    .wbr_on_clk_i         (wbr_on_clk),
     .ready_i              (ready),
     .seq_start_o          (seq_start),
     .seq_alg_o            (seq_alg),
@@ -296,11 +331,15 @@ module kz_top
       .lock_o        (lock_o[m]),
       .mem_req_o     (mem_req_o[m]),
       .mem_rdata_i   (mem_rdata_i[m]),
-      .wbr_si_i      (1'b0),
-      .wbr_so_o      (),
-      .wbr_shift_i   (1'b0),
-      .wbr_capture_i (1'b0),
-      .wbr_update_i  (1'b0)
+      .wbr_clk_i         (wbr_clk),
+      .wbr_serial_i      (wbr_serial),
+      .wbr_ring_i        (wbr_ring),
+      .wbr_access_i      (wbr_access),
+      .wbr_si_i          (wbr_chain[m+1]),
+      .wbr_so_o          (wbr_chain[m]),
+      .wbr_shift_i       (wbr_shift),
+      .wbr_capture_in_i  (wbr_capture_in),
+      .wbr_capture_out_i (wbr_capture_out)
     );
   end
 

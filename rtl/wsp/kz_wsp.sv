@@ -29,7 +29,26 @@ module kz_wsp
     input  kz_status_t                       status_i,
     input  logic                             rec_valid_i,
     input  kz_record_t                       rec_i,
-    output logic                             rec_pop_o
+    output logic                             rec_pop_o,
+
+    // Repair unit
+    output logic         fuse_pgm_o,
+    output logic         view_sel_valid_o,
+    output kz_view_sel_t view_sel_o,
+    input  kz_view_t     view_i,
+
+    // Boundary register
+    input  logic run_busy_i,
+    output logic wbr_clk_o,
+    output logic wbr_on_clk_o,
+    output logic wbr_serial_o,
+    output logic wbr_ring_o,
+    output logic wbr_access_o,
+    output logic wbr_shift_o,
+    output logic wbr_capture_in_o,
+    output logic wbr_capture_out_o,
+    output logic wbr_si_o,
+    input  logic wbr_so_i
 );
 
   `include "kz_assert.svh"
@@ -83,17 +102,27 @@ module kz_wsp
   // ---------------------------------------------------------------------------
   // WRCK registers
   // ---------------------------------------------------------------------------
-  logic         [KZ_WIR_W-1:0] wir;
-  kz_setup_t                   setup;
-  kz_status_t                  status_hold;
-  logic                        record_hold_valid;
-  kz_record_t                  record_hold;
-  logic                        send;
-  kz_cmd_e                     send_cmd;
-  kz_ucode_dr_t                send_ucode;
-  logic                        diag_capture;
-  logic                        diag_update;
-  logic                        diag_abandon;
+  logic         wir_serial;
+  logic         wir_extest;
+  logic         wir_ring;
+  kz_setup_t    setup;
+  kz_status_t   status_hold;
+  kz_view_t     view_hold;
+  logic         record_hold_valid;
+  kz_record_t   record_hold;
+  logic         send;
+  kz_cmd_e      send_cmd;
+  kz_ucode_dr_t send_ucode;
+  logic         select;
+  logic         select_pgm;
+  kz_view_sel_t select_view;
+  logic         diag_capture;
+  logic         diag_update;
+  logic         diag_abandon;
+  logic         wbr_capture;
+  logic         wbr_shift;
+  logic         wbr_update;
+  logic         wbr_so;
 
   kz_wsp_regs u_regs (
       .wrck_i        (wrck_i),
@@ -104,17 +133,27 @@ module kz_wsp
       .updatewr_i    (updatewr_i),
       .wsi_i         (wsi_i),
       .wso_o         (wso_o),
-      .wir_o         (wir),
+      .wir_serial_o  (wir_serial),
+      .wir_extest_o  (wir_extest),
+      .wir_ring_o    (wir_ring),
       .setup_o       (setup),
       .status_i      (status_hold),
       .rec_valid_i   (record_hold_valid),
       .rec_i         (record_hold),
+      .view_i        (view_hold),
       .send_o        (send),
       .send_cmd_o    (send_cmd),
       .send_ucode_o  (send_ucode),
+      .select_o      (select),
+      .select_pgm_o  (select_pgm),
+      .select_view_o (select_view),
       .diag_capture_o(diag_capture),
       .diag_update_o (diag_update),
-      .diag_abandon_o(diag_abandon)
+      .diag_abandon_o(diag_abandon),
+      .wbr_capture_o (wbr_capture),
+      .wbr_shift_o   (wbr_shift),
+      .wbr_update_o  (wbr_update),
+      .wbr_so_i      (wbr_so)
   );
 
   // ---------------------------------------------------------------------------
@@ -139,15 +178,33 @@ module kz_wsp
   );
 
   // ---------------------------------------------------------------------------
-  // Status snapshot
+  // View selections and fuse programming
+  // ---------------------------------------------------------------------------
+  kz_wsp_view u_view (
+      .wrck_i          (wrck_i),
+      .wrck_rst_ni     (wrck_crossing_rst_n),
+      .select_i        (select),
+      .select_pgm_i    (select_pgm),
+      .select_view_i   (select_view),
+      .clk_i           (clk_i),
+      .clk_rst_ni      (clk_crossing_rst_n),
+      .fuse_pgm_o      (fuse_pgm_o),
+      .view_sel_valid_o(view_sel_valid_o),
+      .view_sel_o      (view_sel_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Status and view snapshot
   // ---------------------------------------------------------------------------
   kz_wsp_mailbox u_mailbox (
       .clk_i      (clk_i),
       .clk_rst_ni (clk_rst_n),
       .status_i   (status_i),
+      .view_i     (view_i),
       .wrck_i     (wrck_i),
       .wrck_rst_ni(wrck_status_rst_n),
-      .status_o   (status_hold)
+      .status_o   (status_hold),
+      .view_o     (view_hold)
   );
 
   // ---------------------------------------------------------------------------
@@ -169,25 +226,35 @@ module kz_wsp
   );
 
   // ---------------------------------------------------------------------------
-  // Instruction levels for the clk domain
+  // Boundary register
   // ---------------------------------------------------------------------------
-  logic [1:0] wir_levels;
-  logic [1:0] wir_levels_sync;
-
-  assign wir_levels = {wir == KZ_WIR_INTEST_RING, wir == KZ_WIR_EXTEST};
-
-  kz_sync #(
-      .WIDTH      (2),
-      .STAGES     (2),
-      .RESET_VALUE(2'b00)
-  ) u_wir_sync (
-      .clk_i (clk_i),
-      .rst_ni(clk_rst_n),
-      .d_i   (wir_levels),
-      .q_o   (wir_levels_sync)
+  kz_wsp_wbr u_wbr (
+      .wrck_i             (wrck_i),
+      .wrck_rst_ni        (wrck_crossing_rst_n),
+      .wir_serial_i       (wir_serial),
+      .wir_extest_i       (wir_extest),
+      .wir_ring_i         (wir_ring),
+      .capture_i          (wbr_capture),
+      .shift_i            (wbr_shift),
+      .update_i           (wbr_update),
+      .so_o               (wbr_so),
+      .wbr_shift_o        (wbr_shift_o),
+      .wbr_capture_in_o   (wbr_capture_in_o),
+      .wbr_capture_out_o  (wbr_capture_out_o),
+      .wbr_so_i           (wbr_so_i),
+      .clk_i              (clk_i),
+      .clk_rst_ni         (clk_rst_n),
+      .clk_crossing_rst_ni(clk_crossing_rst_n),
+      .run_busy_i         (run_busy_i),
+      .wir_extest_o       (wir_extest_o),
+      .wir_intest_ring_o  (wir_intest_ring_o),
+      .wbr_clk_o          (wbr_clk_o),
+      .wbr_on_clk_o       (wbr_on_clk_o),
+      .wbr_serial_o       (wbr_serial_o),
+      .wbr_ring_o         (wbr_ring_o),
+      .wbr_access_o       (wbr_access_o)
   );
 
-  assign wir_extest_o      = wir_levels_sync[0];
-  assign wir_intest_ring_o = wir_levels_sync[1];
+  assign wbr_si_o = wsi_i;
 
 endmodule

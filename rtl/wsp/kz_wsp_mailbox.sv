@@ -1,5 +1,5 @@
 // =============================================================================
-// kz_wsp_mailbox.sv : free-running status snapshot from clk to WRCK
+// kz_wsp_mailbox.sv : free-running status and view snapshot to WRCK
 // =============================================================================
 
 module kz_wsp_mailbox
@@ -8,10 +8,12 @@ module kz_wsp_mailbox
     input logic       clk_i,
     input logic       clk_rst_ni,
     input kz_status_t status_i,
+    input kz_view_t   view_i,
 
     input  logic       wrck_i,
     input  logic       wrck_rst_ni,
-    output kz_status_t status_o
+    output kz_status_t status_o,
+    output kz_view_t   view_o
 );
 
   `include "kz_assert.svh"
@@ -20,6 +22,7 @@ module kz_wsp_mailbox
   // Snapshot on clk
   // ---------------------------------------------------------------------------
   kz_status_t snapshot_q;
+  kz_view_t   view_q;
   logic       request_q;
   logic       acknowledge_q;
   logic       acknowledge_sync;
@@ -41,9 +44,11 @@ module kz_wsp_mailbox
   always_ff @(posedge clk_i or negedge clk_rst_ni) begin
     if (!clk_rst_ni) begin
       snapshot_q <= '0;
+      view_q     <= '0;
       request_q  <= 1'b0;
     end else if (load) begin
       snapshot_q <= status_i;
+      view_q     <= view_i;
       request_q  <= !request_q;
     end
   end
@@ -52,6 +57,7 @@ module kz_wsp_mailbox
   // Holding register on WRCK
   // ---------------------------------------------------------------------------
   kz_status_t hold_q;
+  kz_view_t   view_hold_q;
   logic       request_sync;
   logic       copy;
 
@@ -68,20 +74,23 @@ module kz_wsp_mailbox
 
   assign copy = request_sync != acknowledge_q;
 
-  // snapshot_q is read without a synchronizer. It holds still from its
-  // request toggle until the acknowledge below has crossed back.
+  // snapshot_q and view_q are read without a synchronizer. They hold still
+  // from their request toggle until the acknowledge below has crossed back.
   always_ff @(posedge wrck_i or negedge wrck_rst_ni) begin
     if (!wrck_rst_ni) begin
       hold_q        <= '0;
+      view_hold_q   <= '0;
       acknowledge_q <= 1'b0;
     end else if (copy) begin
       hold_q          <= snapshot_q;
       hold_q.snapshot <= hold_q.snapshot + 8'd1;
+      view_hold_q     <= view_q;
       acknowledge_q   <= request_sync;
     end
   end
 
   assign status_o = hold_q;
+  assign view_o   = view_hold_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

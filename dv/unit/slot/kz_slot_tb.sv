@@ -25,6 +25,16 @@ module kz_slot_tb;
   localparam int unsigned SPARE_BIT   = WIDTH;
   localparam int unsigned MAX_REPORT  = 20;
 
+  // Boundary register segment, bit 0 nearest to so
+  localparam int unsigned ADDR_BITS   = 8;
+  localparam int unsigned SEG_WDATA   = 2 + ADDR_BITS;
+  localparam int unsigned SEG_WMASK   = SEG_WDATA + TEST_W;
+  localparam int unsigned SEG_SPARE   = SEG_WMASK + TEST_W;
+  localparam int unsigned SEG_RAW     = SEG_SPARE + 1;
+  localparam int unsigned SEG_RDATA   = SEG_RAW + 1;
+  localparam int unsigned SEG_LENGTH  = SEG_RDATA + TEST_W;
+  localparam int unsigned RING_ADDR   = 77;
+
   // ---------------------------------------------------------------------------
   // Clock, stimulus and slots
   // ---------------------------------------------------------------------------
@@ -37,9 +47,13 @@ module kz_slot_tb;
   logic                                        owned;
   logic                                        testing;
   kz_sys_req_t                                 sys_req;
+  logic                                        wbr_serial;
+  logic                                        wbr_ring;
+  logic                                        wbr_access;
   logic                                        wbr_si;
   logic                                        wbr_shift;
-  logic                                        wbr_capture;
+  logic                                        wbr_capture_in;
+  logic                                        wbr_capture_out;
 
   logic        [NUM_SLOTS-1:0]                 fail;
   logic        [NUM_SLOTS-1:0][KZ_TDATA_W-1:0] syndrome;
@@ -74,11 +88,15 @@ module kz_slot_tb;
       .lock_o       (lock[s]),
       .mem_req_o    (mem_req[s]),
       .mem_rdata_i  (mem_rdata[s]),
-      .wbr_si_i     (wbr_si),
-      .wbr_so_o     (wbr_so[s]),
-      .wbr_shift_i  (wbr_shift),
-      .wbr_capture_i(wbr_capture),
-      .wbr_update_i (1'b0)
+      .wbr_clk_i        (clk),
+      .wbr_serial_i     (wbr_serial),
+      .wbr_ring_i       (wbr_ring),
+      .wbr_access_i     (wbr_access),
+      .wbr_si_i         (wbr_si),
+      .wbr_so_o         (wbr_so[s]),
+      .wbr_shift_i      (wbr_shift),
+      .wbr_capture_in_i (wbr_capture_in),
+      .wbr_capture_out_i(wbr_capture_out)
     );
 
     kz_slot_sram #(
@@ -242,9 +260,10 @@ module kz_slot_tb;
     repeat (cycles) begin
       @(negedge clk);
       sys_req     = kz_sys_req_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-      wbr_si      = 1'($urandom);
-      wbr_shift   = 1'($urandom);
-      wbr_capture = 1'($urandom);
+      wbr_si          = 1'($urandom);
+      wbr_shift       = 1'($urandom);
+      wbr_capture_in  = 1'($urandom);
+      wbr_capture_out = 1'($urandom);
       #1;
       for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
         if (locked) begin
@@ -258,8 +277,178 @@ module kz_slot_tb;
         end
       end
     end
-    wbr_shift   = 1'b0;
-    wbr_capture = 1'b0;
+    wbr_shift       = 1'b0;
+    wbr_capture_in  = 1'b0;
+    wbr_capture_out = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Boundary register in the serial modes
+  // ---------------------------------------------------------------------------
+  typedef logic [SEG_LENGTH-1:0] segment_t;
+
+  function automatic int unsigned sram_accesses(input int unsigned slot);
+    return (slot == 0) ? g_slot[0].u_sram.accesses : g_slot[1].u_sram.accesses;
+  endfunction
+
+  // Optional capture, then one full shift. Both slots take the same bits.
+  task automatic wbr_scan(input segment_t data_in, output segment_t data_out[NUM_SLOTS],
+                          input bit capture_in, input bit capture_out);
+    if (capture_in || capture_out) begin
+      @(negedge clk);
+      wbr_capture_in  = capture_in;
+      wbr_capture_out = capture_out;
+      @(negedge clk);
+      wbr_capture_in  = 1'b0;
+      wbr_capture_out = 1'b0;
+    end
+    for (int unsigned i = 0; i < SEG_LENGTH; i++) begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) data_out[s][i] = wbr_so[s];
+      wbr_si    = data_in[i];
+      wbr_shift = 1'b1;
+      @(negedge clk);
+    end
+    wbr_shift = 1'b0;
+    wbr_si    = 1'b0;
+  endtask
+
+  function automatic segment_t request_bits(input kz_mem_req_t req);
+    segment_t bits = '0;
+    bits[0] = req.ce;
+    bits[1] = req.we;
+    for (int unsigned i = 0; i < ADDR_BITS; i++) bits[2+i] = req.addr[i];
+    for (int unsigned b = 0; b < TEST_W; b++) begin
+      bits[SEG_WDATA+b] = req.wdata[b];
+      bits[SEG_WMASK+b] = req.wmask[b];
+    end
+    bits[SEG_SPARE] = req.spare_row;
+    bits[SEG_RAW]   = req.raw;
+    return bits;
+  endfunction
+
+  function automatic kz_mem_req_t cell_pins(input segment_t bits);
+    kz_mem_req_t pins = '0;
+    for (int unsigned i = 0; i < ADDR_BITS; i++) pins.addr[i] = bits[2+i];
+    for (int unsigned b = 0; b < TEST_W; b++) begin
+      pins.wdata[b] = bits[SEG_WDATA+b];
+      pins.wmask[b] = bits[SEG_WMASK+b];
+    end
+    pins.spare_row = bits[SEG_SPARE];
+    pins.raw       = bits[SEG_RAW];
+    return pins;
+  endfunction
+
+  function automatic segment_t random_segment();
+    segment_t bits;
+    for (int unsigned i = 0; i < SEG_LENGTH; i += 32) bits[i+:32] = $urandom;
+    return bits;
+  endfunction
+
+  // Output cells drive the system read data, CE and WE stay low, and the
+  // input cells capture the system request.
+  task automatic extest();
+    segment_t    shifted;
+    segment_t    seen[NUM_SLOTS];
+    segment_t    expected;
+    kz_sys_req_t req;
+    int unsigned accesses[NUM_SLOTS];
+    foreach (accesses[s]) accesses[s] = sram_accesses(s);
+
+    @(negedge clk);
+    wbr_serial = 1'b1;
+    wbr_ring   = 1'b0;
+    for (int round = 0; round < 4; round++) begin
+      shifted = random_segment();
+      req     = kz_sys_req_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      sys_req = req;
+      wbr_scan(shifted, seen, 1'b0, 1'b0);
+      #1;
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        check(lock[s] && !mem_req[s].ce && !mem_req[s].we, $sformatf(
+              "slot %0d EXTEST lock %b ce %b we %b", s, lock[s], mem_req[s].ce, mem_req[s].we));
+        check(mem_req[s] == cell_pins(shifted), $sformatf(
+              "slot %0d EXTEST pins %h, expected %h", s, mem_req[s], cell_pins(shifted)));
+        check(sys_rdata[s] == KZ_DATA_W'(shifted[SEG_RDATA+:WIDTH]), $sformatf(
+              "slot %0d EXTEST read data %h", s, sys_rdata[s]));
+      end
+
+      // Capture, then shift out
+      expected                            = request_bits(functional_pins(req));
+      expected[SEG_LENGTH-1:SEG_RDATA]    = shifted[SEG_LENGTH-1:SEG_RDATA];
+      wbr_scan('0, seen, 1'b1, 1'b0);
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        check(seen[s] == expected, $sformatf("slot %0d EXTEST capture %h, expected %h", s,
+                                             seen[s], expected));
+      end
+    end
+    foreach (accesses[s]) begin
+      check(sram_accesses(s) == accesses[s], $sformatf(
+            "slot %0d memory accessed in EXTEST", s));
+    end
+    sys_req = '0;
+  endtask
+
+  // One access per access pulse with the pins held in the input cells
+  task automatic ring_access(input kz_mem_req_t req, output segment_t seen[NUM_SLOTS]);
+    int unsigned accesses[NUM_SLOTS];
+    foreach (accesses[s]) accesses[s] = sram_accesses(s);
+    wbr_scan(request_bits(req), seen, 1'b0, 1'b0);
+    foreach (accesses[s]) begin
+      check(sram_accesses(s) == accesses[s], $sformatf(
+            "slot %0d accessed while shifting", s));
+    end
+    @(negedge clk);
+    wbr_access = 1'b1;
+    @(negedge clk);
+    wbr_access = 1'b0;
+    repeat (3) @(negedge clk);
+    foreach (accesses[s]) begin
+      check(sram_accesses(s) == accesses[s] + (req.ce ? 1 : 0), $sformatf(
+            "slot %0d made %0d accesses for one pulse", s,
+            sram_accesses(s) - accesses[s]));
+    end
+    wbr_scan('0, seen, 1'b0, 1'b1);
+  endtask
+
+  task automatic ring();
+    kz_mem_req_t           req;
+    segment_t              seen[NUM_SLOTS];
+    logic [KZ_TDATA_W-1:0] data;
+
+    @(negedge clk);
+    wbr_serial = 1'b1;
+    wbr_ring   = 1'b1;
+    data       = KZ_TDATA_W'({$urandom, $urandom, $urandom}) & ((KZ_TDATA_W'(1) << TEST_W) - 1);
+
+    // Raw write, then raw and normal reads of the same word
+    req       = '0;
+    req.ce    = 1'b1;
+    req.we    = 1'b1;
+    req.raw   = 1'b1;
+    req.addr  = KZ_ADDR_W'(RING_ADDR);
+    req.wdata = data;
+    req.wmask = '1;
+    ring_access(req, seen);
+    req.we    = 1'b0;
+    req.wdata = '0;
+    ring_access(req, seen);
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      check(!lock[s] == 1'b0, $sformatf("slot %0d not locked in ring test", s));
+      check(seen[s][SEG_RDATA+:TEST_W] == data[TEST_W-1:0], $sformatf(
+            "slot %0d ring read %h, expected %h", s, seen[s][SEG_RDATA+:TEST_W], data));
+    end
+    req.raw = 1'b0;
+    ring_access(req, seen);
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      check(seen[s][SEG_RDATA+:TEST_W] == TEST_W'(data[WIDTH-1:0]), $sformatf(
+            "slot %0d ring read without raw %h", s, seen[s][SEG_RDATA+:TEST_W]));
+    end
+
+    // A CE cell of 0 gives no access
+    req.ce = 1'b0;
+    req.we = 1'b1;
+    ring_access(req, seen);
+    shadow[RING_ADDR] = data;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -276,9 +465,13 @@ module kz_slot_tb;
     owned         = 1'b0;
     testing       = 1'b0;
     sys_req       = '0;
-    wbr_si        = 1'b0;
-    wbr_shift     = 1'b0;
-    wbr_capture   = 1'b0;
+    wbr_serial      = 1'b0;
+    wbr_ring        = 1'b0;
+    wbr_access      = 1'b0;
+    wbr_si          = 1'b0;
+    wbr_shift       = 1'b0;
+    wbr_capture_in  = 1'b0;
+    wbr_capture_out = 1'b0;
     next_fail     = 1'b0;
     next_syndrome = '0;
     foreach (shadow[a]) shadow[a] = '0;
@@ -309,12 +502,12 @@ module kz_slot_tb;
 
     // Cells that captured an access must not replay it when the slot is taken
     @(negedge clk);
-    sys_req.ce  = 1'b1;
-    sys_req.we  = 1'b1;
-    wbr_capture = 1'b1;
+    sys_req.ce     = 1'b1;
+    sys_req.we     = 1'b1;
+    wbr_capture_in = 1'b1;
     @(negedge clk);
-    wbr_capture = 1'b0;
-    owned       = 1'b1;
+    wbr_capture_in = 1'b0;
+    owned          = 1'b1;
     #1;
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
       check(!mem_req[s].ce && !mem_req[s].we && lock[s], $sformatf(
@@ -369,6 +562,14 @@ module kz_slot_tb;
     // Locked after the test, then back to function
     random_system(20, 1'b1);
     owned = 1'b0;
+    random_system(20, 1'b0);
+
+    // Serial modes, then back to function
+    extest();
+    ring();
+    @(negedge clk);
+    wbr_serial = 1'b0;
+    wbr_ring   = 1'b0;
     random_system(20, 1'b0);
 
     $display("slot: %0d passed, %0d failed", passed, failed);

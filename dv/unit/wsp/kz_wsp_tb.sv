@@ -55,6 +55,21 @@ module kz_wsp_tb;
   logic                       rec_valid;
   kz_record_t                 rec;
   logic                       rec_pop;
+  logic                       fuse_pgm;
+  logic                       view_sel_valid;
+  kz_view_sel_t               view_sel;
+  kz_view_t                   view;
+  logic                       run_busy = 0;
+  logic                       wbr_clk;
+  logic                       wbr_on_clk;
+  logic                       wbr_serial;
+  logic                       wbr_ring;
+  logic                       wbr_access;
+  logic                       wbr_shift;
+  logic                       wbr_capture_in;
+  logic                       wbr_capture_out;
+  logic                       wbr_si;
+  logic                       wbr_so;
 
   kz_wsp dut (
     .wrck_i            (wrck),
@@ -78,7 +93,22 @@ module kz_wsp_tb;
     .status_i          (status),
     .rec_valid_i       (rec_valid),
     .rec_i             (rec),
-    .rec_pop_o         (rec_pop)
+    .rec_pop_o         (rec_pop),
+    .fuse_pgm_o        (fuse_pgm),
+    .view_sel_valid_o  (view_sel_valid),
+    .view_sel_o        (view_sel),
+    .view_i            (view),
+    .run_busy_i        (run_busy),
+    .wbr_clk_o         (wbr_clk),
+    .wbr_on_clk_o      (wbr_on_clk),
+    .wbr_serial_o      (wbr_serial),
+    .wbr_ring_o        (wbr_ring),
+    .wbr_access_o      (wbr_access),
+    .wbr_shift_o       (wbr_shift),
+    .wbr_capture_in_o  (wbr_capture_in),
+    .wbr_capture_out_o (wbr_capture_out),
+    .wbr_si_o          (wbr_si),
+    .wbr_so_i          (wbr_so)
   );
 
   int errors = 0;
@@ -165,6 +195,102 @@ module kz_wsp_tb;
         end
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Repair unit model
+  // ---------------------------------------------------------------------------
+  // The view follows the selection two cycles later. Its data is a fixed
+  // pattern of kind and index, so a capture names what it shows.
+  localparam int unsigned ViewLatency = 2;
+
+  function automatic kz_view_t view_of(input kz_view_sel_t sel);
+    kz_view_t result;
+    result       = '0;
+    result.valid = 1'b1;
+    result.sel   = sel;
+    for (int unsigned b = 0; b < KZ_VIEW_DATA_W; b += 16) begin
+      result.data[b+:8] = sel.index ^ 8'(b);
+    end
+    result.data[KZ_VIEW_DATA_W-1] = sel.kind;
+    return result;
+  endfunction
+
+  kz_view_sel_t               selected = '0;
+  kz_view_sel_t [ViewLatency-1:0] selected_q = '0;
+  kz_view_sel_t               selections[$];
+  int                         pgm_requests = 0;
+  int                         pgm_expected = 0;
+
+  always @(posedge clk) begin
+    if (view_sel_valid === 1'b1) begin
+      selected = view_sel;
+      if (selections.size() == 0) begin
+        check(0, $sformatf("unexpected view selection %0d/%0d", view_sel.kind, view_sel.index));
+      end else begin
+        kz_view_sel_t want;
+        want = selections.pop_front();
+        check(view_sel == want, $sformatf("view selection %0d/%0d, expected %0d/%0d",
+                                          view_sel.kind, view_sel.index, want.kind, want.index));
+      end
+    end
+    if (fuse_pgm === 1'b1) pgm_requests++;
+    if (rst_n === 1'b1) check(!$isunknown({view_sel_valid, fuse_pgm}), "X on repair outputs");
+    selected_q <= {selected_q[ViewLatency-2:0], selected};
+  end
+
+  assign view = view_of(selected_q[ViewLatency-1]);
+
+  // ---------------------------------------------------------------------------
+  // Boundary chain model
+  // ---------------------------------------------------------------------------
+  // A short chain on the WBR clock. Input cells capture ChainIn, output cells
+  // capture ChainOut, so a capture shows which of the two was taken.
+  localparam int unsigned      ChainLength = 37;
+  localparam int unsigned      ChainInputs = 20;
+  localparam logic [36:0]      ChainIn     = 37'h00_000A_5C3E;
+  localparam logic [36:0]      ChainOut    = 37'h15_A5A0_0000;
+
+  logic [ChainLength-1:0] chain_q = '0;
+  int                     wbr_edges = 0;
+  int                     accesses = 0;
+
+  always @(posedge wbr_clk) begin
+    wbr_edges++;
+    if (wbr_shift) begin
+      chain_q <= {wbr_si, chain_q[ChainLength-1:1]};
+    end else begin
+      if (wbr_capture_in) chain_q[ChainInputs-1:0] <= ChainIn[ChainInputs-1:0];
+      if (wbr_capture_out) begin
+        chain_q[ChainLength-1:ChainInputs] <= ChainOut[ChainLength-1:ChainInputs];
+      end
+    end
+  end
+
+  assign wbr_so = chain_q[0];
+
+  always @(posedge clk) begin
+    if (wbr_access === 1'b1) begin
+      accesses++;
+      check(wbr_serial && wbr_ring, "access outside ring test");
+    end
+    if (rst_n === 1'b1) begin
+      check(!$isunknown({wbr_on_clk, wbr_serial, wbr_ring, wbr_access}), "X on WBR levels");
+      check(!(wbr_serial && run_busy), "WBR select while a run is busy");
+    end
+  end
+
+  // No phase of the WBR clock may be shorter than the shorter source phase.
+  // A reset clears the mux enables at once and may cut the phase it lands
+  // in, which the cells, reset at the same time, do not see.
+  realtime wbr_last_edge = 0;
+  realtime wbr_short = 1.0e9;
+
+  always @(wbr_clk) begin
+    if ($realtime - wbr_last_edge < wbr_short && rst_n && wrstn && $realtime > 400) begin
+      wbr_short = $realtime - wbr_last_edge;
+    end
+    wbr_last_edge = $realtime;
   end
 
   // ---------------------------------------------------------------------------
@@ -458,6 +584,130 @@ module kz_wsp_tb;
       scan(0, KZ_SETUP_W, '0, out);
       check(out[KZ_SETUP_W-1:0] == '0, "setup read-back after rst_ni");
     end
+
+    // View registers: lengths and capture values
+    wait_quiet();
+    load_wir(KZ_WIR_REPAIR);
+    scan(0, KZ_VIEW_W + 8, 1024'hA5, out, 0);
+    check(out[KZ_VIEW_W+:8] == 8'hA5, "KZ_REPAIR length");
+    check(kz_view_t'(out[KZ_VIEW_W-1:0]) == view_of('0), "KZ_REPAIR captures the view");
+    load_wir(KZ_WIR_FUSE_READ);
+    scan(0, KZ_VIEW_W + 8, 1024'h3C, out, 0);
+    check(out[KZ_VIEW_W+:8] == 8'h3C, "KZ_FUSE_READ length");
+    load_wir(KZ_WIR_FUSE_PGM);
+    scan(0, 9, 1024'hFF, out, 0);
+    check(out[8:0] == 9'h1FE, "KZ_FUSE_PGM length and capture 0");
+
+    // View selections, each captured 12 WRCK cycles after its update
+    for (int i = 0; i < 16; i++) begin
+      kz_view_sel_t want;
+      kz_view_t     seen;
+      logic [1023:0] data;
+      want.kind  = (i % 3 == 1) ? KZ_VIEW_OTP : KZ_VIEW_REPAIR;
+      want.index = 8'($urandom);
+      load_wir(want.kind == KZ_VIEW_OTP ? KZ_WIR_FUSE_READ : KZ_WIR_REPAIR);
+      data = 1024'(view_of('{index: want.index, kind: kz_view_kind_e'(!want.kind)}));
+      selections.push_back(want);
+      scan(0, KZ_VIEW_W, data, out);
+      idle(11);
+      scan(0, KZ_VIEW_W, '0, out, 0);
+      seen = kz_view_t'(out[KZ_VIEW_W-1:0]);
+      check(seen == view_of(want), $sformatf("view after selection %0d: %0d/%0d valid %0b", i,
+                                            seen.sel.kind, seen.sel.index, seen.valid));
+    end
+    check(selections.size() == 0, "view selections missing");
+
+    // Fuse programming requests, only with bit 0 set
+    load_wir(KZ_WIR_FUSE_PGM);
+    for (int i = 0; i < 6; i++) begin
+      scan(0, 1, 1024'(i % 2), out);
+      check(out[0] == 1'b0, "KZ_FUSE_PGM capture");
+      pgm_expected += i % 2;
+      idle(2);
+    end
+    idle(8);
+    check(pgm_requests == pgm_expected, $sformatf("%0d fuse requests, expected %0d",
+                                                 pgm_requests, pgm_expected));
+    check(selections.size() == 0, "selection from KZ_FUSE_PGM");
+
+    // External test: the WBR clock changes over within 8 WRCK cycles
+    check(wbr_on_clk && !wbr_serial, "WBR not on clk_i before external test");
+    load_wir(KZ_WIR_EXTEST);
+    begin
+      int edges;
+      edges = 0;
+      while (!dut.u_wbr.on_wrck && edges < 40) begin
+        @(posedge wrck);
+        edges++;
+      end
+      $display("WBR on WRCK after %0d WRCK edges", edges + 1);
+      check(edges + 1 <= 8, "WBR on WRCK within 8 WRCK cycles");
+    end
+    check(!wbr_on_clk && wbr_serial && !wbr_ring, "external test levels");
+    scan(0, ChainLength + 8, 1024'h5B, out, 0);
+    check(out[ChainInputs-1:0] == ChainIn[ChainInputs-1:0], "EXTEST capture of the input cells");
+    check(out[ChainLength+:8] == 8'h5B, "chain length through WSO");
+
+    // Ring test: one access per update, none from shifting
+    load_wir(KZ_WIR_INTEST_RING);
+    idle(4);
+    check(wbr_serial && wbr_ring, "ring test levels");
+    accesses = 0;
+    for (int i = 0; i < 5; i++) begin
+      scan(0, ChainLength, 1024'($urandom), out);
+      idle(4);
+    end
+    scan(0, ChainLength, '0, out, 0);
+    check(out[ChainLength-1:ChainInputs] == ChainOut[ChainLength-1:ChainInputs],
+          "ring capture of the output cells");
+    idle(4);
+    check(accesses == 5, $sformatf("%0d ring accesses for 5 updates", accesses));
+
+    // Back to clk_i within 8 WRCK cycles
+    load_wir(KZ_WIR_BYPASS);
+    begin
+      int edges;
+      edges = 0;
+      while (!wbr_on_clk && edges < 40) begin
+        @(posedge wrck);
+        edges++;
+      end
+      $display("WBR back on clk_i after %0d WRCK edges", edges + 1);
+      check(edges + 1 <= 8, "WBR back on clk_i within 8 WRCK cycles");
+    end
+    wait_quiet();
+
+    // A busy run holds the WBR on clk_i until it has ended
+    run_busy = 1;
+    load_wir(KZ_WIR_EXTEST);
+    idle(20);
+    check(wir_extest && wbr_on_clk && !wbr_serial, "WBR left clk_i during a run");
+    run_busy = 0;
+    idle(10);
+    check(!wbr_on_clk && wbr_serial, "WBR not on WRCK after the run");
+
+    // WRSTN with WRCK stopped returns the mux to clk_i
+    @(negedge wrck);
+    wrck_run = 0;
+    @(posedge clk);
+    wrstn = 0;
+    begin
+      int cycles;
+      cycles = 0;
+      while (!wbr_on_clk && cycles < 40) begin
+        @(posedge clk);
+        cycles++;
+      end
+      $display("WBR back on clk_i %0d clk_i cycles after WRSTN with WRCK stopped", cycles);
+      check(cycles <= 8, "WBR back on clk_i within 8 clk_i cycles of WRSTN");
+    end
+    wrck_run = 1;
+    idle(3);
+    wrstn = 1;
+    idle(4);
+    setup_model = '0;
+    $display("shortest WBR clock phase %0.2f ns", wbr_short);
+    check(wbr_short >= clk_half - 0.01, "WBR clock phase shorter than a source phase");
 
     // No message from either reset
     wait_quiet();
