@@ -110,7 +110,8 @@ module kz_func_monitor
     if (rst_ni !== 1'b1) since_reset = 0;
     else if (since_reset < ReleaseCycles) since_reset++;
 
-    if (rst_ni === 1'b1) begin
+    // The external-test modes drive the pins from the boundary register
+    if (rst_ni === 1'b1 && !kz_func_state.serial) begin
       for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
         if (lock_i[mem] === 1'b0) begin
           check_transparent(mem);

@@ -853,12 +853,14 @@ package kz_ref_pkg;
     logic [KZ_NUM_MEMS-1:0] run_mask;
     bit                     owned_known;
     logic [KZ_NUM_MEMS-1:0] owned;
+    bit                     serial;  // WS_EXTEST or WS_INTEST_RING may be in effect
 
     function new();
       present     = 1'b0;
       run_mask    = '1;
       owned_known = 1'b0;
       owned       = '0;
+      serial      = 1'b0;
     endfunction
   endclass
 

@@ -226,8 +226,9 @@ endfunction
 
 // Fields that only a run, a release or an error may change
 function automatic kz_status_t cmd_status_core(input kz_status_t status);
-  status.errors   = '0;
-  status.snapshot = '0;
+  status.errors      = '0;
+  status.snapshot    = '0;
+  status.wbr_on_wrck = '0;
   return status;
 endfunction
 
@@ -412,13 +413,15 @@ task automatic cmd_serial_abort_one(input kz_wir_e mode);
   cmd_start(setup, 1'b1);
   cmd_idle(CmdBusyWait);
   cmd_expect_busy(label);
+  kz_ref_pkg::kz_func_state.serial = 1'b1;
   cmd_wir(mode);
   abort_sent = clk_cycles;
   cmd_idle(2 * CmdSettle);
-  cmd_check_lock({label, " current"}, cmd_owned | setup.mem_mask);
+  cmd_check_lock({label, " current"}, '1);
   foreach (issued[mem]) issued[mem] = kz_ref_pkg::kz_op_check.seen[mem];
 
   cmd_wait_done({label, " abort"}, status);
+  kz_ref_pkg::kz_func_state.serial = 1'b0;
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     if (!setup.mem_mask[mem]) continue;
     check(issued[mem] == kz_ref_pkg::kz_op_check.seen[mem] &&
@@ -447,12 +450,14 @@ task automatic cmd_serial_abort_one(input kz_wir_e mode);
   cmd_request_wir = mode;
   cmd_send(CMD_WSP_STAGE_WIR);
   cmd_command(KZ_CMD_RUN);
+  kz_ref_pkg::kz_func_state.serial = 1'b1;
   cmd_send(CMD_WSP_QUICK_WIR);
   check(cmd_reply_rise == cmd_reply_previous + 1, $sformatf(
         "%s race: WIR update %0d WRCK edges after the RUN update", label,
         cmd_reply_rise - cmd_reply_previous));
   cmd_idle(CmdSettle);
   cmd_read_status(status);
+  kz_ref_pkg::kz_func_state.serial = 1'b0;
   begin
     string messages[$];
     kz_ref_pkg::kz_op_check.disarm(messages);

@@ -10,6 +10,7 @@ localparam int unsigned WspPeekBits  = 16;
 localparam int unsigned WspPollLimit = 2000;
 localparam int unsigned WspSettle    = 4;    // WRCK cycles after a WRSTN release
 localparam int unsigned WspResetEdges = 2;   // rising WRCK edges that end a reset
+localparam int unsigned WspWbrSettle = 8;    // WRCK cycles until the WBR runs on WRCK
 
 // MATS+ on memory 0: three writes and two reads per address and background
 localparam int unsigned WspRunMem    = 0;
@@ -28,6 +29,16 @@ function automatic kz_setup_t wsp_run_setup(input logic [3:0] bg_set);
   setup.record_en    = 1'b1;
   setup.stop_mode    = KZ_STOP_NONE;
   return setup;
+endfunction
+
+// Boundary register length of the cluster: per memory 4 + D + 3 (W + Cs)
+function automatic int unsigned wsp_wbr_length();
+  int unsigned length;
+  length = 0;
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    length += 4 + MEM_CFG[mem].depth_log2 + 3 * (MEM_CFG[mem].width + MEM_CFG[mem].spare_cols);
+  end
+  return length;
 endfunction
 
 function automatic kz_scan_t wsp_random_bits();
@@ -167,8 +178,18 @@ task automatic wsp_dr_lengths();
     string label;
     code  = kz_wir_e'(value);
     label = $sformatf("code 0x%0h", value);
+    if (code inside {KZ_WIR_EXTEST, KZ_WIR_INTEST_RING}) kz_ref_pkg::kz_func_state.serial = 1'b1;
     u_wsp.wir1(code);
+    if (!(code inside {KZ_WIR_EXTEST, KZ_WIR_INTEST_RING}) && kz_ref_pkg::kz_func_state.serial) begin
+      u_wsp.idle(WspSettle);
+      kz_ref_pkg::kz_func_state.serial = 1'b0;
+    end
     case (code)
+      KZ_WIR_EXTEST, KZ_WIR_INTEST_RING: begin
+        u_wsp.idle(WspWbrSettle);
+        wsp_probe(1'b0, label, wsp_wbr_length(), '0, '0);
+      end
+      KZ_WIR_REPAIR, KZ_WIR_FUSE_READ: wsp_probe(1'b0, label, KZ_VIEW_W, '0, '0);
       KZ_WIR_SETUP:  wsp_probe(1'b0, label, KZ_SETUP_W, kz_scan_t'(setup), '1);
       KZ_WIR_RUN:    wsp_probe(1'b0, label, KZ_RUN_DR_W, '0, '1);
       KZ_WIR_STATUS: wsp_probe(1'b0, label, KZ_STATUS_W, kz_scan_t'(expected), kz_scan_t'(care));
