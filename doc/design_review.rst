@@ -58,8 +58,9 @@ The findings are listed below.
      - WBR mode and mux select are levels from the current WIR and run state.
        WRSTN clears the WRCK-side select asynchronously, and a start is
        refused until the mux reports ``clk_i``.
-     - Abort on WS_EXTEST and WS_INTEST_RING load: ``cmd_serial_abort``.
-       Clock mux: not built
+     - ``cmd_serial_abort`` (abort, then every memory in the mode).
+       ``dv/unit/wsp`` (select held while busy, WRSTN with WRCK stopped).
+       ``dv/unit/clk_mux`` (switch-over at 51 clock phases)
    * - 5
      - A burn interrupted by reset or a verify mismatch leaves a non-blank
        region with a bad CRC, every retry is refused and the die stays
@@ -177,6 +178,6 @@ Open rows
 Rows 5, 7, 9, 11, 12 and 13 to 16 belong to the redundancy analysis, the fuse
 path and the layout flow, which are not built in this release. Their rules
 are fixed in the interface specification, section 13, and their tests are
-part of the test plan for those units. The APB half of row 3 and the clock
-mux half of row 4 wait for the APB3 register file and the external-test
-modes.
+part of the test plan for those units. The APB half of row 3 waits for the
+APB3 register file. Row 4 has no top-level test of an APB run after WRSTN
+with WRCK stopped yet, because the APB3 register file is not built.
