@@ -519,6 +519,133 @@ task automatic wsp_functional_traffic();
 endtask
 
 // -----------------------------------------------------------------------------
+// Ring test access and external test through the whole chain
+// -----------------------------------------------------------------------------
+localparam int unsigned WspRingMem  = 2;
+localparam int unsigned WspRingAddr = 1234;
+localparam int unsigned WspRingWait = 4;    // WRCK cycles after an UpdateWR
+
+function automatic int unsigned wsp_segment_offset(input int unsigned mem);
+  int unsigned offset;
+  offset = 0;
+  for (int unsigned m = 0; m < mem; m++) begin
+    offset += 4 + MEM_CFG[m].depth_log2 + 3 * (MEM_CFG[m].width + MEM_CFG[m].spare_cols);
+  end
+  return offset;
+endfunction
+
+// Segment bits of one memory request, bit 0 first
+function automatic kz_scan_t wsp_segment(input int unsigned mem, input kz_mem_req_t req);
+  kz_scan_t    bits;
+  int unsigned depth_bits;
+  int unsigned test_w;
+  depth_bits = MEM_CFG[mem].depth_log2;
+  test_w     = MEM_CFG[mem].width + MEM_CFG[mem].spare_cols;
+  bits       = '0;
+  bits[0]    = req.ce;
+  bits[1]    = req.we;
+  for (int unsigned i = 0; i < depth_bits; i++) bits[2+i] = req.addr[i];
+  for (int unsigned b = 0; b < test_w; b++) begin
+    bits[2+depth_bits+b]        = req.wdata[b];
+    bits[2+depth_bits+test_w+b] = req.wmask[b];
+  end
+  bits[2+depth_bits+2*test_w] = req.spare_row;
+  bits[3+depth_bits+2*test_w] = req.raw;
+  return bits;
+endfunction
+
+task automatic wsp_ring_extest();
+  /* verilator no_inline_task */
+  kz_mem_req_t           req;
+  kz_sys_req_t           sys;
+  kz_scan_t              data_in;
+  kz_scan_t              data_out;
+  kz_scan_t              segment;
+  logic [KZ_TDATA_W-1:0] word;
+  int unsigned           length;
+  int unsigned           offset;
+  int unsigned           rdata_at;
+  int unsigned           test_w;
+  int unsigned           width;
+  int unsigned           writes_before;
+  int unsigned           reads_before;
+
+  length   = wsp_wbr_length();
+  offset   = wsp_segment_offset(WspRingMem);
+  width    = MEM_CFG[WspRingMem].width;
+  test_w   = width + MEM_CFG[WspRingMem].spare_cols;
+  rdata_at = offset + 4 + MEM_CFG[WspRingMem].depth_log2 + 2 * test_w;
+  word     = KZ_TDATA_W'({$urandom(), $urandom(), $urandom()}) &
+             ((KZ_TDATA_W'(1) << test_w) - KZ_TDATA_W'(1));
+  kz_ref_pkg::kz_func_state.serial = 1'b1;
+
+  // Raw write and raw read of one word, one access per update
+  u_wsp.wir1(KZ_WIR_INTEST_RING);
+  u_wsp.idle(WspWbrSettle);
+  check(lock == '1, $sformatf("lock_o 0x%04h in ring test", lock));
+  writes_before = mem_writes[WspRingMem];
+  reads_before  = mem_reads[WspRingMem];
+  req           = '0;
+  req.ce        = 1'b1;
+  req.we        = 1'b1;
+  req.raw       = 1'b1;
+  req.addr      = KZ_ADDR_W'(WspRingAddr);
+  req.wdata     = word;
+  req.wmask     = '1;
+  data_in       = wsp_segment(WspRingMem, req) << offset;
+  u_wsp.scan(1'b0, length, data_in, data_out);
+  u_wsp.idle(WspRingWait);
+  req.we    = 1'b0;
+  req.wdata = '0;
+  data_in   = wsp_segment(WspRingMem, req) << offset;
+  u_wsp.scan(1'b0, length, data_in, data_out);
+  u_wsp.idle(WspRingWait);
+  u_wsp.scan(1'b0, length, data_in, data_out, 1'b1, 1'b0);
+  check(mem_writes[WspRingMem] - writes_before == 1 && mem_reads[WspRingMem] - reads_before == 1,
+        $sformatf("ring test made %0d writes and %0d reads, expected one of each",
+                  mem_writes[WspRingMem] - writes_before, mem_reads[WspRingMem] - reads_before));
+  segment = (data_out >> rdata_at) & ((kz_scan_t'(1) << test_w) - 1);
+  check(segment == kz_scan_t'(word), $sformatf("ring read 0x%0h, expected 0x%0h", segment, word));
+
+  // External test: capture the system request, drive the system read data
+  u_wsp.wir1(KZ_WIR_EXTEST);
+  u_wsp.idle(WspWbrSettle);
+  sys       = '0;
+  sys.ce    = 1'b1;
+  sys.we    = 1'b1;
+  sys.addr  = KZ_ADDR_W'($urandom());
+  sys.wdata = KZ_DATA_W'({$urandom(), $urandom(), $urandom()});
+  sys.wmask = KZ_DATA_W'({$urandom(), $urandom(), $urandom()});
+  u_sys.requests[WspRingMem] = sys;
+  ->u_sys.requests_changed;
+  writes_before = mem_writes[WspRingMem];
+  data_in = '0;
+  for (int unsigned b = 0; b < test_w; b++) data_in[rdata_at+b] = word[b];
+  u_wsp.scan(1'b0, length, data_in, data_out, 1'b1, 1'b0);
+  req       = '0;
+  req.ce    = sys.ce;
+  req.we    = sys.we;
+  req.addr  = sys.addr & ((KZ_ADDR_W'(1) << MEM_CFG[WspRingMem].depth_log2) - 1);
+  req.wdata = KZ_TDATA_W'(sys.wdata) & ((KZ_TDATA_W'(1) << width) - 1);
+  req.wmask = KZ_TDATA_W'(sys.wmask) & ((KZ_TDATA_W'(1) << width) - 1);
+  segment   = (data_out >> offset) & ((kz_scan_t'(1) << (rdata_at - offset)) - 1);
+  check(segment == wsp_segment(WspRingMem, req), $sformatf(
+        "EXTEST capture 0x%0h, expected 0x%0h", segment, wsp_segment(WspRingMem, req)));
+  check(sys_rdata[WspRingMem] == KZ_DATA_W'(word & ((KZ_TDATA_W'(1) << width) - 1)), $sformatf(
+        "EXTEST sys_rdata 0x%0h, expected 0x%0h", sys_rdata[WspRingMem], word));
+  check(mem_req[WspRingMem].ce == 1'b0 && mem_writes[WspRingMem] == writes_before,
+        "memory accessed in EXTEST");
+  u_sys.requests[WspRingMem] = '0;
+  ->u_sys.requests_changed;
+
+  // Back to function
+  u_wsp.wir1(KZ_WIR_BYPASS);
+  u_wsp.idle(WspWbrSettle);
+  kz_ref_pkg::kz_func_state.serial = 1'b0;
+  check(lock == '0, $sformatf("lock_o 0x%04h after WS_BYPASS", lock));
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 task automatic run_wsp_test(input string name, output bit known);
@@ -533,6 +660,7 @@ task automatic run_wsp_test(input string name, output bit known);
     "wsp_rstn_mid_shift":     wsp_rstn_mid_shift();
     "wsp_first_access":       wsp_first_access();
     "wsp_functional_traffic": wsp_functional_traffic();
+    "wsp_ring_extest":        wsp_ring_extest();
     default:                  known = 1'b0;
   endcase
 endtask
