@@ -25,6 +25,14 @@ module kz_sched
     input logic                            wbr_on_clk_i,
     input logic                            ready_i,
 
+    // Redundancy analysis and repair path
+    output kz_bira_ctl_t                                bira_ctl_o,
+    input  kz_bira_sol_t    [KZ_NUM_MEMS-1:0]           bira_sol_i,
+    output logic                                        soft_repair_o,
+    input  logic                                        fuse_busy_i,
+    input  logic            [KZ_ERR_W-1:0]              fuse_err_set_i,
+    input  kz_fuse_status_t                             fuse_status_i,
+
     // Sequencer
     output logic                       seq_start_o,
     output logic [       KZ_ALG_W-1:0] seq_alg_o,
@@ -53,6 +61,7 @@ module kz_sched
     // Memory ownership and status
     output logic       [KZ_NUM_MEMS-1:0] owned_o,
     output logic       [KZ_NUM_MEMS-1:0] testing_o,
+    output logic                         busy_o,
     output kz_status_t                   status_o
 );
 
@@ -63,11 +72,12 @@ module kz_sched
   // session depth is computed) and seq_start_o in cycle 2, so kz_diag is
   // cleared before the first op. RUN waits for the sequencer and DRAIN for
   // the fail pipeline.
-  typedef enum logic [1:0] {
-    SCHED_IDLE  = 2'd0,
-    SCHED_PLAN  = 2'd1,
-    SCHED_RUN   = 2'd2,
-    SCHED_DRAIN = 2'd3
+  typedef enum logic [2:0] {
+    SCHED_IDLE    = 3'd0,
+    SCHED_PLAN    = 3'd1,
+    SCHED_RUN     = 3'd2,
+    SCHED_DRAIN   = 3'd3,
+    SCHED_VERDICT = 3'd4
   } sched_state_e;
 
   // The sequencer reports done one cycle after its last op, and a final write
@@ -76,12 +86,19 @@ module kz_sched
   // reached the memory pins.
   localparam int unsigned DRAIN_SKIP = KZ_MEM_CYCLE - 1;
   localparam int unsigned DRAIN_SKIP_W = $clog2(DRAIN_SKIP + 1);
+
+  // A raw run stays busy until the analyzers hold their final verdict
+  localparam int unsigned VERDICT_W = $clog2(KZ_BIRA_VERDICT_LAT + 1);
   localparam int unsigned DEPTH_LEVELS = $clog2(KZ_NUM_MEMS);
 
   sched_state_e                       state_q;
   sched_state_e                       state_d;
   logic         [   DRAIN_SKIP_W-1:0] skip_q;
   logic         [   DRAIN_SKIP_W-1:0] skip_d;
+  logic         [      VERDICT_W-1:0] verdict_wait_q;
+  logic         [      VERDICT_W-1:0] verdict_wait_d;
+  kz_bira_ctl_t                       bira_ctl_q;
+  kz_bira_ctl_t                       bira_ctl_d;
   kz_setup_t                          setup_q;
   kz_setup_t                          setup_d;
   kz_run_cfg_t                        run_cfg_q;
@@ -139,6 +156,7 @@ module kz_sched
   logic                               abort_run;
   logic                               seq_finished;
   logic                               run_end;
+  logic                               fails_in;
   logic                               release_apply;
   logic                               fail_seen;
   logic         [       KZ_ERR_W-1:0] errors_set;
@@ -154,7 +172,7 @@ module kz_sched
   assign clear_request = wsp_cmd_valid_i & (wsp_cmd_i == KZ_CMD_CLEAR);
 
   // Start checks
-  assign refuse_busy = busy;
+  assign refuse_busy = busy | fuse_busy_i;
   assign refuse_mask = (wsp_setup_i.mem_mask == '0);
   assign refuse_alg = (wsp_setup_i.alg >= KZ_ALG_W'(KZ_NUM_ALGS));
   assign refuse_not_ready = ~ready_i | ~wbr_on_clk_i | serial_mode;
@@ -198,11 +216,13 @@ module kz_sched
   // Run control
   // ---------------------------------------------------------------------------
   assign seq_finished = (skip_q == '0) & ~seq_busy_i & diag_idle_i;
-  assign run_end      = (state_q == SCHED_DRAIN) & seq_finished;
+  assign fails_in     = (state_q == SCHED_DRAIN) & seq_finished;
+  assign run_end      = fails_in & ~run_cfg_q.raw | (state_q == SCHED_VERDICT) & (verdict_wait_q == '0);
 
   always_comb begin
-    state_d      = state_q;
-    skip_d       = skip_q;
+    state_d        = state_q;
+    skip_d         = skip_q;
+    verdict_wait_d = verdict_wait_q;
     setup_d      = setup_q;
     run_cfg_d    = run_cfg_q;
     depth_log2_d = depth_log2_q;
@@ -251,10 +271,39 @@ module kz_sched
           skip_d = skip_q - 1'b1;
         end
         if (seq_finished) begin
+          state_d        = run_cfg_q.raw ? SCHED_VERDICT : SCHED_IDLE;
+          verdict_wait_d = VERDICT_W'(KZ_BIRA_VERDICT_LAT - 1);
+        end
+      end
+
+      SCHED_VERDICT: begin
+        if (verdict_wait_q != '0) begin
+          verdict_wait_d = verdict_wait_q - 1'b1;
+        end else begin
           state_d = SCHED_IDLE;
         end
       end
+
+      default: state_d = SCHED_IDLE;
     endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Analyzer events
+  // ---------------------------------------------------------------------------
+  // start follows the accepted run by one cycle with the run's flags. finish
+  // comes when the last read of the run has passed the collars.
+  always_comb begin
+    bira_ctl_d          = bira_ctl_q;
+    bira_ctl_d.start    = 1'b0;
+    bira_ctl_d.finish   = fails_in;
+    bira_ctl_d.complete = fails_in & ~aborted_q & ~abort_run & ~diag_status_i.stopped;
+    if (accept) begin
+      bira_ctl_d.start        = 1'b1;
+      bira_ctl_d.raw          = wsp_setup_i.raw;
+      bira_ctl_d.spare_region = wsp_setup_i.spare_region;
+      bira_ctl_d.mask         = wsp_setup_i.mem_mask;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -315,10 +364,9 @@ module kz_sched
     errors_set[KZ_ERR_NO_END]          = busy & seq_no_end_i;
     errors_set[KZ_ERR_SERIAL_ABORT]    = busy & serial_rise;
     errors_set[KZ_ERR_SATURATED]       = diag_status_i.saturated & ~saturated_q;
-    errors_set[KZ_ERR_REPAIR_REFUSED]  = repair_request;
   end
 
-  assign errors_d = (clear_request ? '0 : errors_q) | errors_set;
+  assign errors_d = (clear_request ? '0 : errors_q) | errors_set | fuse_err_set_i;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -327,6 +375,8 @@ module kz_sched
     if (!rst_ni) begin
       state_q           <= SCHED_IDLE;
       skip_q            <= '0;
+      verdict_wait_q    <= '0;
+      bira_ctl_q        <= '0;
       setup_q           <= '0;
       run_cfg_q         <= '0;
       depth_log2_q      <= '0;
@@ -352,6 +402,8 @@ module kz_sched
     end else begin
       state_q           <= state_d;
       skip_q            <= skip_d;
+      verdict_wait_q    <= verdict_wait_d;
+      bira_ctl_q        <= bira_ctl_d;
       setup_q           <= setup_d;
       run_cfg_q         <= run_cfg_d;
       depth_log2_q      <= depth_log2_d;
@@ -396,6 +448,9 @@ module kz_sched
   assign diag_abort_o         = diag_abort_q;
   assign owned_o              = owned_q;
   assign testing_o            = testing_q;
+  assign busy_o               = busy;
+  assign bira_ctl_o           = bira_ctl_q;
+  assign soft_repair_o        = repair_request;
 
   // ---------------------------------------------------------------------------
   // Status
@@ -423,6 +478,13 @@ module kz_sched
     status_o.run_cycles      = run_cycles_q;
     status_o.session_count   = KZ_SESSION_W'(1);
     status_o.fail_count      = diag_status_i.fail_count;
+    status_o.fuse            = fuse_status_i;
+    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
+      status_o.solution_valid[m]  = bira_sol_i[m].valid;
+      status_o.repairable_mask[m] = bira_sol_i[m].valid & bira_sol_i[m].repairable;
+    end
+    status_o.repairable = (status_o.solution_valid != '0) &&
+                          (status_o.repairable_mask == status_o.solution_valid);
   end
 
   // ---------------------------------------------------------------------------

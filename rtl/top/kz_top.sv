@@ -131,11 +131,30 @@ module kz_top
   kz_diag_status_t            diag_status;
   logic [KZ_NUM_MEMS-1:0]     owned;
   logic [KZ_NUM_MEMS-1:0]     testing;
-  logic                       ready;
+  logic                           ready;
+  logic                           soft_repair;
+  logic                           fuse_busy;
+  logic [KZ_ERR_W-1:0]            fuse_err_set;
+  kz_fuse_status_t                fuse_status;
+  kz_bira_sol_t [KZ_NUM_MEMS-1:0] bira_sol;
+  kz_repair_t [KZ_NUM_MEMS-1:0]   segment;
+  // Read by the analyzers and kz_fuse once they are wired
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           run_busy;
+  kz_bira_ctl_t                   bira_ctl;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Power-up repair has no OTP sequencer yet, so the memories are released
-  // as soon as the clk_i reset ends.
-  assign ready = rst_clk_n;
+  // ---------------------------------------------------------------------------
+  // Repair path not built yet
+  // ---------------------------------------------------------------------------
+  // Without an OTP sequencer the memories are released as soon as the clk_i
+  // reset ends, no analyzer reports a solution and soft repair is refused.
+  assign ready        = rst_clk_n;
+  assign bira_sol     = '0;
+  assign segment      = '0;
+  assign fuse_busy    = 1'b0;
+  assign fuse_status  = '0;
+  assign fuse_err_set = KZ_ERR_W'(soft_repair) << KZ_ERR_REPAIR_REFUSED;
 
   kz_sched #(
     .MEM_CFG      (MEM_CFG),
@@ -153,6 +172,12 @@ module kz_top
     .wir_intest_ring_i    (wir_intest_ring),
     .wbr_on_clk_i         (1'b1),
     .ready_i              (ready),
+    .bira_ctl_o           (bira_ctl),
+    .bira_sol_i           (bira_sol),
+    .soft_repair_o        (soft_repair),
+    .fuse_busy_i          (fuse_busy),
+    .fuse_err_set_i       (fuse_err_set),
+    .fuse_status_i        (fuse_status),
     .seq_start_o          (seq_start),
     .seq_alg_o            (seq_alg),
     .seq_bg_set_o         (seq_bg_set),
@@ -174,6 +199,7 @@ module kz_top
     .diag_status_i        (diag_status),
     .owned_o              (owned),
     .testing_o            (testing),
+    .busy_o               (run_busy),
     .status_o             (status)
   );
 
@@ -318,7 +344,7 @@ module kz_top
   assign otp_pgm_o    = 1'b0;
   assign otp_addr_o   = '0;
   assign otp_wdata_o  = '0;
-  assign mem_repair_o = '0;
+  assign mem_repair_o = segment;
 
   // ---------------------------------------------------------------------------
   // Assertions
