@@ -15,6 +15,9 @@ module kz_clk_mux (
 
   `include "kz_assert.svh"
 
+  // sel_i must hold each value until the switch it asks for has finished. A
+  // shorter pulse can leave a request in both synchronizers and enable both
+  // clocks at once.
   logic want0;
   logic want1;
   logic want0_sync;
