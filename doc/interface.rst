@@ -346,8 +346,8 @@ Bits     Field  Meaning
 196:105  seg    Kind 0: repair segment of the memory (``kz_repair_t``)
 =======  =====  ==============================================================
 
-For kind 1 the OTP word is held in bits 41:10, and the remaining data bits
-are given with the OTP record format.
+For kind 1 the OTP word is held in bits 41:10. The other data bits of kind 1
+are described with the repair unit.
 
 An update of KZ_REPAIR or KZ_FUSE_READ selects what the view shows. The
 index is taken from bits 9:2 of the shifted value and the kind from the
@@ -761,9 +761,9 @@ Modes
 While WS_EXTEST or WS_INTEST_RING is current and no run is busy, every
 memory is in the mode of that instruction, whether it is owned or not.
 WS_EXTEST gives external test and WS_INTEST_RING gives ring test, as listed
-below. In both, the cells keep the value they held when
-the mode began, which is 0 after ``rst_ni`` or the last test word of a run,
-until the tester shifts new values in. UpdateWR changes no cell.
+below. In both modes the cells keep the value they held when the mode began,
+which is 0 after ``rst_ni`` or the last test word of a run, until the tester
+shifts new values in. UpdateWR changes no cell.
 
 ==============  ================================  ================================  ================================
 Mode            Memory pins                       System side                       CaptureWR
@@ -848,7 +848,8 @@ ends because no repair is loaded.
 - Session planning under the power budget. Every run is one session with all
   memories in the mask.
 - Redundancy analysis, repair registers and power-up soft repair from the
-  OTP.
+  OTP. Until they are built, KZ_REPAIR and KZ_FUSE_READ capture all zeros and
+  a KZ_FUSE_PGM request has no effect.
 
 The following rules are fixed for those parts:
 
