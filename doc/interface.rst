@@ -265,6 +265,12 @@ WSO, so bit 0 leaves first and WSI enters at the most significant bit. Update
 copies the shift stage into the update stage. WSO is bit 0 of the selected
 shift stage and changes on the falling WRCK edge.
 
+Every data register except the boundary register uses one shared shift
+stage. An update therefore acts on the bits last captured or shifted in any
+of them, and the tester shifts the complete value of a register, after
+selecting it, before each update. An update repeated without a scan in
+between acts on the same bits again.
+
 Instructions
 ------------
 
