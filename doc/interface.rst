@@ -784,7 +784,8 @@ Ring test       All pins from the input cells.    Requests dropped, sys_rdata_o 
 
 In external test the input cells capture ``ce``, ``we``, the D address bits
 and the W data and mask bits of the system request. Data and mask cells at W
-and above, ``spare_row`` and ``raw`` capture 0.
+and above, ``spare_row`` and ``raw`` capture 0. The cells sample the request
+on WRCK, so it must be stable around the CaptureWR edge.
 
 When the instruction changes away from WS_EXTEST or WS_INTEST_RING, a memory
 that is not owned turns functional at once and an owned memory is locked
@@ -835,8 +836,9 @@ WIR update to any other instruction             ``clk_i`` within 8 WRCK cycles
                                                 WIR update if the instruction is still current
 ==============================================  ===============================================
 
-CaptureWR and ShiftWR that come before the cells are clocked by WRCK have no
-effect, and WSO is 0 while the chain is selected but not on WRCK. A run is
+CaptureWR, ShiftWR and UpdateWR that come before the cells are clocked by
+WRCK have no effect, and WSO is 0 while the chain is selected but not on
+WRCK. A run is
 refused with KZ_ERR_START_NOT_READY until the mux reports ``clk_i`` again, so
 a RUN update should follow the WIR update that leaves the mode by at least 8
 WRCK cycles. If WRCK stops before the mux has returned, a run is refused
