@@ -276,7 +276,7 @@ Code  Instruction      DR length   Data register
 0x0   WS_BYPASS        1           WBY, captures 0
 0x1   WS_EXTEST        1           WBY in this release (section 13)
 0x2   WS_INTEST_RING   1           WBY in this release (section 13)
-0x3   KZ_SETUP         78          Setup (section 6), captures its update stage
+0x3   KZ_SETUP         84          Setup (section 6), captures its update stage
 0x4   KZ_RUN           3           Command code (section 7), captures 0
 0x5   KZ_STATUS        649         Status snapshot (section 8)
 0x6   KZ_DIAG          129         Valid bit and fail record (section 9)
@@ -343,6 +343,8 @@ Bits     Field         Meaning
 29:28    stop_mode     0 none, 1 stop on first fail, 2 stop on nth fail
 53:30    stop_count    n for stop on nth fail (0 and 1 mean the first)
 77:54    pause_cycles  Length of each retention pause in clk_i cycles
+83:78    budget        Session power cap in weight units, 0 for
+                       POWER_BUDGET (section Sessions)
 =======  ============  =====================================================
 
 A run uses the setup delivered with its RUN command. Later KZ_SETUP updates
@@ -367,9 +369,10 @@ Code  Command      Action
                    KZ_RUN it has no effect.
 ====  ===========  ==============================================================
 
-A run is accepted when no run is busy, the memory mask is not zero, the
-algorithm exists, the memories are out of reset and the WIR does not hold
-WS_EXTEST or WS_INTEST_RING. On acceptance every memory in the mask becomes
+A run is accepted when no run is busy, the repair path is not busy, the
+memory mask is not zero, the algorithm exists, the memories are out of
+reset, the WIR does not hold WS_EXTEST or WS_INTEST_RING and no memory is
+owned by an APB run. On acceptance every memory in the mask becomes
 owned and stays owned until a release. Memories owned by an earlier run stay
 owned. A refused run changes nothing but its error bit.
 
@@ -402,9 +405,9 @@ Bits       Field            Meaning
 168:137    frozen_cycles    Cycles with issue held for credit
 200:169    pause_cycles     Cycles spent in retention pauses
 232:201    run_cycles       Cycles of the last or current run
-236:233    session          Current session, 0 in this release
-240:237    session_count    Sessions of the run, 1 in this release
-248:241    reserved         0
+236:233    session          Session being run, or the last one of an ended run
+241:237    session_count    Sessions planned for the run, 1 to 16
+248:242    reserved         0
 264:249    fuse             Repair path summary (``kz_fuse_status_t``), 0 in this release
 648:265    fail_count       24-bit saturating fail counter per memory,
                             memory 0 in bits 288:265
@@ -609,7 +612,9 @@ The bits are listed below.
 ===  =======================  ==============================================
 Bit  Name                     Cause and action
 ===  =======================  ==============================================
-0    KZ_ERR_START_BUSY        Run while busy, refused
+0    KZ_ERR_START_BUSY        Run while busy or while the repair path is
+                              busy, or an APB start in the same cycle as
+                              a WSP start, refused
 1    KZ_ERR_START_MASK        Run with an empty mask, refused
 2    KZ_ERR_START_ALG         Run with algorithm 6 to 15, refused
 3    KZ_ERR_START_NOT_READY   Run while in reset or with WS_EXTEST or
@@ -620,45 +625,322 @@ Bit  Name                     Cause and action
                               run aborted, memories stay owned
 7    KZ_ERR_SATURATED         A fail counter saturated
 12   KZ_ERR_REPAIR_REFUSED    Soft repair refused
+13   KZ_ERR_CMD_REFUSED       Start or release from the port that does not
+                              own the memories, or a CTRL write with more
+                              than one command bit, refused
 ===  =======================  ==============================================
 
-Bits 8 to 11 and 13 to 15 are reserved for the fuse path and read 0.
+Bits 8 to 11 are reserved for the fuse path, and bits 14 and 15 read 0.
 
 Meeting requests
 ================
 
-The outcome where two requests meet on one resource is listed below.
+The outcome where two requests meet on one resource is listed below. A
+start, release, abort, clear or soft repair has the same effect from either
+port unless a row names the port. An APB request that is refused ends its
+transfer with PSLVERR.
 
-==============================================  ==============================================
-Case                                            Outcome
-==============================================  ==============================================
-RUN while a run is busy                         Refused, KZ_ERR_START_BUSY
-ABORT while idle                                No effect
-RELEASE or WS_BYPASS update while busy          Applied when the run ends
-KZ_SETUP update while busy                      Affects the next run only
-Microcode write while busy                      Refused, KZ_ERR_UCODE_BUSY
-KZ_STATUS capture during a run                  Allowed, never delays issue
-KZ_DIAG drain during a run                      Allowed, the freeze lifts as records leave
-WS_EXTEST or WS_INTEST_RING update while busy   Run aborted, KZ_ERR_SERIAL_ABORT
-WS_EXTEST update right after a RUN update       Refused with KZ_ERR_START_NOT_READY, or
-                                                started and aborted with KZ_ERR_SERIAL_ABORT
-Two command updates closer than 4 WRCK cycles   Not allowed, either command can be lost
-WSP and APB start in the same cycle             The WSP start wins (APB not in this release)
-``rst_ni`` during a KZ_DIAG shift               Capture afterwards returns valid 0
-``wrstn_i`` during a KZ_DIAG shift              The record is offered again
-==============================================  ==============================================
+================================================  ==================================================
+Case                                              Outcome
+================================================  ==================================================
+Start while a run is busy                         Refused, KZ_ERR_START_BUSY
+Start while the repair path is busy               Refused, KZ_ERR_START_BUSY
+WSP start and APB start in the same cycle         The WSP start is taken, the APB start is refused
+                                                  with KZ_ERR_START_BUSY
+APB start while memories are owned by a WSP run   Refused, KZ_ERR_CMD_REFUSED
+WSP start while memories are owned by an APB run  Refused, KZ_ERR_CMD_REFUSED
+Abort while idle                                  No effect
+Abort of a run started by the other port          The run is aborted
+Release while busy, from the owning port          Applied when the run ends
+CTRL.release while a WSP run owns memories        Refused, KZ_ERR_CMD_REFUSED
+KZ_RUN release while an APB run owns memories     No effect, KZ_ERR_CMD_REFUSED
+WS_BYPASS update while an APB run owns memories   No effect
+Release while no memory is owned                  No effect
+CTRL write with more than one command bit         Refused, KZ_ERR_CMD_REFUSED, no command acts
+KZ_SETUP update or SETUP write while busy         Affects the next run only
+Microcode write from either port while busy       Refused, KZ_ERR_UCODE_BUSY
+WSP and APB microcode writes in the same cycle    The WSP write is taken, the APB write is refused
+                                                  with KZ_ERR_UCODE_BUSY
+Microcode write and a start in the same cycle     The write is taken and the run uses it
+Clear from both ports in the same cycle           Every error bit is cleared once, and a bit set
+                                                  in the same cycle stays set
+Soft repair from either port                      Passed to the repair path, which decides
+IRQ_STATUS clear in the cycle of a new event      The bit stays set
+KZ_STATUS capture or APB read during a run        Allowed, never delays issue
+KZ_DIAG drain during a run                        Allowed, the freeze lifts as records leave
+WS_EXTEST or WS_INTEST_RING update while busy     Run aborted, KZ_ERR_SERIAL_ABORT
+WS_EXTEST update right after a RUN update         Refused with KZ_ERR_START_NOT_READY, or
+                                                  started and aborted with KZ_ERR_SERIAL_ABORT
+Two command updates closer than 4 WRCK cycles     Not allowed, either command can be lost
+``rst_ni`` during a KZ_DIAG shift                 Capture afterwards returns valid 0
+``wrstn_i`` during a KZ_DIAG shift                The record is offered again
+``rst_ni`` during an APB transfer                 PSLVERR, the transfer has no effect
+================================================  ==================================================
+
+Sessions
+========
+
+Planning
+--------
+
+A run is split into sessions so that the memories exercised together stay
+within the power budget. The cap of a run is the instance parameter
+POWER_BUDGET when the setup field ``budget`` is 0, and otherwise the smaller
+of ``budget`` and POWER_BUDGET. KZ_DEFAULT_BUDGET is 40, above the summed
+weight of the default cluster (35), so a run of all 16 default memories is
+one session unless a smaller cap is set.
+
+The memories of the mask are taken in increasing index order. A memory joins
+the current session when that session is empty or when the summed weight of
+its memories, the new one included, stays at or below the cap. Otherwise the
+current session is closed and the memory opens the next one. A memory
+heavier than the cap therefore runs alone. Sessions are numbered from 0 in
+the order in which they run. The plan depends only on the mask, the weights
+and the cap, so it is the same in spare-region runs, where a memory without
+spare rows idles through its session.
+
+The plan of the default cluster with all 16 memories and ``budget`` 8 is
+given below as an example.
+
+=======  =========  ======
+Session  Memories   Weight
+=======  =========  ======
+0        0 to 2     7
+1        3 to 5     8
+2        6 to 8     5
+3        9 to 11    7
+4        12 to 15   8
+=======  =========  ======
+
+Execution
+---------
+
+Each session runs the whole program over its own largest visited depth and
+uses the setup of the run. Only the memories of the current session are
+exercised. The other memories of the run are owned and locked from the
+acceptance of the run, and they stay owned until a release. The next session
+is planned while the current one runs, and it starts without waiting for the
+fails of the current session to be recorded.
+
+With no freeze and no pause, the first operation of session s+1 is issued
+exactly 6 cycles after the last operation of session s, leaving 5 cycles
+without issue. This holds for every program that begins with an element, and
+the built-in algorithms all do. The run ends after the last session, and
+``run_cycles``, ``done`` and ``go`` describe the whole run.
+
+The ``session`` field of a fail record, of the stop point and of the status
+gives the session in which the operation was issued. ``session_count``
+gives the number of sessions planned for the run. Planning takes 2 cycles
+per session from the acceptance of the run, so a read in the first cycles of
+a run can return a lower count.
+
+Across sessions
+---------------
+
+Counters, the fail mask and the cycle counters cover the whole run and are
+cleared only when a run is accepted. Records of all sessions follow the
+order of section 9.2, in which every operation of session s comes before
+every operation of session s+1.
+
+- Stop-on-nth numbers the fails of the whole run. Once the nth fail is seen,
+  issue stops and no later session starts. The nth fail can be seen after
+  the next session has started, and the 16-operation bound of section 9.3
+  still holds.
+- An abort stops issue in the current session, and no later session starts.
+- A full record FIFO freezes issue in whichever session is running, and a
+  freeze can hold the first read of a session.
+- The redundancy analyzers see one start when the run is accepted and one
+  finish after the last operation of the last session. Each memory is
+  analysed over the operations of its own session.
+- A release during a run of several sessions is applied when the run ends.
+
+APB3 registers
+==============
+
+Transfers
+---------
+
+The APB3 slave gives firmware the same engine as the WSP. It runs on
+``clk_i`` with zero wait states. Every register is a 32-bit word, and
+``paddr_i[1:0]`` must be 0. PREADY is always high, so every transfer takes
+exactly one setup phase and one access phase. A write acts at the rising
+edge that ends its access phase. PRDATA of a read holds the register value
+of the setup phase, so a read that follows a write shows its effect.
+
+PSLVERR is high in the access phase of a transfer in any of the cases below,
+and PRDATA is 0 then:
+
+- The address is not in the register map or ``paddr_i[1:0]`` is not 0.
+- A write goes to a read-only register.
+- The write is refused (CTRL and UCODE below). A refused write has no effect
+  apart from the error bits it sets and the ``mem_mask`` and ``alg`` fields
+  of CTRL, which every CTRL write updates.
+
+Reserved bits read 0 and ignore writes. The microcode window is write-only
+and reads 0 without an error.
+
+While ``rst_ni`` is asserted and until its release has passed the internal
+synchronizer, no transfer is accepted. PREADY stays high, every access phase
+ends with PSLVERR high and PRDATA 0, and writes have no effect. The first
+transfer that is accepted is one whose setup phase is sampled at the third
+rising ``clk_i`` edge after ``rst_ni`` rises or later, so its access phase
+ends at the fourth edge or later. An access phase that ends at the third
+edge still gets PSLVERR. The registers below return to their reset values
+with ``rst_ni``.
+
+Register map
+------------
+
+The registers are listed below. RO registers refuse writes, and W1C bits are
+cleared by writing 1.
+
+=============  ==============  ======  ===========  ================================================
+Offset         Register        Access  Reset        Content
+=============  ==============  ======  ===========  ================================================
+0x000          ID              RO      0x4B5A_0100  Block identification
+0x004          CTRL            RW      0            Memory mask, algorithm and commands
+0x008          SETUP           RW      0            Run options
+0x00C          PAUSE           RW      0            ``pause_cycles`` in bits 23:0
+0x010          STATUS          RO                   Run state (below)
+0x014          ERRORS          RO      0            ``errors`` in bits 15:0 (section 12)
+0x018          FAIL_MASK       RO      0            ``fail_mask`` in bits 15:0
+0x01C          REPAIRABLE      RO      0            ``repairable_mask`` in bits 15:0
+0x020          IRQ_STATUS      W1C     0            Interrupt events (below)
+0x024          IRQ_ENABLE      RW      0            Interrupt enables, same bits as IRQ_STATUS
+0x028          FROZEN_CYCLES   RO      0            ``frozen_cycles``
+0x02C          PAUSE_CYCLES    RO      0            ``pause_cycles`` of the status
+0x030          RUN_CYCLES      RO      0            ``run_cycles``
+0x034          SOFT_REPAIR     RO      0            ``solution_valid`` in bits 15:0, ``fuse`` in
+                                                    bits 31:16
+0x038          STOP_COUNT      RW      0            ``stop_count`` in bits 23:0
+0x03C          OWNED           RO      0            ``owned`` in bits 15:0, bit 16 set when the
+                                                    owner is an APB run
+0x100 + 4*m    FAIL_COUNT[m]   RO      0            ``fail_count`` of memory m in bits 23:0
+0x200 + 4*i    UCODE[i]        WO      0            Microcode entry i, 0 to 31
+0x300 + 16*m   REPAIR[m]       RO      0            Four words of analyzer solution of memory m
+=============  ==============  ======  ===========  ================================================
+
+Every other address is unmapped. Status values are the same as those of
+KZ_STATUS (section 8) and are read live, not from the snapshot.
+
+Control
+-------
+
+The CTRL fields are listed below. The command bits read 0.
+
+=====  ===========  ============================================================
+Bits   Field        Meaning
+=====  ===========  ============================================================
+15:0   mem_mask     Memories of a run started by this write
+19:16  alg          Algorithm of a run started by this write
+24     start        Start a run
+25     abort        Stop issue and end the run
+26     release      Return every owned memory to function, after the run if busy
+27     clear        Clear every sticky error bit
+28     soft_repair  Send a soft-repair command to the repair path
+=====  ===========  ============================================================
+
+A CTRL write with none of bits 28:24 set only stores ``mem_mask`` and
+``alg``. A write with more than one of them set is refused with
+KZ_ERR_CMD_REFUSED. A start takes ``mem_mask`` and ``alg`` from the same
+write and the other setup fields from SETUP, PAUSE and STOP_COUNT. An APB run
+always has ``record_en`` 0, because nothing drains records in the field.
+
+A start is refused for the reasons of section 7 and also when a WSP start
+arrives in the same cycle (KZ_ERR_START_BUSY) or when memories are owned by
+a WSP run (KZ_ERR_CMD_REFUSED). A refused start sets the bit of every check
+that it failed. A release is refused with KZ_ERR_CMD_REFUSED while a WSP run
+owns memories, and with no memory owned it has no effect. A soft repair is
+never refused by the APB slave, and the repair path reports its own refusal
+with KZ_ERR_REPAIR_REFUSED after the transfer has ended.
+
+The SETUP fields are listed below. They take the meaning of the KZ_SETUP
+fields with the same names (section 6), and ``budget`` is described in the
+section Sessions.
+
+=====  ============  ===========================================================
+Bits   Field         Meaning
+=====  ============  ===========================================================
+3:0    bg_set        Data backgrounds
+4      order         0 fast column, 1 fast row
+5      raw           Repair bypassed, spare columns tested
+6      spare_region  Visit the spare rows instead of the main array
+9:8    stop_mode     0 none, 1 stop on first fail, 2 stop on nth fail
+21:16  budget        Session power cap, 0 for POWER_BUDGET
+=====  ============  ===========================================================
+
+A write to UCODE[i] stores the instruction in entry i of the instruction RAM
+when no run is busy and no WSP microcode write arrives in the same cycle.
+Otherwise it is refused with KZ_ERR_UCODE_BUSY.
+
+Ownership
+---------
+
+The port that starts a run owns its memories until a release from the same
+port. Memories owned by an earlier run of the same port stay owned, and a
+start from the other port is refused while any memory is owned. A run
+started through APB is released only by CTRL.release, and neither a KZ_RUN
+release nor a WS_BYPASS update releases it. A run started through the WSP is
+released only through the WSP. While a memory is owned, ``lock_o`` of that
+memory is high and its system requests are dropped (section 4.3).
+
+Status
+------
+
+The STATUS fields are listed below.
+
+=====  ================  ========================================================
+Bits   Field             Meaning
+=====  ================  ========================================================
+15:0   status[15:0]      Bits 15:0 of KZ_STATUS, from ``busy`` to ``record_count``
+19:16  session           Session being run, or the last one of an ended run
+24:20  session_count     Sessions planned for the run
+=====  ================  ========================================================
+
+Each of the four REPAIR[m] words holds part of the analyzer solution of
+memory m (``kz_bira_sol_t``), as listed below.
+
+=======  =====  ===================================================
+Offset   Bits   Field
+=======  =====  ===================================================
++0x0     0      valid
++0x0     1      repairable
++0x0     2      spares_tested
++0x0     7:4    repair.row_en
++0x0     11:8   repair.col_en
++0x4     13:0   repair.row_addr[0]
++0x4     29:16  repair.row_addr[1]
++0x8     13:0   repair.row_addr[2]
++0x8     29:16  repair.row_addr[3]
++0xC     6:0    repair.col_bit[0]
++0xC     14:8   repair.col_bit[1]
++0xC     22:16  repair.col_bit[2]
++0xC     30:24  repair.col_bit[3]
+=======  =====  ===================================================
+
+Interrupt
+---------
+
+``irq_o`` is a level. It is high while any bit of IRQ_STATUS is set whose
+bit in IRQ_ENABLE is set, and it follows a change of either register in the
+next cycle. The IRQ_STATUS bits are listed below. An event sets its bit
+whatever the enable, and a write of 1 clears it unless an event sets it in
+the same cycle.
+
+===  =====  =========================================================
+Bit  Name   Set when
+===  =====  =========================================================
+0    done   A run of either port ends
+1    error  An error bit is set, including one that was already set
+===  =====  =========================================================
 
 Not in this release
 ===================
 
 The units and features below are not built. Their ports hold fixed values:
-``prdata_o`` 0, ``pready_o`` 1, ``pslverr_o`` 1, ``irq_o`` 0, every OTP
-output 0 and every repair pin 0. Memories are released as soon as ``rst_ni``
+every OTP output 0 and every repair pin 0. Memories are released as soon as ``rst_ni``
 ends because no repair is loaded.
 
-- APB3 register file and interrupt.
-- Session planning under the power budget. Every run is one session with all
-  memories in the mask.
 - WS_EXTEST and WS_INTEST_RING data paths and the WBR clock mux.
 - Redundancy analysis, repair registers, KZ_REPAIR, KZ_FUSE_PGM, KZ_FUSE_READ
   and power-up soft repair from the OTP.

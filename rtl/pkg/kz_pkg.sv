@@ -34,6 +34,7 @@ package kz_pkg;
   localparam int unsigned KZ_NUM_ALGS      = 6;    // 0 = instruction RAM, 1..5 built in
   localparam int unsigned KZ_PAUSE_W       = 24;
   localparam int unsigned KZ_SESSION_W     = 4;
+  localparam int unsigned KZ_BUDGET_W      = 6;    // run-time session power cap
 
   // ---------------------------------------------------------------------------
   // Diagnosis
@@ -146,7 +147,7 @@ package kz_pkg;
     0:  kz_mem(6, 8, 0, 1, 0, 0, 1, KZ_SCRAMBLE_NONE)
   };
 
-  localparam int unsigned KZ_DEFAULT_BUDGET = 16;
+  localparam int unsigned KZ_DEFAULT_BUDGET = 40;
 
   // ---------------------------------------------------------------------------
   // Microcode
@@ -228,6 +229,7 @@ package kz_pkg;
 
   // KZ_SETUP data register, bit 0 shifted out first
   typedef struct packed {
+    logic [KZ_BUDGET_W-1:0] budget;        // 0 selects POWER_BUDGET
     logic [KZ_PAUSE_W-1:0]  pause_cycles;
     logic [KZ_COUNT_W-1:0]  stop_count;
     kz_stop_e               stop_mode;
@@ -349,9 +351,9 @@ package kz_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [KZ_NUM_MEMS-1:0][KZ_COUNT_W-1:0] fail_count;
-    logic [7:0]                             reserved;
     kz_fuse_status_t                        fuse;
-    logic [KZ_SESSION_W-1:0]                session_count;
+    logic [6:0]                             reserved;
+    logic [KZ_SESSION_W:0]                  session_count;  // up to 16
     logic [KZ_SESSION_W-1:0]                session;
     logic [KZ_CYCLE_W-1:0]                  run_cycles;
     logic [KZ_CYCLE_W-1:0]                  pause_cycles;
@@ -527,11 +529,36 @@ package kz_pkg;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_PAUSE_CYCLES  = 12'h02C;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_RUN_CYCLES    = 12'h030;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_SOFT_REPAIR   = 12'h034;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_STOP_COUNT    = 12'h038;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_OWNED         = 12'h03C;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_FAIL_COUNT    = 12'h100;  // 16 words
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_UCODE         = 12'h200;  // 32 words
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_REPAIR        = 12'h300;  // 4 words per memory
 
   localparam logic [31:0] KZ_ID_VALUE = 32'h4B5A_0100;
+
+  localparam int unsigned KZ_APB_DATA_W      = 32;
+  localparam int unsigned KZ_REPAIR_WORDS    = 4;
+
+  // CTRL command bits, one per write
+  localparam int unsigned KZ_CTRL_ALG_LSB     = 16;
+  localparam int unsigned KZ_CTRL_START       = 24;
+  localparam int unsigned KZ_CTRL_ABORT       = 25;
+  localparam int unsigned KZ_CTRL_RELEASE     = 26;
+  localparam int unsigned KZ_CTRL_CLEAR       = 27;
+  localparam int unsigned KZ_CTRL_SOFT_REPAIR = 28;
+
+  // SETUP fields
+  localparam int unsigned KZ_APB_SETUP_ORDER  = 4;
+  localparam int unsigned KZ_APB_SETUP_RAW    = 5;
+  localparam int unsigned KZ_APB_SETUP_SPARE  = 6;
+  localparam int unsigned KZ_APB_SETUP_STOP   = 8;
+  localparam int unsigned KZ_APB_SETUP_BUDGET = 16;
+
+  // IRQ_STATUS and IRQ_ENABLE
+  localparam int unsigned KZ_IRQ_W     = 2;
+  localparam int unsigned KZ_IRQ_DONE  = 0;
+  localparam int unsigned KZ_IRQ_ERROR = 1;
 
   // ---------------------------------------------------------------------------
   // Geometry helpers

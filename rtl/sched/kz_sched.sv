@@ -421,7 +421,7 @@ module kz_sched
     status_o.frozen_cycles   = diag_status_i.frozen_cycles;
     status_o.pause_cycles    = diag_status_i.pause_cycles;
     status_o.run_cycles      = run_cycles_q;
-    status_o.session_count   = KZ_SESSION_W'(1);
+    status_o.session_count   = (KZ_SESSION_W + 1)'(1);
     status_o.fail_count      = diag_status_i.fail_count;
   end
 
