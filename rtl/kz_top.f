@@ -22,6 +22,8 @@ rtl/wsp/kz_wsp_mailbox.sv
 rtl/wsp/kz_wsp_prefetch.sv
 rtl/wsp/kz_wsp_regs.sv
 rtl/sched/kz_sched.sv
+rtl/sched/kz_sched_plan.sv
+rtl/apb/kz_apb.sv
 rtl/seq/kz_seq.sv
 rtl/seq/kz_seq_rom.sv
 rtl/bus/kz_bus.sv

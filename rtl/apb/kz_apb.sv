@@ -22,26 +22,29 @@ module kz_apb
     output logic                     irq_o,
 
     // Scheduler
-    output logic                                 cmd_valid_o,
-    output kz_cmd_e                              cmd_o,
-    output kz_setup_t                            setup_o,
-    output logic                                 ucode_we_o,
-    output logic            [KZ_UCODE_ADDR_W-1:0] ucode_addr_o,
-    output logic            [     KZ_UCODE_W-1:0] ucode_data_o,
-    output logic            [       KZ_ERR_W-1:0] err_set_o,
-    input  logic                                 refused_i,
-    input  logic                                 run_end_i,
-    input  logic                                 err_event_i,
-    input  logic                                 apb_owner_i,
-    input  kz_status_t                           status_i,
-    input  kz_bira_sol_t    [   KZ_NUM_MEMS-1:0] bira_sol_i
+    output logic                               cmd_valid_o,
+    output kz_cmd_e                            cmd_o,
+    output kz_setup_t                          setup_o,
+    output logic                               ucode_we_o,
+    output logic         [KZ_UCODE_ADDR_W-1:0] ucode_addr_o,
+    output logic         [     KZ_UCODE_W-1:0] ucode_data_o,
+    output logic         [       KZ_ERR_W-1:0] err_set_o,
+    input  logic                               refused_i,
+    input  logic                               run_end_i,
+    input  logic                               err_event_i,
+    input  logic                               apb_owner_i,
+    // The snapshot counter, the stop point and the reserved bits are WSP only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kz_status_t                         status_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  kz_bira_sol_t [    KZ_NUM_MEMS-1:0] bira_sol_i
 );
 
   // ---------------------------------------------------------------------------
   // Register decode
   // ---------------------------------------------------------------------------
-  localparam int unsigned WORD_W   = KZ_APB_ADDR_W - 2;
-  localparam int unsigned INDEX_W  = 6;
+  localparam int unsigned WORD_W = KZ_APB_ADDR_W - 2;
+  localparam int unsigned INDEX_W = 6;
   localparam int unsigned BG_SET_W = $bits(kz_bg_set_e);
 
   typedef enum logic [4:0] {
@@ -76,84 +79,76 @@ module kz_apb
     logic [BG_SET_W-1:0]    bg_set;
   } apb_setup_t;
 
-  function automatic logic [WORD_W-1:0] word(input logic [KZ_APB_ADDR_W-1:0] offset);
-    return offset[KZ_APB_ADDR_W-1:2];
-  endfunction
+  // Word offsets of the three arrays
+  localparam logic [WORD_W-1:0] FAIL_COUNT_WORD = KZ_REG_FAIL_COUNT[KZ_APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] UCODE_WORD = KZ_REG_UCODE[KZ_APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] REPAIR_WORD = KZ_REG_REPAIR[KZ_APB_ADDR_W-1:2];
+  localparam int unsigned REPAIR_COUNT = KZ_NUM_MEMS * KZ_REPAIR_WORDS;
 
-  // Word offsets inside the three arrays
-  localparam logic [WORD_W-1:0] FAIL_COUNT_WORD = word(KZ_REG_FAIL_COUNT);
-  localparam logic [WORD_W-1:0] UCODE_WORD      = word(KZ_REG_UCODE);
-  localparam logic [WORD_W-1:0] REPAIR_WORD     = word(KZ_REG_REPAIR);
-  localparam int unsigned       REPAIR_COUNT    = KZ_NUM_MEMS * KZ_REPAIR_WORDS;
-
-  reg_e                 decode_reg;
-  logic [  INDEX_W-1:0] decode_index;
-  logic [   WORD_W-1:0] paddr_word;
-  logic [   WORD_W-1:0] array_offset;
+  reg_e               decode_reg;
+  logic [INDEX_W-1:0] decode_index;
+  logic [ WORD_W-1:0] paddr_word;
 
   assign paddr_word = paddr_i[KZ_APB_ADDR_W-1:2];
 
   always_comb begin
     decode_reg   = REG_NONE;
     decode_index = '0;
-    array_offset = '0;
 
-    if (paddr_i[1:0] == 2'b00) begin
-      unique case (paddr_word)
-        word(KZ_REG_ID):            decode_reg = REG_ID;
-        word(KZ_REG_CTRL):          decode_reg = REG_CTRL;
-        word(KZ_REG_SETUP):         decode_reg = REG_SETUP;
-        word(KZ_REG_PAUSE):         decode_reg = REG_PAUSE;
-        word(KZ_REG_STATUS):        decode_reg = REG_STATUS;
-        word(KZ_REG_ERRORS):        decode_reg = REG_ERRORS;
-        word(KZ_REG_FAIL_MASK):     decode_reg = REG_FAIL_MASK;
-        word(KZ_REG_REPAIRABLE):    decode_reg = REG_REPAIRABLE;
-        word(KZ_REG_IRQ_STATUS):    decode_reg = REG_IRQ_STATUS;
-        word(KZ_REG_IRQ_ENABLE):    decode_reg = REG_IRQ_ENABLE;
-        word(KZ_REG_FROZEN_CYCLES): decode_reg = REG_FROZEN_CYCLES;
-        word(KZ_REG_PAUSE_CYCLES):  decode_reg = REG_PAUSE_CYCLES;
-        word(KZ_REG_RUN_CYCLES):    decode_reg = REG_RUN_CYCLES;
-        word(KZ_REG_SOFT_REPAIR):   decode_reg = REG_SOFT_REPAIR;
-        word(KZ_REG_STOP_COUNT):    decode_reg = REG_STOP_COUNT;
-        word(KZ_REG_OWNED):         decode_reg = REG_OWNED;
-        default: begin
-          if (paddr_word >= FAIL_COUNT_WORD &&
-              paddr_word < FAIL_COUNT_WORD + WORD_W'(KZ_NUM_MEMS)) begin
-            decode_reg   = REG_FAIL_COUNT;
-            array_offset = paddr_word - FAIL_COUNT_WORD;
-          end else if (paddr_word >= UCODE_WORD &&
-                       paddr_word < UCODE_WORD + WORD_W'(KZ_UCODE_DEPTH)) begin
-            decode_reg   = REG_UCODE;
-            array_offset = paddr_word - UCODE_WORD;
-          end else if (paddr_word >= REPAIR_WORD &&
-                       paddr_word < REPAIR_WORD + WORD_W'(REPAIR_COUNT)) begin
-            decode_reg   = REG_REPAIR;
-            array_offset = paddr_word - REPAIR_WORD;
-          end
+    unique case (paddr_i)
+      KZ_REG_ID:            decode_reg = REG_ID;
+      KZ_REG_CTRL:          decode_reg = REG_CTRL;
+      KZ_REG_SETUP:         decode_reg = REG_SETUP;
+      KZ_REG_PAUSE:         decode_reg = REG_PAUSE;
+      KZ_REG_STATUS:        decode_reg = REG_STATUS;
+      KZ_REG_ERRORS:        decode_reg = REG_ERRORS;
+      KZ_REG_FAIL_MASK:     decode_reg = REG_FAIL_MASK;
+      KZ_REG_REPAIRABLE:    decode_reg = REG_REPAIRABLE;
+      KZ_REG_IRQ_STATUS:    decode_reg = REG_IRQ_STATUS;
+      KZ_REG_IRQ_ENABLE:    decode_reg = REG_IRQ_ENABLE;
+      KZ_REG_FROZEN_CYCLES: decode_reg = REG_FROZEN_CYCLES;
+      KZ_REG_PAUSE_CYCLES:  decode_reg = REG_PAUSE_CYCLES;
+      KZ_REG_RUN_CYCLES:    decode_reg = REG_RUN_CYCLES;
+      KZ_REG_SOFT_REPAIR:   decode_reg = REG_SOFT_REPAIR;
+      KZ_REG_STOP_COUNT:    decode_reg = REG_STOP_COUNT;
+      KZ_REG_OWNED:         decode_reg = REG_OWNED;
+      default: begin
+        if (paddr_i[1:0] != 2'b00) begin
+          decode_reg = REG_NONE;
+        end else if (paddr_word >= FAIL_COUNT_WORD &&
+                     paddr_word < FAIL_COUNT_WORD + WORD_W'(KZ_NUM_MEMS)) begin
+          decode_reg   = REG_FAIL_COUNT;
+          decode_index = INDEX_W'(paddr_word - FAIL_COUNT_WORD);
+        end else if (paddr_word >= UCODE_WORD &&
+                     paddr_word < UCODE_WORD + WORD_W'(KZ_UCODE_DEPTH)) begin
+          decode_reg   = REG_UCODE;
+          decode_index = INDEX_W'(paddr_word - UCODE_WORD);
+        end else if (paddr_word >= REPAIR_WORD &&
+                     paddr_word < REPAIR_WORD + WORD_W'(REPAIR_COUNT)) begin
+          decode_reg   = REG_REPAIR;
+          decode_index = INDEX_W'(paddr_word - REPAIR_WORD);
         end
-      endcase
-    end
-
-    decode_index = array_offset[INDEX_W-1:0];
+      end
+    endcase
   end
 
   // ---------------------------------------------------------------------------
   // Register state
   // ---------------------------------------------------------------------------
-  logic       [   KZ_NUM_MEMS-1:0] ctrl_mask_q;
-  logic       [      KZ_ALG_W-1:0] ctrl_alg_q;
-  apb_setup_t                      setup_q;
-  logic       [    KZ_PAUSE_W-1:0] pause_q;
-  logic       [    KZ_COUNT_W-1:0] stop_count_q;
-  logic       [      KZ_IRQ_W-1:0] irq_enable_q;
-  logic       [      KZ_IRQ_W-1:0] irq_status_q;
-  logic                            irq_q;
+  logic         [  KZ_NUM_MEMS-1:0] ctrl_mask_q;
+  logic         [     KZ_ALG_W-1:0] ctrl_alg_q;
+  apb_setup_t                       setup_q;
+  logic         [   KZ_PAUSE_W-1:0] pause_q;
+  logic         [   KZ_COUNT_W-1:0] stop_count_q;
+  logic         [     KZ_IRQ_W-1:0] irq_enable_q;
+  logic         [     KZ_IRQ_W-1:0] irq_status_q;
+  logic                             irq_q;
 
   // ---------------------------------------------------------------------------
   // Read data
   // ---------------------------------------------------------------------------
   kz_bira_sol_t                     repair_sol;
-  logic         [KZ_MEM_IDX_W-1:0] repair_mem;
+  logic         [ KZ_MEM_IDX_W-1:0] repair_mem;
   logic         [KZ_APB_DATA_W-1:0] read_value;
 
   assign repair_mem = decode_index[INDEX_W-1:2];
@@ -162,24 +157,24 @@ module kz_apb
   always_comb begin
     read_value = '0;
     unique case (decode_reg)
-      REG_ID:     read_value = KZ_ID_VALUE;
+      REG_ID:            read_value = KZ_ID_VALUE;
       REG_CTRL: begin
-        read_value[KZ_NUM_MEMS-1:0]                    = ctrl_mask_q;
-        read_value[KZ_CTRL_ALG_LSB+:KZ_ALG_W]          = ctrl_alg_q;
+        read_value[KZ_NUM_MEMS-1:0]           = ctrl_mask_q;
+        read_value[KZ_CTRL_ALG_LSB+:KZ_ALG_W] = ctrl_alg_q;
       end
       REG_SETUP: begin
-        read_value[BG_SET_W-1:0]                       = setup_q.bg_set;
-        read_value[KZ_APB_SETUP_ORDER]                 = setup_q.order;
-        read_value[KZ_APB_SETUP_RAW]                   = setup_q.raw;
-        read_value[KZ_APB_SETUP_SPARE]                 = setup_q.spare_region;
-        read_value[KZ_APB_SETUP_STOP+:2]               = setup_q.stop_mode;
-        read_value[KZ_APB_SETUP_BUDGET+:KZ_BUDGET_W]   = setup_q.budget;
+        read_value[BG_SET_W-1:0]                     = setup_q.bg_set;
+        read_value[KZ_APB_SETUP_ORDER]               = setup_q.order;
+        read_value[KZ_APB_SETUP_RAW]                 = setup_q.raw;
+        read_value[KZ_APB_SETUP_SPARE]               = setup_q.spare_region;
+        read_value[KZ_APB_SETUP_STOP+:2]             = setup_q.stop_mode;
+        read_value[KZ_APB_SETUP_BUDGET+:KZ_BUDGET_W] = setup_q.budget;
       end
-      REG_PAUSE:  read_value[KZ_PAUSE_W-1:0] = pause_q;
+      REG_PAUSE:         read_value[KZ_PAUSE_W-1:0] = pause_q;
       REG_STATUS: begin
-        read_value[15:0]                               = status_i[15:0];
-        read_value[16+:KZ_SESSION_W]                   = status_i.session;
-        read_value[20+:KZ_SESSION_W+1]                 = status_i.session_count;
+        read_value[15:0]               = status_i[15:0];
+        read_value[16+:KZ_SESSION_W]   = status_i.session;
+        read_value[20+:KZ_SESSION_W+1] = status_i.session_count;
       end
       REG_ERRORS:        read_value[KZ_ERR_W-1:0] = status_i.errors;
       REG_FAIL_MASK:     read_value[KZ_NUM_MEMS-1:0] = status_i.fail_mask;
@@ -190,40 +185,40 @@ module kz_apb
       REG_PAUSE_CYCLES:  read_value = status_i.pause_cycles;
       REG_RUN_CYCLES:    read_value = status_i.run_cycles;
       REG_SOFT_REPAIR: begin
-        read_value[KZ_NUM_MEMS-1:0]                    = status_i.solution_valid;
+        read_value[KZ_NUM_MEMS-1:0]                      = status_i.solution_valid;
         read_value[KZ_NUM_MEMS+:$bits(kz_fuse_status_t)] = status_i.fuse;
       end
       REG_STOP_COUNT:    read_value[KZ_COUNT_W-1:0] = stop_count_q;
       REG_OWNED: begin
-        read_value[KZ_NUM_MEMS-1:0]                    = status_i.owned;
-        read_value[KZ_NUM_MEMS]                        = apb_owner_i;
+        read_value[KZ_NUM_MEMS-1:0] = status_i.owned;
+        read_value[KZ_NUM_MEMS]     = apb_owner_i;
       end
       REG_FAIL_COUNT:    read_value[KZ_COUNT_W-1:0] = status_i.fail_count[decode_index[3:0]];
       REG_REPAIR: begin
         unique case (decode_index[1:0])
           2'd0: begin
-            read_value[0]                              = repair_sol.valid;
-            read_value[1]                              = repair_sol.repairable;
-            read_value[2]                              = repair_sol.spares_tested;
-            read_value[4+:KZ_SPARE_MAX]                = repair_sol.repair.row_en;
-            read_value[8+:KZ_SPARE_MAX]                = repair_sol.repair.col_en;
+            read_value[0]               = repair_sol.valid;
+            read_value[1]               = repair_sol.repairable;
+            read_value[2]               = repair_sol.spares_tested;
+            read_value[4+:KZ_SPARE_MAX] = repair_sol.repair.row_en;
+            read_value[8+:KZ_SPARE_MAX] = repair_sol.repair.col_en;
           end
           2'd1: begin
-            read_value[0+:KZ_ROW_W]                    = repair_sol.repair.row_addr[0];
-            read_value[16+:KZ_ROW_W]                   = repair_sol.repair.row_addr[1];
+            read_value[0+:KZ_ROW_W]  = repair_sol.repair.row_addr[0];
+            read_value[16+:KZ_ROW_W] = repair_sol.repair.row_addr[1];
           end
           2'd2: begin
-            read_value[0+:KZ_ROW_W]                    = repair_sol.repair.row_addr[2];
-            read_value[16+:KZ_ROW_W]                   = repair_sol.repair.row_addr[3];
+            read_value[0+:KZ_ROW_W]  = repair_sol.repair.row_addr[2];
+            read_value[16+:KZ_ROW_W] = repair_sol.repair.row_addr[3];
           end
           default: begin
             for (int unsigned col = 0; col < KZ_SPARE_MAX; col++) begin
-              read_value[8*col+:KZ_BIT_IDX_W]          = repair_sol.repair.col_bit[col];
+              read_value[8*col+:KZ_BIT_IDX_W] = repair_sol.repair.col_bit[col];
             end
           end
         endcase
       end
-      default: read_value = '0;
+      default:           read_value = '0;
     endcase
   end
 
@@ -233,13 +228,13 @@ module kz_apb
   // Decode and read data are registered in the setup phase, so the access
   // phase works from flops only. A request captured while the block was in
   // reset never shows as valid.
-  logic                     setup_phase;
-  logic                     req_valid_q;
-  logic                     req_write_q;
-  reg_e                     req_reg_q;
-  logic [      INDEX_W-1:0] req_index_q;
-  logic [KZ_APB_DATA_W-1:0] req_wdata_q;
-  logic [KZ_APB_DATA_W-1:0] rdata_q;
+  logic                       setup_phase;
+  logic                       req_valid_q;
+  logic                       req_write_q;
+  reg_e                       req_reg_q;
+  logic [KZ_UCODE_ADDR_W-1:0] req_index_q;
+  logic [  KZ_APB_DATA_W-1:0] req_wdata_q;
+  logic [  KZ_APB_DATA_W-1:0] rdata_q;
 
   assign setup_phase = psel_i && !penable_i;
 
@@ -256,7 +251,7 @@ module kz_apb
       if (setup_phase) begin
         req_write_q <= pwrite_i;
         req_reg_q   <= decode_reg;
-        req_index_q <= decode_index;
+        req_index_q <= decode_index[KZ_UCODE_ADDR_W-1:0];
         req_wdata_q <= pwdata_i;
         rdata_q     <= pwrite_i ? '0 : read_value;
       end
@@ -266,14 +261,14 @@ module kz_apb
   // ---------------------------------------------------------------------------
   // Access phase
   // ---------------------------------------------------------------------------
-  logic                                access;
-  logic                                write;
-  logic                                read_only;
+  logic                                     access;
+  logic                                     write;
+  logic                                     read_only;
   logic [KZ_CTRL_SOFT_REPAIR:KZ_CTRL_START] command_bits;
-  logic                                command_multi;
-  logic                                ctrl_write;
-  logic                                command_write;
-  logic                                refused;
+  logic                                     command_multi;
+  logic                                     ctrl_write;
+  logic                                     command_write;
+  logic                                     refused;
 
   assign access = psel_i && penable_i && req_valid_q;
   assign write  = access && req_write_q;
@@ -305,7 +300,7 @@ module kz_apb
 
   assign cmd_valid_o  = command_write;
   assign ucode_we_o   = write && (req_reg_q == REG_UCODE);
-  assign ucode_addr_o = req_index_q[KZ_UCODE_ADDR_W-1:0];
+  assign ucode_addr_o = req_index_q;
   assign ucode_data_o = req_wdata_q;
 
   always_comb begin
@@ -316,9 +311,9 @@ module kz_apb
   assign refused = (req_reg_q == REG_NONE) || (req_write_q && read_only) ||
                    (ctrl_write && command_multi) || ((command_write || ucode_we_o) && refused_i);
 
-  assign pready_o  = 1'b1;
+  assign pready_o = 1'b1;
   assign pslverr_o = psel_i && penable_i && (!req_valid_q || refused);
-  assign prdata_o  = access ? rdata_q : '0;
+  assign prdata_o = access ? rdata_q : '0;
 
   // ---------------------------------------------------------------------------
   // Run setup for an APB start
@@ -370,7 +365,7 @@ module kz_apb
         REG_PAUSE:      pause_q <= req_wdata_q[KZ_PAUSE_W-1:0];
         REG_STOP_COUNT: stop_count_q <= req_wdata_q[KZ_COUNT_W-1:0];
         REG_IRQ_ENABLE: irq_enable_q <= req_wdata_q[KZ_IRQ_W-1:0];
-        default: ;
+        default:        ;
       endcase
     end
   end
@@ -389,7 +384,7 @@ module kz_apb
     irq_events[KZ_IRQ_ERROR] = err_event_i;
   end
 
-  assign irq_clear    = (write && req_reg_q == REG_IRQ_STATUS) ? req_wdata_q[KZ_IRQ_W-1:0] : '0;
+  assign irq_clear = (write && req_reg_q == REG_IRQ_STATUS) ? req_wdata_q[KZ_IRQ_W-1:0] : '0;
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_events;
   assign irq_enable_d = (write && req_reg_q == REG_IRQ_ENABLE) ? req_wdata_q[KZ_IRQ_W-1:0]
                                                                 : irq_enable_q;

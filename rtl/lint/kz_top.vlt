@@ -20,18 +20,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/kz_pkg.sv"
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
 
 // -----------------------------------------------------------------------------
-// Scheduler
-// -----------------------------------------------------------------------------
-// Every run is one session in this release, so the power budget has no user
-// until session planning is built.
-lint_off -rule UNUSEDPARAM -file "*rtl/sched/kz_sched.sv" -match "*POWER_BUDGET*"
-
-// -----------------------------------------------------------------------------
 // Top level
 // -----------------------------------------------------------------------------
-// The APB3 register file and the OTP sequencer are not built, so their inputs
-// end at the top level and the outputs are tied off.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kz_top.sv" -match "*'p*_i'*"
+// The OTP sequencer is not built, so its inputs end at the top level and the
+// outputs are tied off.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kz_top.sv" -match "*'otp_*_i'*"
 
 // The boundary register chains stay open until the WS_EXTEST and

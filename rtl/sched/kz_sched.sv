@@ -25,13 +25,26 @@ module kz_sched
     input logic                            wbr_on_clk_i,
     input logic                            ready_i,
 
+    // Commands from the APB3 slave
+    input  logic                            apb_cmd_valid_i,
+    input  kz_cmd_e                         apb_cmd_i,
+    input  kz_setup_t                       apb_setup_i,
+    input  logic                            apb_ucode_we_i,
+    input  logic      [KZ_UCODE_ADDR_W-1:0] apb_ucode_addr_i,
+    input  logic      [     KZ_UCODE_W-1:0] apb_ucode_data_i,
+    input  logic      [       KZ_ERR_W-1:0] apb_err_set_i,
+    output logic                            apb_refused_o,
+    output logic                            apb_owner_o,
+    output logic                            run_end_o,
+    output logic                            err_event_o,
+
     // Redundancy analysis and repair path
-    output kz_bira_ctl_t                                bira_ctl_o,
-    input  kz_bira_sol_t    [KZ_NUM_MEMS-1:0]           bira_sol_i,
-    output logic                                        soft_repair_o,
-    input  logic                                        fuse_busy_i,
-    input  logic            [KZ_ERR_W-1:0]              fuse_err_set_i,
-    input  kz_fuse_status_t                             fuse_status_i,
+    output kz_bira_ctl_t                      bira_ctl_o,
+    input  kz_bira_sol_t    [KZ_NUM_MEMS-1:0] bira_sol_i,
+    output logic                              soft_repair_o,
+    input  logic                              fuse_busy_i,
+    input  logic            [   KZ_ERR_W-1:0] fuse_err_set_i,
+    input  kz_fuse_status_t                   fuse_status_i,
 
     // Sequencer
     output logic                       seq_start_o,
@@ -69,9 +82,9 @@ module kz_sched
   // Run state
   // ---------------------------------------------------------------------------
   // A RUN accepted in cycle 0 raises diag_start_o in cycle 1 (PLAN, while the
-  // session depth is computed) and seq_start_o in cycle 2, so kz_diag is
-  // cleared before the first op. RUN waits for the sequencer and DRAIN for
-  // the fail pipeline.
+  // first session is closed and its depth computed) and seq_start_o in cycle
+  // 2, so kz_diag is cleared before the first op. RUN covers every session
+  // and DRAIN waits for the fail pipeline after the last one.
   typedef enum logic [2:0] {
     SCHED_IDLE    = 3'd0,
     SCHED_PLAN    = 3'd1,
@@ -118,6 +131,8 @@ module kz_sched
   logic         [     KZ_UCODE_W-1:0] ucode_data_q;
   logic         [    KZ_NUM_MEMS-1:0] owned_q;
   logic         [    KZ_NUM_MEMS-1:0] owned_d;
+  logic                               owner_apb_q;
+  logic                               owner_apb_d;
   logic         [    KZ_NUM_MEMS-1:0] testing_q;
   logic         [    KZ_NUM_MEMS-1:0] testing_d;
   logic                               release_pending_q;
@@ -143,49 +158,133 @@ module kz_sched
   logic                               busy;
   logic                               serial_mode;
   logic                               serial_rise;
-  logic                               run_request;
+  logic                               wsp_run;
+  logic                               apb_run;
+  logic                               wsp_release;
+  logic                               apb_release;
+  logic                               wsp_release_refused;
+  logic                               apb_release_refused;
   logic                               abort_request;
   logic                               release_request;
   logic                               repair_request;
   logic                               clear_request;
-  logic                               refuse_busy;
-  logic                               refuse_mask;
-  logic                               refuse_alg;
-  logic                               refuse_not_ready;
-  logic                               accept;
-  logic                               abort_run;
-  logic                               seq_finished;
-  logic                               run_end;
-  logic                               fails_in;
-  logic                               release_apply;
-  logic                               fail_seen;
-  logic         [       KZ_ERR_W-1:0] errors_set;
+  logic                               wsp_ucode_write;
+  logic                               apb_ucode_write;
+  logic                               wsp_owns;
+  logic                               apb_owns;
 
   assign busy = (state_q != SCHED_IDLE);
   assign serial_mode = wir_extest_i | wir_intest_ring_i;
   assign serial_rise = serial_mode & ~serial_q;
 
-  assign run_request = wsp_cmd_valid_i & (wsp_cmd_i == KZ_CMD_RUN);
-  assign abort_request = wsp_cmd_valid_i & (wsp_cmd_i == KZ_CMD_ABORT);
-  assign release_request = wsp_cmd_valid_i & (wsp_cmd_i inside {KZ_CMD_RELEASE, KZ_CMD_BYPASS});
-  assign repair_request = wsp_cmd_valid_i & (wsp_cmd_i == KZ_CMD_SOFT_REPAIR);
-  assign clear_request = wsp_cmd_valid_i & (wsp_cmd_i == KZ_CMD_CLEAR);
+  assign wsp_owns = (owned_q != '0) & ~owner_apb_q;
+  assign apb_owns = (owned_q != '0) & owner_apb_q;
 
+  assign wsp_run = wsp_cmd_valid_i & (wsp_cmd_i == KZ_CMD_RUN);
+  assign apb_run = apb_cmd_valid_i & (apb_cmd_i == KZ_CMD_RUN);
+
+  // A WS_BYPASS update is routine on a daisy chain, so only an explicit
+  // release from the wrong port is flagged.
+  assign wsp_release = wsp_cmd_valid_i & (wsp_cmd_i inside {KZ_CMD_RELEASE, KZ_CMD_BYPASS});
+  assign apb_release = apb_cmd_valid_i & (apb_cmd_i == KZ_CMD_RELEASE);
+  assign wsp_release_refused = wsp_cmd_valid_i & (wsp_cmd_i == KZ_CMD_RELEASE) & apb_owns;
+  assign apb_release_refused = apb_release & wsp_owns;
+  assign release_request = wsp_release & ~apb_owns | apb_release & ~wsp_owns;
+
+  assign abort_request = wsp_cmd_valid_i & (wsp_cmd_i == KZ_CMD_ABORT) |
+                         apb_cmd_valid_i & (apb_cmd_i == KZ_CMD_ABORT);
+  assign repair_request = wsp_cmd_valid_i & (wsp_cmd_i == KZ_CMD_SOFT_REPAIR) |
+                          apb_cmd_valid_i & (apb_cmd_i == KZ_CMD_SOFT_REPAIR);
+  assign clear_request = wsp_cmd_valid_i & (wsp_cmd_i == KZ_CMD_CLEAR) |
+                         apb_cmd_valid_i & (apb_cmd_i == KZ_CMD_CLEAR);
+
+  // The WSP wins a microcode write in the same cycle
+  assign wsp_ucode_write = wsp_ucode_we_i & ~busy;
+  assign apb_ucode_write = apb_ucode_we_i & ~busy & ~wsp_ucode_we_i;
+
+  // ---------------------------------------------------------------------------
   // Start checks
-  assign refuse_busy = busy | fuse_busy_i;
-  assign refuse_mask = (wsp_setup_i.mem_mask == '0);
-  assign refuse_alg = (wsp_setup_i.alg >= KZ_ALG_W'(KZ_NUM_ALGS));
-  assign refuse_not_ready = ~ready_i | ~wbr_on_clk_i | serial_mode;
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic busy;
+    logic mask;
+    logic alg;
+    logic not_ready;
+    logic owner;
+  } refuse_t;
 
-  assign accept = run_request & ~refuse_busy & ~refuse_mask & ~refuse_alg & ~refuse_not_ready;
+  refuse_t   wsp_refuse;
+  refuse_t   apb_refuse;
+  logic      wsp_accept;
+  logic      apb_accept;
+  logic      accept;
+  kz_setup_t start_setup;
+  logic      abort_run;
+
+  function automatic refuse_t start_checks(input logic [KZ_NUM_MEMS-1:0] mask,
+                                           input logic [KZ_ALG_W-1:0] alg, input logic busy_now,
+                                           input logic not_ready, input logic other_owns);
+    refuse_t refuse;
+    refuse.busy      = busy_now;
+    refuse.mask      = (mask == '0);
+    refuse.alg       = (alg >= KZ_ALG_W'(KZ_NUM_ALGS));
+    refuse.not_ready = not_ready;
+    refuse.owner     = other_owns;
+    return refuse;
+  endfunction
+
+  always_comb begin
+    logic not_ready;
+    not_ready = ~ready_i | ~wbr_on_clk_i | serial_mode;
+    wsp_refuse = start_checks(wsp_setup_i.mem_mask, wsp_setup_i.alg, busy | fuse_busy_i, not_ready,
+                              apb_owns);
+    apb_refuse = start_checks(apb_setup_i.mem_mask, apb_setup_i.alg, busy | fuse_busy_i | wsp_run,
+                              not_ready, wsp_owns);
+  end
+
+  assign wsp_accept = wsp_run & (wsp_refuse == '0);
+  assign apb_accept = apb_run & (apb_refuse == '0);
+  assign accept = wsp_accept | apb_accept;
+  assign start_setup = wsp_run ? wsp_setup_i : apb_setup_i;
+
+  // Abort causes
   assign abort_run = busy & (abort_request | serial_rise | seq_no_end_i);
+
+  // ---------------------------------------------------------------------------
+  // Session planning
+  // ---------------------------------------------------------------------------
+  logic [KZ_SESSION_W-1:0] plan_index;
+  logic [ KZ_NUM_MEMS-1:0] plan_mask;
+  logic                    plan_ready;
+  logic                    plan_exists;
+  logic [  KZ_SESSION_W:0] plan_count;
+  logic [ KZ_NUM_MEMS-1:0] depth_mask;
+
+  assign plan_index = (state_q == SCHED_PLAN) ? '0 : run_cfg_q.session + 1'b1;
+
+  kz_sched_plan #(
+      .MEM_CFG     (MEM_CFG),
+      .POWER_BUDGET(POWER_BUDGET)
+  ) u_plan (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (accept),
+      .mask_i        (start_setup.mem_mask),
+      .budget_i      (start_setup.budget),
+      .index_i       (plan_index),
+      .session_mask_o(plan_mask),
+      .ready_o       (plan_ready),
+      .exists_o      (plan_exists),
+      .count_o       (plan_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Session depth
   // ---------------------------------------------------------------------------
-  // Largest visited depth over the mask, taken from the latched setup in the
-  // PLAN cycle. A memory without spare rows is idle in a spare-region run and
-  // does not widen the session.
+  // Largest visited depth over the session that starts next. A memory without
+  // spare rows is idle in a spare-region run and does not widen the session.
+  assign depth_mask = plan_mask;
+
   for (genvar level = 0; level <= DEPTH_LEVELS; level++) begin : g_depth
     logic [KZ_LOG2_W-1:0] node[KZ_NUM_MEMS>>level];
 
@@ -198,7 +297,7 @@ module kz_sched
         logic [KZ_LOG2_W-1:0] visit_log2;
 
         assign visit_log2 = !setup_q.spare_region ? MAIN_LOG2 : SPARE_USED ? SPARE_LOG2 : '0;
-        assign node[m]    = setup_q.mem_mask[m] ? visit_log2 : '0;
+        assign node[m]    = depth_mask[m] ? visit_log2 : '0;
       end
     end else begin : g_max
       for (genvar n = 0; n < (KZ_NUM_MEMS >> level); n++) begin : g_node
@@ -215,32 +314,42 @@ module kz_sched
   // ---------------------------------------------------------------------------
   // Run control
   // ---------------------------------------------------------------------------
+  logic seq_finished;
+  logic fails_in;
+  logic run_end;
+  logic next_session;
+
   assign seq_finished = (skip_q == '0) & ~seq_busy_i & diag_idle_i;
-  assign fails_in     = (state_q == SCHED_DRAIN) & seq_finished;
-  assign run_end      = fails_in & ~run_cfg_q.raw | (state_q == SCHED_VERDICT) & (verdict_wait_q == '0);
+  assign fails_in = (state_q == SCHED_DRAIN) & seq_finished;
+  assign run_end = fails_in & ~run_cfg_q.raw | (state_q == SCHED_VERDICT) & (verdict_wait_q == '0);
+
+  // The next session starts from the done cycle of the sequencer without
+  // waiting for the fails of the last one, which kz_diag keeps in order.
+  assign next_session = (state_q == SCHED_RUN) & seq_done_i & plan_exists & ~abort_run &
+                        ~aborted_q & ~diag_status_i.stopped;
 
   always_comb begin
     state_d        = state_q;
     skip_d         = skip_q;
     verdict_wait_d = verdict_wait_q;
-    setup_d      = setup_q;
-    run_cfg_d    = run_cfg_q;
-    depth_log2_d = depth_log2_q;
-    seq_start_d  = 1'b0;
-    seq_abort_d  = 1'b0;
-    diag_start_d = 1'b0;
-    diag_abort_d = abort_run;
+    setup_d        = setup_q;
+    run_cfg_d      = run_cfg_q;
+    depth_log2_d   = depth_log2_q;
+    seq_start_d    = 1'b0;
+    seq_abort_d    = 1'b0;
+    diag_start_d   = 1'b0;
+    diag_abort_d   = abort_run;
 
     unique case (state_q)
       SCHED_IDLE: begin
         if (accept) begin
           state_d                = SCHED_PLAN;
-          setup_d                = wsp_setup_i;
-          run_cfg_d.order        = wsp_setup_i.order;
-          run_cfg_d.raw          = wsp_setup_i.raw;
-          run_cfg_d.spare_region = wsp_setup_i.spare_region;
-          run_cfg_d.record_en    = wsp_setup_i.record_en;
-          run_cfg_d.session_mask = wsp_setup_i.mem_mask;
+          setup_d                = start_setup;
+          run_cfg_d.order        = start_setup.order;
+          run_cfg_d.raw          = start_setup.raw;
+          run_cfg_d.spare_region = start_setup.spare_region;
+          run_cfg_d.record_en    = start_setup.record_en;
+          run_cfg_d.session_mask = '0;
           run_cfg_d.session      = '0;
           diag_start_d           = 1'b1;
         end
@@ -249,8 +358,9 @@ module kz_sched
       // An abort this early never reaches the sequencer, which has not
       // started yet, so the run drops straight into the drain.
       SCHED_PLAN: begin
-        depth_log2_d = g_depth[DEPTH_LEVELS].node[0];
-        skip_d       = DRAIN_SKIP_W'(DRAIN_SKIP);
+        run_cfg_d.session_mask = plan_mask;
+        depth_log2_d           = g_depth[DEPTH_LEVELS].node[0];
+        skip_d                 = DRAIN_SKIP_W'(DRAIN_SKIP);
         if (abort_run) begin
           state_d = SCHED_DRAIN;
         end else begin
@@ -261,7 +371,12 @@ module kz_sched
 
       SCHED_RUN: begin
         seq_abort_d = abort_run & ~seq_done_i;
-        if (seq_done_i) begin
+        if (next_session) begin
+          run_cfg_d.session_mask = plan_mask;
+          run_cfg_d.session      = plan_index;
+          depth_log2_d           = g_depth[DEPTH_LEVELS].node[0];
+          seq_start_d            = 1'b1;
+        end else if (seq_done_i) begin
           state_d = SCHED_DRAIN;
         end
       end
@@ -292,7 +407,7 @@ module kz_sched
   // Analyzer events
   // ---------------------------------------------------------------------------
   // start follows the accepted run by one cycle with the run's flags. finish
-  // comes when the last read of the run has passed the collars.
+  // comes when the last read of the last session has passed the collars.
   always_comb begin
     bira_ctl_d          = bira_ctl_q;
     bira_ctl_d.start    = 1'b0;
@@ -300,33 +415,49 @@ module kz_sched
     bira_ctl_d.complete = fails_in & ~aborted_q & ~abort_run & ~diag_status_i.stopped;
     if (accept) begin
       bira_ctl_d.start        = 1'b1;
-      bira_ctl_d.raw          = wsp_setup_i.raw;
-      bira_ctl_d.spare_region = wsp_setup_i.spare_region;
-      bira_ctl_d.mask         = wsp_setup_i.mem_mask;
+      bira_ctl_d.raw          = start_setup.raw;
+      bira_ctl_d.spare_region = start_setup.spare_region;
+      bira_ctl_d.mask         = start_setup.mem_mask;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Ownership
   // ---------------------------------------------------------------------------
+  logic release_apply;
+
   assign release_apply     = (release_request | release_pending_q) & (~busy | run_end);
   assign release_pending_d = (release_request | release_pending_q) & busy & ~run_end;
 
   always_comb begin
-    owned_d = owned_q;
+    owned_d     = owned_q;
+    owner_apb_d = owner_apb_q;
     if (accept) begin
-      owned_d = owned_q | wsp_setup_i.mem_mask;
+      owned_d     = owned_q | start_setup.mem_mask;
+      owner_apb_d = apb_accept;
     end else if (release_apply) begin
       owned_d = '0;
     end
   end
 
-  assign testing_d = (state_d == SCHED_IDLE) ? '0 : run_cfg_d.session_mask;
+  // A session's mask is applied to the slots one cycle after its sequencer
+  // start. The last op of the previous session has then left the bus, and
+  // the first op of the new one is still four cycles from the slots.
+  always_comb begin
+    testing_d = testing_q;
+    if (state_d == SCHED_IDLE) begin
+      testing_d = '0;
+    end else if (seq_start_q) begin
+      testing_d = run_cfg_q.session_mask;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Run result
   // ---------------------------------------------------------------------------
-  assign fail_seen = |(diag_status_i.fail_mask & run_cfg_q.session_mask);
+  logic fail_seen;
+
+  assign fail_seen = |(diag_status_i.fail_mask & setup_q.mem_mask);
 
   always_comb begin
     done_d       = done_q;
@@ -354,19 +485,30 @@ module kz_sched
   // ---------------------------------------------------------------------------
   // The saturation flag is taken on its rising edge, so a clear still takes
   // effect while a counter holds its maximum.
+  logic [KZ_ERR_W-1:0] errors_set;
+  logic [KZ_ERR_W-1:0] errors_in;
+
+  refuse_t refused;
+  logic    release_refused;
+
+  assign refused         = (wsp_run ? wsp_refuse : '0) | (apb_run ? apb_refuse : '0);
+  assign release_refused = wsp_release_refused | apb_release_refused;
+
   always_comb begin
     errors_set                         = '0;
-    errors_set[KZ_ERR_START_BUSY]      = run_request & refuse_busy;
-    errors_set[KZ_ERR_START_MASK]      = run_request & refuse_mask;
-    errors_set[KZ_ERR_START_ALG]       = run_request & refuse_alg;
-    errors_set[KZ_ERR_START_NOT_READY] = run_request & refuse_not_ready;
-    errors_set[KZ_ERR_UCODE_BUSY]      = wsp_ucode_we_i & busy;
+    errors_set[KZ_ERR_START_BUSY]      = refused.busy;
+    errors_set[KZ_ERR_START_MASK]      = refused.mask;
+    errors_set[KZ_ERR_START_ALG]       = refused.alg;
+    errors_set[KZ_ERR_START_NOT_READY] = refused.not_ready;
+    errors_set[KZ_ERR_UCODE_BUSY]      = wsp_ucode_we_i & busy | apb_ucode_we_i & ~apb_ucode_write;
     errors_set[KZ_ERR_NO_END]          = busy & seq_no_end_i;
     errors_set[KZ_ERR_SERIAL_ABORT]    = busy & serial_rise;
     errors_set[KZ_ERR_SATURATED]       = diag_status_i.saturated & ~saturated_q;
+    errors_set[KZ_ERR_CMD_REFUSED]     = refused.owner | release_refused;
   end
 
-  assign errors_d = (clear_request ? '0 : errors_q) | errors_set | fuse_err_set_i;
+  assign errors_in = errors_set | fuse_err_set_i | apb_err_set_i;
+  assign errors_d  = (clear_request ? '0 : errors_q) | errors_in;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -388,6 +530,7 @@ module kz_sched
       ucode_addr_q      <= '0;
       ucode_data_q      <= '0;
       owned_q           <= '0;
+      owner_apb_q       <= 1'b0;
       testing_q         <= '0;
       release_pending_q <= 1'b0;
       done_q            <= 1'b0;
@@ -411,10 +554,11 @@ module kz_sched
       seq_abort_q       <= seq_abort_d;
       diag_start_q      <= diag_start_d;
       diag_abort_q      <= diag_abort_d;
-      ucode_we_q        <= wsp_ucode_we_i & ~busy;
-      ucode_addr_q      <= wsp_ucode_addr_i;
-      ucode_data_q      <= wsp_ucode_data_i;
+      ucode_we_q        <= wsp_ucode_write | apb_ucode_write;
+      ucode_addr_q      <= wsp_ucode_we_i ? wsp_ucode_addr_i : apb_ucode_addr_i;
+      ucode_data_q      <= wsp_ucode_we_i ? wsp_ucode_data_i : apb_ucode_data_i;
       owned_q           <= owned_d;
+      owner_apb_q       <= owner_apb_d;
       testing_q         <= testing_d;
       release_pending_q <= release_pending_d;
       done_q            <= done_d;
@@ -432,25 +576,31 @@ module kz_sched
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign seq_start_o          = seq_start_q;
-  assign seq_alg_o            = setup_q.alg;
-  assign seq_bg_set_o         = setup_q.bg_set;
-  assign seq_pause_cycles_o   = setup_q.pause_cycles;
-  assign seq_depth_log2_o     = depth_log2_q;
-  assign seq_abort_o          = seq_abort_q;
-  assign seq_ucode_we_o       = ucode_we_q;
-  assign seq_ucode_addr_o     = ucode_addr_q;
-  assign seq_ucode_data_o     = ucode_data_q;
-  assign run_cfg_o            = run_cfg_q;
-  assign run_setup_o          = setup_q;
-  assign diag_start_o         = diag_start_q;
+  assign seq_start_o = seq_start_q;
+  assign seq_alg_o = setup_q.alg;
+  assign seq_bg_set_o = setup_q.bg_set;
+  assign seq_pause_cycles_o = setup_q.pause_cycles;
+  assign seq_depth_log2_o = depth_log2_q;
+  assign seq_abort_o = seq_abort_q;
+  assign seq_ucode_we_o = ucode_we_q;
+  assign seq_ucode_addr_o = ucode_addr_q;
+  assign seq_ucode_data_o = ucode_data_q;
+  assign run_cfg_o = run_cfg_q;
+  assign run_setup_o = setup_q;
+  assign diag_start_o = diag_start_q;
   assign diag_session_start_o = diag_start_q;
-  assign diag_abort_o         = diag_abort_q;
-  assign owned_o              = owned_q;
-  assign testing_o            = testing_q;
-  assign busy_o               = busy;
-  assign bira_ctl_o           = bira_ctl_q;
-  assign soft_repair_o        = repair_request;
+  assign diag_abort_o = diag_abort_q;
+  assign owned_o = owned_q;
+  assign testing_o = testing_q;
+  assign busy_o = busy;
+  assign bira_ctl_o = bira_ctl_q;
+  assign soft_repair_o = repair_request;
+  assign apb_owner_o = apb_owns;
+  assign run_end_o = run_end;
+  assign err_event_o = (errors_in != '0);
+
+  assign apb_refused_o = apb_run & ~apb_accept | apb_release_refused |
+                         apb_ucode_we_i & ~apb_ucode_write;
 
   // ---------------------------------------------------------------------------
   // Status
@@ -476,7 +626,8 @@ module kz_sched
     status_o.frozen_cycles   = diag_status_i.frozen_cycles;
     status_o.pause_cycles    = diag_status_i.pause_cycles;
     status_o.run_cycles      = run_cycles_q;
-    status_o.session_count   = (KZ_SESSION_W + 1)'(1);
+    status_o.session         = run_cfg_q.session;
+    status_o.session_count   = plan_count;
     status_o.fail_count      = diag_status_i.fail_count;
     status_o.fuse            = fuse_status_i;
     for (int m = 0; m < KZ_NUM_MEMS; m++) begin
@@ -491,13 +642,22 @@ module kz_sched
   // Assertions
   // ---------------------------------------------------------------------------
   `KZ_ASSERT_NEVER(a_testing_unowned, |(testing_q & ~owned_q), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_testing_outside, |(testing_q & ~setup_q.mem_mask), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_start_seq_busy, seq_start_q & seq_busy_i, clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_start_not_plan, seq_start_d & (state_q != SCHED_PLAN), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_start_state, seq_start_d & ~(state_q inside {SCHED_PLAN, SCHED_RUN}), clk_i,
+                   rst_ni)
+  `KZ_ASSERT_NEVER(a_plan_late, seq_start_d & ~plan_ready, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_session_empty, seq_start_d & (plan_mask == '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_ucode_busy, ucode_we_q & seq_busy_i, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_two_starts, wsp_accept & apb_accept, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_two_owners, accept & (owned_q != '0) & (owner_apb_q != apb_accept), clk_i,
+                   rst_ni)
   `KZ_ASSERT(a_end_drained, busy & (state_d == SCHED_IDLE) |-> ~seq_busy_i & diag_idle_i, clk_i,
              rst_ni)
   `KZ_ASSERT(a_testing_busy, (testing_q != '0) |-> busy, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(a_outputs_known, {seq_start_o, seq_abort_o, diag_start_o, diag_abort_o, owned_o,
-                                     testing_o}, clk_i, rst_ni)
+                                     testing_o, apb_refused_o, run_end_o}, clk_i, rst_ni)
+  `KZ_COVER(c_next_session, next_session, clk_i, rst_ni)
+  `KZ_COVER(c_apb_start, apb_accept, clk_i, rst_ni)
 
 endmodule

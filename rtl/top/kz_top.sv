@@ -138,6 +138,17 @@ module kz_top
   kz_fuse_status_t                fuse_status;
   kz_bira_sol_t [KZ_NUM_MEMS-1:0] bira_sol;
   kz_repair_t [KZ_NUM_MEMS-1:0]   segment;
+  logic                           apb_cmd_valid;
+  kz_cmd_e                        apb_cmd;
+  kz_setup_t                      apb_setup;
+  logic                           apb_ucode_we;
+  logic [KZ_UCODE_ADDR_W-1:0]     apb_ucode_addr;
+  logic [KZ_UCODE_W-1:0]          apb_ucode_data;
+  logic [KZ_ERR_W-1:0]            apb_err_set;
+  logic                           apb_refused;
+  logic                           apb_owner;
+  logic                           run_end;
+  logic                           err_event;
   // Read by the analyzers and kz_fuse once they are wired
   /* verilator lint_off UNUSEDSIGNAL */
   logic                           run_busy;
@@ -172,6 +183,17 @@ module kz_top
     .wir_intest_ring_i    (wir_intest_ring),
     .wbr_on_clk_i         (1'b1),
     .ready_i              (ready),
+    .apb_cmd_valid_i      (apb_cmd_valid),
+    .apb_cmd_i            (apb_cmd),
+    .apb_setup_i          (apb_setup),
+    .apb_ucode_we_i       (apb_ucode_we),
+    .apb_ucode_addr_i     (apb_ucode_addr),
+    .apb_ucode_data_i     (apb_ucode_data),
+    .apb_err_set_i        (apb_err_set),
+    .apb_refused_o        (apb_refused),
+    .apb_owner_o          (apb_owner),
+    .run_end_o            (run_end),
+    .err_event_o          (err_event),
     .bira_ctl_o           (bira_ctl),
     .bira_sol_i           (bira_sol),
     .soft_repair_o        (soft_repair),
@@ -201,6 +223,36 @@ module kz_top
     .testing_o            (testing),
     .busy_o               (run_busy),
     .status_o             (status)
+  );
+
+  // ---------------------------------------------------------------------------
+  // APB3 slave
+  // ---------------------------------------------------------------------------
+  kz_apb u_apb (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_clk_n),
+    .psel_i       (psel_i),
+    .penable_i    (penable_i),
+    .pwrite_i     (pwrite_i),
+    .paddr_i      (paddr_i),
+    .pwdata_i     (pwdata_i),
+    .prdata_o     (prdata_o),
+    .pready_o     (pready_o),
+    .pslverr_o    (pslverr_o),
+    .irq_o        (irq_o),
+    .cmd_valid_o  (apb_cmd_valid),
+    .cmd_o        (apb_cmd),
+    .setup_o      (apb_setup),
+    .ucode_we_o   (apb_ucode_we),
+    .ucode_addr_o (apb_ucode_addr),
+    .ucode_data_o (apb_ucode_data),
+    .err_set_o    (apb_err_set),
+    .refused_i    (apb_refused),
+    .run_end_i    (run_end),
+    .err_event_i  (err_event),
+    .apb_owner_i  (apb_owner),
+    .status_i     (status),
+    .bira_sol_i   (bira_sol)
   );
 
   // ---------------------------------------------------------------------------
@@ -333,13 +385,7 @@ module kz_top
   // ---------------------------------------------------------------------------
   // Units not built yet
   // ---------------------------------------------------------------------------
-  // The APB3 register file, the OTP sequencer and the repair registers are
-  // absent, so their outputs hold reset values. Every APB access completes
-  // at once with PSLVERR.
-  assign prdata_o     = '0;
-  assign pready_o     = 1'b1;
-  assign pslverr_o    = 1'b1;
-  assign irq_o        = 1'b0;
+  // The OTP sequencer is absent, so its outputs hold reset values
   assign otp_rd_o     = 1'b0;
   assign otp_pgm_o    = 1'b0;
   assign otp_addr_o   = '0;
