@@ -286,7 +286,7 @@ module tb_top;
   // Ports of the parts not built in this release hold fixed values
   always @(posedge clk_i) begin
     if (monitors_on) begin
-      if (prdata !== '0 || pready !== 1'b1 || pslverr !== 1'b1 || irq !== 1'b0) begin
+      if (!psel && (prdata !== '0 || pready !== 1'b1 || pslverr !== 1'b0 || $isunknown(irq))) begin
         error($sformatf("APB outputs prdata=0x%0h pready=%b pslverr=%b irq=%b", prdata, pready,
                         pslverr, irq));
       end

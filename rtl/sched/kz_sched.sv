@@ -253,14 +253,14 @@ module kz_sched
   // ---------------------------------------------------------------------------
   // Session planning
   // ---------------------------------------------------------------------------
-  logic [KZ_SESSION_W-1:0] plan_index;
-  logic [ KZ_NUM_MEMS-1:0] plan_mask;
-  logic                    plan_ready;
-  logic                    plan_exists;
-  logic [  KZ_SESSION_W:0] plan_count;
-  logic [ KZ_NUM_MEMS-1:0] depth_mask;
+  logic [ KZ_SESSION_W:0] plan_index;
+  logic [KZ_NUM_MEMS-1:0] plan_mask;
+  logic                   plan_ready;
+  logic                   plan_exists;
+  logic [ KZ_SESSION_W:0] plan_count;
+  logic [KZ_NUM_MEMS-1:0] depth_mask;
 
-  assign plan_index = (state_q == SCHED_PLAN) ? '0 : run_cfg_q.session + 1'b1;
+  assign plan_index = (state_q == SCHED_PLAN) ? '0 : {1'b0, run_cfg_q.session} + 1'b1;
 
   kz_sched_plan #(
       .MEM_CFG     (MEM_CFG),
@@ -373,7 +373,7 @@ module kz_sched
         seq_abort_d = abort_run & ~seq_done_i;
         if (next_session) begin
           run_cfg_d.session_mask = plan_mask;
-          run_cfg_d.session      = plan_index;
+          run_cfg_d.session      = plan_index[KZ_SESSION_W-1:0];
           depth_log2_d           = g_depth[DEPTH_LEVELS].node[0];
           seq_start_d            = 1'b1;
         end else if (seq_done_i) begin

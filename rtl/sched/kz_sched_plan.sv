@@ -19,11 +19,11 @@ module kz_sched_plan
     input logic [KZ_BUDGET_W-1:0] budget_i,
 
     // Session lookup
-    input  logic [KZ_SESSION_W-1:0] index_i,
-    output logic [ KZ_NUM_MEMS-1:0] session_mask_o,
-    output logic                    ready_o,
-    output logic                    exists_o,
-    output logic [  KZ_SESSION_W:0] count_o
+    input  logic [ KZ_SESSION_W:0] index_i,
+    output logic [KZ_NUM_MEMS-1:0] session_mask_o,
+    output logic                   ready_o,
+    output logic                   exists_o,
+    output logic [ KZ_SESSION_W:0] count_o
 );
 
   // ---------------------------------------------------------------------------
@@ -160,20 +160,20 @@ module kz_sched_plan
   logic fresh;
   logic planning;
 
-  assign fresh    = close && (count_q == {1'b0, index_i});
+  assign fresh    = close && (count_q == index_i);
   assign planning = sum_valid_q || (left_q != '0);
 
   always_comb begin
     for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
-      session_mask_o[m] = run_mask_q[m] && (session_of_q[m] == index_i);
+      session_mask_o[m] = run_mask_q[m] && ({1'b0, session_of_q[m]} == index_i);
     end
     if (fresh) begin
       session_mask_o = take;
     end
   end
 
-  assign ready_o  = fresh || ({1'b0, index_i} < count_q);
-  assign exists_o = planning || ({1'b0, index_i} < count_q);
+  assign ready_o  = fresh || (index_i < count_q);
+  assign exists_o = planning || (index_i < count_q);
   assign count_o  = count_q;
 
   // ---------------------------------------------------------------------------
