@@ -49,7 +49,8 @@ The findings are listed below.
      - high
      - APB runs are always go/no-go. Abort discards the pending queue. Status
        shows records waiting, and the tester drains while the run is busy.
-     - ``diag_tester_polls_busy``, ``diag_abort_frozen``. APB part: not built
+     - ``diag_tester_polls_busy``, ``diag_abort_frozen``,
+       ``diag_apb_post_2048``
    * - 4
      - After WS_EXTEST and a WRSTN with WRCK stopped, the WBR clock mux stays on
        WRCK and every later run fails good memories. WS_EXTEST loaded during a
@@ -177,6 +178,5 @@ Open rows
 Rows 5, 7, 9, 11, 12 and 13 to 16 belong to the redundancy analysis, the fuse
 path and the layout flow, which are not built in this release. Their rules
 are fixed in the interface specification, section 13, and their tests are
-part of the test plan for those units. The APB half of row 3 and the clock
-mux half of row 4 wait for the APB3 register file and the external-test
-modes.
+part of the test plan for those units. The clock mux half of row 4 waits for
+the external-test modes.

@@ -922,10 +922,10 @@ Interrupt
 ---------
 
 ``irq_o`` is a level. It is high while any bit of IRQ_STATUS is set whose
-bit in IRQ_ENABLE is set, and it follows a change of either register in the
-next cycle. The IRQ_STATUS bits are listed below. An event sets its bit
-whatever the enable, and a write of 1 clears it unless an event sets it in
-the same cycle.
+bit in IRQ_ENABLE is set. It is driven from a flop that changes at the same
+clock edge as the register bit that causes the change. An event sets its
+IRQ_STATUS bit whatever the enable, and a write of 1 clears the bit unless
+an event sets it in the same cycle. The IRQ_STATUS bits are listed below.
 
 ===  =====  =========================================================
 Bit  Name   Set when

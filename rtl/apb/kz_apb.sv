@@ -29,7 +29,8 @@ module kz_apb
     output logic         [KZ_UCODE_ADDR_W-1:0] ucode_addr_o,
     output logic         [     KZ_UCODE_W-1:0] ucode_data_o,
     output logic         [       KZ_ERR_W-1:0] err_set_o,
-    input  logic                               refused_i,
+    input  logic                               cmd_refused_i,
+    input  logic                               ucode_refused_i,
     input  logic                               run_end_i,
     input  logic                               err_event_i,
     input  logic                               apb_owner_i,
@@ -43,9 +44,19 @@ module kz_apb
   // ---------------------------------------------------------------------------
   // Register decode
   // ---------------------------------------------------------------------------
-  localparam int unsigned WORD_W = KZ_APB_ADDR_W - 2;
-  localparam int unsigned INDEX_W = 6;
-  localparam int unsigned BG_SET_W = $bits(kz_bg_set_e);
+  // verilog_format: off
+  localparam int unsigned WORD_W            = KZ_APB_ADDR_W - 2;
+  localparam int unsigned INDEX_W           = 6;
+  localparam int unsigned BG_SET_W          = $bits(kz_bg_set_e);
+
+  // STATUS and REPAIR word layout
+  localparam int unsigned STATUS_SESSION    = 16;
+  localparam int unsigned STATUS_COUNT      = 20;
+  localparam int unsigned REPAIR_ROW_EN     = 4;
+  localparam int unsigned REPAIR_COL_EN     = 8;
+  localparam int unsigned REPAIR_HIGH       = 16;
+  localparam int unsigned REPAIR_COL_STRIDE = 8;
+  // verilog_format: on
 
   typedef enum logic [4:0] {
     REG_NONE,
@@ -80,10 +91,12 @@ module kz_apb
   } apb_setup_t;
 
   // Word offsets of the three arrays
+  // verilog_format: off
   localparam logic [WORD_W-1:0] FAIL_COUNT_WORD = KZ_REG_FAIL_COUNT[KZ_APB_ADDR_W-1:2];
-  localparam logic [WORD_W-1:0] UCODE_WORD = KZ_REG_UCODE[KZ_APB_ADDR_W-1:2];
-  localparam logic [WORD_W-1:0] REPAIR_WORD = KZ_REG_REPAIR[KZ_APB_ADDR_W-1:2];
-  localparam int unsigned REPAIR_COUNT = KZ_NUM_MEMS * KZ_REPAIR_WORDS;
+  localparam logic [WORD_W-1:0] UCODE_WORD      = KZ_REG_UCODE[KZ_APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] REPAIR_WORD     = KZ_REG_REPAIR[KZ_APB_ADDR_W-1:2];
+  localparam int unsigned       REPAIR_COUNT    = KZ_NUM_MEMS * KZ_REPAIR_WORDS;
+  // verilog_format: on
 
   reg_e               decode_reg;
   logic [INDEX_W-1:0] decode_index;
@@ -172,9 +185,9 @@ module kz_apb
       end
       REG_PAUSE:         read_value[KZ_PAUSE_W-1:0] = pause_q;
       REG_STATUS: begin
-        read_value[15:0]               = status_i[15:0];
-        read_value[16+:KZ_SESSION_W]   = status_i.session;
-        read_value[20+:KZ_SESSION_W+1] = status_i.session_count;
+        read_value[STATUS_SESSION-1:0]           = status_i[STATUS_SESSION-1:0];
+        read_value[STATUS_SESSION+:KZ_SESSION_W] = status_i.session;
+        read_value[STATUS_COUNT+:KZ_SESSION_W+1] = status_i.session_count;
       end
       REG_ERRORS:        read_value[KZ_ERR_W-1:0] = status_i.errors;
       REG_FAIL_MASK:     read_value[KZ_NUM_MEMS-1:0] = status_i.fail_mask;
@@ -197,23 +210,23 @@ module kz_apb
       REG_REPAIR: begin
         unique case (decode_index[1:0])
           2'd0: begin
-            read_value[0]               = repair_sol.valid;
-            read_value[1]               = repair_sol.repairable;
-            read_value[2]               = repair_sol.spares_tested;
-            read_value[4+:KZ_SPARE_MAX] = repair_sol.repair.row_en;
-            read_value[8+:KZ_SPARE_MAX] = repair_sol.repair.col_en;
+            read_value[0]                           = repair_sol.valid;
+            read_value[1]                           = repair_sol.repairable;
+            read_value[2]                           = repair_sol.spares_tested;
+            read_value[REPAIR_ROW_EN+:KZ_SPARE_MAX] = repair_sol.repair.row_en;
+            read_value[REPAIR_COL_EN+:KZ_SPARE_MAX] = repair_sol.repair.col_en;
           end
           2'd1: begin
-            read_value[0+:KZ_ROW_W]  = repair_sol.repair.row_addr[0];
-            read_value[16+:KZ_ROW_W] = repair_sol.repair.row_addr[1];
+            read_value[0+:KZ_ROW_W]           = repair_sol.repair.row_addr[0];
+            read_value[REPAIR_HIGH+:KZ_ROW_W] = repair_sol.repair.row_addr[1];
           end
           2'd2: begin
-            read_value[0+:KZ_ROW_W]  = repair_sol.repair.row_addr[2];
-            read_value[16+:KZ_ROW_W] = repair_sol.repair.row_addr[3];
+            read_value[0+:KZ_ROW_W]           = repair_sol.repair.row_addr[2];
+            read_value[REPAIR_HIGH+:KZ_ROW_W] = repair_sol.repair.row_addr[3];
           end
           default: begin
             for (int unsigned col = 0; col < KZ_SPARE_MAX; col++) begin
-              read_value[8*col+:KZ_BIT_IDX_W] = repair_sol.repair.col_bit[col];
+              read_value[REPAIR_COL_STRIDE*col+:KZ_BIT_IDX_W] = repair_sol.repair.col_bit[col];
             end
           end
         endcase
@@ -271,19 +284,14 @@ module kz_apb
   logic                                     refused;
 
   assign access = psel_i && penable_i && req_valid_q;
-  assign write  = access && req_write_q;
+  assign write = access && req_write_q;
 
-  always_comb begin
-    unique case (req_reg_q)
-      REG_CTRL, REG_SETUP, REG_PAUSE, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_STOP_COUNT, REG_UCODE:
-      read_only = 1'b0;
-      default: read_only = 1'b1;
-    endcase
-  end
+  assign read_only = !(req_reg_q inside {REG_CTRL, REG_SETUP, REG_PAUSE, REG_IRQ_STATUS,
+                                          REG_IRQ_ENABLE, REG_STOP_COUNT, REG_UCODE});
 
-  assign command_bits  = req_wdata_q[KZ_CTRL_SOFT_REPAIR:KZ_CTRL_START];
+  assign command_bits = req_wdata_q[KZ_CTRL_SOFT_REPAIR:KZ_CTRL_START];
   assign command_multi = (command_bits & (command_bits - 1'b1)) != '0;
-  assign ctrl_write    = write && (req_reg_q == REG_CTRL);
+  assign ctrl_write = write && (req_reg_q == REG_CTRL);
   assign command_write = ctrl_write && (command_bits != '0) && !command_multi;
 
   always_comb begin
@@ -308,8 +316,11 @@ module kz_apb
     err_set_o[KZ_ERR_CMD_REFUSED] = ctrl_write && command_multi;
   end
 
+  // The scheduler judges the registered request whether or not it is in its
+  // access phase, so PSEL and PENABLE only gate the result.
   assign refused = (req_reg_q == REG_NONE) || (req_write_q && read_only) ||
-                   (ctrl_write && command_multi) || ((command_write || ucode_we_o) && refused_i);
+                   (ctrl_write && command_multi) || (command_write && cmd_refused_i) ||
+                   (ucode_we_o && ucode_refused_i);
 
   assign pready_o = 1'b1;
   assign pslverr_o = psel_i && penable_i && (!req_valid_q || refused);

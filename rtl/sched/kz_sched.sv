@@ -33,7 +33,8 @@ module kz_sched
     input  logic      [KZ_UCODE_ADDR_W-1:0] apb_ucode_addr_i,
     input  logic      [     KZ_UCODE_W-1:0] apb_ucode_data_i,
     input  logic      [       KZ_ERR_W-1:0] apb_err_set_i,
-    output logic                            apb_refused_o,
+    output logic                            apb_cmd_refused_o,
+    output logic                            apb_ucode_refused_o,
     output logic                            apb_owner_o,
     output logic                            run_end_o,
     output logic                            err_event_o,
@@ -258,7 +259,6 @@ module kz_sched
   logic                   plan_ready;
   logic                   plan_exists;
   logic [ KZ_SESSION_W:0] plan_count;
-  logic [KZ_NUM_MEMS-1:0] depth_mask;
 
   assign plan_index = (state_q == SCHED_PLAN) ? '0 : {1'b0, run_cfg_q.session} + 1'b1;
 
@@ -283,8 +283,6 @@ module kz_sched
   // ---------------------------------------------------------------------------
   // Largest visited depth over the session that starts next. A memory without
   // spare rows is idle in a spare-region run and does not widen the session.
-  assign depth_mask = plan_mask;
-
   for (genvar level = 0; level <= DEPTH_LEVELS; level++) begin : g_depth
     logic [KZ_LOG2_W-1:0] node[KZ_NUM_MEMS>>level];
 
@@ -297,7 +295,7 @@ module kz_sched
         logic [KZ_LOG2_W-1:0] visit_log2;
 
         assign visit_log2 = !setup_q.spare_region ? MAIN_LOG2 : SPARE_USED ? SPARE_LOG2 : '0;
-        assign node[m]    = depth_mask[m] ? visit_log2 : '0;
+        assign node[m]    = plan_mask[m] ? visit_log2 : '0;
       end
     end else begin : g_max
       for (genvar n = 0; n < (KZ_NUM_MEMS >> level); n++) begin : g_node
@@ -599,8 +597,17 @@ module kz_sched
   assign run_end_o = run_end;
   assign err_event_o = (errors_in != '0);
 
-  assign apb_refused_o = apb_run & ~apb_accept | apb_release_refused |
-                         apb_ucode_we_i & ~apb_ucode_write;
+  // Judged from the registered APB request alone, so that PSLVERR does not
+  // wait for PSEL and PENABLE to pass through the start checks
+  always_comb begin
+    unique case (apb_cmd_i)
+      KZ_CMD_RUN:     apb_cmd_refused_o = (apb_refuse != '0);
+      KZ_CMD_RELEASE: apb_cmd_refused_o = wsp_owns;
+      default:        apb_cmd_refused_o = 1'b0;
+    endcase
+  end
+
+  assign apb_ucode_refused_o = busy | wsp_ucode_we_i;
 
   // ---------------------------------------------------------------------------
   // Status
@@ -656,7 +663,7 @@ module kz_sched
              rst_ni)
   `KZ_ASSERT(a_testing_busy, (testing_q != '0) |-> busy, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(a_outputs_known, {seq_start_o, seq_abort_o, diag_start_o, diag_abort_o, owned_o,
-                                     testing_o, apb_refused_o, run_end_o}, clk_i, rst_ni)
+                                     testing_o, run_end_o}, clk_i, rst_ni)
   `KZ_COVER(c_next_session, next_session, clk_i, rst_ni)
   `KZ_COVER(c_apb_start, apb_accept, clk_i, rst_ni)
 

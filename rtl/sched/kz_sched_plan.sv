@@ -31,11 +31,13 @@ module kz_sched_plan
   // ---------------------------------------------------------------------------
   // Sixteen weights of at most 15 sum to 240, so sums and the cap fit in
   // eight bits. A larger POWER_BUDGET acts as 255.
-  localparam int unsigned SUM_W = 8;
-  localparam int unsigned LEVELS = $clog2(KZ_NUM_MEMS);
-  localparam int unsigned CAP_MAX = (1 << SUM_W) - 1;
-  localparam logic [SUM_W-1:0] BUDGET_CAP =
-      SUM_W'((POWER_BUDGET > CAP_MAX) ? CAP_MAX : POWER_BUDGET);
+  // verilog_format: off
+  localparam int unsigned      SUM_W      = 8;
+  localparam int unsigned      LEVELS     = $clog2(KZ_NUM_MEMS);
+  localparam int unsigned      CAP_MAX    = (1 << SUM_W) - 1;
+  localparam logic [SUM_W-1:0] BUDGET_CAP = SUM_W'((POWER_BUDGET > CAP_MAX) ? CAP_MAX
+                                                                            : POWER_BUDGET);
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Run cap
@@ -89,8 +91,8 @@ module kz_sched_plan
   // Close stage
   // ---------------------------------------------------------------------------
   // Sums rise with the index, so the memories that fit under the cap are a
-  // prefix of the pending set. The lowest pending memory always joins, which lets a
-  // memory heavier than the cap run alone.
+  // prefix of the pending set. The lowest pending memory always joins, which
+  // lets a memory heavier than the cap run alone.
   logic [KZ_NUM_MEMS-1:0] lowest;
   logic [KZ_NUM_MEMS-1:0] fits;
   logic [KZ_NUM_MEMS-1:0] take;

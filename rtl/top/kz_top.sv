@@ -145,7 +145,8 @@ module kz_top
   logic [KZ_UCODE_ADDR_W-1:0]     apb_ucode_addr;
   logic [KZ_UCODE_W-1:0]          apb_ucode_data;
   logic [KZ_ERR_W-1:0]            apb_err_set;
-  logic                           apb_refused;
+  logic                           apb_cmd_refused;
+  logic                           apb_ucode_refused;
   logic                           apb_owner;
   logic                           run_end;
   logic                           err_event;
@@ -190,7 +191,8 @@ module kz_top
     .apb_ucode_addr_i     (apb_ucode_addr),
     .apb_ucode_data_i     (apb_ucode_data),
     .apb_err_set_i        (apb_err_set),
-    .apb_refused_o        (apb_refused),
+    .apb_cmd_refused_o    (apb_cmd_refused),
+    .apb_ucode_refused_o  (apb_ucode_refused),
     .apb_owner_o          (apb_owner),
     .run_end_o            (run_end),
     .err_event_o          (err_event),
@@ -229,30 +231,31 @@ module kz_top
   // APB3 slave
   // ---------------------------------------------------------------------------
   kz_apb u_apb (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_clk_n),
-    .psel_i       (psel_i),
-    .penable_i    (penable_i),
-    .pwrite_i     (pwrite_i),
-    .paddr_i      (paddr_i),
-    .pwdata_i     (pwdata_i),
-    .prdata_o     (prdata_o),
-    .pready_o     (pready_o),
-    .pslverr_o    (pslverr_o),
-    .irq_o        (irq_o),
-    .cmd_valid_o  (apb_cmd_valid),
-    .cmd_o        (apb_cmd),
-    .setup_o      (apb_setup),
-    .ucode_we_o   (apb_ucode_we),
-    .ucode_addr_o (apb_ucode_addr),
-    .ucode_data_o (apb_ucode_data),
-    .err_set_o    (apb_err_set),
-    .refused_i    (apb_refused),
-    .run_end_i    (run_end),
-    .err_event_i  (err_event),
-    .apb_owner_i  (apb_owner),
-    .status_i     (status),
-    .bira_sol_i   (bira_sol)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_clk_n),
+    .psel_i          (psel_i),
+    .penable_i       (penable_i),
+    .pwrite_i        (pwrite_i),
+    .paddr_i         (paddr_i),
+    .pwdata_i        (pwdata_i),
+    .prdata_o        (prdata_o),
+    .pready_o        (pready_o),
+    .pslverr_o       (pslverr_o),
+    .irq_o           (irq_o),
+    .cmd_valid_o     (apb_cmd_valid),
+    .cmd_o           (apb_cmd),
+    .setup_o         (apb_setup),
+    .ucode_we_o      (apb_ucode_we),
+    .ucode_addr_o    (apb_ucode_addr),
+    .ucode_data_o    (apb_ucode_data),
+    .err_set_o       (apb_err_set),
+    .cmd_refused_i   (apb_cmd_refused),
+    .ucode_refused_i (apb_ucode_refused),
+    .run_end_i       (run_end),
+    .err_event_i     (err_event),
+    .apb_owner_i     (apb_owner),
+    .status_i        (status),
+    .bira_sol_i      (bira_sol)
   );
 
   // ---------------------------------------------------------------------------

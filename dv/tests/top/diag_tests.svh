@@ -959,6 +959,61 @@ endtask
 // -----------------------------------------------------------------------------
 // Tester polling busy and draining on demand
 // -----------------------------------------------------------------------------
+// Power-on self-test over APB with many fails
+// -----------------------------------------------------------------------------
+localparam int unsigned DIAG_APB_POST_MEM = 4;
+
+// Every word of memory 4 holds a stuck bit. An APB run has records off, so it
+// reaches done although nobody drains.
+task automatic diag_apb_post_2048();
+  /* verilator no_inline_task */
+  kz_setup_t   setup;
+  kz_status_t  status;
+  logic [31:0] value;
+  logic        slverr;
+  int unsigned polls;
+
+  for (int unsigned addr = 0; addr < 2048; addr++) diag_stuck(DIAG_APB_POST_MEM, addr, addr % 64, 1'b1);
+  setup = diag_setup(16'(1) << DIAG_APB_POST_MEM, 1, KZ_BG_SOLID, 1'b0);
+
+  diag_check.clear_seen();
+  diag_watch = 1'b1;
+  apb_write(KZ_REG_SETUP, 32'(KZ_BG_SOLID), slverr);
+  if (slverr) error("SETUP write refused");
+  apb_write(KZ_REG_CTRL, (32'(1) << KZ_CTRL_START) | (32'(1) << KZ_CTRL_ALG_LSB) |
+            32'(setup.mem_mask), slverr);
+  if (slverr) error("APB start refused");
+  diag_start_cycle = clk_cycles;
+  diag_model.run(setup);
+  if (diag_model.fail_count[DIAG_APB_POST_MEM] < 2048) begin
+    error($sformatf("model predicts only %0d fails", diag_model.fail_count[DIAG_APB_POST_MEM]));
+  end
+
+  polls = 0;
+  do begin
+    diag_idle(1);
+    apb_read(KZ_REG_STATUS, value, slverr);
+    polls++;
+  end while (value[0] && polls < DIAG_POLL_LIMIT);
+  if (value[0]) error("APB run still busy after the poll limit");
+  if (!value[1]) error($sformatf("APB run not done, STATUS 0x%08h", value));
+
+  apb_read(KZ_REG_FAIL_COUNT + 12'(4 * DIAG_APB_POST_MEM), value, slverr);
+  if (value != diag_model.fail_count[DIAG_APB_POST_MEM]) begin
+    error($sformatf("FAIL_COUNT %0d, model %0d", value, diag_model.fail_count[DIAG_APB_POST_MEM]));
+  end
+
+  diag_read_status(status);
+  diag_check.final_status(status, "apb post");
+  diag_check.accesses(1'b0, "apb post");
+  if (status.records_waiting || status.record_count != 0 || status.frozen_cycles != 0) begin
+    error($sformatf("record written or freeze in an APB run: %s", kz_status_str(status)));
+  end
+  apb_write(KZ_REG_CTRL, 32'(1) << KZ_CTRL_RELEASE, slverr);
+  if (slverr) error("APB release refused");
+endtask
+
+// -----------------------------------------------------------------------------
 task automatic diag_tester_polls_busy();
   /* verilator no_inline_task */
   kz_setup_t       setup;
@@ -1027,6 +1082,7 @@ task automatic run_diag_test(input string name, output bit known);
     "diag_stop_nth_37":              diag_stop(37);
     "diag_abort_frozen":             diag_abort_frozen();
     "diag_tester_polls_busy":        diag_tester_polls_busy();
+    "diag_apb_post_2048":            diag_apb_post_2048();
     default:                         known = 1'b0;
   endcase
   errors += diag_check.errors;

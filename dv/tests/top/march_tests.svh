@@ -812,6 +812,101 @@ task automatic march_session_16();
 endtask
 
 // -----------------------------------------------------------------------------
+// Sessions under a run-time cap
+// -----------------------------------------------------------------------------
+localparam int unsigned MarchSessionBudget = 8;
+localparam int unsigned MarchSessionGap    = 6;   // last op of one session to first of the next
+
+longint march_first_ce[KZ_NUM_MEMS];
+longint march_last_ce [KZ_NUM_MEMS];
+bit     march_ce_watch;
+
+always @(posedge clk_i) begin
+  if (march_ce_watch) begin
+    for (int mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      if (mem_req[mem].ce === 1'b1) begin
+        if (march_first_ce[mem] < 0) march_first_ce[mem] = longint'(clk_cycles);
+        march_last_ce[mem] = longint'(clk_cycles);
+      end
+    end
+  end
+end
+
+// The plan is formed here from the planning rule of the specification, and
+// the pins show where each session begins and ends.
+task automatic march_session_gap();
+  /* verilator no_inline_task */
+  kz_setup_t   setup;
+  kz_status_t  status;
+  kz_record_t  records[$];
+  int unsigned session_of[KZ_NUM_MEMS];
+  int unsigned sessions;
+  int unsigned weight;
+  bit          empty;
+  longint      previous_last;
+  longint      first;
+
+  sessions = 0;
+  weight   = 0;
+  empty    = 1'b1;
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    if (!empty && weight + MEM_CFG[mem].weight > MarchSessionBudget) begin
+      sessions++;
+      weight = 0;
+    end
+    session_of[mem] = sessions;
+    weight += MEM_CFG[mem].weight;
+    empty = 1'b0;
+  end
+  sessions++;
+
+  foreach (march_first_ce[mem]) begin
+    march_first_ce[mem] = -1;
+    march_last_ce[mem]  = -1;
+  end
+  march_ce_watch = 1'b1;
+  setup          = march_setup('1, 1, 4'b0001, 1'b0);
+  setup.budget   = KZ_BUDGET_W'(MarchSessionBudget);
+  march_start(setup);
+  march_finish(setup, records, status);
+  march_ce_watch = 1'b0;
+
+  check(!status.busy && status.done && status.go, $sformatf("sessions: %s", kz_status_str(status)));
+  check(records.size() == 0, "sessions: records written with records off");
+  check(int'(status.session_count) == sessions, $sformatf(
+        "sessions: session_count %0d, planned %0d", status.session_count, sessions));
+  check(int'(status.session) == sessions - 1, $sformatf(
+        "sessions: last session %0d, planned %0d", status.session, sessions - 1));
+
+  previous_last = -1;
+  for (int unsigned session = 0; session < sessions; session++) begin
+    longint last;
+    first = -1;
+    last  = -1;
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      if (session_of[mem] != session) continue;
+      check(march_first_ce[mem] >= 0, $sformatf("sessions: memory %0d never accessed", mem));
+      if (first < 0 || march_first_ce[mem] < first) first = march_first_ce[mem];
+      if (march_last_ce[mem] > last) last = march_last_ce[mem];
+    end
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      if (session_of[mem] == session) begin
+        check(march_first_ce[mem] == first, $sformatf(
+              "sessions: memory %0d starts at %0d, its session at %0d", mem,
+              march_first_ce[mem], first));
+      end
+    end
+    if (session > 0) begin
+      $display("%t session %0d: gap %0d cycles", $realtime, session, first - previous_last);
+      check(first - previous_last == MarchSessionGap, $sformatf(
+            "sessions: gap before session %0d is %0d cycles", session, first - previous_last));
+    end
+    previous_last = last;
+  end
+  march_release();
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 task automatic run_march_test(input string name, output bit known);
@@ -844,6 +939,7 @@ task automatic run_march_test(input string name, output bit known);
     "march_transparency":     march_transparency();
     "march_cminus_4096":      march_cminus_4096();
     "march_session_16":       march_session_16();
+    "march_session_gap":      march_session_gap();
     default:                  known = 1'b0;
   endcase
 endtask
