@@ -810,7 +810,7 @@ Offset         Register        Access  Reset        Content
 0x028          FROZEN_CYCLES   RO      0            ``frozen_cycles``
 0x02C          PAUSE_CYCLES    RO      0            ``pause_cycles`` of the status
 0x030          RUN_CYCLES      RO      0            ``run_cycles``
-0x034          SOFT_REPAIR     RO      0            ``solution_valid`` in bits 15:0, ``fuse`` in
+0x034          SOFT_REPAIR     RO                   ``solution_valid`` in bits 15:0, ``fuse`` in
                                                     bits 31:16
 0x038          STOP_COUNT      RW      0            ``stop_count`` in bits 23:0
 0x03C          OWNED           RO      0            ``owned`` in bits 15:0, bit 16 set when the

@@ -269,12 +269,12 @@ module kz_wsp_tb;
     check(out[3:0] == 4'b0100, "unused code routes WBY");
 
     // Setup and a run command
-    write_setup('{pause_cycles: 24'h123456, stop_count: 24'hABCDEF, stop_mode: KZ_STOP_NTH,
-                  spare_region: 1'b0, raw: 1'b1, record_en: 1'b1, order: KZ_ORDER_FAST_ROW,
-                  bg_set: 4'b0110, alg: 4'd1, mem_mask: 16'hF00D});
-    write_setup('{pause_cycles: 24'h000010, stop_count: 24'h000003, stop_mode: KZ_STOP_FIRST,
-                  spare_region: 1'b1, raw: 1'b0, record_en: 1'b0, order: KZ_ORDER_FAST_COLUMN,
-                  bg_set: 4'b1001, alg: 4'd2, mem_mask: 16'h0421});
+    write_setup('{budget: 6'h2A, pause_cycles: 24'h123456, stop_count: 24'hABCDEF,
+                  stop_mode: KZ_STOP_NTH, spare_region: 1'b0, raw: 1'b1, record_en: 1'b1,
+                  order: KZ_ORDER_FAST_ROW, bg_set: 4'b0110, alg: 4'd1, mem_mask: 16'hF00D});
+    write_setup('{budget: 6'h00, pause_cycles: 24'h000010, stop_count: 24'h000003,
+                  stop_mode: KZ_STOP_FIRST, spare_region: 1'b1, raw: 1'b0, record_en: 1'b0,
+                  order: KZ_ORDER_FAST_COLUMN, bg_set: 4'b1001, alg: 4'd2, mem_mask: 16'h0421});
     send_run(3'd1);
     wait_quiet();
     send_run(3'd0);
