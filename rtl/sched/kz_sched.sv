@@ -1,5 +1,5 @@
 // =============================================================================
-// kz_sched.sv : run control, start checks, ownership and status
+// kz_sched.sv : run control, sessions, ownership and status
 // =============================================================================
 
 `include "kz_assert.svh"
