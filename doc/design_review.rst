@@ -49,7 +49,8 @@ The findings are listed below.
      - high
      - APB runs are always go/no-go. Abort discards the pending queue. Status
        shows records waiting, and the tester drains while the run is busy.
-     - ``diag_tester_polls_busy``, ``diag_abort_frozen``. APB part: not built
+     - ``diag_tester_polls_busy``, ``diag_abort_frozen``,
+       ``diag_apb_post_2048``
    * - 4
      - After WS_EXTEST and a WRSTN with WRCK stopped, the WBR clock mux stays on
        WRCK and every later run fails good memories. WS_EXTEST loaded during a
@@ -178,6 +179,4 @@ Open rows
 Rows 5, 7, 9, 11, 12 and 13 to 16 belong to the redundancy analysis, the fuse
 path and the layout flow, which are not built in this release. Their rules
 are fixed in the interface specification, section 13, and their tests are
-part of the test plan for those units. The APB half of row 3 waits for the
-APB3 register file. Row 4 has no top-level test of an APB run after WRSTN
-with WRCK stopped yet, because the APB3 register file is not built.
+part of the test plan for those units.
