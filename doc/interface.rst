@@ -648,20 +648,327 @@ WSP and APB start in the same cycle             The WSP start wins (APB not in t
 ``wrstn_i`` during a KZ_DIAG shift              The record is offered again
 ==============================================  ==============================================
 
+Repair registers and soft repair
+================================
+
+Repair segments
+---------------
+
+Every memory has a repair segment that drives its ``mem_repair_o`` pins
+(``kz_repair_t``) at all times. Spare row i is enabled by ``row_en[i]`` and
+replaces physical row ``row_addr[i]``. Spare column j is enabled by
+``col_en[j]`` and replaces data bit ``col_bit[j]``. A segment holds only the
+bits its memory has: ``row_en`` and ``row_addr`` for i below Rs, with
+``depth_log2 - mux_log2`` row address bits, and ``col_en`` and ``col_bit``
+for j below Cs. Every other bit of ``mem_repair_o`` is constant 0. A value
+written into a segment loses the bits that the memory lacks and the address
+of every line whose enable is 0. ``rst_ni``
+clears every segment, and the power-up load (section 14) then fills them.
+
+A segment changes only in a parallel update, in which any number of segments
+take new values in the same ``clk_i`` edge. Four events update segments:
+the power-up load, a soft repair, the end of a successful KZ_FUSE_PGM and
+``rst_ni``. The record builder and the power-up loader work on a separate
+staging register per memory, so a memory never sees partial or neighbouring
+values on its repair pins.
+
+Soft repair
+-----------
+
+A soft repair is requested by KZ_RUN code 4. It copies the analyzer solution
+``bira_sol.repair`` of every memory whose solution is valid into that
+memory's segment, in one parallel update, and leaves every other segment
+unchanged. The solution of a memory already contains the repair lines held
+for it when its raw run started, so copying it never drops an earlier
+repair. The segments hold their new values from the cycle after the request
+reaches the repair unit.
+
+A memory is taken by a soft repair or by KZ_FUSE_PGM when its solution is
+valid. A memory is changed when it is taken and its solution, reduced to the
+bits the memory has, differs from its segment. A memory is locked when it is
+owned and no run is busy. A soft repair is refused with
+KZ_ERR_REPAIR_REFUSED, and no segment changes, in each of the cases below.
+
+- No memory has a valid solution.
+- A taken memory has ``repairable`` low.
+- A taken memory with spare rows has ``spares_tested`` low, which means no
+  complete spare-region run has covered it since ``rst_ni``.
+- A changed memory is not locked, or a run is busy.
+- The power-up load or a KZ_FUSE_PGM is in progress.
+
+KZ_REPAIR view
+--------------
+
+KZ_REPAIR (0x8) and KZ_FUSE_READ (0xA) are data registers of ``KZ_VIEW_W``
+(197) bits with the layout of ``kz_view_t``. Bit 0 (``valid``) is shifted out
+first, bit 1 holds the kind (0 repair, 1 OTP), bits 9:2 the index and bits
+196:10 the data. An update sends the shifted-in index with the register's kind
+to the repair unit as the new view selection, and a later capture loads the
+view. The captured kind and index identify what was read, and ``valid`` is 1
+only when the data belongs to that selection.
+
+For KZ_REPAIR the index is a memory number m. The view data is listed below.
+Memory numbers 16 to 255 read as zero data with ``valid`` 1.
+
+========  ============  ===================================================
+Data      Field         Content
+========  ============  ===================================================
+0         valid         Solution of memory m is valid
+1         repairable    Memory m can be repaired with its usable spares
+2         spares_tested Spare rows of memory m tested since ``rst_ni``
+94:3      repair        Solution lines of memory m (``kz_repair_t``)
+186:95    segment       Repair segment of memory m (``kz_repair_t``)
+========  ============  ===================================================
+
+Inside ``kz_repair_t`` the lowest bits are ``col_bit[0]`` (6:0) up to
+``col_bit[3]`` (27:21), then ``col_en`` (31:28), ``row_addr[0]`` (45:32) up to
+``row_addr[3]`` (87:74) and ``row_en`` (91:88). A KZ_REPAIR view is valid
+from the second ``clk_i`` cycle after the selection reaches the repair unit,
+and from then on it follows the segment and the solution one cycle late.
+
+OTP interface and repair record
+===============================
+
+OTP port protocol
+-----------------
+
+The OTP array (256 words of 32 bits) is outside the block. Its bits read 0
+when blank and can only be programmed from 0 to 1. The block drives it
+through the ports below, all in the ``clk_i`` domain.
+
+=============  ===  =====  ====================================================
+Port           Dir  Width  Description
+=============  ===  =====  ====================================================
+otp_rd_o       out  1      Read request, high for exactly one cycle
+otp_pgm_o      out  1      Program request, high for exactly one cycle
+otp_addr_o     out  8      Word address, valid with a request
+otp_wdata_o    out  32     Bits to set, valid with a program request
+otp_rdata_i    in   32     Read data
+otp_busy_i     in   1      Operation in progress
+=============  ===  =====  ====================================================
+
+A request is a one-cycle pulse of ``otp_rd_o`` or ``otp_pgm_o``, never both.
+The OTP samples it at the rising edge that ends the request cycle and raises
+``otp_busy_i`` at that same edge. Busy stays high for ``L`` cycles, where L is
+at least 1 and may differ between reads and programs. A program sets every
+bit that is 1 in ``otp_wdata_o`` and leaves the others. For a read,
+``otp_rdata_i`` holds the word from the first cycle in which busy is low
+again until the next request. ``otp_addr_o`` and ``otp_wdata_o`` keep their
+values until the next request.
+
+The block issues a request only in a cycle that follows a cycle with
+``otp_busy_i`` low, and it has at most one request in flight. After a
+response it leaves at least one idle cycle before the next request, so a
+sequence of reads or programs runs at one word every ``L + 3`` cycles. The
+OTP may hold busy high after its own power-up. It must not raise busy at any
+other time without a request. ``rst_ni`` drops a request strobe at once, and
+an operation that the OTP has already accepted completes inside the OTP.
+
+Slots and commit word
+---------------------
+
+The OTP is divided into ``KZ_OTP_SLOTS`` (4) slots of ``KZ_OTP_SLOT_WORDS``
+(64) words. Slot s occupies word addresses ``64*s`` to ``64*s + 63``. A record
+is written from word 0 of its slot upward, and word 63 is the commit word. A
+slot is committed when its commit word reads exactly 0xA55AC33C
+(``KZ_OTP_COMMIT``), and any other value leaves it uncommitted. A slot is
+blank when all of its 64 words read 0. The block programs only slots that
+were blank at the last power-up load and have not been programmed since,
+so it never programs a word that was read as non-blank. The commit word is
+always the last word programmed in a slot.
+
+Repair record
+-------------
+
+A repair record describes the whole cluster. It holds a header word, one
+entry of three words for each repaired memory, in increasing memory order,
+and a CRC word. A memory is repaired when any enable bit of its segment is
+set. With n entries the record is ``3*n + 2`` words long, at most 50, so it
+always fits a slot. The header word is listed below.
+
+=====  ========  ===========================================================
+Bits   Field     Content
+=====  ========  ===========================================================
+7:0    format    0x01
+15:8   length    Record length in words, ``3*n + 2``, header and CRC included
+20:16  entries   Number of entries n, 0 to 16
+31:21  reserved  0
+=====  ========  ===========================================================
+
+An entry is a 96-bit value (``kz_otp_entry_t``). Its word k (0 to 2) holds
+entry bits ``32*k + 31`` to ``32*k``. The fields are listed below. Each line
+stays at its own spare index, so an entry loads back into exactly the
+segment it was built from.
+
+======  ===========  =====================================================
+Bits    Field        Content
+======  ===========  =====================================================
+3:0     mem          Memory number
+7:4     row_en       Row enables, bit i for spare row i
+11:8    col_en       Column enables, bit j for spare column j
+67:12   row_addr     Four 14-bit row addresses, spare row 0 in bits 25:12
+95:68   col_bit      Four 7-bit data bit indices, spare column 0 in bits 74:68
+======  ===========  =====================================================
+
+Bits of a line whose enable is 0, and bits the memory lacks, are written as
+0.
+The CRC word holds the CRC in bits 15:0 and 0 in bits 31:16. The CRC is
+CRC-16/CCITT-FALSE (polynomial 0x1021, initial value 0xFFFF, no reflection,
+no final XOR) over the header and entry words in address order, each word
+taken from bit 31 down to bit 0. This equals the standard byte-wise
+CRC-16/CCITT-FALSE over the four bytes of each word, most significant byte
+first.
+
+Programming a record
+--------------------
+
+KZ_FUSE_PGM (0x9) is a 1-bit data register that captures 0. An update with
+the bit set requests a burn. The record is built from a merged set of values:
+each taken memory contributes its solution, and every other memory
+contributes its current segment. The burn is refused with
+KZ_ERR_FUSE_REFUSED, without any OTP access, in each of the cases below.
+
+- No memory has a valid solution.
+- A taken memory has ``repairable`` low.
+- A taken memory with spare rows has ``spares_tested`` low.
+- A changed memory is not locked, or a run is busy.
+- No blank slot is left.
+- The power-up load or another burn is in progress.
+
+An accepted burn writes the first blank slot (the lowest number) in the steps
+below. Status ``pgm_busy`` and ``busy`` stay high until the last step ends.
+
+1. The merged values are copied into the staging registers, and the slot
+   is no longer blank for later burns, whatever the outcome.
+2. Every record word is programmed in address order, the CRC word last.
+3. Every record word is read back and compared with the value programmed.
+   The first mismatch ends the burn.
+4. The commit word is programmed and then read back.
+5. The staging registers are copied into the segments in one parallel
+   update.
+
+A mismatch in step 3 or 4 ends the burn with ``pgm_fail`` set and
+KZ_ERR_FUSE_VERIFY, leaves the slot uncommitted and the segments unchanged.
+A later burn uses the next blank slot. A successful burn sets ``pgm_done``
+and ``pgm_slot``. If a changed memory has lost its lock by step 5, its
+segment keeps its old value, KZ_ERR_REPAIR_REFUSED is set and the memory
+takes the new record at the next power-up. A ``rst_ni`` during a burn stops
+it at once and can leave at most one uncommitted slot.
+
+A burn requested while a KZ_FUSE_READ access is in flight starts after that
+access.
+
+KZ_FUSE_READ view
+-----------------
+
+For KZ_FUSE_READ the index is an OTP word address. The repair unit reads
+that word when it is idle and presents it in the view data below. During a
+power-up load or a burn the read waits until the sequence has ended. When it
+is idle, ``valid`` rises at most ``L + 6`` cycles after the selection reaches
+the repair unit. A new selection clears ``valid`` until its own word has been
+read.
+
+=======  ===========  ==========================================================
+Data     Field        Content
+=======  ===========  ==========================================================
+31:0     word         OTP word at the selected address
+47:32    fuse status  Repair path status (``kz_fuse_status_t``), live
+51:48    blank        Bit s set while slot s is available to a burn, live
+186:52   reserved     0
+=======  ===========  ==========================================================
+
+Repair status and errors
+------------------------
+
+The repair path status ``kz_fuse_status_t`` appears in the ``fuse`` field of
+KZ_STATUS and in the KZ_FUSE_READ view. Its fields are listed below.
+
+=====  ===========  ===========================================================
+Bits   Field        Meaning
+=====  ===========  ===========================================================
+0      ready        Power-up load finished, memories may be released
+1      loading      Power-up load in progress
+2      pgm_busy     A burn is requested or in progress
+3      pgm_done     The last burn committed its slot
+4      pgm_fail     The last burn ended without a commit
+5      loaded       A record was loaded at power-up
+8:6    loaded_slot  Slot loaded at power-up, 0 when none
+11:9   pgm_slot     Slot of the last accepted burn
+15:12  reserved     0
+=====  ===========  ===========================================================
+
+``pgm_done`` and ``pgm_fail`` clear when the next burn is accepted. A refused
+burn changes no status field. The repair path sets the error bits below.
+
+===  =======================  =================================================
+Bit  Name                     Cause
+===  =======================  =================================================
+8    KZ_ERR_FUSE_REFUSED      KZ_FUSE_PGM refused
+9    KZ_ERR_FUSE_VERIFY       Read-back mismatch during a burn
+10   KZ_ERR_OTP_CRC           Committed slot with a bad header or CRC at
+                              power-up, set once per such slot
+11   KZ_ERR_OTP_NONE          Committed slots exist but none is good
+12   KZ_ERR_REPAIR_REFUSED    Soft repair refused, or a segment not loaded
+                              after a burn because its memory was released
+===  =======================  =================================================
+
+Power-up repair
+===============
+
+Load sequence
+-------------
+
+After ``rst_ni`` every memory stays locked until the repair segments are
+loaded. The loader waits until ``otp_busy_i`` is low and then reads all 256
+words, slot 3 first and slot 0 last, each slot from word 0 to word 63. The
+first slot in this order that is committed and good is loaded into the
+staging registers, and older slots are read only to learn whether they are
+blank. A committed slot is good when its header has format 0x01, a length
+of ``3*n + 2`` with n at most 16, and a CRC word that matches. After the last
+read the staging registers are copied into the segments in one parallel
+update, and then ``ready`` (``ready_o`` of the repair unit and the
+``fuse.ready`` status field) rises. Runs are refused with
+KZ_ERR_START_NOT_READY until then.
+
+The cases below decide the result of a load.
+
+=================================  ===========================================
+OTP contents                       Result
+=================================  ===========================================
+All slots blank                    No repair, no error, ``loaded`` 0
+Good committed slot                Highest-numbered good slot loaded,
+                                   ``loaded`` 1, ``loaded_slot`` set
+Committed slot with a bad CRC      Skipped, KZ_ERR_OTP_CRC, an older good slot
+                                   is used
+Committed slots, none good         No repair, KZ_ERR_OTP_NONE, memories
+                                   released
+Uncommitted non-blank slot         Skipped without error
+=================================  ===========================================
+
+Memories without an entry in the loaded record get an empty segment. An entry
+for a memory number that appears twice takes the later entry.
+
+Load time
+---------
+
+The load reads ``64 * S`` words (S = ``KZ_OTP_SLOTS``) at one word every
+``L + 3`` cycles, where L is the read busy time. The first read request is
+issued at the first rising ``clk_i`` edge at which the reset has ended and
+``otp_busy_i`` was low in the cycle before. ``ready`` rises exactly
+``64 * S * (L + 3)`` cycles after that edge, which is 1,024 cycles for
+S = 4 and L = 1.
+
 Not in this release
 ===================
 
 The units and features below are not built. Their ports hold fixed values:
-``prdata_o`` 0, ``pready_o`` 1, ``pslverr_o`` 1, ``irq_o`` 0, every OTP
-output 0 and every repair pin 0. Memories are released as soon as ``rst_ni``
-ends because no repair is loaded.
+``prdata_o`` 0, ``pready_o`` 1, ``pslverr_o`` 1 and ``irq_o`` 0.
 
 - APB3 register file and interrupt.
 - Session planning under the power budget. Every run is one session with all
   memories in the mask.
 - WS_EXTEST and WS_INTEST_RING data paths and the WBR clock mux.
-- Redundancy analysis, repair registers, KZ_REPAIR, KZ_FUSE_PGM, KZ_FUSE_READ
-  and power-up soft repair from the OTP.
+- Redundancy analysis.
 
 The following rules are fixed for those parts:
 
