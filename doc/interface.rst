@@ -710,15 +710,15 @@ only when the data belongs to that selection.
 For KZ_REPAIR the index is a memory number m. The view data is listed below.
 Memory numbers 16 to 255 read as zero data with ``valid`` 1.
 
-========  ============  ===================================================
-Data      Field         Content
-========  ============  ===================================================
-0         valid         Solution of memory m is valid
-1         repairable    Memory m can be repaired with its usable spares
-2         spares_tested Spare rows of memory m tested since ``rst_ni``
-94:3      repair        Solution lines of memory m (``kz_repair_t``)
-186:95    segment       Repair segment of memory m (``kz_repair_t``)
-========  ============  ===================================================
+========  =============  ==================================================
+Data      Field          Content
+========  =============  ==================================================
+0         valid          Solution of memory m is valid
+1         repairable     Memory m can be repaired with its usable spares
+2         spares_tested  Spare rows of memory m tested since ``rst_ni``
+94:3      repair         Solution lines of memory m (``kz_repair_t``)
+186:95    segment        Repair segment of memory m (``kz_repair_t``)
+========  =============  ==================================================
 
 Inside ``kz_repair_t`` the lowest bits are ``col_bit[0]`` (6:0) up to
 ``col_bit[3]`` (27:21), then ``col_en`` (31:28), ``row_addr[0]`` (45:32) up to
