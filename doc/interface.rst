@@ -923,8 +923,9 @@ loaded. The loader waits until ``otp_busy_i`` is low and then reads all 256
 words, slot 3 first and slot 0 last, each slot from word 0 to word 63. The
 first slot in this order that is committed and good is loaded into the
 staging registers, and older slots are read only to learn whether they are
-blank. A committed slot is good when its header has format 0x01, a length
-of ``3*n + 2`` with n at most 16, and a CRC word that matches. After the last
+blank. A committed slot is good when its header has format 0x01, reserved
+bits 0, a length of ``3*n + 2`` with n at most 16, and a CRC word that
+matches. After the last
 read the staging registers are copied into the segments in one parallel
 update, and then ``ready`` (``ready_o`` of the repair unit and the
 ``fuse.ready`` status field) rises. Runs are refused with

@@ -36,6 +36,11 @@ rtl/slot/kz_slot.sv
 rtl/slot/kz_wbr.sv
 rtl/slot/kz_wbr_in_cell.sv
 rtl/slot/kz_wbr_out_cell.sv
+rtl/fuse/kz_fuse.sv
+rtl/fuse/kz_fuse_load.sv
+rtl/fuse/kz_fuse_otp.sv
+rtl/fuse/kz_fuse_rec.sv
+rtl/fuse/kz_fuse_seg.sv
 
 // -----------------------------------------------------------------------------
 // Top level

@@ -29,10 +29,13 @@ lint_off -rule UNUSEDPARAM -file "*rtl/sched/kz_sched.sv" -match "*POWER_BUDGET*
 // -----------------------------------------------------------------------------
 // Top level
 // -----------------------------------------------------------------------------
-// The APB3 register file and the OTP sequencer are not built, so their inputs
-// end at the top level and the outputs are tied off.
+// The APB3 register file is not built, so its inputs end at the top level and
+// the outputs are tied off.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kz_top.sv" -match "*'p*_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kz_top.sv" -match "*'otp_*_i'*"
+
+// The scheduler and the serial port have no ports yet for the repair unit's
+// busy flag, error pulses, status and view.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kz_top.sv" -match "*'fuse_*'*"
 
 // The boundary register chains stay open until the WS_EXTEST and
 // WS_INTEST_RING data paths are built, so each serial output is left open.

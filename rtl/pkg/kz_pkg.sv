@@ -509,6 +509,69 @@ package kz_pkg;
   localparam int unsigned KZ_OTP_SLOT_WORDS = 64;
 
   // ---------------------------------------------------------------------------
+  // Repair record
+  // ---------------------------------------------------------------------------
+  // The commit word mixes ones and zeros so that a program cut short never
+  // reads back as committed.
+  localparam logic [KZ_OTP_DATA_W-1:0] KZ_OTP_COMMIT    = 32'hA55A_C33C;
+  localparam logic [7:0]               KZ_REC_FORMAT    = 8'h01;
+  localparam logic [15:0]              KZ_CRC_INIT      = 16'hFFFF;
+  localparam logic [15:0]              KZ_CRC_POLY      = 16'h1021;
+  localparam int unsigned              KZ_ENTRY_WORDS   = 3;
+  localparam int unsigned              KZ_REC_MAX_WORDS = KZ_ENTRY_WORDS * KZ_NUM_MEMS + 2;
+  localparam int unsigned              KZ_SLOT_IDX_W    = 2;
+  localparam int unsigned              KZ_SLOT_WORD_W   = 6;
+
+  typedef struct packed {
+    logic [10:0] reserved;
+    logic [4:0]  entries;
+    logic [7:0]  length;   // words, header and CRC included
+    logic [7:0]  format;
+  } kz_otp_header_t;
+
+  // One repaired memory, three OTP words, lowest word first
+  typedef struct packed {
+    logic [KZ_SPARE_MAX-1:0][KZ_BIT_IDX_W-1:0] col_bit;
+    logic [KZ_SPARE_MAX-1:0][KZ_ROW_W-1:0]     row_addr;
+    logic [KZ_SPARE_MAX-1:0]                   col_en;
+    logic [KZ_SPARE_MAX-1:0]                   row_en;
+    logic [KZ_MEM_IDX_W-1:0]                   mem;
+  } kz_otp_entry_t;
+
+  // CRC-16/CCITT-FALSE step over one word, bit 31 first
+  function automatic logic [15:0] kz_crc16_word(input logic [15:0] crc,
+                                                input logic [KZ_OTP_DATA_W-1:0] word);
+    logic [15:0] value;
+    value = crc;
+    for (int i = KZ_OTP_DATA_W - 1; i >= 0; i--) begin
+      value = {value[14:0], 1'b0} ^ ((value[15] ^ word[i]) ? KZ_CRC_POLY : 16'h0000);
+    end
+    return value;
+  endfunction
+
+  // Drops the lines and row bits a memory lacks and the address of every
+  // disabled line
+  function automatic kz_repair_t kz_repair_clean(input kz_mem_cfg_t cfg, input kz_repair_t repair);
+    kz_repair_t          clean;
+    logic [KZ_LOG2_W-1:0] row_bits;
+    logic [KZ_ROW_W-1:0] row_mask;
+    clean    = '0;
+    row_bits = cfg.depth_log2 - KZ_LOG2_W'(cfg.mux_log2);
+    row_mask = KZ_ROW_W'((15'd1 << row_bits) - 15'd1);
+    for (int i = 0; i < KZ_SPARE_MAX; i++) begin
+      if (i < int'(cfg.spare_rows) && repair.row_en[i]) begin
+        clean.row_en[i]   = 1'b1;
+        clean.row_addr[i] = repair.row_addr[i] & row_mask;
+      end
+      if (i < int'(cfg.spare_cols) && repair.col_en[i]) begin
+        clean.col_en[i]  = 1'b1;
+        clean.col_bit[i] = repair.col_bit[i];
+      end
+    end
+    return clean;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // APB3 register offsets
   // ---------------------------------------------------------------------------
   localparam int unsigned KZ_APB_ADDR_W = 12;

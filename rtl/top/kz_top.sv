@@ -133,10 +133,6 @@ module kz_top
   logic [KZ_NUM_MEMS-1:0]     testing;
   logic                       ready;
 
-  // Power-up repair has no OTP sequencer yet, so the memories are released
-  // as soon as the clk_i reset ends.
-  assign ready = rst_clk_n;
-
   kz_sched #(
     .MEM_CFG      (MEM_CFG),
     .POWER_BUDGET (POWER_BUDGET)
@@ -305,20 +301,50 @@ module kz_top
   end
 
   // ---------------------------------------------------------------------------
+  // Repair registers and OTP
+  // ---------------------------------------------------------------------------
+  logic            fuse_busy;
+  logic [KZ_ERR_W-1:0] fuse_err_set;
+  kz_fuse_status_t fuse_status;
+  kz_view_t        fuse_view;
+
+  // Commands, view selections and analyzer solutions are tied off until the
+  // scheduler, the serial port and the analyzers provide them.
+  kz_fuse #(
+    .MEM_CFG (MEM_CFG)
+  ) u_fuse (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_clk_n),
+    .otp_rd_o         (otp_rd_o),
+    .otp_pgm_o        (otp_pgm_o),
+    .otp_addr_o       (otp_addr_o),
+    .otp_wdata_o      (otp_wdata_o),
+    .otp_rdata_i      (otp_rdata_i),
+    .otp_busy_i       (otp_busy_i),
+    .soft_repair_i    (1'b0),
+    .fuse_pgm_i       (1'b0),
+    .view_sel_valid_i (1'b0),
+    .view_sel_i       ('0),
+    .view_o           (fuse_view),
+    .run_busy_i       (status.busy),
+    .owned_i          (owned),
+    .bira_sol_i       ('0),
+    .segment_o        (mem_repair_o),
+    .ready_o          (ready),
+    .busy_o           (fuse_busy),
+    .err_set_o        (fuse_err_set),
+    .status_o         (fuse_status)
+  );
+
+  // ---------------------------------------------------------------------------
   // Units not built yet
   // ---------------------------------------------------------------------------
-  // The APB3 register file, the OTP sequencer and the repair registers are
-  // absent, so their outputs hold reset values. Every APB access completes
-  // at once with PSLVERR.
-  assign prdata_o     = '0;
-  assign pready_o     = 1'b1;
-  assign pslverr_o    = 1'b1;
-  assign irq_o        = 1'b0;
-  assign otp_rd_o     = 1'b0;
-  assign otp_pgm_o    = 1'b0;
-  assign otp_addr_o   = '0;
-  assign otp_wdata_o  = '0;
-  assign mem_repair_o = '0;
+  // The APB3 register file is absent, so its outputs hold reset values. Every
+  // APB access completes at once with PSLVERR.
+  assign prdata_o  = '0;
+  assign pready_o  = 1'b1;
+  assign pslverr_o = 1'b1;
+  assign irq_o     = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Assertions
