@@ -65,9 +65,12 @@ The findings are listed below.
        region with a bad CRC, every retry is refused and the die stays
        unrepaired.
      - high
-     - Several OTP record slots, each closed by a commit word programmed last.
-       Power-up takes the last committed slot with a good CRC.
-     - Not built
+     - Four OTP record slots. A burn writes the lowest blank slot, reads it
+       back and programs the commit word last. Power-up waits for OTP busy to
+       fall and takes the highest committed slot with a good CRC. An
+       all-blank OTP means no repair and no error.
+     - ``fuse_verify_mismatch``, ``fuse_cut_burn``, ``fuse_bad_crc``,
+       ``fuse_slots_full``
    * - 6
      - A stuck bit in a 16,384-word memory over four backgrounds gives at
        least 131,072 failing reads, beyond a 16-bit counter.
@@ -79,8 +82,9 @@ The findings are listed below.
        a record built from empty segments is burned and blocks later burns.
      - high
      - KZ_FUSE_PGM builds the record from valid BIRA solutions merged with the
-       segments and is refused without a valid solution.
-     - Not built
+       segments, loads the segments after the commit and is refused without a
+       valid solution.
+     - ``fuse_tester_flow``, ``fuse_pgm_no_soft_repair``
    * - 8
      - Status captured once after a long march returns the snapshot requested
        at the KZ_STATUS update, still showing busy.
@@ -93,7 +97,7 @@ The findings are listed below.
      - high
      - Per-memory solution-valid bit. Soft repair and the record use valid
        solutions only and leave other segments unchanged.
-     - Not built
+     - ``fuse_soft_repair_other``
    * - 10
      - Visiting the spare rows inside the March C- run adds ``10 * Rs * mux``
        cycles, beyond 10n + 40.
@@ -129,11 +133,12 @@ The findings are listed below.
        drive live memories, so a memory in function sees its neighbours' bits
        as repair addresses.
      - high
-     - The chain shifts through a separate register and the repair pins change
-       only on a parallel update. KZ_FUSE_PGM is refused unless every memory
-       whose repair would change is locked.
-     - Not built. Planned: functional traffic on one memory during a burn for
-       another, repair pins checked every cycle
+     - Burns and the power-up load build their values in staging registers
+       beside the segments, and the repair pins change only in a parallel
+       update. KZ_FUSE_PGM and soft repair are refused unless every memory
+       whose repair would change is locked. A memory released during a burn
+       keeps its segment until the next power-up.
+     - ``fuse_pgm_traffic``
    * - 15
      - One dead row marks every spare column unusable through its spare-column
        bits, and one dead column marks every spare row unusable, so a
