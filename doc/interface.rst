@@ -956,8 +956,8 @@ The load reads ``64 * S`` words (S = ``KZ_OTP_SLOTS``) at one word every
 ``L + 3`` cycles, where L is the read busy time. The first read request is
 issued at the first rising ``clk_i`` edge at which the reset has ended and
 ``otp_busy_i`` was low in the cycle before. ``ready`` rises exactly
-``64 * S * (L + 3)`` cycles after that edge, which is 1,024 cycles for
-S = 4 and L = 1.
+``64 * S * (L + 3) + 1`` cycles after that edge, which is 1,025 cycles for
+S = 4 and L = 1. The load errors are set before ``ready`` rises.
 
 Not in this release
 ===================
