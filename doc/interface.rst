@@ -957,7 +957,8 @@ The load reads ``64 * S`` words (S = ``KZ_OTP_SLOTS``) at one word every
 issued at the first rising ``clk_i`` edge at which the reset has ended and
 ``otp_busy_i`` was low in the cycle before. ``ready`` rises exactly
 ``64 * S * (L + 3) + 1`` cycles after that edge, which is 1,025 cycles for
-S = 4 and L = 1. The load errors are set before ``ready`` rises.
+S = 4 and L = 1. The load errors reach the error bits at most one cycle
+after ``ready`` rises.
 
 Not in this release
 ===================
