@@ -187,7 +187,6 @@ module kz_fuse
   kz_fuse_load u_load (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .start_i       (1'b0),
       .word_valid_i  (otp_done && state_q == ST_LOAD),
       .addr_i        (otp_addr_o),
       .word_i        (otp_rdata),
@@ -341,10 +340,7 @@ module kz_fuse
 
         ST_VIEW: if (otp_done) state_q <= ST_IDLE;
 
-        ST_PREP: begin
-          count_q <= '0;
-          state_q <= ST_PGM;
-        end
+        ST_PREP: state_q <= ST_PGM;
 
         ST_PGM: begin
           if (otp_done && count_q == rec_words) begin

@@ -11,7 +11,6 @@ module kz_fuse_load
     input logic rst_ni,
 
     // Words read during the scan
-    input logic                     start_i,
     input logic                     word_valid_i,
     input logic [KZ_OTP_ADDR_W-1:0] addr_i,
     input logic [KZ_OTP_DATA_W-1:0] word_i,
@@ -121,12 +120,6 @@ module kz_fuse_load
       committed_o  <= 1'b0;
       blank_o      <= '0;
       crc_error_o  <= 1'b0;
-    end else if (start_i) begin
-      found_o      <= 1'b0;
-      found_slot_o <= '0;
-      committed_o  <= 1'b0;
-      blank_o      <= '0;
-      crc_error_o  <= 1'b0;
     end else begin
       crc_error_o <= committed && !found_o && !slot_good;
       if (commit_word) blank_o[slot] <= blank_q && (word_i == '0);
@@ -158,6 +151,6 @@ module kz_fuse_load
   `KZ_ASSERT_INIT(a_slot_map, KZ_OTP_SLOTS * KZ_OTP_SLOT_WORDS == 2 ** KZ_OTP_ADDR_W)
   `KZ_ASSERT_INIT(a_slot_word_w, 2 ** KZ_SLOT_WORD_W == KZ_OTP_SLOT_WORDS)
   `KZ_ASSERT_NEVER(a_write_and_clear, stage_write_o && stage_clear_o, clk_i, rst_ni)
-  `KZ_ASSERT(a_found_stays, found_o && !start_i |=> found_o, clk_i, rst_ni)
+  `KZ_ASSERT(a_found_stays, found_o |=> found_o, clk_i, rst_ni)
 
 endmodule
