@@ -457,7 +457,10 @@ module kz_fuse
     status_o.pgm_slot    = 3'(pgm_slot_q);
   end
 
-  assign ready_o = ready_q;
+  // The reset level also clears ready directly. A simulator that starts with
+  // the synchronized reset already low sees no reset edge before the first
+  // clock, and the memories must stay locked from the first instant.
+  assign ready_o = ready_q && rst_ni;
   assign busy_o  = loading || pgm_busy;
 
   // ---------------------------------------------------------------------------
