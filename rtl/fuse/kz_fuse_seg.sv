@@ -68,28 +68,35 @@ module kz_fuse_seg
   // ---------------------------------------------------------------------------
   // Segments
   // ---------------------------------------------------------------------------
-  // Every update is parallel, and values are cleaned before they are stored,
-  // so bits a memory lacks stay constant 0.
+  // Every stored value is masked with the bits the memory has. The segment
+  // and staging registers feed each other, so without the mask synthesis
+  // cannot see that the absent bits stay 0 and keeps their flops.
   for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_segment
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        segment_q[m] <= '0;
-      end else if (load_i[m]) begin
-        segment_q[m] <= staging_q[m];
-      end else if (soft_apply_i && taken[m]) begin
-        segment_q[m] <= solution[m];
+    localparam kz_repair_t Present = kz_repair_clean(MEM_CFG[m], '1);
+
+    kz_repair_t segment_d;
+    kz_repair_t staging_d;
+
+    always_comb begin
+      segment_d = segment_q[m];
+      if (load_i[m]) segment_d = staging_q[m];
+      else if (soft_apply_i && taken[m]) segment_d = solution[m];
+
+      staging_d = staging_q[m];
+      if (stage_merge_i) staging_d = taken[m] ? solution[m] : segment_q[m];
+      else if (stage_clear_i) staging_d = '0;
+      else if (stage_write_i && stage_mem_i == KZ_MEM_IDX_W'(m)) begin
+        staging_d = kz_repair_clean(MEM_CFG[m], stage_repair_i);
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        segment_q[m] <= '0;
         staging_q[m] <= '0;
-      end else if (stage_merge_i) begin
-        staging_q[m] <= taken[m] ? solution[m] : segment_q[m];
-      end else if (stage_clear_i) begin
-        staging_q[m] <= '0;
-      end else if (stage_write_i && stage_mem_i == KZ_MEM_IDX_W'(m)) begin
-        staging_q[m] <= kz_repair_clean(MEM_CFG[m], stage_repair_i);
+      end else begin
+        segment_q[m] <= segment_d & Present;
+        staging_q[m] <= staging_d & Present;
       end
     end
   end
