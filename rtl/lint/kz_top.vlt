@@ -33,9 +33,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/sched/kz_sched.sv" -match "*POWER_BUDGET*
 // the outputs are tied off.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kz_top.sv" -match "*'p*_i'*"
 
-// The scheduler and the serial port have no ports yet for the repair unit's
-// busy flag, error pulses, status and view.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kz_top.sv" -match "*'fuse_*'*"
+// The serial port has no port yet for the repair unit's read view.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kz_top.sv" -match "*'fuse_view'*"
 
 // The boundary register chains stay open until the WS_EXTEST and
 // WS_INTEST_RING data paths are built, so each serial output is left open.

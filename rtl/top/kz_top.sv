@@ -131,7 +131,21 @@ module kz_top
   kz_diag_status_t            diag_status;
   logic [KZ_NUM_MEMS-1:0]     owned;
   logic [KZ_NUM_MEMS-1:0]     testing;
-  logic                       ready;
+  logic                           ready;
+  logic                           soft_repair;
+  logic                           fuse_busy;
+  logic [KZ_ERR_W-1:0]            fuse_err_set;
+  kz_fuse_status_t                fuse_status;
+  kz_bira_sol_t [KZ_NUM_MEMS-1:0] bira_sol;
+  kz_repair_t [KZ_NUM_MEMS-1:0]   segment;
+  logic                           run_busy;
+  // Read by the analyzers once they are wired
+  /* verilator lint_off UNUSEDSIGNAL */
+  kz_bira_ctl_t                   bira_ctl;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // No analyzer reports a solution until the analyzers are built
+  assign bira_sol = '0;
 
   kz_sched #(
     .MEM_CFG      (MEM_CFG),
@@ -149,6 +163,12 @@ module kz_top
     .wir_intest_ring_i    (wir_intest_ring),
     .wbr_on_clk_i         (1'b1),
     .ready_i              (ready),
+    .bira_ctl_o           (bira_ctl),
+    .bira_sol_i           (bira_sol),
+    .soft_repair_o        (soft_repair),
+    .fuse_busy_i          (fuse_busy),
+    .fuse_err_set_i       (fuse_err_set),
+    .fuse_status_i        (fuse_status),
     .seq_start_o          (seq_start),
     .seq_alg_o            (seq_alg),
     .seq_bg_set_o         (seq_bg_set),
@@ -170,6 +190,7 @@ module kz_top
     .diag_status_i        (diag_status),
     .owned_o              (owned),
     .testing_o            (testing),
+    .busy_o               (run_busy),
     .status_o             (status)
   );
 
@@ -303,13 +324,10 @@ module kz_top
   // ---------------------------------------------------------------------------
   // Repair registers and OTP
   // ---------------------------------------------------------------------------
-  logic            fuse_busy;
-  logic [KZ_ERR_W-1:0] fuse_err_set;
-  kz_fuse_status_t fuse_status;
-  kz_view_t        fuse_view;
+  kz_view_t fuse_view;
 
-  // Commands, view selections and analyzer solutions are tied off until the
-  // scheduler, the serial port and the analyzers provide them.
+  // KZ_FUSE_PGM and the view selections are tied off until the serial port
+  // provides them.
   kz_fuse #(
     .MEM_CFG (MEM_CFG)
   ) u_fuse (
@@ -321,20 +339,22 @@ module kz_top
     .otp_wdata_o      (otp_wdata_o),
     .otp_rdata_i      (otp_rdata_i),
     .otp_busy_i       (otp_busy_i),
-    .soft_repair_i    (1'b0),
+    .soft_repair_i    (soft_repair),
     .fuse_pgm_i       (1'b0),
     .view_sel_valid_i (1'b0),
     .view_sel_i       ('0),
     .view_o           (fuse_view),
-    .run_busy_i       (status.busy),
+    .run_busy_i       (run_busy),
     .owned_i          (owned),
-    .bira_sol_i       ('0),
-    .segment_o        (mem_repair_o),
+    .bira_sol_i       (bira_sol),
+    .segment_o        (segment),
     .ready_o          (ready),
     .busy_o           (fuse_busy),
     .err_set_o        (fuse_err_set),
     .status_o         (fuse_status)
   );
+
+  assign mem_repair_o = segment;
 
   // ---------------------------------------------------------------------------
   // Units not built yet
