@@ -61,21 +61,30 @@ module kz_fuse_otp
   // ---------------------------------------------------------------------------
   // Port registers
   // ---------------------------------------------------------------------------
+  logic rd_q;
+  logic pgm_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      otp_rd_o    <= 1'b0;
-      otp_pgm_o   <= 1'b0;
+      rd_q        <= 1'b0;
+      pgm_q       <= 1'b0;
       otp_addr_o  <= '0;
       otp_wdata_o <= '0;
     end else begin
-      otp_rd_o  <= accept_o && !pgm_i;
-      otp_pgm_o <= accept_o && pgm_i;
+      rd_q  <= accept_o && !pgm_i;
+      pgm_q <= accept_o && pgm_i;
       if (accept_o) begin
         otp_addr_o  <= addr_i;
         otp_wdata_o <= pgm_i ? wdata_i : '0;
       end
     end
   end
+
+  // The strobes are also gated with the reset level, so that no request
+  // leaves the block while the reset is low, even in a simulation that starts
+  // with the reset already low and so sees no reset edge.
+  assign otp_rd_o  = rd_q && rst_ni;
+  assign otp_pgm_o = pgm_q && rst_ni;
 
   // Read data is registered once before the sequencer sees it
   always_ff @(posedge clk_i or negedge rst_ni) begin
