@@ -925,12 +925,11 @@ first slot in this order that is committed and good is loaded into the
 staging registers, and older slots are read only to learn whether they are
 blank. A committed slot is good when its header has format 0x01, reserved
 bits 0, a length of ``3*n + 2`` with n at most 16, and a CRC word that
-matches. After the last
-read the staging registers are copied into the segments in one parallel
-update, and then ``ready`` (``ready_o`` of the repair unit and the
-``fuse.ready`` status field) rises. The repair unit reports busy during the
-load, so a run until then is refused with both KZ_ERR_START_NOT_READY and
-KZ_ERR_START_BUSY.
+matches. After the last read the staging registers are copied into the
+segments in one parallel update, and then ``ready`` (``ready_o`` of the
+repair unit and the ``fuse.ready`` status field) rises. The repair unit
+reports busy during the load, so a run until then is refused with both
+KZ_ERR_START_NOT_READY and KZ_ERR_START_BUSY.
 
 The cases below decide the result of a load.
 
