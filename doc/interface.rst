@@ -662,8 +662,8 @@ bits its memory has: ``row_en`` and ``row_addr`` for i below Rs, with
 ``depth_log2 - mux_log2`` row address bits, and ``col_en`` and ``col_bit``
 for j below Cs. Every other bit of ``mem_repair_o`` is constant 0. A value
 written into a segment loses the bits that the memory lacks and the address
-of every line whose enable is 0. ``rst_ni``
-clears every segment, and the power-up load (section 14) then fills them.
+of every line whose enable is 0. ``rst_ni`` clears every segment, and the
+power-up load (`Power-up repair`_) then fills them.
 
 A segment changes only in a parallel update, in which any number of segments
 take new values in the same ``clk_i`` edge. Four events update segments:
@@ -812,6 +812,7 @@ Bits    Field        Content
 
 Bits of a line whose enable is 0, and bits the memory lacks, are written as
 0.
+
 The CRC word holds the CRC in bits 15:0 and 0 in bits 31:16. The CRC is
 CRC-16/CCITT-FALSE (polynomial 0x1021, initial value 0xFFFF, no reflection,
 no final XOR) over the header and entry words in address order, each word
