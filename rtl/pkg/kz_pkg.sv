@@ -552,9 +552,9 @@ package kz_pkg;
   // Drops the lines and row bits a memory lacks and the address of every
   // disabled line
   function automatic kz_repair_t kz_repair_clean(input kz_mem_cfg_t cfg, input kz_repair_t repair);
-    kz_repair_t          clean;
+    kz_repair_t           clean;
     logic [KZ_LOG2_W-1:0] row_bits;
-    logic [KZ_ROW_W-1:0] row_mask;
+    logic [KZ_ROW_W-1:0]  row_mask;
     clean    = '0;
     row_bits = cfg.depth_log2 - KZ_LOG2_W'(cfg.mux_log2);
     row_mask = KZ_ROW_W'((15'd1 << row_bits) - 15'd1);
