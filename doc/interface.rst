@@ -867,7 +867,8 @@ that word when it is idle and presents it in the view data below. During a
 power-up load or a burn the read waits until the sequence has ended. When it
 is idle, ``valid`` rises at most ``L + 6`` cycles after the selection reaches
 the repair unit. A new selection clears ``valid`` until its own word has been
-read.
+read. The word is read once per selection, so a view taken before a burn
+keeps its old word until the tester selects the address again.
 
 =======  ===========  ==========================================================
 Data     Field        Content
