@@ -22,9 +22,6 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
 // -----------------------------------------------------------------------------
 // Top level
 // -----------------------------------------------------------------------------
-// The OTP sequencer is not built, so its inputs end at the top level and the
-// outputs are tied off.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kz_top.sv" -match "*'otp_*_i'*"
 
 // kz_diag reads only the stop fields of the latched setup. The sequencer
 // takes its fields on ports of their own.

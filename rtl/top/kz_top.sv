@@ -185,23 +185,14 @@ module kz_top
   logic                           apb_owner;
   logic                           run_end;
   logic                           err_event;
-  // Read by the analyzers and kz_fuse once they are wired
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                           run_busy;
+  // Read by the analyzers once they are wired
+  /* verilator lint_off UNUSEDSIGNAL */
   kz_bira_ctl_t                   bira_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // ---------------------------------------------------------------------------
-  // Repair path not built yet
-  // ---------------------------------------------------------------------------
-  // Without an OTP sequencer the memories are released as soon as the clk_i
-  // reset ends, no analyzer reports a solution and soft repair is refused.
-  assign ready        = rst_clk_n;
-  assign bira_sol     = '0;
-  assign segment      = '0;
-  assign fuse_busy    = 1'b0;
-  assign fuse_status  = '0;
-  assign fuse_err_set = KZ_ERR_W'(soft_repair) << KZ_ERR_REPAIR_REFUSED;
+  // No analyzer reports a solution until the analyzers are built
+  assign bira_sol = '0;
 
   kz_sched #(
     .MEM_CFG      (MEM_CFG),
@@ -425,13 +416,38 @@ module kz_top
   end
 
   // ---------------------------------------------------------------------------
-  // Units not built yet
+  // Repair registers and OTP
   // ---------------------------------------------------------------------------
-  // The OTP sequencer is absent, so its outputs hold reset values
-  assign otp_rd_o     = 1'b0;
-  assign otp_pgm_o    = 1'b0;
-  assign otp_addr_o   = '0;
-  assign otp_wdata_o  = '0;
+  kz_view_t fuse_view;
+
+  // KZ_FUSE_PGM and the view selections are tied off until the serial port
+  // provides them.
+  kz_fuse #(
+    .MEM_CFG (MEM_CFG)
+  ) u_fuse (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_clk_n),
+    .otp_rd_o         (otp_rd_o),
+    .otp_pgm_o        (otp_pgm_o),
+    .otp_addr_o       (otp_addr_o),
+    .otp_wdata_o      (otp_wdata_o),
+    .otp_rdata_i      (otp_rdata_i),
+    .otp_busy_i       (otp_busy_i),
+    .soft_repair_i    (soft_repair),
+    .fuse_pgm_i       (1'b0),
+    .view_sel_valid_i (1'b0),
+    .view_sel_i       ('0),
+    .view_o           (fuse_view),
+    .run_busy_i       (run_busy),
+    .owned_i          (owned),
+    .bira_sol_i       (bira_sol),
+    .segment_o        (segment),
+    .ready_o          (ready),
+    .busy_o           (fuse_busy),
+    .err_set_o        (fuse_err_set),
+    .status_o         (fuse_status)
+  );
+
   assign mem_repair_o = segment;
 
   // ---------------------------------------------------------------------------
