@@ -648,6 +648,252 @@ WSP and APB start in the same cycle             The WSP start wins (APB not in t
 ``wrstn_i`` during a KZ_DIAG shift              The record is offered again
 ==============================================  ==============================================
 
+Redundancy analysis
+===================
+
+Every memory has its own analyzer (``kz_bira``) beside its collar. It
+follows every read of a raw run at the compare stage, allocates spare rows
+and spare columns while the march runs and gives the memory's verdict once
+the run has ended. The verdict is held as a solution (``kz_bira_sol_t``),
+which the repair path copies into the repair pins and which KZ_REPAIR reads.
+Runs with ``raw`` low leave the analyzers unchanged.
+
+In this section W, Rs and Cs are the width, spare rows and spare columns of
+one memory. The row of a read is the row field of the word address on the
+memory pins (``addr >> mux_log2``), which is the value the repair pins
+compare against. In a spare-region run it is the spare index. A spare row
+replaces one row, and a spare column replaces one data bit b below W at every
+column select (``col_bit`` = b).
+
+Run events
+----------
+
+An analyzer acts on the start and the finish of a raw run whose mask holds
+its memory, as listed below. ``complete`` is high at the finish when the run
+ended without abort and without stop on the nth fail.
+
+=========================  ====================================================
+Event                      Action
+=========================  ====================================================
+Start, main-array run      The held lines are loaded, every sub-analyzer is
+                           emptied, ``valid`` and the main-array column flags
+                           are cleared.
+Start, spare-region run    The spare-row records are cleared. ``spares_tested``
+                           is cleared when Rs > 0.
+Finish, main-array run     Verdict. ``valid`` is set to ``complete``.
+Finish, spare-region run   Verdict. ``spares_tested`` is set to ``complete``
+                           when Rs > 0. ``valid`` is unchanged.
+=========================  ====================================================
+
+The held lines are the enabled entries of the memory's repair pins
+(``mem_repair_o``) in the start cycle, with row entries at and above Rs and
+column entries at and above Cs ignored. They stay at their spare indices, so
+a later run adds repairs and never replaces an earlier one.
+
+Intake
+------
+
+Every failing read of the run is taken, one per memory per cycle, back to
+back, whether records are on or off and whether the record FIFO is full. For
+a failing read, D is the set of failing data bits below W and S the set of
+failing spare-column bits (bit W+j is spare column j). The read is a
+must-repair read when D holds more than Cs bits.
+
+In a main-array run a failing read is handled by the rules below, in order.
+
+1. If the read is not a must-repair read, every spare column in S is marked
+   faulty in the main-array column flags.
+2. If the row equals the row of an enabled held row, nothing else happens.
+3. D' is D without the bits of the enabled held columns. If D' is empty,
+   nothing else happens.
+4. Every sub-analyzer processes the fail (row, must-repair, D').
+
+In a spare-region run a failing read of spare row i is recorded as follows.
+The bits of D are added to the record of spare row i, which keeps up to Cs
+distinct bits. A spare row whose reads fail on more than Cs distinct data
+bits in total is faulty. The bits of S are added to the spare-column bits of
+spare row i.
+
+Sub-analyzers
+-------------
+
+A memory has one sub-analyzer for each order string of its spare pair in
+the order table. Sub-analyzer k follows string O_k, which has Rs+Cs letters
+R and C, position 0 first. It holds a list of new rows, a list of new
+columns and a failed flag, all empty after ``rst_ni`` and after the start of
+a main-array run. nr and nc are the lengths of the lists. RF is Rs minus the
+number of enabled held rows and CF is Cs minus the number of enabled held
+columns. A fail (row, must-repair, D') updates the sub-analyzer in a single
+step as follows.
+
+1. If failed is set or the row is in the row list, nothing happens.
+2. A must-repair fail appends the row when nr < RF and sets failed
+   otherwise.
+3. Any other fail takes the bits of D' in increasing order. A bit that is in
+   the column list is skipped. For any other bit, failed is set and the
+   processing ends when nr = RF and nc = CF. Otherwise the letter at
+   position nr + nc of O_k is used, where R counts as C when nr = RF and C
+   counts as R when nc = CF. R appends the row and ends the processing of
+   the read. C appends the bit and goes on with the next bit.
+
+Order table
+-----------
+
+The order strings are listed below. Sub-analyzer k uses the kth string of
+its pair, counted from 0. With every string of a pair present the
+sub-analyzers repair every fault map that can be repaired, so all strings are
+built for up to 2 spare rows and 2 spare columns and for pairs with one spare
+line of a kind. The other pairs use a chosen subset.
+
+=====  =====  ================================================================
+Rs     Cs     Order strings, sub-analyzer 0 first
+=====  =====  ================================================================
+0      0      (one sub-analyzer with an empty string)
+0      1      C
+0      2      CC
+0      3      CCC
+0      4      CCCC
+1      0      R
+1      1      CR RC
+1      2      CCR CRC RCC
+1      3      CCCR CCRC CRCC RCCC
+1      4      CCCCR CCCRC CCRCC CRCCC RCCCC
+2      0      RR
+2      1      CRR RCR RRC
+2      2      CCRR CRCR RCCR CRRC RRCC RCRC
+2      3      CCCRR CCRCR CRCCR CCRRC RCCCR CRRCC
+2      4      CCCCRR CCCRCR CCRCCR CRCCRC CCRRCC RCCCCR CRCCCR CCCRRC
+3      0      RRR
+3      1      CRRR RRCR RCRR RRRC
+3      2      CCRRR CRCRR CRRCR RRCCR RCCRR RCRCR CRRRC
+3      3      CCCRRR CRRCCR CCRRCR RCCCRR CCRCRR RRCCCR CRCCRR CRCRCR CCRRRC
+              RCCRCR
+3      4      CCCCRRR CCCRCRR CRRCCCR CCCRRCR CCRCCRR RRCCCCR CCRRCCR CCRCRCR
+              CRCCCRR CRCCRCR CCRRRCC CRCRCCR RCCCCRR CRCCRRC CCCRRRC
+4      0      RRRR
+4      1      CRRRR RRCRR RRRCR RCRRR RRRRC
+4      2      CCRRRR CRRCRR CRCRRR CRRRCR RCCRRR RRRCCR RRCCRR RCRRCR RCRCRR
+              RRCRCR
+4      3      CCCRRRR CRRCCRR CCRRRCR RRCCCRR CCRCRRR CCRRCRR CRRRCCR CRCRRCR
+              CRRCRCR CRCRCRR RCCCRRR RCRRCCR CRCCRRR RRCRCCR CCRRRRC RCCRCRR
+              RRRCCCR
+4      4      CCCCRRRR CCRRCCRR CRRCCCRR CCCRRRCR CCCRCRRR CCCRRCRR CRRRCCCR
+              RRCCCCRR CCRCCRRR CRCCRRCR CCRCRCRR CCRRCRCR CCRRRCCR RRRCCCCR
+              CRCRCCRR CRCCCRRR CCRCRRCR RCCCCRRR CRRCRCCR RCCRRCCR CCCRRRRC
+              CRRCCRCR CRCCRCRR RCRCCCRR RCRRCCCR RRCRCCCR RCRCRCCR RRCCCRCR
+              RCCCRCRR
+=====  =====  ================================================================
+
+The subsets were chosen in a scratch C++ model that is not part of the
+repository. It built random fault maps on 64 rows, 16 data bits and a mux of
+4 from single cells (50%), whole rows (15%), whole columns of one data bit at
+one column select (15%) and 2 x 2 clusters of physical cells (20%). Failing
+reads reached the sub-analyzers in address order, in fast-column or fast-row
+order. For each pair the fault count was the one that left closest to half
+of the maps repairable. Strings were added by greedy set cover on 4,000
+repairable maps until they repaired 96.5% of a second set of 4,000. The
+rates below were then measured on a third set of 10,000 maps, as the share of
+the maps an exhaustive allocator finds repairable that the sub-analyzers
+repair. Pairs not listed have every string built and repair every such map.
+
+=====  =====  ======  ==========  =============  =======
+Rs     Cs     Faults  Repairable  Sub-analyzers  Rate
+=====  =====  ======  ==========  =============  =======
+2      3      6       41.9%       6 of 10        96.9%
+2      4      7       53.8%       8 of 15        97.7%
+3      2      6       32.8%       7 of 10        98.1%
+3      3      7       49.9%       10 of 20       96.3%
+3      4      9       36.3%       15 of 35       96.0%
+4      2      7       36.5%       10 of 15       98.1%
+4      3      8       56.0%       17 of 35       96.9%
+4      4      10      46.1%       29 of 70       97.1%
+=====  =====  ======  ==========  =============  =======
+
+Spare usability
+---------------
+
+Usability is evaluated at every verdict from the flags and records that are
+held at that time. Spare column j (j < Cs) is usable unless the main-array
+column flags mark it or a spare row that is not faulty has bit j among its
+spare-column bits. Spare row i (i < Rs) is usable for sub-analyzer k when it
+is not faulty and every bit in its record is an enabled held column or in
+the column list of sub-analyzer k. Before the first spare-region run after
+``rst_ni`` every spare row is usable.
+
+Verdict
+-------
+
+At a verdict the sub-analyzers are checked in table order. Sub-analyzer k
+fits when all of the following hold:
+
+- failed is clear,
+- every enabled held row and held column sits on a spare usable for k,
+- nr is at most the number of usable spare rows for k that hold no held row,
+- nc is at most the number of usable spare columns that hold no held column.
+
+The first sub-analyzer that fits gives the solution and ``repairable`` is
+set. The held lines keep their spare indices. The new rows, in list order,
+take the usable spare rows without a held row in increasing index order, and
+the new columns do the same with the spare columns. When no sub-analyzer
+fits, ``repairable`` is 0 and every repair field is 0. A memory with no spare
+rows and no spare columns is therefore repairable only when no data bit
+failed. Row and column fields whose enable is 0 read 0, and so does every
+field of a spare index at or above Rs or Cs.
+
+The solution is final ``KZ_BIRA_VERDICT_LAT`` (8) cycles after the last read
+of the run has passed the compare stage. A raw run stays busy for these
+cycles, so it reports done only with a final solution and its
+``run_cycles`` is 8 larger than for the same run without raw.
+
+Solution
+--------
+
+The solution fields are listed below, bit 0 first. KZ_REPAIR shows them for
+memory m in data bits 94:0.
+
+=======  ==============  ======================================================
+Bits     Field           Meaning
+=======  ==============  ======================================================
+0        valid           Set when a raw main-array run of the memory
+                         completes, cleared when one starts
+1        repairable      The last verdict found a fitting sub-analyzer
+2        spares_tested   A complete spare-region run since ``rst_ni`` and since
+                         the start of the last one. Always 1 for Rs = 0.
+30:3     col_bit         Data bit of spare column j in bits 7j+9:7j+3
+34:31    col_en          Spare column j in use, bit 31 for j = 0
+90:35    row_addr        Row of spare row i in bits 14i+48:14i+35
+94:91    row_en          Spare row i in use, bit 91 for i = 0
+=======  ==============  ======================================================
+
+``valid``, ``repairable``, ``spares_tested`` and the repair fields are 0
+after ``rst_ni``. ``repairable`` and the repair fields change only at a
+verdict. Soft repair and KZ_FUSE_PGM use a solution only while ``valid`` is
+set.
+
+Analyzer ports
+--------------
+
+``kz_bira`` has the parameters ``CFG`` (the memory's ``kz_mem_cfg_t``) and
+``INDEX`` (its bit in the run mask). Its ports are listed below.
+
+===========  ===  ==============  ================================================
+Port         Dir  Type or width   Description
+===========  ===  ==============  ================================================
+clk_i        in   1               Clock
+rst_ni       in   1               Reset, active low
+ctl_i        in   kz_bira_ctl_t   Run events
+segment_i    in   kz_repair_t     The memory's repair pins, sampled at start
+fail_i       in   1               The read at the compare stage failed
+syndrome_i   in   76              Failing bits of that read over W+Cs
+row_i        in   14              Row of that read
+sol_o        out  kz_bira_sol_t   Solution
+===========  ===  ==============  ================================================
+
+``fail_i``, ``syndrome_i`` and ``row_i`` come from the collar's compare
+register (S8). The analyzer takes reads from the cycle after start up to
+finish, and the last read of a run must come at least 2 cycles before
+finish. Inside the block finish follows the last read by at least 4 cycles.
+
 Not in this release
 ===================
 
@@ -660,21 +906,14 @@ ends because no repair is loaded.
 - Session planning under the power budget. Every run is one session with all
   memories in the mask.
 - WS_EXTEST and WS_INTEST_RING data paths and the WBR clock mux.
-- Redundancy analysis, repair registers, KZ_REPAIR, KZ_FUSE_PGM, KZ_FUSE_READ
-  and power-up soft repair from the OTP.
+- Repair registers, KZ_REPAIR, KZ_FUSE_PGM, KZ_FUSE_READ and power-up soft
+  repair from the OTP.
 
 The following rules are fixed for those parts:
 
-- A raw main-array run starts its analysis from the repair lines already held
-  for that memory and keeps their spare indices, so a later run adds repairs
-  and never replaces an earlier one. Solution-valid is cleared at the start of
-  the run and set only when it completes.
 - KZ_FUSE_PGM reads the repair registers through a separate shift path, so the
   repair pins of a memory change only on a parallel update. It is refused
   unless every memory whose repair would change is locked.
-- Fails on spare-column bits inside a must-repair row do not mark the spare
-  columns unusable. A spare row stores up to Cs failing data bits, and it
-  stays usable when the chosen column repairs cover them.
 - Soft repair and KZ_FUSE_PGM are refused for a memory whose spare rows have
   not been tested by a spare-region run since ``rst_ni``. Every spare-region
   run reassigns that memory's spares and updates its verdict.
