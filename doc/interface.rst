@@ -865,8 +865,8 @@ Bits     Field           Meaning
 94:91    row_en          Spare row i in use, bit 91 for i = 0
 =======  ==============  ======================================================
 
-``valid``, ``repairable``, ``spares_tested`` and the repair fields are 0
-after ``rst_ni``. ``repairable`` and the repair fields change only at a
+``valid``, ``repairable`` and the repair fields are 0 after ``rst_ni``, and
+so is ``spares_tested`` for Rs > 0. ``repairable`` and the repair fields change only at a
 verdict. Soft repair and KZ_FUSE_PGM use a solution only while ``valid`` is
 set.
 

@@ -36,6 +36,8 @@ rtl/slot/kz_slot.sv
 rtl/slot/kz_wbr.sv
 rtl/slot/kz_wbr_in_cell.sv
 rtl/slot/kz_wbr_out_cell.sv
+rtl/bira/kz_bira.sv
+rtl/bira/kz_bira_sub.sv
 
 // -----------------------------------------------------------------------------
 // Top level

@@ -478,6 +478,126 @@ package kz_pkg;
   } kz_bira_sol_t;
 
   // ---------------------------------------------------------------------------
+  // Analyzer order table
+  // ---------------------------------------------------------------------------
+  // One word per sub-analyzer, sub-analyzer 0 first, and one letter per spare
+  // in allocation order (R row, C column). Pairs up to 2 and 2 and pairs with
+  // a single spare of one kind carry every order, the others the subset that
+  // reached the repair-rate target in the scratch study.
+  localparam int unsigned KZ_BIRA_SUB_MAX = 29;
+  localparam int unsigned KZ_BIRA_ORDER_W = 2 * KZ_SPARE_MAX;
+  localparam int unsigned KZ_BIRA_TEXT_W  = 8 * 272;
+
+  function automatic logic [KZ_BIRA_TEXT_W-1:0] kz_bira_order_text(input logic [2:0] rows,
+                                                                  input logic [2:0] cols);
+    unique case ({rows, cols})
+      6'o00: return "";
+      6'o01: return "C";
+      6'o02: return "CC";
+      6'o03: return "CCC";
+      6'o04: return "CCCC";
+      6'o10: return "R";
+      6'o11: return "CR RC";
+      6'o12: return "CCR CRC RCC";
+      6'o13: return "CCCR CCRC CRCC RCCC";
+      6'o14:
+        return KZ_BIRA_TEXT_W'({"CCCCR CCCRC CCRCC CRCCC ",
+                "RCCCC"});
+      6'o20: return "RR";
+      6'o21: return "CRR RCR RRC";
+      6'o22:
+        return KZ_BIRA_TEXT_W'({"CCRR CRCR RCCR CRRC ",
+                "RRCC RCRC"});
+      6'o23:
+        return KZ_BIRA_TEXT_W'({"CCCRR CCRCR CRCCR CCRRC ",
+                "RCCCR CRRCC"});
+      6'o24:
+        return KZ_BIRA_TEXT_W'({"CCCCRR CCCRCR CCRCCR CRCCRC ",
+                "CCRRCC RCCCCR CRCCCR CCCRRC"});
+      6'o30: return "RRR";
+      6'o31: return "CRRR RRCR RCRR RRRC";
+      6'o32:
+        return KZ_BIRA_TEXT_W'({"CCRRR CRCRR CRRCR RRCCR ",
+                "RCCRR RCRCR CRRRC"});
+      6'o33:
+        return KZ_BIRA_TEXT_W'({"CCCRRR CRRCCR CCRRCR RCCCRR ",
+                "CCRCRR RRCCCR CRCCRR CRCRCR ",
+                "CCRRRC RCCRCR"});
+      6'o34:
+        return KZ_BIRA_TEXT_W'({"CCCCRRR CCCRCRR CRRCCCR CCCRRCR ",
+                "CCRCCRR RRCCCCR CCRRCCR CCRCRCR ",
+                "CRCCCRR CRCCRCR CCRRRCC CRCRCCR ",
+                "RCCCCRR CRCCRRC CCCRRRC"});
+      6'o40: return "RRRR";
+      6'o41:
+        return KZ_BIRA_TEXT_W'({"CRRRR RRCRR RRRCR RCRRR ",
+                "RRRRC"});
+      6'o42:
+        return KZ_BIRA_TEXT_W'({"CCRRRR CRRCRR CRCRRR CRRRCR ",
+                "RCCRRR RRRCCR RRCCRR RCRRCR ",
+                "RCRCRR RRCRCR"});
+      6'o43:
+        return KZ_BIRA_TEXT_W'({"CCCRRRR CRRCCRR CCRRRCR RRCCCRR ",
+                "CCRCRRR CCRRCRR CRRRCCR CRCRRCR ",
+                "CRRCRCR CRCRCRR RCCCRRR RCRRCCR ",
+                "CRCCRRR RRCRCCR CCRRRRC RCCRCRR ",
+                "RRRCCCR"});
+      6'o44:
+        return KZ_BIRA_TEXT_W'({"CCCCRRRR CCRRCCRR CRRCCCRR CCCRRRCR ",
+                "CCCRCRRR CCCRRCRR CRRRCCCR RRCCCCRR ",
+                "CCRCCRRR CRCCRRCR CCRCRCRR CCRRCRCR ",
+                "CCRRRCCR RRRCCCCR CRCRCCRR CRCCCRRR ",
+                "CCRCRRCR RCCCCRRR CRRCRCCR RCCRRCCR ",
+                "CCCRRRRC CRRCCRCR CRCCRCRR RCRCCCRR ",
+                "RCRRCCCR RRCRCCCR RCRCRCCR RRCCCRCR ",
+                "RCCCRCRR"});
+      default: return "";
+    endcase
+  endfunction
+
+  // Letter p of word index sits in bit p, set for a row
+  function automatic logic [KZ_BIRA_ORDER_W-1:0] kz_bira_order(input logic [2:0] rows,
+                                                              input logic [2:0] cols,
+                                                              input int unsigned index);
+    logic [KZ_BIRA_TEXT_W-1:0]  text;
+    logic [KZ_BIRA_ORDER_W-1:0] order;
+    logic [7:0]                 letter;
+    int unsigned                word;
+    int unsigned                position;
+    text     = kz_bira_order_text(rows, cols);
+    order    = '0;
+    word     = 0;
+    position = 0;
+    for (int c = KZ_BIRA_TEXT_W / 8 - 1; c >= 0; c--) begin
+      letter = text[8*c+:8];
+      if (letter == " ") begin
+        word     = word + 1;
+        position = 0;
+      end else if (letter != 8'd0) begin
+        if (word == index && position < KZ_BIRA_ORDER_W) begin
+          order[position] = (letter == "R");
+        end
+        position = position + 1;
+      end
+    end
+    return order;
+  endfunction
+
+  // An empty word still gives one sub-analyzer, which fails on any fail
+  function automatic int unsigned kz_bira_subs(input logic [2:0] rows, input logic [2:0] cols);
+    logic [KZ_BIRA_TEXT_W-1:0] text;
+    int unsigned               words;
+    text  = kz_bira_order_text(rows, cols);
+    words = 1;
+    for (int c = 0; c < KZ_BIRA_TEXT_W / 8; c++) begin
+      if (text[8*c+:8] == " ") begin
+        words = words + 1;
+      end
+    end
+    return words;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Read views for KZ_REPAIR and KZ_FUSE_READ
   // ---------------------------------------------------------------------------
   typedef enum logic {

@@ -21,12 +21,17 @@ module kz_collar
   input kz_bg_e       bg_i,
   input logic         row_i,
   input logic         col_i,
+  input logic [KZ_ROW_W-1:0] row_addr_i,
 
   // Output cells, S6 for latency 1 and S7 for latency 2
   input logic [KZ_TDATA_W-1:0] rdata_i,
 
   output logic                  fail_o,
-  output logic [KZ_TDATA_W-1:0] syndrome_o
+  output logic [KZ_TDATA_W-1:0] syndrome_o,
+
+  // Every failing read for the analyzer (S8)
+  output logic [KZ_TDATA_W-1:0] cmp_syndrome_o,
+  output logic [  KZ_ROW_W-1:0] cmp_row_o
 );
 
   `include "kz_assert.svh"
@@ -37,6 +42,8 @@ module kz_collar
   localparam int unsigned TEST_W        = 32'(CFG.width) + 32'(CFG.spare_cols);
   localparam int unsigned EXPECT_STAGES = KZ_CMP_CYCLE - 1 - KZ_AGEN_CYCLE;
   localparam int unsigned PTR_W         = $clog2(KZ_PENDING_DEPTH);
+  localparam int unsigned MAIN_ROW_W    = 32'(CFG.depth_log2) - 32'(CFG.mux_log2);
+  localparam int unsigned ROW_W         = (MAIN_ROW_W > KZ_SPARE_IDX_W) ? MAIN_ROW_W : KZ_SPARE_IDX_W;
 
   localparam logic [KZ_TDATA_W-1:0] WIDTH_MASK = KZ_TDATA_W'((77'd1 << WIDTH) - 77'd1);
   localparam logic [KZ_TDATA_W-1:0] TEST_MASK  = KZ_TDATA_W'((77'd1 << TEST_W) - 77'd1);
@@ -78,6 +85,20 @@ module kz_collar
   end
 
   assign compare = expect_q[EXPECT_STAGES-1];
+
+  // The row rides beside the descriptor at the memory's own row width
+  logic [EXPECT_STAGES-1:0][ROW_W-1:0] row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_q <= '0;
+    end else begin
+      row_q[0] <= row_addr_i[ROW_W-1:0];
+      for (int unsigned s = 1; s < EXPECT_STAGES; s++) begin
+        row_q[s] <= row_q[s-1];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Read latency alignment
@@ -132,6 +153,27 @@ module kz_collar
   end
 
   assign fail_o = fail_q;
+
+  // ---------------------------------------------------------------------------
+  // Analyzer intake (S8)
+  // ---------------------------------------------------------------------------
+  // Loaded on every failing read, records on or off, so the analyzer never
+  // depends on the fail buffer or on grants.
+  logic [TEST_W-1:0] cmp_syndrome_q;
+  logic [ ROW_W-1:0] cmp_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_syndrome_q <= '0;
+      cmp_row_q      <= '0;
+    end else if (fail_d) begin
+      cmp_syndrome_q <= syndrome[TEST_W-1:0];
+      cmp_row_q      <= row_q[EXPECT_STAGES-1];
+    end
+  end
+
+  assign cmp_syndrome_o = KZ_TDATA_W'(cmp_syndrome_q);
+  assign cmp_row_o      = KZ_ROW_W'(cmp_row_q);
 
   // ---------------------------------------------------------------------------
   // Fail buffer
@@ -202,6 +244,7 @@ module kz_collar
                    clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_grant_empty, grant_i && (count_q == '0), clk_i, rst_ni)
   `KZ_ASSERT(a_syndrome_idle, $past(grant_i) || (syndrome_o == '0), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_row_range, (row_addr_i >> ROW_W) != '0, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_count_range, count_q > KZ_PENDING_CNT_W'(KZ_PENDING_DEPTH), clk_i, rst_ni)
 
 endmodule

@@ -5,7 +5,8 @@
 module kz_slot
   import kz_pkg::*;
 #(
-  parameter kz_mem_cfg_t CFG = KZ_DEFAULT_CFG[0]
+  parameter kz_mem_cfg_t CFG   = KZ_DEFAULT_CFG[0],
+  parameter int unsigned INDEX = 0
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -34,6 +35,11 @@ module kz_slot
   // Memory pins
   output kz_mem_req_t                  mem_req_o,
   input  logic        [KZ_TDATA_W-1:0] mem_rdata_i,
+
+  // Redundancy analysis
+  input  kz_bira_ctl_t bira_ctl_i,
+  input  kz_repair_t   segment_i,
+  output kz_bira_sol_t bira_sol_o,
 
   // Boundary register serial chain
   input  logic wbr_si_i,
@@ -131,6 +137,14 @@ module kz_slot
   // ---------------------------------------------------------------------------
   // Collar (S8)
   // ---------------------------------------------------------------------------
+  // The repair pins compare the row field of the pin address, which in a
+  // spare-region run is the spare index.
+  logic [  KZ_ROW_W-1:0] test_row;
+  logic [KZ_TDATA_W-1:0] cmp_syndrome;
+  logic [  KZ_ROW_W-1:0] cmp_row;
+
+  assign test_row = KZ_ROW_W'(test_req.addr >> CFG.mux_log2);
+
   kz_collar #(
     .CFG(CFG)
   ) u_collar (
@@ -145,9 +159,29 @@ module kz_slot
     .bg_i       (bg),
     .row_i      (row),
     .col_i      (col),
+    .row_addr_i (test_row),
     .rdata_i    (test_rdata),
     .fail_o     (fail_o),
-    .syndrome_o (syndrome_o)
+    .syndrome_o (syndrome_o),
+    .cmp_syndrome_o(cmp_syndrome),
+    .cmp_row_o     (cmp_row)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Redundancy analysis (S9 and later)
+  // ---------------------------------------------------------------------------
+  kz_bira #(
+    .CFG  (CFG),
+    .INDEX(INDEX)
+  ) u_bira (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .ctl_i     (bira_ctl_i),
+    .segment_i (segment_i),
+    .fail_i    (fail_o),
+    .syndrome_i(cmp_syndrome),
+    .row_i     (cmp_row),
+    .sol_o     (bira_sol_o)
   );
 
   // ---------------------------------------------------------------------------

@@ -138,19 +138,18 @@ module kz_top
   kz_fuse_status_t                fuse_status;
   kz_bira_sol_t [KZ_NUM_MEMS-1:0] bira_sol;
   kz_repair_t [KZ_NUM_MEMS-1:0]   segment;
-  // Read by the analyzers and kz_fuse once they are wired
+  kz_bira_ctl_t                   bira_ctl;
+  // Read by kz_fuse once it is wired
   /* verilator lint_off UNUSEDSIGNAL */
   logic                           run_busy;
-  kz_bira_ctl_t                   bira_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Repair path not built yet
   // ---------------------------------------------------------------------------
   // Without an OTP sequencer the memories are released as soon as the clk_i
-  // reset ends, no analyzer reports a solution and soft repair is refused.
+  // reset ends, no memory holds a repair and soft repair is refused.
   assign ready        = rst_clk_n;
-  assign bira_sol     = '0;
   assign segment      = '0;
   assign fuse_busy    = 1'b0;
   assign fuse_status  = '0;
@@ -304,7 +303,8 @@ module kz_top
   // ---------------------------------------------------------------------------
   for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_slot
     kz_slot #(
-      .CFG (MEM_CFG[m])
+      .CFG  (MEM_CFG[m]),
+      .INDEX(m)
     ) u_slot (
       .clk_i         (clk_i),
       .rst_ni        (rst_clk_n),
@@ -322,6 +322,9 @@ module kz_top
       .lock_o        (lock_o[m]),
       .mem_req_o     (mem_req_o[m]),
       .mem_rdata_i   (mem_rdata_i[m]),
+      .bira_ctl_i    (bira_ctl),
+      .segment_i     (segment[m]),
+      .bira_sol_o    (bira_sol[m]),
       .wbr_si_i      (1'b0),
       .wbr_so_o      (),
       .wbr_shift_i   (1'b0),

@@ -16,6 +16,8 @@ RTL := $(ROOT)/rtl/pkg/kz_pkg.sv \
        $(ROOT)/rtl/slot/kz_wbr_out_cell.sv \
        $(ROOT)/rtl/slot/kz_wbr.sv \
        $(ROOT)/rtl/slot/kz_collar.sv \
+       $(ROOT)/rtl/bira/kz_bira_sub.sv \
+       $(ROOT)/rtl/bira/kz_bira.sv \
        $(ROOT)/rtl/slot/kz_slot.sv
 
 TB  := $(ROOT)/dv/unit/slot/kz_slot_sram.sv \

@@ -1,0 +1,599 @@
+// =============================================================================
+// kz_bira.sv : redundancy analyzer of one memory
+// =============================================================================
+
+module kz_bira
+  import kz_pkg::*;
+#(
+    parameter kz_mem_cfg_t CFG   = KZ_DEFAULT_CFG[1],
+    parameter int unsigned INDEX = 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input kz_bira_ctl_t ctl_i,
+    input kz_repair_t   segment_i,
+
+    // Compare stage of the collar (S8)
+    input logic                  fail_i,
+    input logic [KZ_TDATA_W-1:0] syndrome_i,
+    input logic [  KZ_ROW_W-1:0] row_i,
+
+    output kz_bira_sol_t sol_o
+);
+
+  `include "kz_assert.svh"
+
+  // ---------------------------------------------------------------------------
+  // Geometry
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WIDTH     = 32'(CFG.width);
+  localparam int unsigned ROWS      = 32'(CFG.spare_rows);
+  localparam int unsigned COLS      = 32'(CFG.spare_cols);
+  localparam int unsigned ROW_W     = 32'(CFG.depth_log2) - 32'(CFG.mux_log2);
+  localparam int unsigned BIT_W     = $clog2(WIDTH);
+  localparam int unsigned ROW_SLOTS = (ROWS > 0) ? ROWS : 1;
+  localparam int unsigned COL_SLOTS = (COLS > 0) ? COLS : 1;
+  localparam int unsigned SUBS      = kz_bira_subs(CFG.spare_rows, CFG.spare_cols);
+  localparam int unsigned STEP_W    = 3;
+
+  localparam logic [KZ_TDATA_W-1:0] TEST_MASK = KZ_TDATA_W'((77'd1 << (WIDTH + COLS)) - 77'd1);
+
+  localparam logic [KZ_SPARE_MAX-1:0] ROW_MASK = KZ_SPARE_MAX'((32'd1 << ROWS) - 32'd1);
+  localparam logic [KZ_SPARE_MAX-1:0] COL_MASK = KZ_SPARE_MAX'((32'd1 << COLS) - 32'd1);
+
+  // Verdict steps after finish: four spare-row checks, select, assign
+  localparam logic [STEP_W-1:0] STEP_IDLE       = 3'd0;
+  localparam logic [STEP_W-1:0] STEP_LAST_CHECK = 3'd3;
+  localparam logic [STEP_W-1:0] STEP_SELECT     = 3'd5;
+  localparam logic [STEP_W-1:0] STEP_ASSIGN     = 3'd6;
+
+  `KZ_ASSERT_INIT(a_spares, ROWS <= KZ_SPARE_MAX && COLS <= KZ_SPARE_MAX)
+  `KZ_ASSERT_INIT(a_subs, SUBS >= 1 && SUBS <= KZ_BIRA_SUB_MAX)
+  `KZ_ASSERT_INIT(a_index, INDEX < KZ_NUM_MEMS)
+  `KZ_ASSERT_INIT(a_latency, 32'(STEP_ASSIGN) + 2 <= KZ_BIRA_VERDICT_LAT)
+
+  // ---------------------------------------------------------------------------
+  // Run state
+  // ---------------------------------------------------------------------------
+  logic                    member_q;
+  logic                    spare_run_q;
+  logic                    main_start;
+  logic                    spare_start;
+  kz_repair_t              held_q;
+  logic       [       2:0] row_limit_q;
+  logic       [       2:0] col_limit_q;
+  logic       [STEP_W-1:0] step_q;
+  logic       [STEP_W-1:0] step_d;
+  logic                    verdict_spare_q;
+  logic                    verdict_complete_q;
+  logic                    verdict_start;
+
+  assign main_start    = ctl_i.start && ctl_i.raw && ctl_i.mask[INDEX] && !ctl_i.spare_region;
+  assign spare_start   = ctl_i.start && ctl_i.raw && ctl_i.mask[INDEX] && ctl_i.spare_region;
+  assign verdict_start = ctl_i.finish && member_q;
+
+  always_comb begin
+    step_d = step_q;
+    if (verdict_start) begin
+      step_d = 3'd1;
+    end else if (step_q == STEP_ASSIGN) begin
+      step_d = STEP_IDLE;
+    end else if (step_q != STEP_IDLE) begin
+      step_d = step_q + 3'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      member_q           <= 1'b0;
+      spare_run_q        <= 1'b0;
+      held_q             <= '0;
+      row_limit_q        <= '0;
+      col_limit_q        <= '0;
+      step_q             <= STEP_IDLE;
+      verdict_spare_q    <= 1'b0;
+      verdict_complete_q <= 1'b0;
+    end else begin
+      step_q <= step_d;
+      if (ctl_i.start) begin
+        member_q    <= main_start || spare_start;
+        spare_run_q <= ctl_i.spare_region;
+      end else if (ctl_i.finish) begin
+        member_q <= 1'b0;
+      end
+      if (main_start) begin
+        held_q.row_en <= segment_i.row_en & ROW_MASK;
+        held_q.col_en <= segment_i.col_en & COL_MASK;
+        row_limit_q   <= 3'(ROWS) - 3'($countones(segment_i.row_en & ROW_MASK));
+        col_limit_q   <= 3'(COLS) - 3'($countones(segment_i.col_en & COL_MASK));
+        for (int unsigned i = 0; i < KZ_SPARE_MAX; i++) begin
+          held_q.row_addr[i] <= (segment_i.row_en[i] && ROW_MASK[i]) ? segment_i.row_addr[i] : '0;
+          held_q.col_bit[i]  <= (segment_i.col_en[i] && COL_MASK[i]) ? segment_i.col_bit[i] : '0;
+        end
+      end
+      if (verdict_start) begin
+        verdict_spare_q    <= spare_run_q;
+        verdict_complete_q <= ctl_i.complete;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pre-decode (S8 to S9)
+  // ---------------------------------------------------------------------------
+  // The popcount and the search for the lowest failing bits span up to 72
+  // bits, so they get a stage of their own ahead of the sub-analyzers.
+  logic                            take;
+  logic [    WIDTH-1:0]            data_fail;
+  logic [COL_SLOTS-1:0]            spare_fail;
+  logic [    WIDTH-1:0]            held_cols;
+  logic                            held_row_hit;
+  logic [    WIDTH-1:0]            search;
+  logic                            must;
+  logic [COL_SLOTS-1:0][BIT_W-1:0] found;
+  logic [COL_SLOTS-1:0]            found_valid;
+  logic [          2:0]            found_count;
+
+  assign take      = member_q && fail_i;
+  assign data_fail = syndrome_i[WIDTH-1:0];
+  assign must      = $countones(data_fail) > COLS;
+
+  if (COLS > 0) begin : g_spare_fail
+    assign spare_fail = syndrome_i[WIDTH+:COL_SLOTS];
+  end else begin : g_no_spare_fail
+    assign spare_fail = '0;
+  end
+
+  always_comb begin
+    held_cols    = '0;
+    held_row_hit = 1'b0;
+    for (int unsigned j = 0; j < KZ_SPARE_MAX; j++) begin
+      if (held_q.col_en[j] && 32'(held_q.col_bit[j]) < WIDTH) begin
+        held_cols[held_q.col_bit[j][BIT_W-1:0]] = 1'b1;
+      end
+      if (held_q.row_en[j] && held_q.row_addr[j] == row_i) begin
+        held_row_hit = 1'b1;
+      end
+    end
+  end
+
+  // A spare row keeps every failing data bit, a main row only those that no
+  // held column repairs.
+  assign search = spare_run_q ? data_fail : (data_fail & ~held_cols);
+
+  always_comb begin
+    found       = '0;
+    found_valid = '0;
+    found_count = '0;
+    for (int unsigned b = 0; b < WIDTH; b++) begin
+      if (search[b] && found_count != 3'(COLS)) begin
+        for (int unsigned k = 0; k < COL_SLOTS; k++) begin
+          if (3'(k) == found_count) begin
+            found[k]       = BIT_W'(b);
+            found_valid[k] = 1'b1;
+          end
+        end
+        found_count = found_count + 3'd1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Spare-row check words
+  // ---------------------------------------------------------------------------
+  logic [     ROW_SLOTS-1:0][COL_SLOTS-1:0][BIT_W-1:0] record_bits_q;
+  logic [     ROW_SLOTS-1:0][COL_SLOTS-1:0]            record_valid_q;
+  logic [     ROW_SLOTS-1:0]                           record_faulty_q;
+  logic [     ROW_SLOTS-1:0][COL_SLOTS-1:0]            record_cols_q;
+
+  logic                                                replay;
+  logic [KZ_SPARE_IDX_W-1:0]                           replay_row;
+  logic [     COL_SLOTS-1:0][    BIT_W-1:0]            replay_bits;
+  logic [     COL_SLOTS-1:0]                           replay_valid;
+
+  assign replay     = verdict_start || (step_q != STEP_IDLE && step_q <= STEP_LAST_CHECK);
+  assign replay_row = verdict_start ? '0 : step_q[KZ_SPARE_IDX_W-1:0];
+
+  always_comb begin
+    replay_bits  = '0;
+    replay_valid = '0;
+    for (int unsigned i = 0; i < ROW_SLOTS; i++) begin
+      if (32'(replay_row) == i) begin
+        replay_bits  = record_bits_q[i];
+        replay_valid = record_valid_q[i];
+      end
+    end
+    for (int unsigned k = 0; k < COL_SLOTS; k++) begin
+      for (int unsigned j = 0; j < KZ_SPARE_MAX; j++) begin
+        if (held_q.col_en[j] && held_q.col_bit[j] == KZ_BIT_IDX_W'(replay_bits[k])) begin
+          replay_valid[k] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decoded operation (S9)
+  // ---------------------------------------------------------------------------
+  logic                                 op_main_q;
+  logic                                 op_sub_q;
+  logic                                 op_spare_q;
+  logic                                 op_check_q;
+  logic [KZ_SPARE_IDX_W-1:0]            op_index_q;
+  logic [         ROW_W-1:0]            op_row_q;
+  logic                                 op_must_q;
+  logic [     COL_SLOTS-1:0][BIT_W-1:0] op_bits_q;
+  logic [     COL_SLOTS-1:0]            op_valid_q;
+  logic [     COL_SLOTS-1:0]            op_cols_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_main_q  <= 1'b0;
+      op_sub_q   <= 1'b0;
+      op_spare_q <= 1'b0;
+      op_check_q <= 1'b0;
+      op_index_q <= '0;
+      op_row_q   <= '0;
+      op_must_q  <= 1'b0;
+      op_bits_q  <= '0;
+      op_valid_q <= '0;
+      op_cols_q  <= '0;
+    end else begin
+      op_main_q  <= take && !spare_run_q && !replay;
+      op_sub_q   <= take && !spare_run_q && !replay && !held_row_hit && (search != '0);
+      op_spare_q <= take && spare_run_q && !replay;
+      op_check_q <= replay;
+      if (replay) begin
+        op_index_q <= replay_row;
+        op_must_q  <= 1'b0;
+        op_bits_q  <= replay_bits;
+        op_valid_q <= replay_valid;
+        op_cols_q  <= '0;
+      end else if (take) begin
+        op_index_q <= row_i[KZ_SPARE_IDX_W-1:0];
+        op_row_q   <= row_i[ROW_W-1:0];
+        op_must_q  <= must;
+        op_bits_q  <= found;
+        op_valid_q <= found_valid;
+        op_cols_q  <= spare_fail;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Spare-row records and spare-column flags
+  // ---------------------------------------------------------------------------
+  logic [ROW_SLOTS-1:0][COL_SLOTS-1:0][BIT_W-1:0] record_bits_d;
+  logic [ROW_SLOTS-1:0][COL_SLOTS-1:0]            record_valid_d;
+  logic [ROW_SLOTS-1:0]                           record_faulty_d;
+  logic [ROW_SLOTS-1:0][COL_SLOTS-1:0]            record_cols_d;
+  logic [COL_SLOTS-1:0]                           main_cols_q;
+  logic [COL_SLOTS-1:0]                           main_cols_d;
+  logic                                           known;
+  logic                                           placed;
+
+  always_comb begin
+    record_bits_d   = record_bits_q;
+    record_valid_d  = record_valid_q;
+    record_faulty_d = record_faulty_q;
+    record_cols_d   = record_cols_q;
+    main_cols_d     = main_cols_q;
+    known           = 1'b0;
+    placed          = 1'b0;
+
+    if (spare_start) begin
+      record_bits_d   = '0;
+      record_valid_d  = '0;
+      record_faulty_d = '0;
+      record_cols_d   = '0;
+    end else if (op_spare_q) begin
+      for (int unsigned i = 0; i < ROW_SLOTS; i++) begin
+        if (ROW_MASK[i] && 32'(op_index_q) == i) begin
+          record_cols_d[i] = record_cols_q[i] | op_cols_q;
+          if (op_must_q) begin
+            record_faulty_d[i] = 1'b1;
+          end else begin
+            for (int unsigned k = 0; k < COL_SLOTS; k++) begin
+              if (op_valid_q[k]) begin
+                known = 1'b0;
+                for (int unsigned s = 0; s < COL_SLOTS; s++) begin
+                  if (record_valid_d[i][s] && record_bits_d[i][s] == op_bits_q[k]) begin
+                    known = 1'b1;
+                  end
+                end
+                placed = known;
+                for (int unsigned s = 0; s < COL_SLOTS; s++) begin
+                  if (!placed && !record_valid_d[i][s]) begin
+                    record_bits_d[i][s]  = op_bits_q[k];
+                    record_valid_d[i][s] = 1'b1;
+                    placed               = 1'b1;
+                  end
+                end
+                if (!placed) begin
+                  record_faulty_d[i] = 1'b1;
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+
+    if (main_start) begin
+      main_cols_d = '0;
+    end else if (op_main_q && !op_must_q) begin
+      main_cols_d = main_cols_q | op_cols_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_bits_q   <= '0;
+      record_valid_q  <= '0;
+      record_faulty_q <= '0;
+      record_cols_q   <= '0;
+      main_cols_q     <= '0;
+    end else begin
+      record_bits_q   <= record_bits_d;
+      record_valid_q  <= record_valid_d;
+      record_faulty_q <= record_faulty_d;
+      record_cols_q   <= record_cols_d;
+      main_cols_q     <= main_cols_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sub-analyzers (S10)
+  // ---------------------------------------------------------------------------
+  logic [SUBS-1:0]                              sub_failed;
+  logic [SUBS-1:0][             2:0]            sub_row_count;
+  logic [SUBS-1:0][   ROW_SLOTS-1:0][ROW_W-1:0] sub_rows;
+  logic [SUBS-1:0][             2:0]            sub_col_count;
+  logic [SUBS-1:0][   COL_SLOTS-1:0][BIT_W-1:0] sub_cols;
+  logic [SUBS-1:0][KZ_SPARE_MAX-1:0]            sub_covered;
+
+  for (genvar k = 0; k < SUBS; k++) begin : g_sub
+    kz_bira_sub #(
+        .ROWS (ROWS),
+        .COLS (COLS),
+        .ROW_W(ROW_W),
+        .BIT_W(BIT_W),
+        .ORDER(kz_bira_order(CFG.spare_rows, CFG.spare_cols, k))
+    ) u_sub (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (main_start),
+        .row_limit_i(row_limit_q),
+        .col_limit_i(col_limit_q),
+        .fail_i     (op_sub_q),
+        .check_i    (op_check_q),
+        .check_row_i(op_index_q),
+        .row_i      (op_row_q),
+        .must_i     (op_must_q),
+        .bit_i      (op_bits_q),
+        .bit_valid_i(op_valid_q),
+        .failed_o   (sub_failed[k]),
+        .row_count_o(sub_row_count[k]),
+        .rows_o     (sub_rows[k]),
+        .col_count_o(sub_col_count[k]),
+        .cols_o     (sub_cols[k]),
+        .covered_o  (sub_covered[k])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Spare usability
+  // ---------------------------------------------------------------------------
+  logic [KZ_SPARE_MAX-1:0] rows_sound;
+  logic [KZ_SPARE_MAX-1:0] cols_usable;
+
+  always_comb begin
+    rows_sound  = '0;
+    cols_usable = COL_MASK;
+    for (int unsigned i = 0; i < ROW_SLOTS; i++) begin
+      rows_sound[i] = ROW_MASK[i] && !record_faulty_q[i];
+    end
+    for (int unsigned j = 0; j < COL_SLOTS; j++) begin
+      if (main_cols_q[j]) begin
+        cols_usable[j] = 1'b0;
+      end
+      for (int unsigned i = 0; i < ROW_SLOTS; i++) begin
+        if (ROW_MASK[i] && !record_faulty_q[i] && record_cols_q[i][j]) begin
+          cols_usable[j] = 1'b0;
+        end
+      end
+    end
+    cols_usable = cols_usable & COL_MASK;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Select: the first sub-analyzer that fits
+  // ---------------------------------------------------------------------------
+  logic [        SUBS-1:0][KZ_SPARE_MAX-1:0] fit_rows;
+  logic [KZ_SPARE_MAX-1:0]                   free_cols;
+  logic [        SUBS-1:0]                   fit;
+  logic                                      held_cols_ok;
+  logic [KZ_SPARE_MAX-1:0]                   pick_rows;
+  logic [             2:0]                   pick_row_count;
+  logic [   ROW_SLOTS-1:0][       ROW_W-1:0] pick_row_list;
+  logic [             2:0]                   pick_col_count;
+  logic [   COL_SLOTS-1:0][       BIT_W-1:0] pick_col_list;
+  logic                                      pick_fit;
+
+  assign held_cols_ok = (held_q.col_en & ~cols_usable) == '0;
+  assign free_cols    = cols_usable & ~held_q.col_en;
+
+  always_comb begin
+    for (int unsigned k = 0; k < SUBS; k++) begin
+      fit_rows[k] = rows_sound & sub_covered[k] & ~held_q.row_en;
+      fit[k] = !sub_failed[k] && held_cols_ok
+          && ((held_q.row_en & ~(rows_sound & sub_covered[k])) == '0)
+          && (sub_row_count[k] <= 3'($countones(fit_rows[k]))) &&
+          (sub_col_count[k] <= 3'($countones(free_cols)));
+    end
+  end
+
+  always_comb begin
+    pick_fit       = 1'b0;
+    pick_rows      = '0;
+    pick_row_count = '0;
+    pick_row_list  = '0;
+    pick_col_count = '0;
+    pick_col_list  = '0;
+    for (int k = int'(SUBS) - 1; k >= 0; k--) begin
+      if (fit[k]) begin
+        pick_fit       = 1'b1;
+        pick_rows      = fit_rows[k];
+        pick_row_count = sub_row_count[k];
+        pick_row_list  = sub_rows[k];
+        pick_col_count = sub_col_count[k];
+        pick_col_list  = sub_cols[k];
+      end
+    end
+  end
+
+  logic                               sel_fit_q;
+  logic [KZ_SPARE_MAX-1:0]            sel_rows_q;
+  logic [KZ_SPARE_MAX-1:0]            sel_cols_q;
+  logic [             2:0]            sel_row_count_q;
+  logic [   ROW_SLOTS-1:0][ROW_W-1:0] sel_row_list_q;
+  logic [             2:0]            sel_col_count_q;
+  logic [   COL_SLOTS-1:0][BIT_W-1:0] sel_col_list_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_fit_q       <= 1'b0;
+      sel_rows_q      <= '0;
+      sel_cols_q      <= '0;
+      sel_row_count_q <= '0;
+      sel_row_list_q  <= '0;
+      sel_col_count_q <= '0;
+      sel_col_list_q  <= '0;
+    end else if (step_q == STEP_SELECT) begin
+      sel_fit_q       <= pick_fit;
+      sel_rows_q      <= pick_rows;
+      sel_cols_q      <= free_cols;
+      sel_row_count_q <= pick_row_count;
+      sel_row_list_q  <= pick_row_list;
+      sel_col_count_q <= pick_col_count;
+      sel_col_list_q  <= pick_col_list;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assign: new lines to free usable spares in index order
+  // ---------------------------------------------------------------------------
+  kz_repair_t repair;
+  logic [2:0] next_row;
+  logic [2:0] next_col;
+
+  always_comb begin
+    repair   = '0;
+    next_row = '0;
+    next_col = '0;
+    if (sel_fit_q) begin
+      repair = held_q;
+      for (int unsigned i = 0; i < KZ_SPARE_MAX; i++) begin
+        if (sel_rows_q[i] && next_row < sel_row_count_q) begin
+          repair.row_en[i] = 1'b1;
+          for (int unsigned t = 0; t < ROW_SLOTS; t++) begin
+            if (3'(t) == next_row) begin
+              repair.row_addr[i] = KZ_ROW_W'(sel_row_list_q[t]);
+            end
+          end
+          next_row = next_row + 3'd1;
+        end
+        if (sel_cols_q[i] && next_col < sel_col_count_q) begin
+          repair.col_en[i] = 1'b1;
+          for (int unsigned t = 0; t < COL_SLOTS; t++) begin
+            if (3'(t) == next_col) begin
+              repair.col_bit[i] = KZ_BIT_IDX_W'(sel_col_list_q[t]);
+            end
+          end
+          next_col = next_col + 3'd1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Solution
+  // ---------------------------------------------------------------------------
+  kz_repair_t repair_q;
+  logic       repairable_q;
+  logic       valid_q;
+  logic       spares_tested_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_q        <= '0;
+      repairable_q    <= 1'b0;
+      valid_q         <= 1'b0;
+      spares_tested_q <= 1'b0;
+    end else begin
+      if (main_start) begin
+        valid_q <= 1'b0;
+      end
+      if (spare_start) begin
+        spares_tested_q <= 1'b0;
+      end
+      if (step_q == STEP_ASSIGN) begin
+        repair_q     <= repair;
+        repairable_q <= sel_fit_q;
+        if (verdict_spare_q) begin
+          spares_tested_q <= verdict_complete_q;
+        end else begin
+          valid_q <= verdict_complete_q;
+        end
+      end
+    end
+  end
+
+  assign sol_o.repair        = repair_q;
+  assign sol_o.repairable    = repairable_q;
+  assign sol_o.valid         = valid_q;
+  assign sol_o.spares_tested = (ROWS == 0) || spares_tested_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  logic assign_step;
+
+  assign assign_step = (step_q == STEP_ASSIGN);
+
+  `KZ_ASSERT_KNOWN(a_sol_known, sol_o, clk_i, rst_ni)
+  `KZ_ASSERT_KNOWN(a_intake_known, take, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_syndrome_range, fail_i && (syndrome_i & ~TEST_MASK) != '0, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_op_at_finish, verdict_start && (op_main_q || op_spare_q), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_fail_at_finish, take && ctl_i.finish, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_start_in_verdict, ctl_i.start && step_q != STEP_IDLE, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_row_past_spares, (sol_o.repair.row_en & ~ROW_MASK) != '0, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_col_past_spares, (sol_o.repair.col_en & ~COL_MASK) != '0, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_faulty_row_used,
+                   assign_step && sel_fit_q && ((repair.row_en & ~rows_sound) != '0), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_faulty_col_used,
+                   assign_step && sel_fit_q && ((repair.col_en & ~cols_usable) != '0), clk_i,
+                   rst_ni)
+  `KZ_ASSERT_NEVER(
+      a_lines_left,
+      assign_step && sel_fit_q && (next_row != sel_row_count_q || next_col != sel_col_count_q),
+      clk_i, rst_ni)
+
+  for (genvar i = 0; i < KZ_SPARE_MAX; i++) begin : g_unique
+    for (genvar j = i + 1; j < KZ_SPARE_MAX; j++) begin : g_pair
+      `KZ_ASSERT_NEVER(a_row_twice,
+                       assign_step && repair.row_en[i] && repair.row_en[j]
+                       && repair.row_addr[i] == repair.row_addr[j],
+                       clk_i, rst_ni)
+      `KZ_ASSERT_NEVER(a_col_twice,
+                       assign_step && repair.col_en[i] && repair.col_en[j]
+                       && repair.col_bit[i] == repair.col_bit[j],
+                       clk_i, rst_ni)
+    end
+  end
+
+  `KZ_COVER(c_verdict_repairable, assign_step && sel_fit_q, clk_i, rst_ni)
+  `KZ_COVER(c_verdict_unrepairable, assign_step && !sel_fit_q, clk_i, rst_ni)
+
+endmodule
