@@ -112,18 +112,22 @@ The findings are listed below.
      - Exhaustive CRESTA at 4 and 4 spares needs 70 sub-analyzers per memory,
        and an arbitrary subset of orders has no bound on its shortfall.
      - high
-     - Full CRESTA up to 2 and 2. For larger counts the scheme is chosen in
-       the reference model first and must reach 95% for every spare pair.
-     - Not built
+     - Every order is built up to 2 and 2 and for pairs with a single spare
+       of one kind. The other pairs carry a subset of orders chosen on random
+       fault maps, each reaching at least 95%. The order table and the
+       measured rates are in the interface specification.
+     - ``dv/unit/bira`` (repair rate over random fault maps per spare pair,
+       misses listed)
    * - 13
      - A later raw run replaces a memory's earlier repair, because the raw run
        bypasses it and the analysis gives the same spare to a new line, and
        KZ_FUSE_PGM burns the loss.
      - high
-     - A raw run starts its analysis from the lines already held for that
-       memory, keeping their spare indices. Solution-valid is cleared at the
-       start of the run and set when it completes.
-     - Not built. Planned: hot and cold runs on one memory, both rows repaired
+     - A raw main-array run loads the lines held on the repair pins into its
+       analysis, and they keep their spare indices. New lines take the free
+       spares only. Solution-valid is cleared at the start of the run and set
+       when it completes.
+     - ``bira_accumulate``
    * - 14
      - KZ_FUSE_PGM shifts the repair registers through the chain while they
        drive live memories, so a memory in function sees its neighbours' bits
@@ -139,20 +143,21 @@ The findings are listed below.
        bits, and one dead column marks every spare row unusable, so a
        repairable memory is reported unrepairable.
      - high
-     - Spare-column fails inside a must-repair row are ignored. Each spare row
-       keeps up to Cs failing data bits and stays usable when the chosen
-       column repairs cover them.
-     - Not built. Planned: open word line plus dead bit line, repaired with
-       one spare row and one spare column
+     - A spare-column fail marks that column faulty only in a read that is
+       not must-repair, and in a spare row only when that row is not faulty.
+       Each spare row keeps up to Cs failing data bits and stays usable when
+       the chosen columns cover them.
+     - ``bira_dead_line``
    * - 16
      - A faulty spare row can be burned, because a main-array run never
        visits the spare rows and nothing ties the solution to a spare-region
        run.
      - high
      - Soft repair and KZ_FUSE_PGM are refused for a memory whose spare rows
-       have not been tested since reset. Each spare-region run reassigns that
-       memory's spares and updates its verdict.
-     - Not built. Planned: the customer's flow with a faulty spare row 0
+       have not been tested since reset. Each spare-region run clears and
+       rebuilds that memory's spare-row records, gives a new verdict and
+       reassigns its spares.
+     - ``bira_spare_stuck``, ``bira_spare_dead``, ``bira_tester_flow``
    * - 17
      - A reset of ``rst_ni`` alone leaves a prefetched record in the WRCK
        domain. A new run writes record A, the tester drains the stale record,

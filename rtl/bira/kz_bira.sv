@@ -39,6 +39,11 @@ module kz_bira
 
   localparam logic [KZ_TDATA_W-1:0] TEST_MASK = KZ_TDATA_W'((77'd1 << (WIDTH + COLS)) - 77'd1);
 
+  // Held lines keep only the bits the memory has, so the unused upper flops
+  // of the held and solution registers fold away in synthesis.
+  localparam logic [    KZ_ROW_W-1:0] ROW_ADDR_MASK = KZ_ROW_W'((32'd1 << ROW_W) - 32'd1);
+  localparam logic [KZ_BIT_IDX_W-1:0] COL_BIT_MASK = KZ_BIT_IDX_W'((32'd1 << BIT_W) - 32'd1);
+
   localparam logic [KZ_SPARE_MAX-1:0] ROW_MASK = KZ_SPARE_MAX'((32'd1 << ROWS) - 32'd1);
   localparam logic [KZ_SPARE_MAX-1:0] COL_MASK = KZ_SPARE_MAX'((32'd1 << COLS) - 32'd1);
 
@@ -108,8 +113,10 @@ module kz_bira
         row_limit_q   <= 3'(ROWS) - 3'($countones(segment_i.row_en & ROW_MASK));
         col_limit_q   <= 3'(COLS) - 3'($countones(segment_i.col_en & COL_MASK));
         for (int unsigned i = 0; i < KZ_SPARE_MAX; i++) begin
-          held_q.row_addr[i] <= (segment_i.row_en[i] && ROW_MASK[i]) ? segment_i.row_addr[i] : '0;
-          held_q.col_bit[i]  <= (segment_i.col_en[i] && COL_MASK[i]) ? segment_i.col_bit[i] : '0;
+          held_q.row_addr[i] <= (segment_i.row_en[i] && ROW_MASK[i])
+                                ? (segment_i.row_addr[i] & ROW_ADDR_MASK) : '0;
+          held_q.col_bit[i]  <= (segment_i.col_en[i] && COL_MASK[i])
+                                ? (segment_i.col_bit[i] & COL_BIT_MASK) : '0;
         end
       end
       if (verdict_start) begin
@@ -565,6 +572,13 @@ module kz_bira
   `KZ_ASSERT_KNOWN(a_sol_known, sol_o, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(a_intake_known, take, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_syndrome_range, fail_i && (syndrome_i & ~TEST_MASK) != '0, clk_i, rst_ni)
+  for (genvar i = 0; i < KZ_SPARE_MAX; i++) begin : g_held
+    `KZ_ASSERT_NEVER(a_held_row_range, main_start && segment_i.row_en[i] && ROW_MASK[i]
+                     && (segment_i.row_addr[i] & ~ROW_ADDR_MASK) != '0, clk_i, rst_ni)
+    `KZ_ASSERT_NEVER(a_held_col_range, main_start && segment_i.col_en[i] && COL_MASK[i]
+                     && 32'(segment_i.col_bit[i]) >= WIDTH, clk_i, rst_ni)
+  end
+
   `KZ_ASSERT_NEVER(a_op_at_finish, verdict_start && (op_main_q || op_spare_q), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_fail_at_finish, take && ctl_i.finish, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_start_in_verdict, ctl_i.start && step_q != STEP_IDLE, clk_i, rst_ni)

@@ -86,10 +86,59 @@ module kz_bira_sub
   // ---------------------------------------------------------------------------
   // Allocation
   // ---------------------------------------------------------------------------
-  // The bits of one read are walked in increasing order within the cycle, so
-  // a fail in the next cycle already sees every line this one took.
-  logic done;
-  logic take_row;
+  // The uncovered bits of one read take consecutive letters of the order, so
+  // each bit's letter follows from its rank among them and the whole read is
+  // settled in one cycle. A later fail already sees every line it took.
+  logic [      COL_SLOTS-1:0]      open_bit;
+  logic [      COL_SLOTS-1:0][2:0] rank;
+  logic [KZ_BIRA_ORDER_W-1:0]      letters;
+  logic [      COL_SLOTS-1:0]      stop_row;
+  logic [      COL_SLOTS-1:0]      stop_fail;
+  logic [      COL_SLOTS-1:0]      append_col;
+  logic                            append_row;
+  logic                            append_fail;
+  logic                            rows_full;
+  logic                            seen_stop;
+  logic [                2:0]      col_rank;
+
+  assign open_bit  = bit_valid_i & ~bit_hit;
+  assign letters   = ORDER >> (row_count_q + col_count_q);
+  assign rows_full = (row_count_q == row_limit_i);
+
+  always_comb begin
+    rank = '0;
+    for (int unsigned k = 1; k < COL_SLOTS; k++) begin
+      rank[k] = rank[k-1] + 3'(open_bit[k-1]);
+    end
+  end
+
+  always_comb begin
+    stop_row    = '0;
+    stop_fail   = '0;
+    append_col  = '0;
+    append_row  = 1'b0;
+    append_fail = 1'b0;
+    seen_stop   = 1'b0;
+    for (int unsigned k = 0; k < COL_SLOTS; k++) begin
+      if (col_count_q + rank[k] == col_limit_i) begin
+        stop_fail[k] = rows_full;
+        stop_row[k]  = !rows_full;
+      end else begin
+        stop_row[k] = !rows_full && letters[rank[k]];
+      end
+      if (open_bit[k] && !seen_stop) begin
+        if (stop_fail[k]) begin
+          append_fail = 1'b1;
+          seen_stop   = 1'b1;
+        end else if (stop_row[k]) begin
+          append_row = 1'b1;
+          seen_stop  = 1'b1;
+        end else begin
+          append_col[k] = 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     failed_d    = failed_q;
@@ -98,8 +147,7 @@ module kz_bira_sub
     col_count_d = col_count_q;
     cols_d      = cols_q;
     covered_d   = covered_q;
-    done        = 1'b0;
-    take_row    = 1'b0;
+    col_rank    = '0;
 
     if (clear_i) begin
       failed_d    = 1'b0;
@@ -111,50 +159,29 @@ module kz_bira_sub
     end else if (check_i) begin
       covered_d[check_row_i] = ((bit_valid_i & ~bit_hit) == '0);
     end else if (fail_i && !failed_q && !row_hit) begin
-      if (must_i) begin
-        if (row_count_q < row_limit_i) begin
-          for (int unsigned i = 0; i < ROW_SLOTS; i++) begin
-            if (3'(i) == row_count_q) begin
-              rows_d[i] = row_i;
-            end
+      if (must_i ? !rows_full : append_row) begin
+        for (int unsigned i = 0; i < ROW_SLOTS; i++) begin
+          if (3'(i) == row_count_q) begin
+            rows_d[i] = row_i;
           end
-          row_count_d = row_count_q + 3'd1;
-        end else begin
-          failed_d = 1'b1;
         end
-      end else begin
+        row_count_d = row_count_q + 3'd1;
+      end
+      if (must_i ? rows_full : append_fail) begin
+        failed_d = 1'b1;
+      end
+      if (!must_i) begin
         for (int unsigned k = 0; k < COL_SLOTS; k++) begin
-          if (!done && bit_valid_i[k] && !bit_hit[k]) begin
-            if (row_count_d == row_limit_i && col_count_d == col_limit_i) begin
-              failed_d = 1'b1;
-              done     = 1'b1;
-            end else begin
-              take_row = ORDER[row_count_d+col_count_d];
-              if (row_count_d == row_limit_i) begin
-                take_row = 1'b0;
-              end
-              if (col_count_d == col_limit_i) begin
-                take_row = 1'b1;
-              end
-              if (take_row) begin
-                for (int unsigned i = 0; i < ROW_SLOTS; i++) begin
-                  if (3'(i) == row_count_d) begin
-                    rows_d[i] = row_i;
-                  end
-                end
-                row_count_d = row_count_d + 3'd1;
-                done        = 1'b1;
-              end else begin
-                for (int unsigned j = 0; j < COL_SLOTS; j++) begin
-                  if (3'(j) == col_count_d) begin
-                    cols_d[j] = bit_i[k];
-                  end
-                end
-                col_count_d = col_count_d + 3'd1;
+          if (append_col[k]) begin
+            for (int unsigned j = 0; j < COL_SLOTS; j++) begin
+              if (3'(j) == col_count_q + col_rank) begin
+                cols_d[j] = bit_i[k];
               end
             end
+            col_rank = col_rank + 3'd1;
           end
         end
+        col_count_d = col_count_q + col_rank;
       end
     end
   end
