@@ -186,13 +186,7 @@ module kz_top
   logic                           run_end;
   logic                           err_event;
   logic                           run_busy;
-  // Read by the analyzers once they are wired
-  /* verilator lint_off UNUSEDSIGNAL */
   kz_bira_ctl_t                   bira_ctl;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // No analyzer reports a solution until the analyzers are built
-  assign bira_sol = '0;
 
   kz_sched #(
     .MEM_CFG      (MEM_CFG),
@@ -385,7 +379,8 @@ module kz_top
   // ---------------------------------------------------------------------------
   for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_slot
     kz_slot #(
-      .CFG (MEM_CFG[m])
+      .CFG  (MEM_CFG[m]),
+      .INDEX(m)
     ) u_slot (
       .clk_i         (clk_i),
       .rst_ni        (rst_clk_n),
@@ -403,6 +398,9 @@ module kz_top
       .lock_o        (lock_o[m]),
       .mem_req_o     (mem_req_o[m]),
       .mem_rdata_i   (mem_rdata_i[m]),
+      .bira_ctl_i        (bira_ctl),
+      .segment_i         (segment[m]),
+      .bira_sol_o        (bira_sol[m]),
       .wbr_clk_i         (wbr_clk),
       .wbr_serial_i      (wbr_serial),
       .wbr_ring_i        (wbr_ring),

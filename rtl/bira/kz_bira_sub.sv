@@ -1,0 +1,224 @@
+// =============================================================================
+// kz_bira_sub.sv : one fixed-order spare allocator
+// =============================================================================
+
+module kz_bira_sub
+  import kz_pkg::*;
+#(
+    parameter  int unsigned                       ROWS      = 2,
+    parameter  int unsigned                       COLS      = 2,
+    parameter  int unsigned                       ROW_W     = 8,
+    parameter  int unsigned                       BIT_W     = 7,
+    parameter  logic        [KZ_BIRA_ORDER_W-1:0] ORDER     = '0,
+    localparam int unsigned                       ROW_SLOTS = (ROWS > 0) ? ROWS : 1,
+    localparam int unsigned                       COL_SLOTS = (COLS > 0) ? COLS : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic       clear_i,
+    input logic [2:0] row_limit_i,
+    input logic [2:0] col_limit_i,
+
+    // Pre-decoded fail or spare-row check
+    input logic                                 fail_i,
+    input logic                                 check_i,
+    input logic [KZ_SPARE_IDX_W-1:0]            check_row_i,
+    input logic [         ROW_W-1:0]            row_i,
+    input logic                                 must_i,
+    input logic [     COL_SLOTS-1:0][BIT_W-1:0] bit_i,
+    input logic [     COL_SLOTS-1:0]            bit_valid_i,
+
+    output logic                               failed_o,
+    output logic [             2:0]            row_count_o,
+    output logic [   ROW_SLOTS-1:0][ROW_W-1:0] rows_o,
+    output logic [             2:0]            col_count_o,
+    output logic [   COL_SLOTS-1:0][BIT_W-1:0] cols_o,
+    output logic [KZ_SPARE_MAX-1:0]            covered_o
+);
+
+  `include "kz_assert.svh"
+
+  `KZ_ASSERT_INIT(a_spares, ROWS <= KZ_SPARE_MAX && COLS <= KZ_SPARE_MAX)
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  logic                               failed_q;
+  logic                               failed_d;
+  logic [             2:0]            row_count_q;
+  logic [             2:0]            row_count_d;
+  logic [   ROW_SLOTS-1:0][ROW_W-1:0] rows_q;
+  logic [   ROW_SLOTS-1:0][ROW_W-1:0] rows_d;
+  logic [             2:0]            col_count_q;
+  logic [             2:0]            col_count_d;
+  logic [   COL_SLOTS-1:0][BIT_W-1:0] cols_q;
+  logic [   COL_SLOTS-1:0][BIT_W-1:0] cols_d;
+  logic [KZ_SPARE_MAX-1:0]            covered_q;
+  logic [KZ_SPARE_MAX-1:0]            covered_d;
+
+  // ---------------------------------------------------------------------------
+  // Hits on lines already taken
+  // ---------------------------------------------------------------------------
+  logic                               row_hit;
+  logic [   COL_SLOTS-1:0]            bit_hit;
+
+  always_comb begin
+    row_hit = 1'b0;
+    for (int unsigned i = 0; i < ROW_SLOTS; i++) begin
+      if (3'(i) < row_count_q && rows_q[i] == row_i) begin
+        row_hit = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    bit_hit = '0;
+    for (int unsigned k = 0; k < COL_SLOTS; k++) begin
+      for (int unsigned j = 0; j < COL_SLOTS; j++) begin
+        if (3'(j) < col_count_q && cols_q[j] == bit_i[k]) begin
+          bit_hit[k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Allocation
+  // ---------------------------------------------------------------------------
+  // The uncovered bits of one read take consecutive letters of the order, so
+  // each bit's letter follows from its rank among them and the whole read is
+  // settled in one cycle. A later fail already sees every line it took.
+  logic [      COL_SLOTS-1:0]      open_bit;
+  logic [      COL_SLOTS-1:0][2:0] rank;
+  logic [KZ_BIRA_ORDER_W-1:0]      letters;
+  logic [      COL_SLOTS-1:0]      stop_row;
+  logic [      COL_SLOTS-1:0]      stop_fail;
+  logic [      COL_SLOTS-1:0]      append_col;
+  logic                            append_row;
+  logic                            append_fail;
+  logic                            rows_full;
+  logic                            seen_stop;
+  logic [                2:0]      col_rank;
+
+  assign open_bit  = bit_valid_i & ~bit_hit;
+  assign letters   = ORDER >> (row_count_q + col_count_q);
+  assign rows_full = (row_count_q == row_limit_i);
+
+  always_comb begin
+    rank = '0;
+    for (int unsigned k = 1; k < COL_SLOTS; k++) begin
+      rank[k] = rank[k-1] + 3'(open_bit[k-1]);
+    end
+  end
+
+  always_comb begin
+    stop_row    = '0;
+    stop_fail   = '0;
+    append_col  = '0;
+    append_row  = 1'b0;
+    append_fail = 1'b0;
+    seen_stop   = 1'b0;
+    for (int unsigned k = 0; k < COL_SLOTS; k++) begin
+      if (col_count_q + rank[k] == col_limit_i) begin
+        stop_fail[k] = rows_full;
+        stop_row[k]  = !rows_full;
+      end else begin
+        stop_row[k] = !rows_full && letters[rank[k]];
+      end
+      if (open_bit[k] && !seen_stop) begin
+        if (stop_fail[k]) begin
+          append_fail = 1'b1;
+          seen_stop   = 1'b1;
+        end else if (stop_row[k]) begin
+          append_row = 1'b1;
+          seen_stop  = 1'b1;
+        end else begin
+          append_col[k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    failed_d    = failed_q;
+    row_count_d = row_count_q;
+    rows_d      = rows_q;
+    col_count_d = col_count_q;
+    cols_d      = cols_q;
+    covered_d   = covered_q;
+    col_rank    = '0;
+
+    if (clear_i) begin
+      failed_d    = 1'b0;
+      row_count_d = '0;
+      rows_d      = '0;
+      col_count_d = '0;
+      cols_d      = '0;
+      covered_d   = '0;
+    end else if (check_i) begin
+      covered_d[check_row_i] = ((bit_valid_i & ~bit_hit) == '0);
+    end else if (fail_i && !failed_q && !row_hit) begin
+      if (must_i ? !rows_full : append_row) begin
+        for (int unsigned i = 0; i < ROW_SLOTS; i++) begin
+          if (3'(i) == row_count_q) begin
+            rows_d[i] = row_i;
+          end
+        end
+        row_count_d = row_count_q + 3'd1;
+      end
+      if (must_i ? rows_full : append_fail) begin
+        failed_d = 1'b1;
+      end
+      if (!must_i) begin
+        for (int unsigned k = 0; k < COL_SLOTS; k++) begin
+          if (append_col[k]) begin
+            for (int unsigned j = 0; j < COL_SLOTS; j++) begin
+              if (3'(j) == col_count_q + col_rank) begin
+                cols_d[j] = bit_i[k];
+              end
+            end
+            col_rank = col_rank + 3'd1;
+          end
+        end
+        col_count_d = col_count_q + col_rank;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_q    <= 1'b0;
+      row_count_q <= '0;
+      rows_q      <= '0;
+      col_count_q <= '0;
+      cols_q      <= '0;
+      covered_q   <= '0;
+    end else begin
+      failed_q    <= failed_d;
+      row_count_q <= row_count_d;
+      rows_q      <= rows_d;
+      col_count_q <= col_count_d;
+      cols_q      <= cols_d;
+      covered_q   <= covered_d;
+    end
+  end
+
+  assign failed_o    = failed_q;
+  assign row_count_o = row_count_q;
+  assign rows_o      = rows_q;
+  assign col_count_o = col_count_q;
+  assign cols_o      = cols_q;
+  assign covered_o   = covered_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `KZ_ASSERT_NEVER(a_fail_and_check, fail_i && check_i, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_row_limit, row_count_q > row_limit_i && !clear_i, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_col_limit, col_count_q > col_limit_i && !clear_i, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_rows_over, row_count_q > 3'(ROWS), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_cols_over, col_count_q > 3'(COLS), clk_i, rst_ni)
+  `KZ_ASSERT_KNOWN(a_state_known, {failed_q, row_count_q, col_count_q}, clk_i, rst_ni)
+
+endmodule
