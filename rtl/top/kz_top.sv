@@ -96,9 +96,6 @@ module kz_top
   logic                       wbr_capture_out;
   logic [KZ_NUM_MEMS:0]       wbr_chain;
 
-  // The repair unit is not built, so no view is offered and every fuse
-  // programming request and view selection ends here.
-  assign view = '0;
 
   kz_wsp u_wsp (
     .wrck_i            (wrck_i),
@@ -416,10 +413,6 @@ module kz_top
   // ---------------------------------------------------------------------------
   // Repair registers and OTP
   // ---------------------------------------------------------------------------
-  kz_view_t fuse_view;
-
-  // KZ_FUSE_PGM and the view selections are tied off until the serial port
-  // provides them.
   kz_fuse #(
     .MEM_CFG (MEM_CFG)
   ) u_fuse (
@@ -432,10 +425,10 @@ module kz_top
     .otp_rdata_i      (otp_rdata_i),
     .otp_busy_i       (otp_busy_i),
     .soft_repair_i    (soft_repair),
-    .fuse_pgm_i       (1'b0),
-    .view_sel_valid_i (1'b0),
-    .view_sel_i       ('0),
-    .view_o           (fuse_view),
+    .fuse_pgm_i       (fuse_pgm),
+    .view_sel_valid_i (view_sel_valid),
+    .view_sel_i       (view_sel),
+    .view_o           (view),
     .run_busy_i       (run_busy),
     .owned_i          (owned),
     .bira_sol_i       (bira_sol),
