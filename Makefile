@@ -35,7 +35,9 @@ filelist-check:
 # -----------------------------------------------------------------------------
 elab: filelist-check
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	rm -f $(BUILD)/elab/$(TOP).il
+	yosys -q -l $(BUILD)/elab/yosys.log -p 'script syn/elab.ys; write_rtlil $(BUILD)/elab/$(TOP).il'
+	@test -s $(BUILD)/elab/$(TOP).il || { echo "elab: no netlist written"; exit 1; }
 	@if grep -nE "^  connect .*[0-9]+'[01xz]*x" $(BUILD)/elab/$(TOP).il; then \
 	  echo "elab: nets above are undriven or tied to x"; exit 1; \
 	fi
