@@ -809,6 +809,18 @@ Rs     Cs     Faults  Repairable  Sub-analyzers  Rate
 4      4      10      46.1%       29 of 70       97.1%
 =====  =====  ======  ==========  =============  =======
 
+The analyzer size grows with the number of sub-analyzers. A scratch Yosys
+run (generic synthesis mapped to the IHP SG13G2 slow library, outside the
+make targets) gave the cell counts below for two memories of the default
+cluster. ``make synth`` gives the figure for the whole instance.
+
+======  ==============  ==============  =====  =====
+Memory  Spares (Rs/Cs)  Sub-analyzers   Flops  Cells
+======  ==============  ==============  =====  =====
+2       2 / 2           6               422    3,220
+3       4 / 4           29              2,537  34,430
+======  ==============  ==============  =====  =====
+
 Spare usability
 ---------------
 
