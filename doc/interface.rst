@@ -740,10 +740,11 @@ Order table
 -----------
 
 The order strings are listed below. Sub-analyzer k uses the kth string of
-its pair, counted from 0. With every string of a pair present the
-sub-analyzers repair every fault map that can be repaired, so all strings are
-built for up to 2 spare rows and 2 spare columns and for pairs with one spare
-line of a kind. The other pairs use a chosen subset.
+its pair, counted from 0. With every string of a pair present, and every
+spare usable, the sub-analyzers repair every fault map that the spares can
+repair. All strings are therefore built for up to 2 spare rows and 2 spare
+columns and for pairs with one spare line of a kind. The other pairs use a
+chosen subset.
 
 =====  =====  ================================================================
 Rs     Cs     Order strings, sub-analyzer 0 first

@@ -21,6 +21,8 @@ module kz_collar
   input kz_bg_e       bg_i,
   input logic         row_i,
   input logic         col_i,
+
+  // Row field of the pin address (S3)
   input logic [KZ_ROW_W-1:0] row_addr_i,
 
   // Output cells, S6 for latency 1 and S7 for latency 2
