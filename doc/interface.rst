@@ -1222,10 +1222,11 @@ Order table
 -----------
 
 The order strings are listed below. Sub-analyzer k uses the kth string of
-its pair, counted from 0. With every string of a pair present the
-sub-analyzers repair every fault map that can be repaired, so all strings are
-built for up to 2 spare rows and 2 spare columns and for pairs with one spare
-line of a kind. The other pairs use a chosen subset.
+its pair, counted from 0. With every string of a pair present, and every
+spare usable, the sub-analyzers repair every fault map that the spares can
+repair. All strings are therefore built for up to 2 spare rows and 2 spare
+columns and for pairs with one spare line of a kind. The other pairs use a
+chosen subset.
 
 =====  =====  ================================================================
 Rs     Cs     Order strings, sub-analyzer 0 first
@@ -1290,6 +1291,18 @@ Rs     Cs     Faults  Repairable  Sub-analyzers  Rate
 4      3      8       56.0%       17 of 35       96.9%
 4      4      10      46.1%       29 of 70       97.1%
 =====  =====  ======  ==========  =============  =======
+
+The analyzer size grows with the number of sub-analyzers. A scratch Yosys
+run (generic synthesis mapped to the IHP SG13G2 slow library, outside the
+make targets) gave the cell counts below for two memories of the default
+cluster. ``make synth`` gives the figure for the whole instance.
+
+======  ==============  ==============  =====  =====
+Memory  Spares (Rs/Cs)  Sub-analyzers   Flops  Cells
+======  ==============  ==============  =====  =====
+2       2 / 2           6               422    3,220
+3       4 / 4           29              2,537  34,430
+======  ==============  ==============  =====  =====
 
 Spare usability
 ---------------
