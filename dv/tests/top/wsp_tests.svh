@@ -646,6 +646,81 @@ task automatic wsp_ring_extest();
 endtask
 
 // -----------------------------------------------------------------------------
+// WS_EXTEST loaded during a run aborts it, then external test works
+// -----------------------------------------------------------------------------
+localparam int unsigned WspAbortSettle = 32;   // WRCK cycles until the WBR runs on WRCK
+
+task automatic wsp_extest_mid_run();
+  /* verilator no_inline_task */
+  kz_setup_t   setup;
+  kz_status_t  status;
+  kz_sys_req_t sys;
+  kz_mem_req_t req;
+  kz_scan_t    data_out;
+  kz_scan_t    segment;
+  int unsigned offset;
+  int unsigned width;
+  int unsigned writes_before;
+
+  setup            = wsp_run_setup(4'b1111);
+  expect_no_access = ~(KZ_NUM_MEMS'(1) << WspRunMem);
+  u_wsp.write_setup(setup);
+  u_wsp.run_cmd(KZ_CMD_RUN);
+  u_wsp.wir1(KZ_WIR_STATUS);
+  u_wsp.peek_status(WspPeekBits, status);
+  check(status.busy, $sformatf("run not busy: %s", kz_status_str(status)));
+
+  // The load aborts the run, and every memory enters external test
+  kz_ref_pkg::kz_func_state.serial = 1'b1;
+  u_wsp.wir1(KZ_WIR_EXTEST);
+  u_wsp.idle(WspAbortSettle);
+  check(lock == '1, $sformatf("lock_o 0x%04h in external test after the abort", lock));
+
+  offset        = wsp_segment_offset(WspRingMem);
+  width         = MEM_CFG[WspRingMem].width;
+  sys           = '0;
+  sys.ce        = 1'b1;
+  sys.addr      = KZ_ADDR_W'($urandom());
+  sys.wdata     = KZ_DATA_W'({$urandom(), $urandom(), $urandom()});
+  sys.wmask     = KZ_DATA_W'({$urandom(), $urandom(), $urandom()});
+  writes_before = mem_writes[WspRingMem] + mem_reads[WspRingMem];
+  u_sys.requests[WspRingMem] = sys;
+  ->u_sys.requests_changed;
+  u_wsp.scan(1'b0, wsp_wbr_length(), '0, data_out, 1'b1, 1'b0);
+  u_sys.requests[WspRingMem] = '0;
+  ->u_sys.requests_changed;
+  req       = '0;
+  req.ce    = sys.ce;
+  req.addr  = sys.addr & ((KZ_ADDR_W'(1) << MEM_CFG[WspRingMem].depth_log2) - 1);
+  req.wdata = KZ_TDATA_W'(sys.wdata) & ((KZ_TDATA_W'(1) << width) - 1);
+  req.wmask = KZ_TDATA_W'(sys.wmask) & ((KZ_TDATA_W'(1) << width) - 1);
+  segment   = (data_out >> offset) & ((kz_scan_t'(1) << (4 + MEM_CFG[WspRingMem].depth_log2 +
+              2 * (width + MEM_CFG[WspRingMem].spare_cols))) - 1);
+  check(segment == wsp_segment(WspRingMem, req), $sformatf(
+        "EXTEST capture after the abort 0x%0h, expected 0x%0h", segment,
+        wsp_segment(WspRingMem, req)));
+  check(mem_writes[WspRingMem] + mem_reads[WspRingMem] == writes_before,
+        "system request reached the memory in EXTEST");
+
+  // The run ended aborted and its memory stays owned
+  u_wsp.wir1(KZ_WIR_STATUS);
+  u_wsp.idle(WspWbrSettle + KZ_TB_STATUS_AGE);
+  kz_ref_pkg::kz_func_state.serial = 1'b0;
+  u_wsp.read_status(status);
+  check(!status.busy && status.done && status.aborted && !status.go, $sformatf(
+        "run after the EXTEST load: %s", kz_status_str(status)));
+  check(status.errors == KZ_ERR_W'(1) << KZ_ERR_SERIAL_ABORT, $sformatf(
+        "errors 0x%04h after the EXTEST load", status.errors));
+  check(status.owned == KZ_NUM_MEMS'(1) << WspRunMem && !status.wbr_on_wrck, $sformatf(
+        "ownership or WBR clock after the EXTEST load: %s", kz_status_str(status)));
+
+  u_wsp.wir1(KZ_WIR_BYPASS);
+  u_wsp.idle(WspWbrSettle);
+  check(lock == '0, $sformatf("lock_o 0x%04h after WS_BYPASS", lock));
+  expect_no_access = '0;
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 task automatic run_wsp_test(input string name, output bit known);
@@ -661,6 +736,7 @@ task automatic run_wsp_test(input string name, output bit known);
     "wsp_first_access":       wsp_first_access();
     "wsp_functional_traffic": wsp_functional_traffic();
     "wsp_ring_extest":        wsp_ring_extest();
+    "wsp_extest_mid_run":     wsp_extest_mid_run();
     default:                  known = 1'b0;
   endcase
 endtask
