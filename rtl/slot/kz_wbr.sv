@@ -99,7 +99,7 @@ module kz_wbr
   // ---------------------------------------------------------------------------
   // chain[k] is the cell at segment bit k. Shifting moves every cell one
   // place toward so_o, and si_i enters the last output cell.
-  logic [ LENGTH:0] chain;
+  logic [   LENGTH:0] chain;
   logic [NUM_OUT-1:0] out_q;
 
   assign chain[LENGTH] = si_i;
