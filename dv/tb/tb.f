@@ -8,6 +8,7 @@
 dv/tb/kz_tb_pkg.sv
 dv/tb/kz_ref_pkg.sv
 dv/tb/kz_sram_model.sv
+dv/tb/kz_otp_model.sv
 dv/tb/kz_sys_driver.sv
 dv/tb/kz_wsp_bfm.sv
 dv/tb/kz_op_monitor.sv

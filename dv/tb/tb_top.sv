@@ -70,6 +70,7 @@ module tb_top;
   int unsigned                            mem_reads[KZ_NUM_MEMS];
   int unsigned                            mem_errors[KZ_NUM_MEMS];
   int unsigned                            sys_errors;
+  int unsigned                            otp_errors;
 
   function automatic void error(input string message);
     $display("%t ERROR %s", $realtime, message);
@@ -83,7 +84,7 @@ module tb_top;
   // Errors of the BFM, driver and memories are folded into errors
   function automatic void fold_errors();
     int unsigned total;
-    total = u_wsp.errors + sys_errors;
+    total = u_wsp.errors + sys_errors + otp_errors;
     foreach (mem_errors[i]) total += mem_errors[i];
     if (total != folded_errors) begin
       errors += total - folded_errors;
@@ -276,9 +277,20 @@ module tb_top;
     penable = 1'b0;
   endtask
 
-  // OTP array is not part of this release
-  assign otp_rdata = '0;
-  assign otp_busy  = 1'b0;
+  // ---------------------------------------------------------------------------
+  // OTP array
+  // ---------------------------------------------------------------------------
+  kz_otp_model u_otp (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .rd_i         (otp_rd),
+    .pgm_i        (otp_pgm),
+    .addr_i       (otp_addr),
+    .wdata_i      (otp_wdata),
+    .rdata_o      (otp_rdata),
+    .busy_o       (otp_busy),
+    .error_count_o(otp_errors)
+  );
 
   // ---------------------------------------------------------------------------
   // Monitors
@@ -290,10 +302,7 @@ module tb_top;
         error($sformatf("APB outputs prdata=0x%0h pready=%b pslverr=%b irq=%b", prdata, pready,
                         pslverr, irq));
       end
-      if (otp_rd !== 1'b0 || otp_pgm !== 1'b0 || otp_addr !== '0 || otp_wdata !== '0) begin
-        error("OTP outputs not held at 0");
-      end
-      if (mem_repair !== '0) error("repair pins not held at 0");
+      if ($isunknown(mem_repair)) error("mem_repair_o unknown");
       if ($isunknown(lock)) error("lock_o unknown");
     end
   end
