@@ -21,16 +21,16 @@ module kz_otp_model
 
   typedef logic [KZ_OTP_DATA_W-1:0] word_t;
 
+  // One accepted request, with the edge that took it
   typedef struct {
     longint unsigned cycle;
     bit              burn;
     int unsigned     addr;
     word_t           data;
-    bit              cut;
   } access_t;
 
   // ---------------------------------------------------------------------------
-  // Timing, in clk_i cycles of busy per operation
+  // Timing, in clk_i cycles of busy
   // ---------------------------------------------------------------------------
   int unsigned     read_cycles;
   int unsigned     program_cycles;
@@ -39,19 +39,18 @@ module kz_otp_model
   // ---------------------------------------------------------------------------
   // Array and faults
   // ---------------------------------------------------------------------------
-  word_t           array      [WORDS];
+  word_t           cells      [WORDS];
   word_t           stuck_blank[WORDS];
-  bit              cut_armed;
-  word_t           cut_keep;
 
   // ---------------------------------------------------------------------------
   // Operation in flight
   // ---------------------------------------------------------------------------
   bit              active;
-  bit              active_program;
+  bit              active_burn;
   int unsigned     active_addr;
   word_t           active_data;
   int unsigned     remaining;
+  bit              busy_before;
   word_t           read_data;
 
   // ---------------------------------------------------------------------------
@@ -63,45 +62,37 @@ module kz_otp_model
   int unsigned     programs;
   int unsigned     errors;
   int unsigned     reported;
-  event            program_started;
 
   assign error_count_o = errors;
 
   function automatic void error(input string message);
     errors++;
-    if (++reported <= 20) $display("%t ERROR otp: %s", $realtime, message);
+    reported++;
+    if (reported <= 20) $display("%t ERROR otp: %s", $realtime, message);
   endfunction
 
   // ---------------------------------------------------------------------------
   // Set-up from the tests
   // ---------------------------------------------------------------------------
   function automatic void blank_all();
-    foreach (array[i]) array[i] = '0;
+    foreach (cells[i]) cells[i] = '0;
   endfunction
 
   function automatic void clear_faults();
     foreach (stuck_blank[i]) stuck_blank[i] = '0;
-    cut_armed = 1'b0;
-    cut_keep  = '0;
   endfunction
 
   function automatic void preload(input int unsigned addr, input word_t data);
-    array[addr] = data;
+    cells[addr] = data;
   endfunction
 
   function automatic word_t peek(input int unsigned addr);
-    return array[addr];
+    return cells[addr];
   endfunction
 
   // The bit never programs and keeps reading 0
   function automatic void add_stuck_blank(input int unsigned addr, input int unsigned bit_idx);
     stuck_blank[addr][bit_idx] = 1'b1;
-  endfunction
-
-  // The next program that rst_ni interrupts sets only the new bits in keep
-  function automatic void arm_cut(input word_t keep);
-    cut_armed = 1'b1;
-    cut_keep  = keep;
   endfunction
 
   function automatic void set_timing(input int unsigned read_busy, input int unsigned program_busy,
@@ -117,46 +108,34 @@ module kz_otp_model
     programs = 0;
   endfunction
 
-  // Busy rises for power_on_cycles, as after a supply ramp
+  // Busy for power_on_cycles from the next edge, as after a supply ramp
   function automatic void power_on();
-    active         = 1'b0;
-    active_program = 1'b0;
-    remaining      = power_on_cycles;
+    active    = 1'b0;
+    remaining = power_on_cycles;
   endfunction
 
   initial begin
-    read_cycles     = 4;
-    program_cycles  = 20;
+    read_cycles     = 1;
+    program_cycles  = 8;
     power_on_cycles = 4;
     cycle           = 0;
     errors          = 0;
     reported        = 0;
+    read_data       = '0;
     rdata_o         = '0;
+    busy_before     = 1'b1;
     blank_all();
     clear_faults();
     clear_log();
     power_on();
-    busy_o = remaining != 0;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Burn cut short by rst_ni
-  // ---------------------------------------------------------------------------
-  // The array itself has no reset, so a program in flight finishes its busy
-  // time. Only an armed cut leaves the word partly programmed.
-  always @(negedge rst_ni) begin
-    if (active && active_program && cut_armed) begin
-      active_data = (active_data & cut_keep) | array[active_addr];
-      cut_armed   = 1'b0;
-      if (log.size() != 0) log[$].cut = 1'b1;
-    end
+    busy_o = 1'b1;
   end
 
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
   function automatic void accept(input bit burn);
-    access_t entry;
+    access_t     entry;
     int unsigned addr;
     addr = int'(addr_i);
     if ($isunknown(addr_i)) begin
@@ -167,53 +146,53 @@ module kz_otp_model
       error($sformatf("program of word %0d with unknown data", addr));
       return;
     end
-    if (burn && (array[addr] & ~wdata_i) != '0) begin
+    if (burn && (cells[addr] & ~wdata_i) != '0) begin
       error($sformatf("program of word %0d with 0x%08h would clear bits of 0x%08h", addr, wdata_i,
-                      array[addr]));
+                      cells[addr]));
     end
-    entry.cycle   = cycle;
-    entry.burn    = burn;
-    entry.addr    = addr;
-    entry.data    = burn ? wdata_i : array[addr];
-    entry.cut     = 1'b0;
+    entry.cycle = cycle;
+    entry.burn  = burn;
+    entry.addr  = addr;
+    entry.data  = burn ? wdata_i : cells[addr];
     log.push_back(entry);
-    active         = 1'b1;
-    active_program = burn;
-    active_addr    = addr;
-    active_data    = burn ? (array[addr] | (wdata_i & ~stuck_blank[addr])) : '0;
-    remaining      = burn ? program_cycles : read_cycles;
-    if (burn) begin
-      programs++;
-      ->program_started;
-    end else begin
-      reads++;
-    end
+    active      = 1'b1;
+    active_burn = burn;
+    active_addr = addr;
+    active_data = burn ? (cells[addr] | (wdata_i & ~stuck_blank[addr])) : '0;
+    remaining   = burn ? program_cycles : read_cycles;
+    if (burn) programs++;
+    else reads++;
   endfunction
 
-  function automatic void finish();
-    if (active_program) array[active_addr] = active_data;
-    else read_data = array[active_addr];
-    active = 1'b0;
-  endfunction
-
+  // Read data is only defined from the end of a read to the next request, so
+  // it carries noise in between to catch a block that samples it early.
   always @(posedge clk_i) begin
     cycle++;
     read_data = rdata_o;
 
-    // Protocol checks
     if (rst_ni === 1'b1 && ($isunknown(rd_i) || $isunknown(pgm_i))) begin
       error($sformatf("rd=%b pgm=%b unknown", rd_i, pgm_i));
     end else if (rd_i === 1'b1 || pgm_i === 1'b1) begin
       if (rst_ni !== 1'b1) error("request while rst_ni is asserted");
-      if (rd_i === 1'b1 && pgm_i === 1'b1) error("read and program in one cycle");
-      else if (busy_o) error($sformatf("%s of word %0d while busy", pgm_i ? "program" : "read",
-                                       addr_i));
-      else accept(pgm_i === 1'b1);
+      if (rd_i === 1'b1 && pgm_i === 1'b1) begin
+        error("read and program in one cycle");
+      end else if (busy_o || busy_before) begin
+        error($sformatf("%s of word %0d with busy high in this or the previous cycle",
+                        pgm_i ? "program" : "read", addr_i));
+      end else begin
+        accept(pgm_i === 1'b1);
+        read_data = word_t'({$urandom()});
+      end
     end else if (remaining != 0) begin
       remaining--;
-      if (remaining == 0 && active) finish();
+      if (remaining == 0 && active) begin
+        if (active_burn) cells[active_addr] = active_data;
+        else read_data = cells[active_addr];
+        active = 1'b0;
+      end
     end
 
+    busy_before = busy_o;
     busy_o  <= remaining != 0;
     rdata_o <= read_data;
   end

@@ -372,6 +372,7 @@ module tb_top;
   `include "march_tests.svh"
   `include "diag_tests.svh"
   `include "cmd_tests.svh"
+  `include "fuse_tests.svh"
 
   // One out-of-line function per group, so that no group is compiled into
   // the dispatch process
@@ -393,6 +394,11 @@ module tb_top;
   task automatic dispatch_cmd(input string name, output bit known);
     /* verilator no_inline_task */
     run_cmd_test(name, known);
+  endtask
+
+  task automatic dispatch_fuse(input string name, output bit known);
+    /* verilator no_inline_task */
+    run_fuse_test(name, known);
   endtask
 
   task automatic end_test(input string reason = "");
@@ -452,6 +458,9 @@ module tb_top;
     monitors_on = 1'b1;
     wait_clk(ResetCycles);
 
+    // Power-up repair keeps the memories locked while it reads the OTP
+    while (lock !== '0) @(posedge clk_i);
+
     // Dispatch
     known = 1'b0;
     if (test_name == "") end_test("no +TEST given");
@@ -459,6 +468,7 @@ module tb_top;
     if (!known) dispatch_march(test_name, known);
     if (!known) dispatch_diag(test_name, known);
     if (!known) dispatch_cmd(test_name, known);
+    if (!known) dispatch_fuse(test_name, known);
     if (!known) end_test($sformatf("unknown test %s", test_name));
     end_test();
   end
