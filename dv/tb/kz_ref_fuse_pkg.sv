@@ -236,7 +236,7 @@ package kz_ref_fuse_pkg;
       header  = image[base];
       entries = int'(header[20:16]);
       length  = int'(header[15:8]);
-      if (header[7:0] != KZ_REF_FUSE_FORMAT || entries > KZ_NUM_MEMS ||
+      if (header[7:0] != KZ_REF_FUSE_FORMAT || header[31:21] != '0 || entries > KZ_NUM_MEMS ||
           length != KZ_REF_FUSE_ENTRY_WORDS * entries + 2) begin
         return KZ_REF_SLOT_BAD;
       end
@@ -317,7 +317,7 @@ package kz_ref_fuse_pkg;
 
     // Cycles from the edge that issues the first read to ready
     function longint unsigned load_cycles(int unsigned read_busy);
-      return longint'(KZ_REF_FUSE_WORDS) * longint'(read_busy + KZ_REF_FUSE_IDLE_GAP);
+      return longint'(KZ_REF_FUSE_WORDS) * longint'(read_busy + KZ_REF_FUSE_IDLE_GAP) + 1;
     endfunction
 
     // -------------------------------------------------------------------------
