@@ -116,6 +116,9 @@ package kz_ref_fuse_pkg;
     // Rows that the tests made must-repair, per memory
     logic [KZ_ROW_W-1:0]   fault_rows[KZ_NUM_MEMS][$];
 
+    // A main-array run has started since rst_ni
+    bit                    analyzed[KZ_NUM_MEMS];
+
     // Results of the last command
     kz_ref_otp_word_t      record[$];
     kz_ref_otp_op_t        ops[$];
@@ -167,8 +170,10 @@ package kz_ref_fuse_pkg;
     // its contents.
     function void reset();
       foreach (segment[m]) begin
-        segment[m]  = '0;
-        solution[m] = '0;
+        segment[m]                 = '0;
+        solution[m]                = '0;
+        solution[m].spares_tested  = cfg[m].spare_rows == 0;
+        analyzed[m]                = 1'b0;
       end
       status = '0;
       errors = '0;
@@ -325,15 +330,21 @@ package kz_ref_fuse_pkg;
     // -------------------------------------------------------------------------
     // Only must-repair rows are placed by the tests, so every analyzer order
     // gives the same answer: each new row takes the lowest free spare row,
-    // and the lines already held keep their indices.
+    // and the lines already held keep their indices. Spare rows are never
+    // faulty here, so a spare-region verdict repeats the last main-array one.
     function void run(kz_setup_t setup, bit complete);
       if (!setup.raw) return;
       for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
         if (!setup.mem_mask[mem]) continue;
         if (setup.spare_region) begin
-          if (complete && cfg[mem].spare_rows != 0) solution[mem].spares_tested = 1'b1;
+          if (cfg[mem].spare_rows != 0) solution[mem].spares_tested = complete;
+          if (!analyzed[mem]) begin
+            solution[mem].repairable = 1'b1;
+            solution[mem].repair     = '0;
+          end
           continue;
         end
+        analyzed[mem]            = 1'b1;
         solution[mem].valid      = 1'b0;
         solution[mem].repairable = 1'b0;
         solution[mem].repair     = '0;

@@ -16,7 +16,6 @@ localparam int unsigned            FuseViewWait     = 12;       // WRCK cycles, 
 localparam int unsigned            FuseViewTries    = 8;
 localparam int unsigned            FuseReleaseSlack = 4;        // clk_i cycles, ready to lock_o low
 localparam int unsigned            FuseReadyLimit   = 200_000;  // clk_i cycles to ready
-localparam int unsigned            FuseTrafficMin   = 200;
 localparam int unsigned            FuseReportLimit  = 10;
 localparam int unsigned            FuseMarchCMinus  = 1;
 localparam int unsigned            FuseMats         = 2;
