@@ -26,13 +26,19 @@ module kz_func_monitor
   // release passes the internal synchronizer.
   localparam int unsigned ReleaseCycles = 8;
 
+  // The power-up repair load then keeps every memory locked until the OTP
+  // has been read, which depends on the OTP timing of the test.
+  localparam int unsigned LoadCycles    = 20_000;
+
   int unsigned since_reset;
   int unsigned reported;
+  bit          loading;
 
   initial begin
     kz_func_state.present = 1'b1;
     since_reset           = 0;
     reported              = 0;
+    loading               = 1'b1;
   end
 
   function automatic word_t low_bits(input int unsigned count);
@@ -108,7 +114,9 @@ module kz_func_monitor
   // ---------------------------------------------------------------------------
   always @(posedge clk_i) begin
     if (rst_ni !== 1'b1) since_reset = 0;
-    else if (since_reset < ReleaseCycles) since_reset++;
+    else if (since_reset < LoadCycles) since_reset++;
+    if (rst_ni !== 1'b1) loading = 1'b1;
+    else if (lock_i === '0) loading = 1'b0;
 
     if (rst_ni === 1'b1) begin
       for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
@@ -124,7 +132,8 @@ module kz_func_monitor
           if (mem_req_i[mem].ce !== 1'b0 && !kz_func_state.run_mask[mem]) begin
             report($sformatf("mem %0d locked with ce=%b outside a run", mem, mem_req_i[mem].ce));
           end
-          if (kz_func_state.owned_known && !kz_func_state.owned[mem] && since_reset >= ReleaseCycles) begin
+          if (kz_func_state.owned_known && !kz_func_state.owned[mem] && since_reset >= ReleaseCycles &&
+              !(loading && since_reset < LoadCycles)) begin
             report($sformatf("mem %0d not owned but lock_o high", mem));
           end
         end else begin

@@ -23,6 +23,7 @@ localparam logic [KZ_NUM_MEMS-1:0] FuseAllMems      = '1;
 localparam int unsigned            FuseReadLatencies[3] = '{1, 3, 6};
 localparam int unsigned            FuseCutAfter     = 4;        // programs before a reset
 localparam int unsigned            FuseBlankLsb     = 48;       // KZ_FUSE_READ blank slot bits
+localparam int unsigned            FuseFirstEdge    = 3;        // first clk_i edge out of reset
 
 kz_ref_pkg::kz_ref_model      fuse_march;
 kz_ref_pkg::kz_ref_model      fuse_clean;
@@ -494,16 +495,17 @@ task automatic fuse_wait_release(input string label, output longint unsigned edg
                                clk_cycles - start));
 endtask
 
-// Request timing of a load that no reset interrupted. The first read is
-// issued at the first edge after the reset has ended with busy low in the
-// cycle before, and ready follows the stated load time.
+// Request timing of a load that no reset interrupted. The reset ends at the
+// second edge after rst_ni rises, so the loader acts first at the third, or
+// later when busy was high in the cycle before. Ready follows the stated load
+// time from that edge.
 function automatic void fuse_check_load_timing(input string label, input longint unsigned rise_edge,
                                                input longint unsigned busy_low_edge,
                                                input longint unsigned release_edge);
   longint unsigned issue_edge;
   longint unsigned ready_edge;
   longint unsigned period;
-  issue_edge = rise_edge + 2;
+  issue_edge = rise_edge + FuseFirstEdge;
   if (busy_low_edge > issue_edge) issue_edge = busy_low_edge;
   period = u_otp.read_cycles + kz_ref_fuse_pkg::KZ_REF_FUSE_IDLE_GAP;
   if (u_otp.log.size() == 0) return;
@@ -723,12 +725,18 @@ endtask
 task automatic fuse_blank_otp();
   /* verilator no_inline_task */
   kz_status_t status;
+  kz_view_t   view;
   fuse_read_status(status);
   fuse_check_status("first power-up", status);
   fuse_check_pins("first power-up");
   fuse_power_up("blank");
   fuse_check_otp_views("blank", 0, 2);
   fuse_check_otp_views("blank", 255, 1);
+  fuse_check_repair_views("blank", FuseAllMems);
+  fuse_view(KZ_VIEW_REPAIR, KZ_NUM_MEMS, view);
+  check(view.valid && view.sel.index == 8'(KZ_NUM_MEMS) && view.data == '0, $sformatf(
+        "KZ_REPAIR view of memory 16: valid %b index %0d data 0x%0h", view.valid, view.sel.index,
+        view.data));
   fuse_program("no solution", status);
   check(u_otp.log.size() == 0, "a refused burn accessed the OTP");
   fuse_functional_row("blank", 5, 3);
