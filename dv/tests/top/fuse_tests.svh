@@ -276,7 +276,8 @@ task automatic fuse_check_repair_views(input string label, input logic [KZ_NUM_M
   end
 endtask
 
-// KZ_FUSE_READ returns each OTP word of the given range
+// KZ_FUSE_READ returns each OTP word of the given range. A KZ_REPAIR
+// selection follows, so that no OTP read for the view is left pending.
 task automatic fuse_check_otp_views(input string label, input int unsigned first,
                                     input int unsigned count);
   /* verilator no_inline_task */
@@ -298,6 +299,7 @@ task automatic fuse_check_otp_views(input string label, input int unsigned first
           "%s: KZ_FUSE_READ blank slots %04b, expected %04b", label,
           view.data[FuseBlankLsb+:KZ_OTP_SLOTS], fuse_model.blank_mask()));
   end
+  fuse_view(KZ_VIEW_REPAIR, 0, view);
 endtask
 
 // Writes and reads back every word of each listed row in function
