@@ -1105,7 +1105,8 @@ endtask
 // Resets during the power-up load
 // -----------------------------------------------------------------------------
 // rst_ni in the middle of a slow load restarts it. A start sent during the
-// load is refused, and memories stay locked until the load ends.
+// load fails both the ready and the busy check, and memories stay locked
+// until the load ends.
 task automatic fuse_rst_mid_load();
   /* verilator no_inline_task */
   kz_repair_t values[KZ_NUM_MEMS];
@@ -1134,6 +1135,7 @@ task automatic fuse_rst_mid_load();
   fuse_reset_start();
   fuse_reset_end();
   fuse_model.errors[KZ_ERR_START_NOT_READY] = 1'b1;
+  fuse_model.errors[KZ_ERR_START_BUSY]      = 1'b1;
   fuse_command(KZ_CMD_RUN);
   fuse_peek_status(FusePeekBits, status);
   check(!status.busy && status.fuse.loading && !status.fuse.ready, $sformatf(
