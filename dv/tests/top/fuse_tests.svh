@@ -763,6 +763,20 @@ task automatic fuse_power_up_time();
   fuse_functional_faults("busy after reset");
 endtask
 
+// Waits until the array has taken the given number of programs or reads
+task automatic fuse_wait_otp(input string label, input bit burn, input int unsigned count);
+  /* verilator no_inline_task */
+  longint unsigned start;
+  start = clk_cycles;
+  while ((burn ? u_otp.programs : u_otp.reads) < count && clk_cycles - start < FuseReadyLimit) begin
+    @(posedge clk_i);
+  end
+  if ((burn ? u_otp.programs : u_otp.reads) < count) begin
+    end_test($sformatf("%s: the OTP took no %0d %s within %0d cycles", label, count,
+                       burn ? "programs" : "reads", FuseReadyLimit));
+  end
+endtask
+
 // -----------------------------------------------------------------------------
 // Tester flow
 // -----------------------------------------------------------------------------
@@ -1043,7 +1057,7 @@ task automatic fuse_cut_burn();
   fuse_model.burn(fuse_owned, u_otp.stuck_blank);
   u_otp.clear_log();
   fuse_pgm_update();
-  wait (u_otp.programs == FuseCutAfter);
+  fuse_wait_otp("cut burn", 1'b1, FuseCutAfter);
   wait_clk(10);
 
   // The programs taken so far, the last one still in flight
@@ -1085,7 +1099,7 @@ task automatic fuse_wrstn_mid_burn();
   fuse_model.burn(fuse_owned, u_otp.stuck_blank);
   u_otp.clear_log();
   fuse_pgm_update();
-  wait (u_otp.programs == FuseCutAfter);
+  fuse_wait_otp("wrstn_i burn", 1'b1, FuseCutAfter);
   u_wsp.pulse_wrstn(3);
   u_wsp.idle(FuseResetEdges);
   fuse_peek_status(FusePeekBits, status);
@@ -1129,7 +1143,7 @@ task automatic fuse_rst_mid_load();
   fork
     u_sys.sys_write(5, 'h0C5, '1);
   join_none
-  wait (u_otp.reads == FuseCutAfter * 8);
+  fuse_wait_otp("first load", 1'b0, FuseCutAfter * 8);
   check(lock === '1, $sformatf("lock_o 0x%04h during the load", lock));
 
   fuse_reset_start();
@@ -1161,7 +1175,7 @@ task automatic fuse_wrstn_mid_load();
   u_otp.set_timing(8, 8, 4);
   fuse_reset_start();
   fuse_reset_end();
-  wait (u_otp.reads == FuseCutAfter * 8);
+  fuse_wait_otp("load", 1'b0, FuseCutAfter * 8);
   u_wsp.pulse_wrstn(3);
   u_wsp.idle(FuseResetEdges);
   fuse_peek_status(FusePeekBits, status);
