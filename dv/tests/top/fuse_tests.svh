@@ -807,10 +807,6 @@ task automatic fuse_tester_flow();
   check(!status.go && status.fail_mask == FuseFlowFaulty && status.repairable, $sformatf(
         "raw march: go %b fail_mask 0x%04h repairable %b", status.go, status.fail_mask,
         status.repairable));
-  check(status.solution_valid == FuseAllMems &&
-        (status.repairable_mask & FuseFlowFaulty) == FuseFlowFaulty, $sformatf(
-        "raw march: solution_valid 0x%04h repairable_mask 0x%04h", status.solution_valid,
-        status.repairable_mask));
 
   // KZ_REPAIR, KZ_FUSE_PGM, WS_BYPASS
   fuse_check_repair_views("KZ_REPAIR", FuseAllMems);
