@@ -9,15 +9,15 @@ package kz_ref_fuse_pkg;
   // ---------------------------------------------------------------------------
   // OTP layout
   // ---------------------------------------------------------------------------
-  localparam int unsigned  KZ_REF_FUSE_WORDS      = KZ_OTP_SLOTS * KZ_OTP_SLOT_WORDS;
-  localparam int unsigned  KZ_REF_FUSE_COMMIT_AT  = KZ_OTP_SLOT_WORDS - 1;
-  localparam logic [31:0]  KZ_REF_FUSE_COMMIT     = 32'hA55A_C33C;
-  localparam logic [7:0]   KZ_REF_FUSE_FORMAT     = 8'h01;
-  localparam int unsigned  KZ_REF_FUSE_ENTRY_WORDS = 3;
-  localparam int unsigned  KZ_REF_FUSE_ROW_LSB    = 12;
-  localparam int unsigned  KZ_REF_FUSE_COL_LSB    = 68;
-  localparam int unsigned  KZ_REF_FUSE_COL_W      = 7;
-  localparam int unsigned  KZ_REF_FUSE_IDLE_GAP   = 3;    // cycles per word beyond busy
+  localparam int unsigned KZ_REF_FUSE_WORDS       = KZ_OTP_SLOTS * KZ_OTP_SLOT_WORDS;
+  localparam int unsigned KZ_REF_FUSE_COMMIT_AT   = KZ_OTP_SLOT_WORDS - 1;
+  localparam logic [31:0] KZ_REF_FUSE_COMMIT      = 32'hA55A_C33C;
+  localparam logic [7:0]  KZ_REF_FUSE_FORMAT      = 8'h01;
+  localparam int unsigned KZ_REF_FUSE_ENTRY_WORDS = 3;
+  localparam int unsigned KZ_REF_FUSE_ROW_LSB     = 12;
+  localparam int unsigned KZ_REF_FUSE_COL_LSB     = 68;
+  localparam int unsigned KZ_REF_FUSE_COL_W       = 7;
+  localparam int unsigned KZ_REF_FUSE_IDLE_GAP    = 3;    // cycles per word beyond busy
 
   typedef logic [KZ_OTP_DATA_W-1:0] kz_ref_otp_word_t;
 

@@ -5,25 +5,25 @@
 // -----------------------------------------------------------------------------
 // Settings
 // -----------------------------------------------------------------------------
-localparam int unsigned            FusePeekBits     = 265;      // status up to the fuse field
-localparam int unsigned            FuseBusyBits     = 16;
-localparam int unsigned            FusePollGap      = 20;       // WRCK cycles between polls
-localparam int unsigned            FusePollLimit    = 2000;
-localparam int unsigned            FuseDrainMax     = 64;
-localparam int unsigned            FuseSettle       = 16;       // WRCK cycles for a command to land
-localparam int unsigned            FuseResetEdges   = 2;        // WRCK edges ignored after WRSTN
-localparam int unsigned            FuseViewWait     = 12;       // WRCK cycles, update to capture
-localparam int unsigned            FuseViewTries    = 8;
-localparam int unsigned            FuseReleaseSlack = 4;        // clk_i cycles, ready to lock_o low
-localparam int unsigned            FuseReadyLimit   = 200_000;  // clk_i cycles to ready
-localparam int unsigned            FuseReportLimit  = 10;
-localparam int unsigned            FuseMarchCMinus  = 1;
-localparam int unsigned            FuseMats         = 2;
-localparam logic [KZ_NUM_MEMS-1:0] FuseAllMems      = '1;
+localparam int unsigned            FusePeekBits         = 265;      // status up to the fuse field
+localparam int unsigned            FuseBusyBits         = 16;
+localparam int unsigned            FusePollGap          = 20;       // WRCK cycles between polls
+localparam int unsigned            FusePollLimit        = 2000;
+localparam int unsigned            FuseDrainMax         = 64;
+localparam int unsigned            FuseSettle           = 16;       // WRCK cycles for a command
+localparam int unsigned            FuseResetEdges       = 2;        // WRCK edges ignored after WRSTN
+localparam int unsigned            FuseViewWait         = 12;       // WRCK cycles, update to capture
+localparam int unsigned            FuseViewTries        = 8;
+localparam int unsigned            FuseFirstEdge        = 3;        // first clk_i edge out of reset
+localparam int unsigned            FuseReleaseSlack     = 4;        // clk_i cycles, ready to lock_o
+localparam int unsigned            FuseReadyLimit       = 200_000;  // clk_i cycles
+localparam int unsigned            FuseReportLimit      = 10;
+localparam int unsigned            FuseMarchCMinus      = 1;
+localparam int unsigned            FuseMats             = 2;
+localparam int unsigned            FuseCutAfter         = 4;        // programs before a reset
+localparam int unsigned            FuseBlankLsb         = 48;       // KZ_FUSE_READ blank slot bits
 localparam int unsigned            FuseReadLatencies[3] = '{1, 3, 6};
-localparam int unsigned            FuseCutAfter     = 4;        // programs before a reset
-localparam int unsigned            FuseBlankLsb     = 48;       // KZ_FUSE_READ blank slot bits
-localparam int unsigned            FuseFirstEdge    = 3;        // first clk_i edge out of reset
+localparam logic [KZ_NUM_MEMS-1:0] FuseAllMems          = '1;
 
 kz_ref_pkg::kz_ref_model      fuse_march;
 kz_ref_pkg::kz_ref_model      fuse_clean;
