@@ -20,9 +20,7 @@ the firmware's path for power-on self-test. Every memory pin passes through
 the block, so the memories sit outside it and the block is transparent to the
 system logic whenever a memory is not under test.
 
-This document describes the behaviour visible at the ports. Features that are
-not part of this release are listed in section 13 together with the rules
-they will follow.
+This document describes the behaviour visible at the ports.
 
 Clocks and resets
 =================
@@ -62,8 +60,10 @@ Reset                      Effect
                            update stage keep their contents, but every
                            crossing is reset on both sides, so a record
                            prefetched into the WRCK domain before the reset
-                           is discarded and no command is repeated. The
-                           memories return to function when the reset ends.
+                           is discarded and no command is repeated.
+                           Analyzer solutions and repair segments clear.
+                           The memories return to function once the
+                           power-up repair load has ended (section 20).
 ``wrstn_i`` alone          The WIR returns to WS_BYPASS and every WSP
                            register clears, including the KZ_SETUP update
                            stage. A run in progress continues and its
@@ -413,7 +413,8 @@ Code  Command      Action
 1     run          Start a run with the current setup, or refuse it (section 12)
 2     abort        Stop issue, let issued operations finish, end the run
 3     release      Return every owned memory to function, after the run if busy
-4     soft repair  Refused in this release (KZ_ERR_REPAIR_REFUSED)
+4     soft repair  Copy the valid analyzer solutions into the repair
+                   registers, or refuse (section 18)
 5     clear        Clear every sticky error bit
 6     reserved     No action
 7     (bypass)     Sent by a WS_BYPASS update, acts as release. Shifted into
@@ -438,7 +439,8 @@ Bits       Field            Meaning
 0          busy             A run is in progress
 1          done             A run has ended since the last accepted start
 2          go               done, no failing read, not aborted, not stopped
-3          repairable       0 in this release
+3          repairable       Some solution is valid and every valid solution
+                            is repairable (section 17)
 4          records_waiting  The record FIFO is not empty
 5          frozen           Issue is held for diagnosis credit
 6          stopped          The stop-on-nth condition ended the run
@@ -448,8 +450,8 @@ Bits       Field            Meaning
 15:10      record_count     Records in the FIFO, 0 to 32
 31:16      fail_mask        Memories with at least one counted fail
 47:32      owned            Memories owned by a run
-63:48      repairable_mask  0 in this release
-79:64      solution_valid   0 in this release
+63:48      repairable_mask  Memories whose valid solution is repairable
+79:64      solution_valid   Memories with a valid analyzer solution
 95:80      errors           Sticky error bits (section 12)
 103:96     snapshot         Snapshot refresh counter
 136:104    stop_point       Context of the nth fail (kz_ctx_t, section 9)
@@ -459,7 +461,8 @@ Bits       Field            Meaning
 236:233    session          Session being run, or the last one of an ended run
 241:237    session_count    Sessions planned for the run, 1 to 16
 248:242    reserved         0
-264:249    fuse             Repair path summary (``kz_fuse_status_t``), 0 in this release
+264:249    fuse             Repair path summary (``kz_fuse_status_t``,
+                            section 18)
 648:265    fail_count       24-bit saturating fail counter per memory,
                             memory 0 in bits 288:265
 =========  ===============  ==================================================
@@ -676,13 +679,17 @@ Bit  Name                     Cause and action
 6    KZ_ERR_SERIAL_ABORT      WS_EXTEST or WS_INTEST_RING loaded while busy,
                               run aborted, memories stay owned
 7    KZ_ERR_SATURATED         A fail counter saturated
-12   KZ_ERR_REPAIR_REFUSED    Soft repair refused
+8    KZ_ERR_FUSE_REFUSED      KZ_FUSE_PGM refused (section 19)
+9    KZ_ERR_FUSE_VERIFY       Read-back mismatch during a burn
+10   KZ_ERR_OTP_CRC           Committed OTP slot with a bad header or CRC
+11   KZ_ERR_OTP_NONE          Committed OTP slots exist but none is good
+12   KZ_ERR_REPAIR_REFUSED    Soft repair refused (section 18)
 13   KZ_ERR_CMD_REFUSED       Start or release from the port that does not
                               own the memories, or a CTRL write with more
                               than one command bit, refused
 ===  =======================  ==============================================
 
-Bits 8 to 11 are reserved for the fuse path, and bits 14 and 15 read 0.
+Bits 14 and 15 read 0.
 
 Meeting requests
 ================
