@@ -171,8 +171,10 @@ mkdir -p "$BUILD/results" "$BUILD/unit" "$BUILD/tests" "$BUILD/tb"
 # by inlined processes or by event-triggered copies, whose scheduling is exact.
 # The C++ is compiled at -O1, because gcc 12 at -O2 miscompiled a test
 # coroutine (a KZ_SETUP read-back returned stale words) and ran no faster.
+# The register header is found through -CFLAGS, because the DPI-C harness
+# includes it by name.
 TB_FLAGS=(--binary --timing --assert -Wno-fatal -Wno-IMPURE --x-assign unique --x-initial unique
-  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1)
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -CFLAGS "-I$ROOT/sw")
 
 build_tb() {
   local filelist=$1

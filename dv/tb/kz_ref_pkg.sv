@@ -262,6 +262,30 @@ package kz_ref_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Session budget field
+  // ---------------------------------------------------------------------------
+  // The budget field is placed in KZ_SETUP bits 83:78, above pause_cycles. It
+  // is reached by position, so that the model also builds with a setup type
+  // that ends at pause_cycles, where the field then reads 0.
+  localparam int unsigned KZ_REF_BUDGET_LSB  = 78;
+  localparam int unsigned KZ_REF_BUDGET_W    = 6;
+  localparam int unsigned KZ_REF_SESSION_GAP = 5;    // cycles without issue
+
+  typedef logic [127:0] kz_ref_setup_bits_t;
+
+  function automatic int unsigned kz_ref_setup_budget(input kz_setup_t setup);
+    kz_ref_setup_bits_t bits = kz_ref_setup_bits_t'(setup);
+    return int'(bits[KZ_REF_BUDGET_LSB+:KZ_REF_BUDGET_W]);
+  endfunction
+
+  function automatic kz_setup_t kz_ref_with_budget(input kz_setup_t setup,
+                                                   input int unsigned budget);
+    kz_ref_setup_bits_t bits = kz_ref_setup_bits_t'(setup);
+    bits[KZ_REF_BUDGET_LSB+:KZ_REF_BUDGET_W] = KZ_REF_BUDGET_W'(budget);
+    return kz_setup_t'(bits[KZ_SETUP_W-1:0]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Built-in algorithms
   // ---------------------------------------------------------------------------
   function automatic logic [31:0] kz_ref_elem(
@@ -388,6 +412,13 @@ package kz_ref_pkg;
     int unsigned               unknown_reads;
     kz_setup_t                 last_setup;
 
+    // Sessions of the last run, with the issue cycles and depth of each.
+    // power_budget stands for POWER_BUDGET, and 0 lifts the cap.
+    int unsigned               power_budget;
+    logic [KZ_NUM_MEMS-1:0]    sessions[$];
+    longint unsigned           session_cycles[$];
+    int unsigned               session_depths[$];
+
     // State kept across runs until reset()
     logic [KZ_ERR_W-1:0]       errors;
     logic [KZ_SEQ_W-1:0]       seq;
@@ -401,10 +432,12 @@ package kz_ref_pkg;
     protected int unsigned     stop_target;
     protected bit              stop_now;
     protected int unsigned     tail_left;
+    protected int unsigned     session_index;
 
     function new(kz_cluster_cfg_t cluster_cfg);
       cfg        = cluster_cfg;
-      tail_limit = 256;
+      tail_limit   = 256;
+      power_budget = 0;
       foreach (memories[i]) memories[i] = new(cfg[i]);
       foreach (ucode[i]) ucode[i] = '0;
       reset();
@@ -445,9 +478,15 @@ package kz_ref_pkg;
       return -1;
     endfunction
 
-    // Cycle budget of a fail-free run, pauses included
+    // Cycle budget of a fail-free run, pauses and session gaps included
     function longint unsigned run_limit();
-      return issue_cycles + 40;
+      return issue_cycles + session_gaps() + 40;
+    endfunction
+
+    // Cycles without issue between the sessions of the last run
+    function longint unsigned session_gaps();
+      if (sessions.size() < 2) return 0;
+      return longint'(sessions.size() - 1) * KZ_REF_SESSION_GAP;
     endfunction
 
     protected function void clear_results();
@@ -469,6 +508,10 @@ package kz_ref_pkg;
       largest_depth = 0;
       unknown_reads = 0;
       last_setup    = '0;
+      session_index = 0;
+      sessions.delete();
+      session_cycles.delete();
+      session_depths.delete();
     endfunction
 
     // -------------------------------------------------------------------------
@@ -618,7 +661,7 @@ package kz_ref_pkg;
           record          = '0;
           record.seq      = seq;
           record.mem      = KZ_MEM_IDX_W'(mem);
-          record.session  = '0;
+          record.session  = KZ_SESSION_W'(session_index);
           record.bg       = bg;
           record.elem     = KZ_UCODE_ADDR_W'(elem);
           record.op_idx   = KZ_OP_IDX_W'(op_idx);
@@ -630,7 +673,7 @@ package kz_ref_pkg;
         end
         if (stop_target != 0 && fails_seen == stop_target) begin
           stop_now           = 1'b1;
-          stop_point.session = '0;
+          stop_point.session = KZ_SESSION_W'(session_index);
           stop_point.bg      = bg;
           stop_point.elem    = KZ_UCODE_ADDR_W'(elem);
           stop_point.op_idx  = KZ_OP_IDX_W'(op_idx);
@@ -654,17 +697,80 @@ package kz_ref_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
+    // Session planning
+    // -------------------------------------------------------------------------
+    // A budget field of 0 selects POWER_BUDGET, any other value is capped by it
+    function int unsigned session_cap(kz_setup_t run_setup);
+      int unsigned field = kz_ref_setup_budget(run_setup);
+      if (field == 0) return power_budget;
+      if (power_budget != 0 && power_budget < field) return power_budget;
+      return field;
+    endfunction
+
+    // Memories of the mask are taken in index order. A memory joins the
+    // current session while the summed weights stay within the budget,
+    // otherwise it opens the next one. A memory heavier than the budget runs
+    // alone. A budget of 0 puts every memory in one session.
+    function void plan_sessions(input logic [KZ_NUM_MEMS-1:0] mask, input int unsigned limit,
+                                ref logic [KZ_NUM_MEMS-1:0] planned[$]);
+      logic [KZ_NUM_MEMS-1:0] current;
+      int unsigned            weight;
+      planned.delete();
+      current = '0;
+      weight  = 0;
+      for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+        if (!mask[mem]) continue;
+        if (limit != 0 && current != '0 && weight + int'(cfg[mem].weight) > limit) begin
+          planned.push_back(current);
+          current = '0;
+          weight  = 0;
+        end
+        current[mem] = 1'b1;
+        weight += int'(cfg[mem].weight);
+      end
+      if (current != '0) planned.push_back(current);
+    endfunction
+
+    // -------------------------------------------------------------------------
     // Program execution
     // -------------------------------------------------------------------------
     function void run(kz_setup_t run_setup);
-      logic [31:0]       image[KZ_UCODE_DEPTH];
-      kz_bg_e            backgrounds[$];
-      int unsigned       bg_pos;
-      int unsigned       pc;
+      longint unsigned start_cycles;
 
       clear_results();
       setup      = run_setup;
       last_setup = run_setup;
+      plan_sessions(setup.mem_mask, session_cap(setup), sessions);
+
+      case (setup.stop_mode)
+        KZ_STOP_FIRST: stop_target = 1;
+        KZ_STOP_NTH:   stop_target = (setup.stop_count == 0) ? 1 : int'(setup.stop_count);
+        default:       stop_target = 0;
+      endcase
+      fails_seen = 0;
+      tail_left  = 0;
+
+      foreach (sessions[i]) begin
+        if (stopped || aborted) break;
+        session_index = i;
+        start_cycles  = issue_cycles;
+        run_session(sessions[i]);
+        session_cycles.push_back(issue_cycles - start_cycles);
+        session_depths.push_back(largest_depth);
+      end
+      largest_depth = 0;
+      foreach (session_depths[i]) begin
+        if (session_depths[i] > largest_depth) largest_depth = session_depths[i];
+      end
+
+      go = !aborted && !stopped && fail_mask == '0;
+    endfunction
+
+    protected function void run_session(logic [KZ_NUM_MEMS-1:0] session_mask);
+      logic [31:0]       image[KZ_UCODE_DEPTH];
+      kz_bg_e            backgrounds[$];
+      int unsigned       bg_pos;
+      int unsigned       pc;
 
       if (setup.alg == 0) image = ucode;
       else kz_ref_rom(int'(setup.alg), image);
@@ -674,8 +780,9 @@ package kz_ref_pkg;
       end
       if (backgrounds.size() == 0) backgrounds.push_back(KZ_BGI_SOLID);
 
+      largest_depth = 0;
       foreach (active[i]) begin
-        active[i] = setup.mem_mask[i];
+        active[i] = session_mask[i];
         if (setup.spare_region) begin
           if (cfg[i].spare_rows == 0) active[i] = 1'b0;
           visit_log2[i] = ceil_log2(int'(cfg[i].spare_rows)) + int'(cfg[i].mux_log2);
@@ -685,15 +792,8 @@ package kz_ref_pkg;
         if (active[i] && (1 << visit_log2[i]) > largest_depth) largest_depth = 1 << visit_log2[i];
       end
 
-      case (setup.stop_mode)
-        KZ_STOP_FIRST: stop_target = 1;
-        KZ_STOP_NTH:   stop_target = (setup.stop_count == 0) ? 1 : int'(setup.stop_count);
-        default:       stop_target = 0;
-      endcase
-      fails_seen = 0;
-      tail_left  = 0;
-      bg_pos     = 0;
-      pc         = 0;
+      bg_pos = 0;
+      pc     = 0;
 
       forever begin
         kz_insn_t insn;
@@ -740,7 +840,6 @@ package kz_ref_pkg;
         endcase
       end
 
-      go = !aborted && !stopped && fail_mask == '0;
     endfunction
   endclass
 

@@ -10,6 +10,8 @@ dv/tb/kz_ref_pkg.sv
 dv/tb/kz_sram_model.sv
 dv/tb/kz_sys_driver.sv
 dv/tb/kz_wsp_bfm.sv
+dv/tb/kz_apb_bfm.sv
 dv/tb/kz_op_monitor.sv
 dv/tb/kz_func_monitor.sv
 dv/tb/tb_top.sv
+dv/tb/kz_apb_dpi.c

@@ -83,7 +83,7 @@ module tb_top;
   // Errors of the BFM, driver and memories are folded into errors
   function automatic void fold_errors();
     int unsigned total;
-    total = u_wsp.errors + sys_errors;
+    total = u_wsp.errors + u_apb.errors + sys_errors;
     foreach (mem_errors[i]) total += mem_errors[i];
     if (total != folded_errors) begin
       errors += total - folded_errors;
@@ -242,39 +242,18 @@ module tb_top;
     .error_count_o(sys_errors)
   );
 
-  // APB3 master, single transfers
-  task automatic apb_write(input logic [KZ_APB_ADDR_W-1:0] addr, input logic [31:0] data,
-                           output logic slverr);
-    @(negedge clk_i);
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = addr;
-    pwdata = data;
-    @(negedge clk_i);
-    penable = 1'b1;
-    do @(posedge clk_i); while (pready !== 1'b1);
-    slverr = pslverr;
-    @(negedge clk_i);
-    psel    = 1'b0;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-  endtask
-
-  task automatic apb_read(input logic [KZ_APB_ADDR_W-1:0] addr, output logic [31:0] data,
-                          output logic slverr);
-    @(negedge clk_i);
-    psel   = 1'b1;
-    pwrite = 1'b0;
-    paddr  = addr;
-    @(negedge clk_i);
-    penable = 1'b1;
-    do @(posedge clk_i); while (pready !== 1'b1);
-    data   = prdata;
-    slverr = pslverr;
-    @(negedge clk_i);
-    psel    = 1'b0;
-    penable = 1'b0;
-  endtask
+  kz_apb_bfm u_apb (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .psel_o   (psel),
+    .penable_o(penable),
+    .pwrite_o (pwrite),
+    .paddr_o  (paddr),
+    .pwdata_o (pwdata),
+    .prdata_i (prdata),
+    .pready_i (pready),
+    .pslverr_i(pslverr)
+  );
 
   // OTP array is not part of this release
   assign otp_rdata = '0;
@@ -286,10 +265,7 @@ module tb_top;
   // Ports of the parts not built in this release hold fixed values
   always @(posedge clk_i) begin
     if (monitors_on) begin
-      if (prdata !== '0 || pready !== 1'b1 || pslverr !== 1'b1 || irq !== 1'b0) begin
-        error($sformatf("APB outputs prdata=0x%0h pready=%b pslverr=%b irq=%b", prdata, pready,
-                        pslverr, irq));
-      end
+      if ($isunknown(irq)) error("irq_o unknown");
       if (otp_rd !== 1'b0 || otp_pgm !== 1'b0 || otp_addr !== '0 || otp_wdata !== '0) begin
         error("OTP outputs not held at 0");
       end
@@ -363,6 +339,7 @@ module tb_top;
   `include "march_tests.svh"
   `include "diag_tests.svh"
   `include "cmd_tests.svh"
+  `include "apb_tests.svh"
 
   // One out-of-line function per group, so that no group is compiled into
   // the dispatch process
@@ -384,6 +361,11 @@ module tb_top;
   task automatic dispatch_cmd(input string name, output bit known);
     /* verilator no_inline_task */
     run_cmd_test(name, known);
+  endtask
+
+  task automatic dispatch_apb(input string name, output bit known);
+    /* verilator no_inline_task */
+    run_apb_test(name, known);
   endtask
 
   task automatic end_test(input string reason = "");
@@ -420,11 +402,6 @@ module tb_top;
     folded_errors    = 0;
     expect_no_access = '0;
     monitors_on      = 1'b0;
-    psel             = 1'b0;
-    penable          = 1'b0;
-    pwrite           = 1'b0;
-    paddr            = '0;
-    pwdata           = '0;
     drive_rst_n(1'b1);
     fork
       watchdog();
@@ -450,6 +427,7 @@ module tb_top;
     if (!known) dispatch_march(test_name, known);
     if (!known) dispatch_diag(test_name, known);
     if (!known) dispatch_cmd(test_name, known);
+    if (!known) dispatch_apb(test_name, known);
     if (!known) end_test($sformatf("unknown test %s", test_name));
     end_test();
   end
