@@ -942,22 +942,98 @@ package kz_ref_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Wrapper boundary register
+  // ---------------------------------------------------------------------------
+  // The segment of a memory with D address bits and test width T holds, from
+  // the WSO end: ce, we, addr, wdata, wmask, spare_row, raw (input cells) and
+  // the T read-data bits (output cells). Segments follow each other from
+  // memory 0 at the WSO end.
+  function automatic int unsigned kz_ref_wbr_segment(input kz_mem_cfg_t cfg);
+    return 4 + int'(cfg.depth_log2) + 3 * kz_ref_test_width(cfg, 1'b1);
+  endfunction
+
+  function automatic int unsigned kz_ref_wbr_offset(input kz_cluster_cfg_t cfg,
+                                                    input int unsigned mem);
+    int unsigned offset = 0;
+    for (int unsigned i = 0; i < mem; i++) offset += kz_ref_wbr_segment(cfg[i]);
+    return offset;
+  endfunction
+
+  function automatic int unsigned kz_ref_wbr_length(input kz_cluster_cfg_t cfg);
+    return kz_ref_wbr_offset(cfg, KZ_NUM_MEMS);
+  endfunction
+
+  // Bits above D and T are dropped on the way in and read 0 on the way out
+  function automatic void kz_ref_wbr_put(ref kz_scan_t bits, input int unsigned offset,
+                                         input kz_mem_cfg_t cfg, input kz_mem_req_t req,
+                                         input kz_ref_word_t rdata);
+    int unsigned depth_bits = int'(cfg.depth_log2);
+    int unsigned width      = kz_ref_test_width(cfg, 1'b1);
+    int unsigned position   = offset;
+    bits[position++] = req.ce;
+    bits[position++] = req.we;
+    for (int unsigned i = 0; i < depth_bits; i++) bits[position++] = req.addr[i];
+    for (int unsigned i = 0; i < width; i++) bits[position++] = req.wdata[i];
+    for (int unsigned i = 0; i < width; i++) bits[position++] = req.wmask[i];
+    bits[position++] = req.spare_row;
+    bits[position++] = req.raw;
+    for (int unsigned i = 0; i < width; i++) bits[position++] = rdata[i];
+  endfunction
+
+  function automatic void kz_ref_wbr_get(input kz_scan_t bits, input int unsigned offset,
+                                         input kz_mem_cfg_t cfg, output kz_mem_req_t req,
+                                         output kz_ref_word_t rdata);
+    int unsigned depth_bits = int'(cfg.depth_log2);
+    int unsigned width      = kz_ref_test_width(cfg, 1'b1);
+    int unsigned position   = offset;
+    req   = '0;
+    rdata = '0;
+    req.ce = bits[position++];
+    req.we = bits[position++];
+    for (int unsigned i = 0; i < depth_bits; i++) req.addr[i] = bits[position++];
+    for (int unsigned i = 0; i < width; i++) req.wdata[i] = bits[position++];
+    for (int unsigned i = 0; i < width; i++) req.wmask[i] = bits[position++];
+    req.spare_row = bits[position++];
+    req.raw       = bits[position++];
+    for (int unsigned i = 0; i < width; i++) rdata[i] = bits[position++];
+  endfunction
+
+  // What the input cells of a memory take from a system request in WS_EXTEST
+  function automatic kz_mem_req_t kz_ref_wbr_capture(input kz_mem_cfg_t cfg,
+                                                     input kz_sys_req_t sys);
+    kz_mem_req_t  req;
+    kz_ref_word_t data_bits;
+    data_bits  = kz_ref_low_bits(kz_ref_test_width(cfg, 1'b0));
+    req        = '0;
+    req.ce     = sys.ce;
+    req.we     = sys.we;
+    req.addr   = sys.addr & KZ_ADDR_W'((1 << cfg.depth_log2) - 1);
+    req.wdata  = kz_ref_word_t'(sys.wdata) & data_bits;
+    req.wmask  = kz_ref_word_t'(sys.wmask) & data_bits;
+    return req;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Transparency monitor settings, written by the tests
   // ---------------------------------------------------------------------------
   // run_mask lists the memories allowed to see CE while locked. Tests that do
   // not manage it leave every memory allowed. owned is checked against lock_o
   // only while owned_known is set.
+  // external_test is set while WS_EXTEST may drive sys_rdata_o of a locked
+  // memory from its output cells.
   class kz_ref_func_state;
     bit                     present;
     logic [KZ_NUM_MEMS-1:0] run_mask;
     bit                     owned_known;
     logic [KZ_NUM_MEMS-1:0] owned;
+    bit                     external_test;
 
     function new();
-      present     = 1'b0;
-      run_mask    = '1;
-      owned_known = 1'b0;
-      owned       = '0;
+      present       = 1'b0;
+      run_mask      = '1;
+      owned_known   = 1'b0;
+      owned         = '0;
+      external_test = 1'b0;
     endfunction
   endclass
 

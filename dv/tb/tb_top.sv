@@ -99,17 +99,24 @@ module tb_top;
     forever #(ClkPeriod / 2) clk_i = ~clk_i;
   end
 
-  // WRCK starts at a seed-dependent phase, because it is asynchronous
+  // WRCK starts at a seed-dependent phase, because it is asynchronous.
+  // wrck_hold stops it low, as a tester that parks the clock.
+  bit wrck_hold;
+
   initial begin
     longint unsigned start_seed;
     realtime         phase;
     if (!$value$plusargs("SEED=%d", start_seed)) start_seed = 1;
-    phase  = real'(kz_mix64(start_seed) % 64'd5000) / 100.0;
-    wrck_i = 1'b0;
+    phase     = real'(kz_mix64(start_seed) % 64'd5000) / 100.0;
+    wrck_i    = 1'b0;
+    wrck_hold = 1'b0;
     /* verilator lint_off ZERODLY */
     #(phase);
     /* verilator lint_on ZERODLY */
-    forever #(WrckPeriod / 2) wrck_i = ~wrck_i;
+    forever begin
+      #(WrckPeriod / 2);
+      if (!wrck_hold || wrck_i) wrck_i = ~wrck_i;
+    end
   end
 
   always @(posedge clk_i) begin
@@ -340,6 +347,7 @@ module tb_top;
   `include "diag_tests.svh"
   `include "cmd_tests.svh"
   `include "apb_tests.svh"
+  `include "extest_tests.svh"
 
   // One out-of-line function per group, so that no group is compiled into
   // the dispatch process
@@ -366,6 +374,11 @@ module tb_top;
   task automatic dispatch_apb(input string name, output bit known);
     /* verilator no_inline_task */
     run_apb_test(name, known);
+  endtask
+
+  task automatic dispatch_extest(input string name, output bit known);
+    /* verilator no_inline_task */
+    run_extest_test(name, known);
   endtask
 
   task automatic end_test(input string reason = "");
@@ -428,6 +441,7 @@ module tb_top;
     if (!known) dispatch_diag(test_name, known);
     if (!known) dispatch_cmd(test_name, known);
     if (!known) dispatch_apb(test_name, known);
+    if (!known) dispatch_extest(test_name, known);
     if (!known) end_test($sformatf("unknown test %s", test_name));
     end_test();
   end

@@ -155,6 +155,11 @@ function automatic logic [KZ_ERR_W-1:0] apb_err(input string name);
   return KZ_ERR_W'(apb_mask({"ERR_", name}));
 endfunction
 
+// Memories out of reset and one session planned
+function automatic apb_word_t apb_reset_status();
+  return apb_mask("STATUS_READY") | apb_put("STATUS_SESSION_COUNT", 1);
+endfunction
+
 function automatic apb_word_t apb_ctrl(input logic [KZ_NUM_MEMS-1:0] mask, input int unsigned alg,
                                        input string command = "");
   apb_word_t word;
@@ -574,8 +579,8 @@ task automatic apb_regs_header();
     check(word == '0, $sformatf("%s reads 0x%08h after reset", reset_zero[i], word));
   end
   apb_read_status("STATUS", word);
-  expected = apb_mask("STATUS_READY");
-  check((word & ~expected) == '0, $sformatf("STATUS 0x%08h after reset", word));
+  check(word == apb_reset_status(), $sformatf("STATUS 0x%08h after reset, expected 0x%08h", word,
+                                              apb_reset_status()));
   check(irq === 1'b0, "irq_o high after reset");
 
   // Read-write registers keep their fields and drop reserved bits
@@ -1145,7 +1150,8 @@ endfunction
 task automatic apb_reset_core(output longint unsigned asserted, output longint unsigned released);
   /* verilator no_inline_task */
   @(negedge clk_i);
-  asserted = clk_cycles;
+  asserted               = clk_cycles;
+  kz_func_state.run_mask = '0;
   reset_core(ApbResetCycles);
   released = clk_cycles;
 endtask
@@ -1169,7 +1175,6 @@ task automatic apb_rst_mid_run();
   join_none
   wait_clk(3000);
 
-  kz_func_state.run_mask = '0;
   apb_reset_core(asserted, released);
   wait_clk(12);
   apb_traffic_on = 1'b0;
@@ -1187,7 +1192,7 @@ task automatic apb_rst_mid_run();
   check(word == irq_enable, $sformatf("reset: IRQ_ENABLE 0x%08h, expected 0x%08h", word,
                                       irq_enable));
   apb_readout("reset");
-  check(apb_status == apb_mask("STATUS_READY"), $sformatf("reset: STATUS 0x%08h", apb_status));
+  check(apb_status == apb_reset_status(), $sformatf("reset: STATUS 0x%08h", apb_status));
   check(apb_seen_errors == '0 && apb_seen_owned == '0 && apb_seen_fail_mask == '0 &&
         apb_seen_run_cycles == 0, "reset: run state survived rst_ni");
   check(lock === '0, $sformatf("reset: lock_o 0x%04h", lock));
