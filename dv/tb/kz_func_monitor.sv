@@ -118,7 +118,7 @@ module kz_func_monitor
             report($sformatf("mem %0d owned but lock_o low", mem));
           end
         end else if (lock_i[mem] === 1'b1) begin
-          if (sys_rdata_i[mem] !== '0 && !kz_func_state.external_test) begin
+          if (sys_rdata_i[mem] !== '0 && !kz_ref_external_test) begin
             report($sformatf("mem %0d locked with sys_rdata 0x%0h", mem, sys_rdata_i[mem]));
           end
           if (mem_req_i[mem].ce !== 1'b0 && !kz_func_state.run_mask[mem]) begin

@@ -998,6 +998,10 @@ package kz_ref_pkg;
     for (int unsigned i = 0; i < width; i++) rdata[i] = bits[position++];
   endfunction
 
+  // Set by the tests while WS_EXTEST may drive sys_rdata_o of a locked memory
+  // from its output cells
+  bit kz_ref_external_test = 1'b0;
+
   // What the input cells of a memory take from a system request in WS_EXTEST
   function automatic kz_mem_req_t kz_ref_wbr_capture(input kz_mem_cfg_t cfg,
                                                      input kz_sys_req_t sys);
@@ -1019,21 +1023,17 @@ package kz_ref_pkg;
   // run_mask lists the memories allowed to see CE while locked. Tests that do
   // not manage it leave every memory allowed. owned is checked against lock_o
   // only while owned_known is set.
-  // external_test is set while WS_EXTEST may drive sys_rdata_o of a locked
-  // memory from its output cells.
   class kz_ref_func_state;
     bit                     present;
     logic [KZ_NUM_MEMS-1:0] run_mask;
     bit                     owned_known;
     logic [KZ_NUM_MEMS-1:0] owned;
-    bit                     external_test;
 
     function new();
-      present       = 1'b0;
-      run_mask      = '1;
-      owned_known   = 1'b0;
-      owned         = '0;
-      external_test = 1'b0;
+      present     = 1'b0;
+      run_mask    = '1;
+      owned_known = 1'b0;
+      owned       = '0;
     endfunction
   endclass
 

@@ -5,5 +5,6 @@
 -f rtl/kz_top.f
 +incdir+dv/tb
 dv/tb/kz_tb_pkg.sv
+dv/tb/kz_ref_pkg.sv
 dv/tb/kz_wsp_bfm.sv
 dv/tb/tb_chain.sv

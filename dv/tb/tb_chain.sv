@@ -10,12 +10,14 @@ module tb_chain;
   // ---------------------------------------------------------------------------
   // Harness settings
   // ---------------------------------------------------------------------------
-  localparam int unsigned     NumInstances   = 2;
-  localparam realtime         ClkPeriod      = 12.5;
-  localparam realtime         WrckPeriod     = 50.17;
-  localparam longint unsigned DefaultTimeout = 2_000_000;
-  localparam int unsigned     ResetCycles    = 8;
-  localparam int unsigned     Marker         = 64;
+  localparam int unsigned     NumInstances     = 2;
+  localparam realtime         ClkPeriod        = 12.5;
+  localparam realtime         WrckPeriod       = 50.17;
+  localparam longint unsigned DefaultTimeout   = 2_000_000;
+  localparam int unsigned     ResetCycles      = 8;
+  localparam int unsigned     Marker           = 64;
+  localparam int unsigned     ExtestSwitch     = 10;   // WRCK cycles until the cells run on WRCK
+  localparam int unsigned     ExtestAccessWait = 5;    // WRCK cycles from a ring update on
 
   // ---------------------------------------------------------------------------
   // Signals
@@ -223,6 +225,172 @@ module tb_chain;
     probe(1'b0, "WBY + WBY", 2, '0);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // External test along the chain
+  // ---------------------------------------------------------------------------
+  int unsigned ce_cycles[NumInstances][KZ_NUM_MEMS];
+
+  always @(posedge clk_i) begin
+    for (int i = 0; i < NumInstances; i++) begin
+      for (int mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+        if (mem_req[i][mem].ce === 1'b1) ce_cycles[i][mem]++;
+      end
+    end
+  end
+
+  function automatic int unsigned ce_total(input int unsigned dut_index);
+    int unsigned total = 0;
+    foreach (ce_cycles[dut_index][mem]) total += ce_cycles[dut_index][mem];
+    return total;
+  endfunction
+
+  // Input cells on the pins with CE and WE low, output cells on sys_rdata_o
+  function automatic void check_extest_pins(input string label, input int unsigned dut_index,
+                                            input kz_scan_t cells);
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      kz_mem_req_t                inputs;
+      kz_ref_pkg::kz_ref_word_t   outputs;
+      logic       [KZ_DATA_W-1:0] rdata;
+      kz_ref_pkg::kz_ref_wbr_get(cells, kz_ref_pkg::kz_ref_wbr_offset(KZ_DEFAULT_CFG, mem),
+                                 KZ_DEFAULT_CFG[mem], inputs, outputs);
+      inputs.ce = 1'b0;
+      inputs.we = 1'b0;
+      rdata     = KZ_DATA_W'(outputs & kz_ref_pkg::kz_ref_low_bits(KZ_DEFAULT_CFG[mem].width));
+      check(mem_req[dut_index][mem] === inputs, $sformatf(
+            "%s: instance %0d mem %0d pins addr=0x%0h wdata=0x%0h, cells addr=0x%0h wdata=0x%0h",
+            label, dut_index, mem, mem_req[dut_index][mem].addr, mem_req[dut_index][mem].wdata,
+            inputs.addr, inputs.wdata));
+      check(sys_rdata[dut_index][mem] === rdata, $sformatf(
+            "%s: instance %0d mem %0d sys_rdata_o 0x%0h, output cells 0x%0h", label, dut_index,
+            mem, sys_rdata[dut_index][mem], rdata));
+    end
+    check(lock[dut_index] === '1, $sformatf("%s: instance %0d lock_o 0x%04h", label, dut_index,
+                                           lock[dut_index]));
+  endfunction
+
+  // Cells of a request per memory, each with CE set where mask has its bit
+  function automatic kz_scan_t ring_cells(input logic [KZ_NUM_MEMS-1:0] mask, input bit write);
+    kz_scan_t bits;
+    bits = '0;
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      kz_mem_req_t request;
+      request       = '0;
+      request.ce    = mask[mem];
+      request.we    = write;
+      request.addr  = KZ_ADDR_W'($urandom_range((1 << KZ_DEFAULT_CFG[mem].depth_log2) - 1));
+      request.wdata = kz_ref_pkg::kz_ref_word_t'({$urandom(), $urandom(), $urandom()}) &
+          kz_ref_pkg::kz_ref_low_bits(KZ_DEFAULT_CFG[mem].width);
+      request.wmask = kz_ref_pkg::kz_ref_low_bits(KZ_DEFAULT_CFG[mem].width);
+      kz_ref_pkg::kz_ref_wbr_put(bits, kz_ref_pkg::kz_ref_wbr_offset(KZ_DEFAULT_CFG, mem),
+                                 KZ_DEFAULT_CFG[mem], request, '0);
+    end
+    return bits;
+  endfunction
+
+  // One instance in WS_EXTEST beside one in WS_BYPASS
+  task automatic chain_extest(input int unsigned tested, input int unsigned length);
+    /* verilator no_inline_task */
+    string    label;
+    kz_wir_e  codes[NumInstances];
+    kz_scan_t cells;
+    kz_scan_t data_in;
+    kz_scan_t data_out;
+    int       low;
+
+    label         = $sformatf("WS_EXTEST in instance %0d", tested);
+    codes         = '{KZ_WIR_BYPASS, KZ_WIR_BYPASS};
+    codes[tested] = KZ_WIR_EXTEST;
+    u_wsp.wir(codes);
+    u_wsp.idle(ExtestSwitch);
+    check(lock[1-tested] === '0, $sformatf("%s: the bypassed instance is locked", label));
+
+    // Length and capture, with every system request at 0
+    probe(1'b0, label, length + 1, '0);
+
+    // Shift a pattern into the tested dut_index, WBY takes one bit
+    low     = (tested == 1) ? 0 : 1;
+    cells   = random_bits() & ones(length);
+    data_in = (tested == 1) ? (cells | (kz_scan_t'($urandom_range(1)) << length)) :
+        ((cells << 1) | kz_scan_t'($urandom_range(1)));
+    u_wsp.scan(1'b0, length + 1, data_in, data_out, 1'b0, 1'b1);
+    repeat (2) @(posedge clk_i);
+    check_extest_pins(label, tested, cells);
+    check(ce_total(0) == 0 && ce_total(1) == 0, $sformatf("%s: a memory saw CE", label));
+
+    // The next capture keeps the output cells and clears the input cells
+    u_wsp.scan(1'b0, length + 1, '0, data_out, 1'b1, 1'b0);
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      kz_mem_req_t              inputs;
+      kz_ref_pkg::kz_ref_word_t outputs;
+      kz_mem_req_t              seen_inputs;
+      kz_ref_pkg::kz_ref_word_t seen_outputs;
+      int unsigned              offset;
+      offset = kz_ref_pkg::kz_ref_wbr_offset(KZ_DEFAULT_CFG, mem);
+      kz_ref_pkg::kz_ref_wbr_get(cells, offset, KZ_DEFAULT_CFG[mem], inputs, outputs);
+      kz_ref_pkg::kz_ref_wbr_get(data_out >> low, offset, KZ_DEFAULT_CFG[mem], seen_inputs,
+                                 seen_outputs);
+      check(seen_inputs === '0 && seen_outputs === outputs, $sformatf(
+            "%s: mem %0d captured inputs 0x%0h outputs 0x%0h, expected 0 and 0x%0h", label, mem,
+            seen_inputs, seen_outputs, outputs));
+    end
+  endtask
+
+  // One instance in WS_INTEST_RING beside one in WS_BYPASS
+  task automatic chain_ring(input int unsigned tested, input int unsigned length);
+    /* verilator no_inline_task */
+    string                  label;
+    kz_wir_e                codes[NumInstances];
+    kz_scan_t               data_in;
+    kz_scan_t               data_out;
+    logic [KZ_NUM_MEMS-1:0] mask;
+    int unsigned            earlier[NumInstances][KZ_NUM_MEMS];
+
+    label         = $sformatf("WS_INTEST_RING in instance %0d", tested);
+    codes         = '{KZ_WIR_BYPASS, KZ_WIR_BYPASS};
+    codes[tested] = KZ_WIR_INTEST_RING;
+    u_wsp.wir(codes);
+    u_wsp.idle(ExtestSwitch);
+    probe(1'b0, label, length + 1, '0);
+
+    for (int round = 0; round < 4; round++) begin
+      mask    = KZ_NUM_MEMS'($urandom());
+      data_in = ring_cells(mask, round[0]);
+      if (tested == 0) data_in = data_in << 1;
+      earlier  = ce_cycles;
+
+      // Shifting makes no access, the update exactly one per set CE cell
+      u_wsp.scan(1'b0, length + 1, data_in, data_out, 1'b0, 1'b0);
+      repeat (8) @(posedge clk_i);
+      check(ce_cycles == earlier, $sformatf("%s: access while shifting", label));
+      u_wsp.scan(1'b0, 0, '0, data_out, 1'b0, 1'b1);
+      u_wsp.idle(ExtestAccessWait);
+      for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+        check(ce_cycles[tested][mem] - earlier[tested][mem] == int'(mask[mem]), $sformatf(
+              "%s round %0d: mem %0d CE for %0d cycles, expected %0d", label, round, mem,
+              ce_cycles[tested][mem] - earlier[tested][mem], mask[mem]));
+        check(ce_cycles[1-tested][mem] == earlier[1-tested][mem], $sformatf(
+              "%s: bypassed instance mem %0d saw CE", label, mem));
+      end
+    end
+  endtask
+
+  task automatic extest_chain();
+    /* verilator no_inline_task */
+    int unsigned length;
+    length = kz_ref_pkg::kz_ref_wbr_length(KZ_DEFAULT_CFG);
+
+    chain_extest(1, length);
+    chain_ring(1, length);
+    chain_extest(0, length);
+    chain_ring(0, length);
+
+    // Both back to function
+    u_wsp.wir('{KZ_WIR_BYPASS, KZ_WIR_BYPASS});
+    u_wsp.idle(ExtestSwitch);
+    probe(1'b0, "WBY + WBY", 2, '0);
+    check(lock === '0, $sformatf("after external test: lock_o 0x%0h", lock));
+  endtask
+
   task automatic end_test(input string reason = "");
     errors += u_wsp.errors;
     if (reason != "") $display("TEST FAILED: %s", reason);
@@ -236,7 +404,7 @@ module tb_chain;
     longint unsigned limit;
     if (!$value$plusargs("TIMEOUT_CYCLES=%d", limit)) limit = DefaultTimeout;
 
-    // Sleep to two cycles before the limit, because a wait on the count
+    // Sleep to two cycles earlier the limit, because a wait on the count
     // alone would wake on every clock edge
     if (limit > 2) #(real'(limit - 2) * ClkPeriod);
     wait (clk_cycles >= limit);
@@ -267,6 +435,7 @@ module tb_chain;
 
     case (test_name)
       "wsp_chain_bypass": wsp_chain_bypass();
+      "extest_chain":     extest_chain();
       default:            end_test($sformatf("unknown test %s", test_name));
     endcase
     end_test();

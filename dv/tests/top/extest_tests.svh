@@ -21,7 +21,7 @@ task automatic extest_enter(input kz_wir_e code, input int unsigned wait_cycles 
   /* verilator no_inline_task */
   kz_func_state.owned_known   = 1'b0;
   kz_func_state.run_mask      = '1;
-  kz_func_state.external_test = 1'b1;
+  kz_ref_external_test = 1'b1;
   u_wsp.wir1(code);
   u_wsp.idle(wait_cycles);
 endtask
@@ -30,7 +30,7 @@ task automatic extest_leave(input kz_wir_e code = KZ_WIR_SETUP);
   /* verilator no_inline_task */
   u_wsp.wir1(code);
   u_wsp.idle(ExtestLeave);
-  kz_func_state.external_test = 1'b0;
+  kz_ref_external_test = 1'b0;
 endtask
 
 // Capture and shift the whole chain, update only when asked
@@ -369,7 +369,7 @@ task automatic extest_wrstn_stopped();
   apb_read_status("wrstn", word);
   check(!apb_flag("STATUS_WBR_ON_WRCK", word), $sformatf(
         "wrstn: cells still on WRCK %0d cycles after WRSTN, STATUS 0x%08h", ExtestMuxCycles, word));
-  kz_func_state.external_test = 1'b0;
+  kz_ref_external_test = 1'b0;
   kz_func_state.owned_known   = 1'b1;
   wait_clk(2);
   check(lock === '0, $sformatf("wrstn: lock_o 0x%04h with the WIR reset", lock));
@@ -391,7 +391,7 @@ task automatic extest_wrstn_stopped();
   u_wsp.wir1(KZ_WIR_SETUP);
   wrck_hold = 1'b1;
   wait_clk(40);
-  kz_func_state.external_test = 1'b0;
+  kz_ref_external_test = 1'b0;
   kz_func_state.owned_known   = 1'b1;
   apb_read_status("parked early", word);
   check(apb_flag("STATUS_WBR_ON_WRCK", word), $sformatf(
