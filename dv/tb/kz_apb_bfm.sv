@@ -6,7 +6,6 @@ module kz_apb_bfm
   import kz_pkg::*;
 (
   input  logic                     clk_i,
-  input  logic                     rst_ni,
   output logic                     psel_o,
   output logic                     penable_o,
   output logic                     pwrite_o,
@@ -42,7 +41,6 @@ module kz_apb_bfm
 
   int unsigned     errors;
   longint unsigned cycle;
-  longint unsigned transfers;
   longint unsigned last_access_cycle;
   bit              checks_on;
 
@@ -88,7 +86,6 @@ module kz_apb_bfm
     idle_max          = 3;
     errors            = 0;
     cycle             = 0;
-    transfers         = 0;
     last_access_cycle = 0;
     checks_on         = 1'b0;
     bus               = '0;
@@ -218,7 +215,6 @@ module kz_apb_bfm
         @(access_done);
         reply_data   = sampled_rdata;
         reply_slverr = sampled_slverr;
-        transfers++;
         fall();
         drive_idle();
       end

@@ -251,7 +251,6 @@ module tb_top;
 
   kz_apb_bfm u_apb (
     .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
     .psel_o   (psel),
     .penable_o(penable),
     .pwrite_o (pwrite),

@@ -601,7 +601,8 @@ task automatic apb_regs_header();
   check(word == apb_mask("PAUSE_CYCLES"), $sformatf("PAUSE reads 0x%08h", word));
   apb_write("STOP_COUNT", apb_reg("STOP_COUNT"), 32'hA5_5A5A5);
   apb_read("STOP_COUNT", apb_reg("STOP_COUNT"), word);
-  check(word == (32'hA5_5A5A5 & apb_mask("STOP_COUNT")), $sformatf("STOP_COUNT reads 0x%08h", word));
+  check(word == (32'hA5_5A5A5 & apb_mask("STOP_COUNT")), $sformatf("STOP_COUNT reads 0x%08h",
+                                                                   word));
   apb_write("IRQ_ENABLE", apb_reg("IRQ_ENABLE"), '1);
   apb_read("IRQ_ENABLE", apb_reg("IRQ_ENABLE"), word);
   check(word == (apb_mask("IRQ_DONE") | apb_mask("IRQ_ERROR")), $sformatf(
@@ -897,7 +898,8 @@ task automatic session_budget();
   do begin
     apb_read_status("budget 8", word);
     check(apb_get("STATUS_SESSION", word) >= sessions, $sformatf(
-          "budget 8: session went back from %0d to %0d", sessions, apb_get("STATUS_SESSION", word)));
+          "budget 8: session went back from %0d to %0d", sessions,
+          apb_get("STATUS_SESSION", word)));
     sessions = apb_get("STATUS_SESSION", word);
     apb_idle(200);
   end while (apb_flag("STATUS_BUSY", word));
@@ -1042,7 +1044,7 @@ task automatic apb_wsp_same_cycle();
       wsp_wins++;
       check(slverr === 1'b1, $sformatf("race %0d: refused APB start without PSLVERR", offset));
       check(predicted >= apb_lock_rise[0], $sformatf(
-            "race %0d: the APB start reached the scheduler %0d cycles previous the WSP start and lost",
+            "race %0d: the APB start came %0d cycles ahead of the WSP start and lost",
             offset, apb_lock_rise[0] - predicted));
       if (predicted == apb_lock_rise[0]) begin
         same_cycle++;
@@ -1244,9 +1246,9 @@ task automatic apb_first_access();
   march_model.reset();
   march_model.run(setup);
   kz_op_check.arm(march_model);
+  apb_reset_core(asserted, released);
   kz_func_state.owned_known = 1'b0;
   kz_func_state.run_mask    = setup.mem_mask;
-  apb_reset_core(asserted, released);
   apb_transfer(1'b1, apb_reg("CTRL"), apb_ctrl(setup.mem_mask, setup.alg, "START"), data, slverr);
   check(u_apb.last_access_cycle == released + ApbFirstAccept, $sformatf(
         "first access: access phase on edge %0d, expected %0d", u_apb.last_access_cycle - released +

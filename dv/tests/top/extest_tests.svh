@@ -101,7 +101,8 @@ function automatic void extest_check_segment(input string label, input kz_scan_t
   kz_ref_wbr_get(captured, kz_ref_wbr_offset(MEM_CFG, mem), MEM_CFG[mem], seen_inputs,
                  seen_outputs);
   check(seen_inputs === inputs, $sformatf(
-        "%s: mem %0d input cells ce=%b we=%b addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b raw=%b, expected ce=%b we=%b addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b raw=%b",
+        {"%s: mem %0d input cells ce=%b we=%b addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b ",
+         "raw=%b, expected ce=%b we=%b addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b raw=%b"},
         label, mem, seen_inputs.ce, seen_inputs.we, seen_inputs.addr, seen_inputs.wdata,
         seen_inputs.wmask, seen_inputs.spare_row, seen_inputs.raw, inputs.ce, inputs.we,
         inputs.addr, inputs.wdata, inputs.wmask, inputs.spare_row, inputs.raw));
@@ -113,7 +114,8 @@ endfunction
 
 // In external test the memory pins carry the input cells with CE and WE low,
 // and sys_rdata_o carries the output cells below W
-function automatic void extest_check_pins(input string label, input kz_mem_req_t inputs[KZ_NUM_MEMS],
+function automatic void extest_check_pins(input string label,
+                                          input kz_mem_req_t inputs[KZ_NUM_MEMS],
                                           input kz_ref_word_t outputs[KZ_NUM_MEMS]);
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     kz_mem_req_t          expected;
@@ -123,7 +125,8 @@ function automatic void extest_check_pins(input string label, input kz_mem_req_t
     expected.we = 1'b0;
     rdata       = KZ_DATA_W'(outputs[mem] & kz_ref_low_bits(MEM_CFG[mem].width));
     check(mem_req[mem] === expected, $sformatf(
-          "%s: mem %0d pins addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b raw=%b ce=%b we=%b, cells addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b raw=%b",
+          {"%s: mem %0d pins addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b raw=%b ce=%b we=%b, ",
+           "cells addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b raw=%b"},
           label, mem, mem_req[mem].addr, mem_req[mem].wdata, mem_req[mem].wmask,
           mem_req[mem].spare_row, mem_req[mem].raw, mem_req[mem].ce, mem_req[mem].we,
           expected.addr, expected.wdata, expected.wmask, expected.spare_row, expected.raw));
