@@ -290,12 +290,13 @@ module tb_chain;
   // One instance in WS_EXTEST beside one in WS_BYPASS
   task automatic chain_extest(input int unsigned tested, input int unsigned length);
     /* verilator no_inline_task */
-    string    label;
-    kz_wir_e  codes[NumInstances];
-    kz_scan_t cells;
-    kz_scan_t data_in;
-    kz_scan_t data_out;
-    int       low;
+    string       label;
+    kz_wir_e     codes[NumInstances];
+    kz_scan_t    cells;
+    kz_scan_t    data_in;
+    kz_scan_t    data_out;
+    int          low;
+    int unsigned ce_before;
 
     label         = $sformatf("WS_EXTEST in instance %0d", tested);
     codes         = '{KZ_WIR_BYPASS, KZ_WIR_BYPASS};
@@ -312,10 +313,11 @@ module tb_chain;
     cells   = random_bits() & ones(length);
     data_in = (tested == 1) ? (cells | (kz_scan_t'($urandom_range(1)) << length)) :
         ((cells << 1) | kz_scan_t'($urandom_range(1)));
+    ce_before = ce_total(0) + ce_total(1);
     u_wsp.scan(1'b0, length + 1, data_in, data_out, 1'b0, 1'b1);
     repeat (2) @(posedge clk_i);
     check_extest_pins(label, tested, cells);
-    check(ce_total(0) == 0 && ce_total(1) == 0, $sformatf("%s: a memory saw CE", label));
+    check(ce_total(0) + ce_total(1) == ce_before, $sformatf("%s: a memory saw CE", label));
 
     // The next capture keeps the output cells and clears the input cells
     u_wsp.scan(1'b0, length + 1, '0, data_out, 1'b1, 1'b0);

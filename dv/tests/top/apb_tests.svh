@@ -1241,8 +1241,17 @@ task automatic apb_first_access();
   apb_read("first access", apb_reg("ERRORS"), data);
   check(data == '0, $sformatf("first access: ERRORS 0x%08h", data));
 
-  // Gap 1: the start on the fourth edge is taken and runs
+  // Gap 1: a read on the fourth edge is taken
   u_apb.set_gap(1, 1);
+  apb_reset_core(asserted, released);
+  apb_transfer(1'b0, apb_reg("ID"), '0, data, slverr);
+  check(u_apb.last_access_cycle == released + ApbFirstAccept, $sformatf(
+        "first access: access phase on edge %0d, expected %0d", u_apb.last_access_cycle - released +
+        1, ApbFirstAccept + 1));
+  check(slverr === 1'b0 && data == apb_const("ID_VALUE"), $sformatf(
+        "first access: ID read on the fourth edge PSLVERR=%b PRDATA=0x%08h", slverr, data));
+
+  // And so is a start, which then runs
   march_model.reset();
   march_model.run(setup);
   kz_op_check.arm(march_model);
@@ -1250,11 +1259,27 @@ task automatic apb_first_access();
   kz_func_state.owned_known = 1'b0;
   kz_func_state.run_mask    = setup.mem_mask;
   apb_transfer(1'b1, apb_reg("CTRL"), apb_ctrl(setup.mem_mask, setup.alg, "START"), data, slverr);
-  check(u_apb.last_access_cycle == released + ApbFirstAccept, $sformatf(
-        "first access: access phase on edge %0d, expected %0d", u_apb.last_access_cycle - released +
-        1, ApbFirstAccept + 1));
-  check(slverr === 1'b0, "first access: start on the fourth edge refused");
   u_apb.set_gap(0, ApbGapMax);
+  if (slverr !== 1'b0) begin
+    string messages[$];
+    apb_read("first access", apb_reg("ERRORS"), data);
+    error($sformatf("first access: start on the fourth edge refused, ERRORS 0x%08h", data));
+
+    // Report when a start is first taken, then go on from there
+    u_apb.set_gap(0, 0);
+    for (int attempt = 0; attempt < 200 && slverr !== 1'b0; attempt++) begin
+      apb_transfer(1'b1, apb_reg("CTRL"), apb_ctrl(setup.mem_mask, setup.alg, "START"), data,
+                   slverr);
+    end
+    $display("%t NOTE first access: a start is first taken on edge %0d after rst_ni", $realtime,
+             u_apb.last_access_cycle - released + 1);
+    u_apb.set_gap(0, ApbGapMax);
+    kz_op_check.disarm(messages);
+    if (slverr !== 1'b0) return;
+    apb_read("first access", apb_reg("ERRORS"), data);
+    apb_errors = KZ_ERR_W'(data);
+    march_model.run(setup);
+  end
   apb_finish("first access", setup);
   apb_check_run("first access");
   apb_release("first access release");
