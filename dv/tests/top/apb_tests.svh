@@ -644,6 +644,16 @@ function automatic apb_access_e apb_class(input apb_addr_t addr);
   return APB_UNMAPPED;
 endfunction
 
+// Word addresses of the map, each region as likely as the others
+function automatic apb_addr_t apb_random_mapped();
+  case ($urandom_range(3))
+    0:       return apb_addr_t'(4 * $urandom_range(15));
+    1:       return apb_addr_t'('h100 + 4 * $urandom_range(KZ_NUM_MEMS - 1));
+    2:       return apb_addr_t'('h200 + 4 * $urandom_range(KZ_UCODE_DEPTH - 1));
+    default: return apb_addr_t'('h300 + 4 * $urandom_range(4 * KZ_NUM_MEMS - 1));
+  endcase
+endfunction
+
 // Read-only words take no write, unmapped words take nothing
 task automatic apb_pslverr();
   /* verilator no_inline_task */
@@ -661,7 +671,9 @@ task automatic apb_pslverr();
   foreach (counts[i]) counts[i] = 0;
 
   for (int unsigned probe = 0; probe < fixed.size() + ApbRandomProbes; probe++) begin
-    addr = (probe < fixed.size()) ? fixed[probe] : apb_addr_t'($urandom());
+    if (probe < fixed.size()) addr = fixed[probe];
+    else if ($urandom_range(1)) addr = apb_addr_t'($urandom());
+    else addr = apb_random_mapped();
     kind = apb_class(addr);
     counts[kind]++;
 
