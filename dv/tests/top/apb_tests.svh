@@ -7,15 +7,14 @@
 // -----------------------------------------------------------------------------
 localparam int unsigned     ApbGapMax       = 3;       // random idle cycles between transfers
 localparam int unsigned     ApbPollGap      = 16;      // clk_i cycles between STATUS polls
-localparam longint unsigned ApbPollLimit    = 4_000_000;
+localparam longint unsigned ApbPollLimit    = 1_000_000;
 localparam int unsigned     ApbReleaseWait  = 8;       // clk_i cycles for a release to land
 localparam int unsigned     ApbSettle       = 16;      // WRCK cycles for a WSP command to land
 localparam int unsigned     ApbResetCycles  = 8;
-localparam int unsigned     ApbFirstAccept  = 3;       // first accepted access edge is R(3 + 1)
+localparam int unsigned     ApbRefusedEdges = 3;       // rising edges after rst_ni that still refuse
 localparam int unsigned     ApbRandomProbes = 300;
 localparam int unsigned     ApbRaceOffsets  = 12;
 localparam int unsigned     ApbMatsAlg      = 2;
-localparam int unsigned     ApbMatsOps      = 5;
 localparam int unsigned     ApbTightBudget  = 8;
 
 // -----------------------------------------------------------------------------
@@ -137,7 +136,6 @@ endtask
 logic [KZ_ERR_W-1:0]    apb_errors;
 logic [KZ_NUM_MEMS-1:0] apb_owned;
 bit                     apb_owner_apb;
-longint unsigned        apb_start_cycle;
 
 // Last register readout
 apb_word_t              apb_status;
@@ -268,7 +266,6 @@ task automatic apb_start(input string label, input kz_setup_t setup,
   kz_func_state.run_mask    = setup.mem_mask | apb_owned;
   apb_write_setup(label, setup);
   apb_write(label, apb_reg("CTRL"), apb_ctrl(setup.mem_mask, setup.alg, "START"));
-  apb_start_cycle = u_apb.last_access_cycle;
 endtask
 
 task automatic apb_finish(input string label, input kz_setup_t setup);
@@ -928,13 +925,15 @@ task automatic session_budget();
            (apb_seen_run_cycles == expected) ? "PASS" : "MISS");
   apb_release("budget 8 release");
 
-  // A budget above POWER_BUDGET is capped, and a memory heavier than the cap runs alone
+  // Memories heavier than the cap run alone
   setup = kz_ref_with_budget(march_setup(16'h0292, apb_const("ALG_MATS_PLUS"), 4'b0001, 1'b0), 3);
   apb_watch_pins();
   apb_run("budget 3", setup);
   apb_pin_watch = 1'b0;
   apb_check_sessions("budget 3");
   apb_release("budget 3 release");
+
+  // A budget above POWER_BUDGET is capped by it
   setup = kz_ref_with_budget(march_setup('1, apb_const("ALG_MATS_PLUS"), 4'b0001, 1'b0), 63);
   apb_run("budget 63", setup);
   check(march_model.sessions.size() == 1, "budget 63: the model plans more than one session");
@@ -1201,7 +1200,7 @@ task automatic apb_rst_mid_run();
   apb_settled('0);
 
   // The last edge that refuses is the third after the release
-  apb_check_traffic("reset traffic", asserted, released + ApbFirstAccept - 1, irq_enable);
+  apb_check_traffic("reset traffic", asserted, released + ApbRefusedEdges- 1, irq_enable);
   apb_read("reset", apb_reg("IRQ_ENABLE"), word);
   check(word == irq_enable, $sformatf("reset: IRQ_ENABLE 0x%08h, expected 0x%08h", word,
                                       irq_enable));
@@ -1238,9 +1237,9 @@ task automatic apb_first_access();
   // Gap 0: the BFM drives setup on the first falling edge after the call
   apb_reset_core(asserted, released);
   apb_transfer(1'b0, apb_reg("ID"), '0, data, slverr);
-  check(u_apb.last_access_cycle == released + ApbFirstAccept - 1, $sformatf(
+  check(u_apb.last_access_cycle == released + ApbRefusedEdges- 1, $sformatf(
         "first access: access phase on edge %0d, expected %0d", u_apb.last_access_cycle - released +
-        1, ApbFirstAccept));
+        1, ApbRefusedEdges));
   check(slverr === 1'b1 && data == '0, $sformatf(
         "first access: ID read on the third edge PSLVERR=%b PRDATA=0x%08h", slverr, data));
 
@@ -1257,9 +1256,9 @@ task automatic apb_first_access();
   u_apb.set_gap(1, 1);
   apb_reset_core(asserted, released);
   apb_transfer(1'b0, apb_reg("ID"), '0, data, slverr);
-  check(u_apb.last_access_cycle == released + ApbFirstAccept, $sformatf(
+  check(u_apb.last_access_cycle == released + ApbRefusedEdges, $sformatf(
         "first access: access phase on edge %0d, expected %0d", u_apb.last_access_cycle - released +
-        1, ApbFirstAccept + 1));
+        1, ApbRefusedEdges+ 1));
   check(slverr === 1'b0 && data == apb_const("ID_VALUE"), $sformatf(
         "first access: ID read on the fourth edge PSLVERR=%b PRDATA=0x%08h", slverr, data));
 
@@ -1408,7 +1407,6 @@ task automatic apb_ucode_cross();
   kz_setup_t   setup;
   kz_status_t  status;
   kz_record_t  records[$];
-  apb_word_t   word;
 
   // Program written over APB and run over APB
   image = '{

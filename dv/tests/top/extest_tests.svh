@@ -47,7 +47,7 @@ task automatic extest_update();
   u_wsp.scan(1'b0, 0, '0, unused, 1'b0, 1'b1);
 endtask
 
-function automatic kz_sys_req_t extest_random_request(input int unsigned mem);
+function automatic kz_sys_req_t extest_random_request();
   kz_sys_req_t request;
   request.ce    = 1'($urandom());
   request.we    = 1'($urandom());
@@ -60,7 +60,7 @@ endfunction
 // System requests held still on every memory
 function automatic void extest_hold_requests(ref kz_sys_req_t requests[KZ_NUM_MEMS]);
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-    requests[mem]      = extest_random_request(mem);
+    requests[mem]       = extest_random_request();
     u_sys.requests[mem] = requests[mem];
   end
   ->u_sys.requests_changed;
