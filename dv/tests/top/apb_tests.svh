@@ -921,8 +921,8 @@ task automatic session_budget();
         "budget 8: RUN_CYCLES %0d, expected %0d (issue %0d, gaps %0d, fixed %0d)",
         apb_seen_run_cycles, expected, march_model.issue_cycles, march_model.session_gaps(),
         overhead));
-  $display("TARGET session_budget %0d %0d %s", apb_seen_run_cycles, expected,
-           (apb_seen_run_cycles == expected) ? "PASS" : "MISS");
+  $display("%t budget 8: RUN_CYCLES=%0d, issue %0d, gaps %0d, fixed %0d", $realtime,
+           apb_seen_run_cycles, march_model.issue_cycles, march_model.session_gaps(), overhead);
   apb_release("budget 8 release");
 
   // Memories heavier than the cap run alone
