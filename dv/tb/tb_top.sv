@@ -261,6 +261,17 @@ module tb_top;
     .pslverr_i(pslverr)
   );
 
+  // APB3 master, single transfers
+  task automatic apb_write(input logic [KZ_APB_ADDR_W-1:0] addr, input logic [31:0] data,
+                           output logic slverr);
+    u_apb.write(addr, data, slverr);
+  endtask
+
+  task automatic apb_read(input logic [KZ_APB_ADDR_W-1:0] addr, output logic [31:0] data,
+                          output logic slverr);
+    u_apb.read(addr, data, slverr);
+  endtask
+
   // OTP array is not part of this release
   assign otp_rdata = '0;
   assign otp_busy  = 1'b0;

@@ -108,7 +108,7 @@ task automatic apb_transfer(input bit write, input apb_addr_t addr, input apb_wo
   else u_apb.read(addr, rdata, slverr);
 endtask
 
-task automatic apb_write(input string label, input apb_addr_t addr, input apb_word_t data,
+task automatic apb_store(input string label, input apb_addr_t addr, input apb_word_t data,
                          input bit refused = 1'b0);
   /* verilator no_inline_task */
   apb_word_t unused;
@@ -118,7 +118,7 @@ task automatic apb_write(input string label, input apb_addr_t addr, input apb_wo
                                       data, addr, slverr, refused));
 endtask
 
-task automatic apb_read(input string label, input apb_addr_t addr, output apb_word_t data);
+task automatic apb_load(input string label, input apb_addr_t addr, output apb_word_t data);
   /* verilator no_inline_task */
   logic slverr;
   apb_transfer(1'b0, addr, '0, data, slverr);
@@ -190,30 +190,30 @@ endfunction
 // -----------------------------------------------------------------------------
 task automatic apb_read_status(input string label, output apb_word_t status);
   /* verilator no_inline_task */
-  apb_read(label, apb_reg("STATUS"), status);
+  apb_load(label, apb_reg("STATUS"), status);
 endtask
 
 task automatic apb_readout(input string label);
   /* verilator no_inline_task */
   apb_word_t word;
   apb_read_status(label, apb_status);
-  apb_read(label, apb_reg("ERRORS"), word);
+  apb_load(label, apb_reg("ERRORS"), word);
   apb_seen_errors = KZ_ERR_W'(word);
   check(word[31:KZ_ERR_W] == '0, $sformatf("%s: ERRORS reserved bits 0x%08h", label, word));
-  apb_read(label, apb_reg("FAIL_MASK"), word);
+  apb_load(label, apb_reg("FAIL_MASK"), word);
   apb_seen_fail_mask = KZ_NUM_MEMS'(apb_get("FAIL_MASK", word));
-  apb_read(label, apb_reg("OWNED"), word);
+  apb_load(label, apb_reg("OWNED"), word);
   apb_seen_owned     = KZ_NUM_MEMS'(apb_get("OWNED_MEMS", word));
   apb_seen_owner_apb = apb_flag("OWNED_APB", word);
-  apb_read(label, apb_reg("RUN_CYCLES"), word);
+  apb_load(label, apb_reg("RUN_CYCLES"), word);
   apb_seen_run_cycles = word;
-  apb_read(label, apb_reg("FROZEN_CYCLES"), word);
+  apb_load(label, apb_reg("FROZEN_CYCLES"), word);
   apb_seen_frozen_cycles = word;
-  apb_read(label, apb_reg("PAUSE_CYCLES"), word);
+  apb_load(label, apb_reg("PAUSE_CYCLES"), word);
   apb_seen_pause_cycles = word;
-  apb_read(label, apb_reg("IRQ_STATUS"), apb_seen_irq);
+  apb_load(label, apb_reg("IRQ_STATUS"), apb_seen_irq);
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-    apb_read(label, apb_array("FAIL_COUNT", mem), word);
+    apb_load(label, apb_array("FAIL_COUNT", mem), word);
     apb_seen_fail_count[mem] = apb_get("FAIL_COUNT", word);
   end
 endtask
@@ -245,9 +245,9 @@ task automatic apb_write_setup(input string label, input kz_setup_t setup);
       apb_put("SETUP_RAW", setup.raw) | apb_put("SETUP_SPARE_REGION", setup.spare_region) |
       apb_put("SETUP_STOP_MODE", setup.stop_mode) |
       apb_put("SETUP_BUDGET", kz_ref_setup_budget(setup));
-  apb_write(label, apb_reg("SETUP"), word);
-  apb_write(label, apb_reg("PAUSE"), apb_put("PAUSE_CYCLES", setup.pause_cycles));
-  apb_write(label, apb_reg("STOP_COUNT"), apb_put("STOP_COUNT", setup.stop_count));
+  apb_store(label, apb_reg("SETUP"), word);
+  apb_store(label, apb_reg("PAUSE"), apb_put("PAUSE_CYCLES", setup.pause_cycles));
+  apb_store(label, apb_reg("STOP_COUNT"), apb_put("STOP_COUNT", setup.stop_count));
 endtask
 
 // APB runs never write records
@@ -265,7 +265,7 @@ task automatic apb_start(input string label, input kz_setup_t setup,
   kz_func_state.owned_known = 1'b0;
   kz_func_state.run_mask    = setup.mem_mask | apb_owned;
   apb_write_setup(label, setup);
-  apb_write(label, apb_reg("CTRL"), apb_ctrl(setup.mem_mask, setup.alg, "START"));
+  apb_store(label, apb_reg("CTRL"), apb_ctrl(setup.mem_mask, setup.alg, "START"));
 endtask
 
 task automatic apb_finish(input string label, input kz_setup_t setup);
@@ -351,22 +351,22 @@ task automatic apb_release(input string label);
   /* verilator no_inline_task */
   apb_word_t word;
   kz_func_state.owned_known = 1'b0;
-  apb_write(label, apb_reg("CTRL"), apb_ctrl('0, 0, "RELEASE"));
+  apb_store(label, apb_reg("CTRL"), apb_ctrl('0, 0, "RELEASE"));
   wait_clk(ApbReleaseWait);
   apb_owner_apb = 1'b0;
   apb_settled('0);
   check(lock === '0, $sformatf("%s: lock_o 0x%04h after CTRL.release", label, lock));
-  apb_read(label, apb_reg("OWNED"), word);
+  apb_load(label, apb_reg("OWNED"), word);
   check(word == '0, $sformatf("%s: OWNED 0x%08h after CTRL.release", label, word));
 endtask
 
 task automatic apb_clear(input string label);
   /* verilator no_inline_task */
   apb_word_t word;
-  apb_write(label, apb_reg("CTRL"), apb_ctrl('0, 0, "CLEAR"));
+  apb_store(label, apb_reg("CTRL"), apb_ctrl('0, 0, "CLEAR"));
   march_model.clear_errors();
   apb_errors = '0;
-  apb_read(label, apb_reg("ERRORS"), word);
+  apb_load(label, apb_reg("ERRORS"), word);
   check(word == '0, $sformatf("%s: ERRORS 0x%08h after CTRL.clear", label, word));
 endtask
 
@@ -566,13 +566,13 @@ task automatic apb_regs_header();
         "kz_regs.h: address orders");
 
   // Reset values through the bus
-  apb_read("ID", apb_reg("ID"), word);
+  apb_load("ID", apb_reg("ID"), word);
   check(word == apb_const("ID_VALUE"), $sformatf("ID 0x%08h", word));
   reset_zero = '{"CTRL", "SETUP", "PAUSE", "ERRORS", "FAIL_MASK", "REPAIRABLE", "IRQ_STATUS",
                  "IRQ_ENABLE", "FROZEN_CYCLES", "PAUSE_CYCLES", "RUN_CYCLES", "SOFT_REPAIR",
                  "STOP_COUNT", "OWNED"};
   foreach (reset_zero[i]) begin
-    apb_read(reset_zero[i], apb_reg(reset_zero[i]), word);
+    apb_load(reset_zero[i], apb_reg(reset_zero[i]), word);
     check(word == '0, $sformatf("%s reads 0x%08h after reset", reset_zero[i], word));
   end
   apb_read_status("STATUS", word);
@@ -581,37 +581,37 @@ task automatic apb_regs_header();
   check(irq === 1'b0, "irq_o high after reset");
 
   // Read-write registers keep their fields and drop reserved bits
-  apb_write("CTRL", apb_reg("CTRL"), apb_mask("CTRL_MEM_MASK") | apb_mask("CTRL_ALG"));
-  apb_read("CTRL", apb_reg("CTRL"), word);
+  apb_store("CTRL", apb_reg("CTRL"), apb_mask("CTRL_MEM_MASK") | apb_mask("CTRL_ALG"));
+  apb_load("CTRL", apb_reg("CTRL"), word);
   check(word == (apb_mask("CTRL_MEM_MASK") | apb_mask("CTRL_ALG")), $sformatf(
         "CTRL reads 0x%08h after storing mask and algorithm", word));
-  apb_write("CTRL", apb_reg("CTRL"), apb_ctrl(16'h1234, 5));
-  apb_read("CTRL", apb_reg("CTRL"), word);
+  apb_store("CTRL", apb_reg("CTRL"), apb_ctrl(16'h1234, 5));
+  apb_load("CTRL", apb_reg("CTRL"), word);
   check(word == apb_ctrl(16'h1234, 5), $sformatf("CTRL reads 0x%08h", word));
   expected = apb_mask("SETUP_BG_SET") | apb_mask("SETUP_ORDER") | apb_mask("SETUP_RAW") |
       apb_mask("SETUP_SPARE_REGION") | apb_mask("SETUP_STOP_MODE") | apb_mask("SETUP_BUDGET");
-  apb_write("SETUP", apb_reg("SETUP"), '1);
-  apb_read("SETUP", apb_reg("SETUP"), word);
+  apb_store("SETUP", apb_reg("SETUP"), '1);
+  apb_load("SETUP", apb_reg("SETUP"), word);
   check(word == expected, $sformatf("SETUP reads 0x%08h after writing ones", word));
-  apb_write("PAUSE", apb_reg("PAUSE"), '1);
-  apb_read("PAUSE", apb_reg("PAUSE"), word);
+  apb_store("PAUSE", apb_reg("PAUSE"), '1);
+  apb_load("PAUSE", apb_reg("PAUSE"), word);
   check(word == apb_mask("PAUSE_CYCLES"), $sformatf("PAUSE reads 0x%08h", word));
-  apb_write("STOP_COUNT", apb_reg("STOP_COUNT"), 32'hA5_5A5A5);
-  apb_read("STOP_COUNT", apb_reg("STOP_COUNT"), word);
+  apb_store("STOP_COUNT", apb_reg("STOP_COUNT"), 32'hA5_5A5A5);
+  apb_load("STOP_COUNT", apb_reg("STOP_COUNT"), word);
   check(word == (32'hA5_5A5A5 & apb_mask("STOP_COUNT")), $sformatf("STOP_COUNT reads 0x%08h",
                                                                    word));
-  apb_write("IRQ_ENABLE", apb_reg("IRQ_ENABLE"), '1);
-  apb_read("IRQ_ENABLE", apb_reg("IRQ_ENABLE"), word);
+  apb_store("IRQ_ENABLE", apb_reg("IRQ_ENABLE"), '1);
+  apb_load("IRQ_ENABLE", apb_reg("IRQ_ENABLE"), word);
   check(word == (apb_mask("IRQ_DONE") | apb_mask("IRQ_ERROR")), $sformatf(
         "IRQ_ENABLE reads 0x%08h", word));
   check(irq === 1'b0, "irq_o high with no event");
 
   // The microcode window reads 0 without an error
-  apb_read("UCODE", apb_array("UCODE", 7), word);
+  apb_load("UCODE", apb_array("UCODE", 7), word);
   check(word == '0, $sformatf("UCODE[7] reads 0x%08h", word));
 
   // Nothing above started a run or raised an error
-  apb_read("ERRORS", apb_reg("ERRORS"), word);
+  apb_load("ERRORS", apb_reg("ERRORS"), word);
   check(word == '0, $sformatf("ERRORS 0x%08h after register writes", word));
   check(lock === '0, $sformatf("lock_o 0x%04h after register writes", lock));
 endtask
@@ -704,19 +704,19 @@ task automatic apb_pslverr();
            counts[APB_WRITE_ONLY]);
 
   // A refused transfer sets no error bit and no interrupt event
-  apb_read("ERRORS", apb_reg("ERRORS"), word);
+  apb_load("ERRORS", apb_reg("ERRORS"), word);
   check(word == '0, $sformatf("ERRORS 0x%08h after refused transfers", word));
-  apb_read("IRQ_STATUS", apb_reg("IRQ_STATUS"), word);
+  apb_load("IRQ_STATUS", apb_reg("IRQ_STATUS"), word);
   check(word == '0, $sformatf("IRQ_STATUS 0x%08h after refused transfers", word));
   check(lock === '0, $sformatf("lock_o 0x%04h after refused transfers", lock));
 
   // CTRL with two command bits is refused, stores mask and algorithm only
-  apb_write("two commands", apb_reg("CTRL"), apb_ctrl(16'h0001, ApbMatsAlg, "START") |
+  apb_store("two commands", apb_reg("CTRL"), apb_ctrl(16'h0001, ApbMatsAlg, "START") |
             apb_mask("CTRL_CLEAR"), 1'b1);
   wait_clk(4);
-  apb_read("two commands", apb_reg("ERRORS"), word);
+  apb_load("two commands", apb_reg("ERRORS"), word);
   check(word == apb_err("CMD_REFUSED"), $sformatf("two commands: ERRORS 0x%08h", word));
-  apb_read("two commands", apb_reg("CTRL"), word);
+  apb_load("two commands", apb_reg("CTRL"), word);
   check(word == apb_ctrl(16'h0001, ApbMatsAlg), $sformatf("two commands: CTRL 0x%08h", word));
   apb_read_status("two commands", word);
   check(!apb_flag("STATUS_BUSY", word) && !apb_flag("STATUS_DONE", word), $sformatf(
@@ -736,7 +736,7 @@ task automatic apb_firmware_flow();
   longint unsigned irq_cycle;
   longint unsigned done_cycle;
 
-  apb_write("irq enable", apb_reg("IRQ_ENABLE"), apb_mask("IRQ_DONE") | apb_mask("IRQ_ERROR"));
+  apb_store("irq enable", apb_reg("IRQ_ENABLE"), apb_mask("IRQ_DONE") | apb_mask("IRQ_ERROR"));
   setup = march_setup(16'hA5C3, apb_const("ALG_MARCH_CMINUS"), 4'b0001, 1'b0);
   apb_watch_pins();
   apb_start("firmware", setup);
@@ -747,7 +747,7 @@ task automatic apb_firmware_flow();
   irq_cycle     = apb_irq_rise;
   apb_pin_watch = 1'b0;
   check(irq === 1'b1 && irq_cycle != 0, "firmware: no done interrupt");
-  apb_read("firmware", apb_reg("IRQ_STATUS"), word);
+  apb_load("firmware", apb_reg("IRQ_STATUS"), word);
   check(word == apb_mask("IRQ_DONE"), $sformatf("firmware: IRQ_STATUS 0x%08h", word));
 
   apb_owner_apb = 1'b1;
@@ -763,10 +763,10 @@ task automatic apb_firmware_flow();
   check(irq_cycle <= done_cycle, "firmware: interrupt after the polled done");
 
   // The interrupt clears with its bit and comes back only with the next event
-  apb_write("irq clear", apb_reg("IRQ_STATUS"), apb_mask("IRQ_DONE"));
+  apb_store("irq clear", apb_reg("IRQ_STATUS"), apb_mask("IRQ_DONE"));
   wait_clk(2);
   check(irq === 1'b0, "irq_o still high after the W1C write");
-  apb_read("irq clear", apb_reg("IRQ_STATUS"), word);
+  apb_load("irq clear", apb_reg("IRQ_STATUS"), word);
   check(word == '0, $sformatf("IRQ_STATUS 0x%08h after the W1C write", word));
 
   // Clean pass, so firmware releases
@@ -774,15 +774,15 @@ task automatic apb_firmware_flow();
   apb_functional("firmware release", setup.mem_mask);
 
   // A masked interrupt still records its event
-  apb_write("irq mask", apb_reg("IRQ_ENABLE"), '0);
+  apb_store("irq mask", apb_reg("IRQ_ENABLE"), '0);
   apb_run("masked irq", march_setup(16'h0001, apb_const("ALG_MATS_PLUS"), 4'b0001, 1'b0));
   check(irq === 1'b0, "masked irq: irq_o high");
   check(apb_seen_irq == apb_mask("IRQ_DONE"), $sformatf("masked irq: IRQ_STATUS 0x%08h",
                                                         apb_seen_irq));
-  apb_write("irq enable late", apb_reg("IRQ_ENABLE"), apb_mask("IRQ_DONE"));
+  apb_store("irq enable late", apb_reg("IRQ_ENABLE"), apb_mask("IRQ_DONE"));
   wait_clk(2);
   check(irq === 1'b1, "irq_o low after enabling a pending event");
-  apb_write("irq clear", apb_reg("IRQ_STATUS"), '1);
+  apb_store("irq clear", apb_reg("IRQ_STATUS"), '1);
   wait_clk(2);
   check(irq === 1'b0, "irq_o high after clearing every event");
   apb_release("masked irq release");
@@ -801,7 +801,7 @@ task automatic apb_fail_run();
   march_add_fault(5, kz_transition(kz_cell(1'b0, 'h1F0, 31), 1'b0));
   march_add_fault(8, kz_stuck_at(kz_cell(1'b0, 'h40, 23), 1'b0));
   march_add_fault(14, kz_coupling(kz_cell(1'b0, 'h10, 4), 1'b1, kz_cell(1'b0, 'h10, 5), 1'b0));
-  apb_write("irq enable", apb_reg("IRQ_ENABLE"), apb_mask("IRQ_DONE"));
+  apb_store("irq enable", apb_reg("IRQ_ENABLE"), apb_mask("IRQ_DONE"));
 
   // Every setup field through the header: two backgrounds in fast-row order
   setup       = march_setup(16'h4164, apb_const("ALG_MARCH_CMINUS"), 4'b0011, 1'b0);
@@ -824,7 +824,7 @@ task automatic apb_fail_run();
   check(status.record_count == 0, "fails: an APB run wrote records");
 
   // Stop on the third fail, with the count from STOP_COUNT
-  apb_write("irq clear", apb_reg("IRQ_STATUS"), '1);
+  apb_store("irq clear", apb_reg("IRQ_STATUS"), '1);
   setup            = march_setup(16'h4124, apb_const("ALG_MATS_PLUS"), 4'b0001, 1'b0);
   setup.stop_mode  = KZ_STOP_NTH;
   setup.stop_count = 3;
@@ -839,7 +839,7 @@ task automatic apb_fail_run();
   apb_run("spare region", setup);
 
   // Failing memories stay owned until firmware releases them
-  apb_read("owned", apb_reg("OWNED"), word);
+  apb_load("owned", apb_reg("OWNED"), word);
   check(apb_get("OWNED_MEMS", word) == apb_owned, $sformatf("owned: OWNED 0x%08h", word));
   apb_release("fails release");
 endtask
@@ -994,9 +994,9 @@ task automatic apb_race_cleanup(input bit wsp_owned, input bit apb_owned_now);
     u_wsp.peek_status(16, status);
   end while (status.busy);
   if (wsp_owned) u_wsp.run_cmd(KZ_CMD_RELEASE);
-  if (apb_owned_now) apb_write("race release", apb_reg("CTRL"), apb_ctrl('0, 0, "RELEASE"));
+  if (apb_owned_now) apb_store("race release", apb_reg("CTRL"), apb_ctrl('0, 0, "RELEASE"));
   u_wsp.idle(ApbSettle);
-  apb_write("race clear", apb_reg("CTRL"), apb_ctrl('0, 0, "CLEAR"));
+  apb_store("race clear", apb_reg("CTRL"), apb_ctrl('0, 0, "CLEAR"));
   wait_clk(ApbReleaseWait);
   check(lock === '0, $sformatf("race: lock_o 0x%04h after the releases", lock));
 endtask
@@ -1024,7 +1024,7 @@ task automatic apb_wsp_same_cycle();
   // Latency of a lone APB start to lock_o
   apb_write_setup("race", apb_setup);
   apb_watch_pins();
-  apb_write("lone start", apb_reg("CTRL"), apb_ctrl(ApbRaceApb, ApbMatsAlg, "START"));
+  apb_store("lone start", apb_reg("CTRL"), apb_ctrl(ApbRaceApb, ApbMatsAlg, "START"));
   apb_edge = u_apb.last_access_cycle;
   wait_clk(40);
   apb_latency = apb_lock_rise[8] - apb_edge;
@@ -1049,7 +1049,7 @@ task automatic apb_wsp_same_cycle();
     join
     wait_clk(60);
     predicted = apb_edge + apb_latency;
-    apb_read("race errors", apb_reg("ERRORS"), errors_seen);
+    apb_load("race errors", apb_reg("ERRORS"), errors_seen);
 
     if (lock[0] === 1'b1 && lock[8] !== 1'b1) begin
       wsp_wins++;
@@ -1201,7 +1201,7 @@ task automatic apb_rst_mid_run();
 
   // The last edge that refuses is the third after the release
   apb_check_traffic("reset traffic", asserted, released + ApbRefusedEdges- 1, irq_enable);
-  apb_read("reset", apb_reg("IRQ_ENABLE"), word);
+  apb_load("reset", apb_reg("IRQ_ENABLE"), word);
   check(word == irq_enable, $sformatf("reset: IRQ_ENABLE 0x%08h, expected 0x%08h", word,
                                       irq_enable));
   apb_readout("reset");
@@ -1215,7 +1215,7 @@ task automatic apb_rst_mid_run();
   wait_clk(2000);
   u_sys.stop_random();
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) u_sys.forget(mem);
-  apb_write("irq off", apb_reg("IRQ_ENABLE"), '0);
+  apb_store("irq off", apb_reg("IRQ_ENABLE"), '0);
   apb_run("after reset", march_setup(16'h0041, apb_const("ALG_MATS_PLUS"), 4'b0001, 1'b0));
   apb_release("after reset release");
 endtask
@@ -1249,7 +1249,7 @@ task automatic apb_first_access();
   check(slverr === 1'b1, "first access: start on the third edge without PSLVERR");
   wait_clk(20);
   check(lock === '0, $sformatf("first access: start on the third edge locked 0x%04h", lock));
-  apb_read("first access", apb_reg("ERRORS"), data);
+  apb_load("first access", apb_reg("ERRORS"), data);
   check(data == '0, $sformatf("first access: ERRORS 0x%08h", data));
 
   // Gap 1: a read on the fourth edge is taken
@@ -1273,7 +1273,7 @@ task automatic apb_first_access();
   u_apb.set_gap(0, ApbGapMax);
   if (slverr !== 1'b0) begin
     string messages[$];
-    apb_read("first access", apb_reg("ERRORS"), data);
+    apb_load("first access", apb_reg("ERRORS"), data);
     error($sformatf("first access: start on the fourth edge refused, ERRORS 0x%08h", data));
 
     // Report when a start is first taken, then go on from there
@@ -1287,7 +1287,7 @@ task automatic apb_first_access();
     u_apb.set_gap(0, ApbGapMax);
     kz_op_check.disarm(messages);
     if (slverr !== 1'b0) return;
-    apb_read("first access", apb_reg("ERRORS"), data);
+    apb_load("first access", apb_reg("ERRORS"), data);
     apb_errors = KZ_ERR_W'(data);
     march_model.run(setup);
   end
@@ -1348,10 +1348,10 @@ task automatic apb_release_wrong_port();
   u_wsp.wir1(KZ_WIR_BYPASS);
   u_wsp.idle(ApbSettle);
   check(lock === 16'h0003, $sformatf("WS_BYPASS freed an APB run, lock_o 0x%04h", lock));
-  apb_read("apb owner", apb_reg("OWNED"), word);
+  apb_load("apb owner", apb_reg("OWNED"), word);
   check(word == (apb_put("OWNED_MEMS", 16'h0003) | apb_mask("OWNED_APB")), $sformatf(
         "apb owner: OWNED 0x%08h", word));
-  apb_read("apb owner", apb_reg("ERRORS"), word);
+  apb_load("apb owner", apb_reg("ERRORS"), word);
   check(word == apb_errors, $sformatf("apb owner: ERRORS 0x%08h, expected 0x%04h", word,
                                       apb_errors));
 
@@ -1367,13 +1367,13 @@ task automatic apb_release_wrong_port();
   // WSP run: CTRL.release and an APB start are refused
   march_run("wsp owner", march_setup(16'h0030, 2), status);
   apb_owned = 16'h0030;
-  apb_write("wsp owner", apb_reg("CTRL"), apb_ctrl('0, 0, "RELEASE"), 1'b1);
-  apb_write("wsp owner", apb_reg("CTRL"), apb_ctrl(16'h0100, 2, "START"), 1'b1);
+  apb_store("wsp owner", apb_reg("CTRL"), apb_ctrl('0, 0, "RELEASE"), 1'b1);
+  apb_store("wsp owner", apb_reg("CTRL"), apb_ctrl(16'h0100, 2, "START"), 1'b1);
   wait_clk(ApbReleaseWait);
   check(lock === 16'h0030, $sformatf("wsp owner: lock_o 0x%04h", lock));
-  apb_read("wsp owner", apb_reg("ERRORS"), word);
+  apb_load("wsp owner", apb_reg("ERRORS"), word);
   check(word == apb_err("CMD_REFUSED"), $sformatf("wsp owner: ERRORS 0x%08h", word));
-  apb_read("wsp owner", apb_reg("OWNED"), word);
+  apb_load("wsp owner", apb_reg("OWNED"), word);
   check(word == apb_put("OWNED_MEMS", 16'h0030), $sformatf("wsp owner: OWNED 0x%08h", word));
 
   // A release from the owning port while busy lands when the run ends
@@ -1417,7 +1417,7 @@ task automatic apb_ucode_cross();
       kz_ref_end()
   };
   foreach (image[i]) begin
-    apb_write("ucode", apb_array("UCODE", i), image[i]);
+    apb_store("ucode", apb_array("UCODE", i), image[i]);
     march_model.load_ucode(i, image[i]);
   end
   march_add_fault(5, kz_stuck_at(kz_cell(1'b0, 'h33, 12), 1'b1));
@@ -1431,7 +1431,7 @@ task automatic apb_ucode_cross();
   kz_op_check.arm(march_model);
   march_start(setup);
   u_wsp.idle(40);
-  apb_write("ucode during WSP run", apb_array("UCODE", 1), intruder, 1'b1);
+  apb_store("ucode during WSP run", apb_array("UCODE", 1), intruder, 1'b1);
   march_model.errors[KZ_ERR_UCODE_BUSY] = 1'b1;
   march_finish(setup, records, status);
   march_check("ucode during WSP run", status, records);
@@ -1442,7 +1442,7 @@ task automatic apb_ucode_cross();
   apb_settled('0);
 
   // WSP write during an APB run is refused and raises the error interrupt
-  apb_write("irq", apb_reg("IRQ_ENABLE"), apb_mask("IRQ_ERROR"));
+  apb_store("irq", apb_reg("IRQ_ENABLE"), apb_mask("IRQ_ERROR"));
   setup = march_setup(16'h0040, 1, 4'b1111, 1'b0);
   apb_start("ucode during APB run", setup);
   u_wsp.ucode_write(1, intruder);
@@ -1451,8 +1451,8 @@ task automatic apb_ucode_cross();
   apb_errors |= apb_err("UCODE_BUSY");
   apb_finish("ucode during APB run", setup);
   apb_check_run("ucode during APB run");
-  apb_write("irq", apb_reg("IRQ_ENABLE"), '0);
-  apb_write("irq", apb_reg("IRQ_STATUS"), '1);
+  apb_store("irq", apb_reg("IRQ_ENABLE"), '0);
+  apb_store("irq", apb_reg("IRQ_STATUS"), '1);
   apb_clear("ucode clear");
   apb_release("ucode during APB run release");
 
@@ -1469,13 +1469,13 @@ task automatic apb_clear_errors();
   apb_word_t  word;
   kz_status_t status;
 
-  apb_write("irq", apb_reg("IRQ_ENABLE"), apb_mask("IRQ_ERROR"));
+  apb_store("irq", apb_reg("IRQ_ENABLE"), apb_mask("IRQ_ERROR"));
 
   // Refused APB starts: empty mask and an unknown algorithm
-  apb_write("empty mask", apb_reg("CTRL"), apb_ctrl('0, 1, "START"), 1'b1);
-  apb_write("alg 9", apb_reg("CTRL"), apb_ctrl(16'h0001, 9, "START"), 1'b1);
+  apb_store("empty mask", apb_reg("CTRL"), apb_ctrl('0, 1, "START"), 1'b1);
+  apb_store("alg 9", apb_reg("CTRL"), apb_ctrl(16'h0001, 9, "START"), 1'b1);
   wait_clk(4);
-  apb_read("errors", apb_reg("ERRORS"), word);
+  apb_load("errors", apb_reg("ERRORS"), word);
   check(word == (apb_err("START_MASK") | apb_err("START_ALG")), $sformatf(
         "refused starts: ERRORS 0x%08h", word));
   check(irq === 1'b1, "refused starts: no error interrupt");
@@ -1487,13 +1487,13 @@ task automatic apb_clear_errors();
   // Cleared from the WSP, seen over APB
   u_wsp.run_cmd(KZ_CMD_CLEAR);
   u_wsp.idle(ApbSettle);
-  apb_read("wsp clear", apb_reg("ERRORS"), word);
+  apb_load("wsp clear", apb_reg("ERRORS"), word);
   check(word == '0, $sformatf("KZ_RUN clear: ERRORS 0x%08h", word));
 
   // The error event stays until written off, and a new error sets it again
-  apb_read("irq", apb_reg("IRQ_STATUS"), word);
+  apb_load("irq", apb_reg("IRQ_STATUS"), word);
   check(word == apb_mask("IRQ_ERROR"), $sformatf("IRQ_STATUS 0x%08h", word));
-  apb_write("irq", apb_reg("IRQ_STATUS"), apb_mask("IRQ_ERROR"));
+  apb_store("irq", apb_reg("IRQ_STATUS"), apb_mask("IRQ_ERROR"));
   wait_clk(2);
   check(irq === 1'b0, "irq_o high after W1C");
 
@@ -1501,7 +1501,7 @@ task automatic apb_clear_errors();
   u_wsp.write_setup(march_setup('0, 1));
   u_wsp.run_cmd(KZ_CMD_RUN);
   u_wsp.idle(ApbSettle);
-  apb_read("wsp refusal", apb_reg("ERRORS"), word);
+  apb_load("wsp refusal", apb_reg("ERRORS"), word);
   check(word == apb_err("START_MASK"), $sformatf("WSP refusal: ERRORS 0x%08h", word));
   check(irq === 1'b1, "WSP refusal: no error interrupt");
   apb_clear("apb clear");
@@ -1510,16 +1510,16 @@ task automatic apb_clear_errors();
   check(status.errors == '0, $sformatf("CTRL.clear: KZ_STATUS errors 0x%04h", status.errors));
 
   // An error already set raises its event again
-  apb_write("irq", apb_reg("IRQ_STATUS"), '1);
-  apb_write("empty mask", apb_reg("CTRL"), apb_ctrl('0, 1, "START"), 1'b1);
-  apb_write("irq", apb_reg("IRQ_STATUS"), '1);
+  apb_store("irq", apb_reg("IRQ_STATUS"), '1);
+  apb_store("empty mask", apb_reg("CTRL"), apb_ctrl('0, 1, "START"), 1'b1);
+  apb_store("irq", apb_reg("IRQ_STATUS"), '1);
   wait_clk(2);
   check(irq === 1'b0, "irq_o high after W1C");
-  apb_write("empty mask again", apb_reg("CTRL"), apb_ctrl('0, 1, "START"), 1'b1);
+  apb_store("empty mask again", apb_reg("CTRL"), apb_ctrl('0, 1, "START"), 1'b1);
   wait_clk(2);
   check(irq === 1'b1, "an error bit already set raised no event");
-  apb_write("irq", apb_reg("IRQ_ENABLE"), '0);
-  apb_write("irq", apb_reg("IRQ_STATUS"), '1);
+  apb_store("irq", apb_reg("IRQ_ENABLE"), '0);
+  apb_store("irq", apb_reg("IRQ_STATUS"), '1);
   apb_clear("final clear");
 endtask
 
