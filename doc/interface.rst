@@ -1585,7 +1585,9 @@ KZ_ERR_FUSE_REFUSED, without any OTP access, in each of the cases below.
 - The power-up load or another burn is in progress.
 
 An accepted burn writes the first blank slot (the lowest number) in the steps
-below. Status ``pgm_busy`` and ``busy`` stay high until the last step ends.
+below. The status field ``fuse.pgm_busy`` stays high until the last step
+ends, and a start is refused until then. The status bit ``busy`` belongs to
+runs and stays low during a burn.
 
 1. The merged values are copied into the staging registers, and the slot
    is no longer blank for later burns, whatever the outcome.

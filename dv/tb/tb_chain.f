@@ -6,5 +6,6 @@
 +incdir+dv/tb
 dv/tb/kz_tb_pkg.sv
 dv/tb/kz_ref_pkg.sv
+dv/tb/kz_otp_model.sv
 dv/tb/kz_wsp_bfm.sv
 dv/tb/tb_chain.sv

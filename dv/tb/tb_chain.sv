@@ -41,6 +41,9 @@ module tb_chain;
   logic [NumInstances-1:0]                otp_pgm;
   logic [NumInstances-1:0][KZ_OTP_ADDR_W-1:0] otp_addr;
   logic [NumInstances-1:0][KZ_OTP_DATA_W-1:0] otp_wdata;
+  logic [NumInstances-1:0][KZ_OTP_DATA_W-1:0] otp_rdata;
+  logic [NumInstances-1:0]                otp_busy;
+  int unsigned                            otp_errors[NumInstances];
   logic [NumInstances-1:0][KZ_NUM_MEMS-1:0][KZ_DATA_W-1:0] sys_rdata;
   logic [NumInstances-1:0][KZ_NUM_MEMS-1:0] lock;
   kz_mem_req_t [NumInstances-1:0][KZ_NUM_MEMS-1:0] mem_req;
@@ -113,14 +116,27 @@ module tb_chain;
       .otp_pgm_o   (otp_pgm[i]),
       .otp_addr_o  (otp_addr[i]),
       .otp_wdata_o (otp_wdata[i]),
-      .otp_rdata_i ('0),
-      .otp_busy_i  (1'b0),
+      .otp_rdata_i (otp_rdata[i]),
+      .otp_busy_i  (otp_busy[i]),
       .sys_req_i   ('0),
       .sys_rdata_o (sys_rdata[i]),
       .lock_o      (lock[i]),
       .mem_req_o   (mem_req[i]),
       .mem_rdata_i ('0),
       .mem_repair_o(mem_repair[i])
+    );
+
+    // Blank OTP array, so power-up repair loads nothing
+    kz_otp_model u_otp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_i         (otp_rd[i]),
+      .pgm_i        (otp_pgm[i]),
+      .addr_i       (otp_addr[i]),
+      .wdata_i      (otp_wdata[i]),
+      .rdata_o      (otp_rdata[i]),
+      .busy_o       (otp_busy[i]),
+      .error_count_o(otp_errors[i])
     );
   end
 
@@ -395,6 +411,7 @@ module tb_chain;
 
   task automatic end_test(input string reason = "");
     errors += u_wsp.errors;
+    foreach (otp_errors[i]) errors += otp_errors[i];
     if (reason != "") $display("TEST FAILED: %s", reason);
     else if (errors != 0) $display("TEST FAILED: %0d errors", errors);
     else $display("TEST PASSED");

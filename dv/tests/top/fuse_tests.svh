@@ -1099,7 +1099,7 @@ task automatic fuse_wrstn_mid_burn();
   u_wsp.pulse_wrstn(3);
   u_wsp.idle(FuseResetEdges);
   fuse_peek_status(FusePeekBits, status);
-  check(status.busy && status.fuse.pgm_busy, $sformatf(
+  check(!status.busy && status.fuse.pgm_busy, $sformatf(
         "first capture after wrstn_i: busy %b pgm_busy %b", status.busy, status.fuse.pgm_busy));
   fuse_wait_idle("after wrstn_i", status);
   fuse_check_status("after wrstn_i", status);
