@@ -125,6 +125,29 @@ package kz_tb_pkg;
     return fault;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Line faults built from stuck cells
+  // ---------------------------------------------------------------------------
+  // A dead word line: every word of one row (main or spare) stuck over the
+  // given test width, spare-column bits included.
+  function automatic void kz_dead_row(input int unsigned test_width, input int unsigned mux_log2,
+                                      input logic spare, input int unsigned row,
+                                      input logic value, ref kz_fault_t faults[$]);
+    for (int unsigned column = 0; column < (1 << mux_log2); column++) begin
+      for (int unsigned position = 0; position < test_width; position++) begin
+        faults.push_back(kz_stuck_at(kz_cell(spare, (row << mux_log2) | column, position), value));
+      end
+    end
+  endfunction
+
+  // A dead data bit: one bit stuck in every main-array word
+  function automatic void kz_dead_bit(input int unsigned depth, input int unsigned position,
+                                      input logic value, ref kz_fault_t faults[$]);
+    for (int unsigned addr = 0; addr < depth; addr++) begin
+      faults.push_back(kz_stuck_at(kz_cell(1'b0, addr, position), value));
+    end
+  endfunction
+
   function automatic void kz_add_fault(input int unsigned mem, input kz_fault_t fault);
     kz_fault_list[mem].push_back(fault);
   endfunction

@@ -1,0 +1,416 @@
+// =============================================================================
+// kz_ref_bira_pkg.sv : reference model of redundancy analysis
+// =============================================================================
+
+package kz_ref_bira_pkg;
+  import kz_pkg::*;
+  import kz_tb_pkg::*;
+  import kz_ref_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Analyzer geometry and reads
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int unsigned rows;
+    int unsigned width;
+    int unsigned mux_log2;
+    int unsigned spare_rows;
+    int unsigned spare_cols;
+  } kz_bira_geom_t;
+
+  // One read as the collar presents it at the compare stage. row is the
+  // spare index in a spare-region run.
+  typedef struct {
+    int unsigned  row;
+    kz_ref_word_t syndrome;
+  } kz_bira_read_t;
+
+  typedef struct {
+    int unsigned row;
+    int unsigned bit_index;
+  } kz_bira_cell_t;
+
+  function automatic kz_bira_geom_t kz_bira_geom(input kz_mem_cfg_t cfg);
+    kz_bira_geom_t geom;
+    geom.rows       = 1 << (int'(cfg.depth_log2) - int'(cfg.mux_log2));
+    geom.width      = int'(cfg.width);
+    geom.mux_log2   = int'(cfg.mux_log2);
+    geom.spare_rows = int'(cfg.spare_rows);
+    geom.spare_cols = int'(cfg.spare_cols);
+    return geom;
+  endfunction
+
+  function automatic int unsigned kz_bira_ones(input kz_ref_word_t word);
+    return $countones(word);
+  endfunction
+
+  function automatic string kz_bira_repair_str(input kz_repair_t repair);
+    string text = "rows {";
+    for (int j = 0; j < KZ_SPARE_MAX; j++) begin
+      if (repair.row_en[j]) text = {text, $sformatf(" %0d:%0d", j, repair.row_addr[j])};
+    end
+    text = {text, " } cols {"};
+    for (int j = 0; j < KZ_SPARE_MAX; j++) begin
+      if (repair.col_en[j]) text = {text, $sformatf(" %0d:%0d", j, repair.col_bit[j])};
+    end
+    return {text, " }"};
+  endfunction
+
+  function automatic string kz_bira_sol_str(input kz_bira_sol_t sol);
+    return $sformatf("valid=%0b repairable=%0b tested=%0b %s", sol.valid, sol.repairable,
+                     sol.spares_tested, kz_bira_repair_str(sol.repair));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // March over stuck cells
+  // ---------------------------------------------------------------------------
+  // Stuck-at faults only, solid background. Passing reads are left out, so
+  // the stream holds the failing reads of the run in issue order.
+  function automatic void kz_bira_march(input kz_bira_geom_t geom, input kz_fault_t faults[$],
+                                        input int unsigned alg, input kz_order_e order,
+                                        input bit spare_region, ref kz_bira_read_t reads[$]);
+    logic [31:0]  image[KZ_UCODE_DEPTH];
+    kz_ref_word_t stuck_mask[int unsigned];
+    kz_ref_word_t stuck_value[int unsigned];
+    int unsigned  words[$];
+    int unsigned  mux;
+    int unsigned  row_bits;
+    int unsigned  test_bits;
+
+    reads.delete();
+    mux       = 1 << geom.mux_log2;
+    row_bits  = $clog2(geom.rows);
+    test_bits = geom.width + geom.spare_cols;
+    if (spare_region) row_bits = (geom.spare_rows <= 1) ? 0 : $clog2(geom.spare_rows);
+
+    // Faulty words of the region
+    foreach (faults[i]) begin
+      int unsigned addr;
+      int unsigned position;
+      if (faults[i].kind != KZ_FAULT_STUCK_AT || faults[i].site.spare != spare_region) continue;
+      position = int'(faults[i].site.bit_idx);
+      addr     = int'(faults[i].site.addr);
+      if (position >= test_bits) continue;
+      if (spare_region && (addr >> geom.mux_log2) >= geom.spare_rows) continue;
+      if (!stuck_mask.exists(addr)) begin
+        stuck_mask[addr]  = '0;
+        stuck_value[addr] = '0;
+      end
+      stuck_mask[addr][position]  = 1'b1;
+      stuck_value[addr][position] = faults[i].value;
+    end
+
+    // Visit order of the faulty words
+    foreach (stuck_mask[addr]) words.push_back(addr);
+    if (order == KZ_ORDER_FAST_ROW) begin
+      words.sort(a) with (((a & (mux - 1)) << row_bits) | (a >> geom.mux_log2));
+    end else begin
+      words.sort();
+    end
+
+    kz_ref_rom(alg, image);
+    for (int pc = 0; pc < KZ_UCODE_DEPTH; pc++) begin
+      kz_insn_t    insn;
+      int unsigned count;
+      int unsigned total;
+      insn = image[pc];
+      if (insn.kind == KZ_INSN_END) break;
+      if (insn.kind != KZ_INSN_ELEM) continue;
+      count = (int'(insn.count) > KZ_OPS_PER_ELEM) ? KZ_OPS_PER_ELEM : int'(insn.count);
+      total = words.size();
+      for (int unsigned n = 0; n < total; n++) begin
+        int unsigned addr;
+        addr = (insn.dir == KZ_DIR_DOWN) ? words[total-1-n] : words[n];
+        for (int unsigned op = 0; op < count; op++) begin
+          kz_uop_t       uop;
+          kz_ref_word_t  expected;
+          kz_bira_read_t read;
+          uop = insn.ops[op];
+          if (uop.write) continue;
+          expected      = uop.arg[2] ? '1 : '0;
+          read.row      = addr >> geom.mux_log2;
+          read.syndrome = stuck_mask[addr] & (stuck_value[addr] ^ expected);
+          if (read.syndrome != '0) reads.push_back(read);
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fault map seen by a spare-region run and a main-array run
+  // ---------------------------------------------------------------------------
+  class kz_bira_map;
+    kz_bira_geom_t geom;
+    kz_bira_cell_t cells[$];                      // main-array data cells
+    int unsigned   spare_col_rows[KZ_SPARE_MAX][$];  // main rows failing on spare column j
+    kz_ref_word_t  spare_row_bits[KZ_SPARE_MAX];     // failing bits of spare row j
+
+    function new(kz_bira_geom_t map_geom);
+      geom = map_geom;
+      foreach (spare_row_bits[j]) spare_row_bits[j] = '0;
+    endfunction
+
+    function void add_spare_reads(kz_bira_read_t reads[$]);
+      foreach (reads[i]) begin
+        if (reads[i].row < KZ_SPARE_MAX) spare_row_bits[reads[i].row] |= reads[i].syndrome;
+      end
+    endfunction
+
+    function void add_main_reads(kz_bira_read_t reads[$]);
+      kz_ref_word_t seen[int unsigned];
+      foreach (reads[i]) begin
+        kz_ref_word_t fresh;
+        int unsigned  row = reads[i].row;
+        if (!seen.exists(row)) seen[row] = '0;
+        fresh = reads[i].syndrome & ~seen[row];
+        seen[row] |= fresh;
+        for (int unsigned b = 0; b < geom.width + geom.spare_cols; b++) begin
+          if (!fresh[b]) continue;
+          if (b < geom.width) begin
+            kz_bira_cell_t fail_cell;
+            fail_cell.row       = row;
+            fail_cell.bit_index = b;
+            cells.push_back(fail_cell);
+          end else begin
+            spare_col_rows[b-geom.width].push_back(row);
+          end
+        end
+      end
+    endfunction
+
+    function string str();
+      string text;
+      text = $sformatf("%0d cells", cells.size());
+      if (cells.size() <= 12) begin
+        text = {text, " {"};
+        foreach (cells[i]) text = {text, $sformatf(" r%0d.b%0d", cells[i].row, cells[i].bit_index)};
+        text = {text, " }"};
+      end
+      for (int j = 0; j < KZ_SPARE_MAX; j++) begin
+        if (spare_col_rows[j].size() != 0) begin
+          text = {text, $sformatf(" spare col %0d fails on %0d rows", j, spare_col_rows[j].size())};
+        end
+        if (spare_row_bits[j] != '0) begin
+          text = {text, $sformatf(" spare row %0d bits 0x%0h", j, spare_row_bits[j])};
+        end
+      end
+      return text;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Repair check
+    // -------------------------------------------------------------------------
+    // Returns an empty string when the repair leaves no failing cell in any
+    // accessed location, or the first reason it does not.
+    function string check_repair(kz_repair_t repair);
+      bit          row_used[int unsigned];
+      bit          bit_used[int unsigned];
+      kz_ref_word_t spare_bits_used;
+
+      spare_bits_used = '0;
+      for (int unsigned j = 0; j < KZ_SPARE_MAX; j++) begin
+        if (repair.row_en[j]) begin
+          if (j >= geom.spare_rows) return $sformatf("row repair on missing spare row %0d", j);
+          if (repair.row_addr[j] >= geom.rows) begin
+            return $sformatf("row repair %0d to row %0d beyond %0d rows", j, repair.row_addr[j],
+                             geom.rows);
+          end
+          if (row_used.exists(repair.row_addr[j])) begin
+            return $sformatf("row %0d repaired twice", repair.row_addr[j]);
+          end
+          row_used[repair.row_addr[j]] = 1'b1;
+        end
+        if (repair.col_en[j]) begin
+          if (j >= geom.spare_cols) return $sformatf("column repair on missing spare column %0d", j);
+          if (repair.col_bit[j] >= geom.width) begin
+            return $sformatf("column repair %0d to bit %0d beyond %0d bits", j, repair.col_bit[j],
+                             geom.width);
+          end
+          if (bit_used.exists(repair.col_bit[j])) begin
+            return $sformatf("bit %0d repaired twice", repair.col_bit[j]);
+          end
+          bit_used[repair.col_bit[j]]           = 1'b1;
+          spare_bits_used[geom.width+j] = 1'b1;
+        end
+      end
+
+      // Main-array cells
+      foreach (cells[i]) begin
+        if (!row_used.exists(cells[i].row) && !bit_used.exists(cells[i].bit_index)) begin
+          return $sformatf("cell r%0d.b%0d left unrepaired", cells[i].row, cells[i].bit_index);
+        end
+      end
+
+      // Spare columns in use, on the rows that stay in the main array
+      for (int unsigned j = 0; j < KZ_SPARE_MAX; j++) begin
+        if (!repair.col_en[j]) continue;
+        foreach (spare_col_rows[j][i]) begin
+          if (!row_used.exists(spare_col_rows[j][i])) begin
+            return $sformatf("spare column %0d fails on row %0d", j, spare_col_rows[j][i]);
+          end
+        end
+      end
+
+      // Spare rows in use, with their column repairs
+      for (int unsigned j = 0; j < KZ_SPARE_MAX; j++) begin
+        if (!repair.row_en[j]) continue;
+        for (int unsigned b = 0; b < geom.width; b++) begin
+          if (spare_row_bits[j][b] && !bit_used.exists(b)) begin
+            return $sformatf("spare row %0d fails on bit %0d", j, b);
+          end
+        end
+        if ((spare_row_bits[j] & spare_bits_used) != '0) begin
+          return $sformatf("spare row %0d fails on a spare column in use", j);
+        end
+      end
+      return "";
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Exhaustive allocator
+  // ---------------------------------------------------------------------------
+  // A search over every row or column choice for the first uncovered cell.
+  // At a cover it looks for spare indices that hold it, adding lines with
+  // the spares left over where a faulty spare needs them.
+  class kz_bira_exhaustive;
+    kz_bira_map  map;
+    int unsigned row_pick[$];
+    int unsigned bit_pick[$];
+    int unsigned row_best[$];
+    int unsigned bit_best[$];
+    int unsigned spare_row_best[$];
+    int unsigned spare_col_best[$];
+    longint      visits;
+
+    function new(kz_bira_map fault_map);
+      map = fault_map;
+    endfunction
+
+    protected function bit row_in(int unsigned row);
+      foreach (row_pick[i]) if (row_pick[i] == row) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    protected function bit bit_in(int unsigned position);
+      foreach (bit_pick[i]) if (bit_pick[i] == position) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Spare indices for the picked lines, or 0 when none fit
+    protected function bit assign_spares();
+      int unsigned need_rows = row_pick.size();
+      int unsigned need_cols = bit_pick.size();
+      for (int unsigned col_set = 0; col_set < (1 << map.geom.spare_cols); col_set++) begin
+        int unsigned  rows_ok[$];
+        int unsigned  cols_ok[$];
+        kz_ref_word_t col_bits;
+        bit           usable;
+        if ($countones(col_set) != need_cols) continue;
+        usable   = 1'b1;
+        col_bits = '0;
+        for (int unsigned j = 0; j < map.geom.spare_cols; j++) begin
+          if (!col_set[j]) continue;
+          col_bits[map.geom.width+j] = 1'b1;
+          foreach (map.spare_col_rows[j][i]) begin
+            if (!row_in(map.spare_col_rows[j][i])) usable = 1'b0;
+          end
+          cols_ok.push_back(j);
+        end
+        if (!usable) continue;
+        for (int unsigned j = 0; j < map.geom.spare_rows; j++) begin
+          bit fits = (map.spare_row_bits[j] & col_bits) == '0;
+          for (int unsigned b = 0; b < map.geom.width; b++) begin
+            if (map.spare_row_bits[j][b] && !bit_in(b)) fits = 1'b0;
+          end
+          if (fits) rows_ok.push_back(j);
+        end
+        if (rows_ok.size() < need_rows) continue;
+        row_best       = row_pick;
+        bit_best       = bit_pick;
+        spare_row_best.delete();
+        for (int unsigned i = 0; i < need_rows; i++) spare_row_best.push_back(rows_ok[i]);
+        spare_col_best = cols_ok;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Extra lines only help a faulty spare: a row under a failing
+    // spare-column cell, or a column under a failing spare-row bit.
+    protected function bit extend(int unsigned from_row, int unsigned from_bit);
+      if (assign_spares()) return 1'b1;
+      if (row_pick.size() < map.geom.spare_rows) begin
+        for (int unsigned j = 0; j < map.geom.spare_cols; j++) begin
+          if (map.spare_col_rows[j].size() > map.geom.spare_rows) continue;
+          foreach (map.spare_col_rows[j][i]) begin
+            int unsigned row = map.spare_col_rows[j][i];
+            if (row < from_row || row_in(row)) continue;
+            row_pick.push_back(row);
+            if (extend(row + 1, from_bit)) return 1'b1;
+            void'(row_pick.pop_back());
+          end
+        end
+      end
+      if (bit_pick.size() < map.geom.spare_cols) begin
+        for (int unsigned b = from_bit; b < map.geom.width; b++) begin
+          bit wanted = 1'b0;
+          for (int unsigned j = 0; j < map.geom.spare_rows; j++) wanted |= map.spare_row_bits[j][b];
+          if (!wanted || bit_in(b)) continue;
+          bit_pick.push_back(b);
+          if (extend(from_row, b + 1)) return 1'b1;
+          void'(bit_pick.pop_back());
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    protected function bit search(int unsigned start);
+      int unsigned next = map.cells.size();
+      visits++;
+      for (int unsigned i = start; i < map.cells.size(); i++) begin
+        if (!row_in(map.cells[i].row) && !bit_in(map.cells[i].bit_index)) begin
+          next = i;
+          break;
+        end
+      end
+      if (next == map.cells.size()) return extend(0, 0);
+
+      if (row_pick.size() < map.geom.spare_rows) begin
+        row_pick.push_back(map.cells[next].row);
+        if (search(next + 1)) return 1'b1;
+        void'(row_pick.pop_back());
+      end
+      if (bit_pick.size() < map.geom.spare_cols) begin
+        bit_pick.push_back(map.cells[next].bit_index);
+        if (search(next + 1)) return 1'b1;
+        void'(bit_pick.pop_back());
+      end
+      return 1'b0;
+    endfunction
+
+    function bit repairable();
+      row_pick.delete();
+      bit_pick.delete();
+      row_best.delete();
+      bit_best.delete();
+      visits = 0;
+      return search(0);
+    endfunction
+
+    // The repair found by repairable(), for the checker's own test
+    function kz_repair_t repair();
+      kz_repair_t result = '0;
+      foreach (row_best[i]) begin
+        result.row_en[spare_row_best[i]]   = 1'b1;
+        result.row_addr[spare_row_best[i]] = KZ_ROW_W'(row_best[i]);
+      end
+      foreach (bit_best[i]) begin
+        result.col_en[spare_col_best[i]]  = 1'b1;
+        result.col_bit[spare_col_best[i]] = KZ_BIT_IDX_W'(bit_best[i]);
+      end
+      return result;
+    endfunction
+  endclass
+
+endpackage
