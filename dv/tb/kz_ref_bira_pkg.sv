@@ -40,6 +40,12 @@ package kz_ref_bira_pkg;
     return geom;
   endfunction
 
+  // Row of a pin address as the analyzer sees it
+  function automatic int unsigned kz_bira_row(input kz_mem_cfg_t cfg, input bit spare_region,
+                                              input int unsigned addr);
+    return addr >> cfg.mux_log2;
+  endfunction
+
   function automatic int unsigned kz_bira_ones(input kz_ref_word_t word);
     return $countones(word);
   endfunction
@@ -133,6 +139,31 @@ package kz_ref_bira_pkg;
           if (read.syndrome != '0) reads.push_back(read);
         end
       end
+    end
+  endfunction
+
+  // Failing reads of one memory in a cluster run, found by replaying the
+  // accesses of the cluster model on a fresh copy of the faulty memory.
+  // Contents before the first write do not matter, because every built-in
+  // algorithm writes each word before it reads it.
+  function automatic void kz_bira_replay(input kz_mem_cfg_t cfg, input kz_fault_t faults[$],
+                                         input kz_ref_access_t accesses[$],
+                                         ref kz_bira_read_t reads[$]);
+    kz_ref_memory memory;
+    reads.delete();
+    memory = new(cfg);
+    foreach (faults[i]) memory.add_fault(kz_ref_convert_fault(faults[i]));
+    foreach (accesses[i]) begin
+      kz_ref_word_t  rdata;
+      kz_ref_word_t  known;
+      kz_bira_read_t read;
+      rdata = memory.access(accesses[i].we, accesses[i].spare_row, accesses[i].raw,
+                            int'(accesses[i].addr), accesses[i].wdata, accesses[i].wmask,
+                            longint'(i), known);
+      if (accesses[i].we || !accesses[i].raw) continue;
+      read.row      = kz_bira_row(cfg, accesses[i].spare_row, int'(accesses[i].addr));
+      read.syndrome = (rdata ^ accesses[i].wdata) & accesses[i].wmask;
+      if (read.syndrome != '0) reads.push_back(read);
     end
   endfunction
 
@@ -410,6 +441,41 @@ package kz_ref_bira_pkg;
         result.col_bit[spare_col_best[i]] = KZ_BIT_IDX_W'(bit_best[i]);
       end
       return result;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Analyzer of one memory
+  // ---------------------------------------------------------------------------
+  class kz_bira_model;
+    kz_mem_cfg_t  cfg;
+    kz_bira_sol_t sol;
+    bit           exact;
+
+    function new(kz_mem_cfg_t mem_cfg);
+      cfg = mem_cfg;
+      reset();
+    endfunction
+
+    function void reset();
+      sol   = '0;
+      exact = 1'b1;
+    endfunction
+
+    // A run that ended early leaves no valid solution and contents that
+    // depend on how far it got
+    function void abandon();
+      sol.valid = 1'b0;
+      exact     = 1'b0;
+    endfunction
+
+    function void run(bit spare_region, kz_bira_read_t reads[$], bit complete);
+      sol.valid = 1'b0;
+      exact     = 1'b1;
+      if (!complete) begin
+        exact = 1'b0;
+        return;
+      end
     endfunction
   endclass
 

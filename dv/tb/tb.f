@@ -7,6 +7,7 @@
 +incdir+dv/tests/top
 dv/tb/kz_tb_pkg.sv
 dv/tb/kz_ref_pkg.sv
+dv/tb/kz_ref_bira_pkg.sv
 dv/tb/kz_sram_model.sv
 dv/tb/kz_sys_driver.sv
 dv/tb/kz_wsp_bfm.sv

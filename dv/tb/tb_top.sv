@@ -363,6 +363,7 @@ module tb_top;
   `include "march_tests.svh"
   `include "diag_tests.svh"
   `include "cmd_tests.svh"
+  `include "bira_tests.svh"
 
   // One out-of-line function per group, so that no group is compiled into
   // the dispatch process
@@ -384,6 +385,11 @@ module tb_top;
   task automatic dispatch_cmd(input string name, output bit known);
     /* verilator no_inline_task */
     run_cmd_test(name, known);
+  endtask
+
+  task automatic dispatch_bira(input string name, output bit known);
+    /* verilator no_inline_task */
+    run_bira_test(name, known);
   endtask
 
   task automatic end_test(input string reason = "");
@@ -450,6 +456,7 @@ module tb_top;
     if (!known) dispatch_march(test_name, known);
     if (!known) dispatch_diag(test_name, known);
     if (!known) dispatch_cmd(test_name, known);
+    if (!known) dispatch_bira(test_name, known);
     if (!known) end_test($sformatf("unknown test %s", test_name));
     end_test();
   end

@@ -17,6 +17,7 @@ package kz_bira_maps_pkg;
   localparam int unsigned MapClusterPct     = 20;
   localparam int unsigned MapSparePct       = 25;   // maps with a faulty spare
   localparam int unsigned MapClusterMax     = 3;    // rows and bits of a cluster
+  localparam int unsigned MapBruteRowsMax   = 10;   // failing rows for the subset search
   // verilog_format: on
 
   typedef enum int unsigned {
@@ -153,6 +154,77 @@ package kz_bira_maps_pkg;
       end
       if (draw(100) < MapSparePct) add_spare();
       if (summary == "") summary = " clean";
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // One map with its streams and predictions
+  // ---------------------------------------------------------------------------
+  class kz_bira_case;
+    kz_mem_cfg_t       cfg;
+    kz_bira_geom_t     geom;
+    kz_bira_map_gen    gen;
+    longint unsigned   seed;
+    kz_order_e         order;
+    int unsigned       alg;
+    kz_bira_read_t     spare_reads[$];
+    kz_bira_read_t     main_reads[$];
+    kz_bira_map        map;
+    bit                can_repair;
+    int                second_opinion;
+    kz_bira_sol_t      expected;
+
+    function new(kz_mem_cfg_t mem_cfg);
+      cfg  = mem_cfg;
+      geom = kz_bira_geom(cfg);
+      gen  = new(geom);
+    endfunction
+
+    function void prepare(longint unsigned map_seed, int unsigned count_max);
+      kz_bira_exhaustive search;
+      kz_bira_model      model;
+      seed = map_seed;
+      gen.make(seed, count_max);
+      order = kz_order_e'(gen.draw(2));
+      alg   = (gen.draw(4) == 0) ? 3 : 1;
+      kz_bira_march(geom, gen.faults, alg, order, 1'b1, spare_reads);
+      kz_bira_march(geom, gen.faults, alg, order, 1'b0, main_reads);
+      map = new(geom);
+      map.add_spare_reads(spare_reads);
+      map.add_main_reads(main_reads);
+      search         = new(map);
+      can_repair     = search.repairable();
+      second_opinion = brute_force();
+      model          = new(cfg);
+      model.run(1'b1, spare_reads, 1'b1);
+      model.run(1'b0, main_reads, 1'b1);
+      expected = model.sol;
+    endfunction
+
+    // Every subset of the failing rows, for maps with few of them and no
+    // faulty spare. Returns -1 where the map is out of its reach.
+    function int brute_force();
+      int unsigned rows[$];
+      bit          listed[int unsigned];
+      for (int j = 0; j < KZ_SPARE_MAX; j++) begin
+        if (map.spare_row_bits[j] != '0 || map.spare_col_rows[j].size() != 0) return -1;
+      end
+      foreach (map.cells[i]) begin
+        if (!listed.exists(map.cells[i].row)) rows.push_back(map.cells[i].row);
+        listed[map.cells[i].row] = 1'b1;
+      end
+      if (rows.size() > MapBruteRowsMax) return -1;
+      for (int unsigned subset = 0; subset < (1 << rows.size()); subset++) begin
+        bit chosen[int unsigned];
+        bit needed[int unsigned];
+        if ($countones(subset) > geom.spare_rows) continue;
+        foreach (rows[i]) if (subset[i]) chosen[rows[i]] = 1'b1;
+        foreach (map.cells[i]) begin
+          if (!chosen.exists(map.cells[i].row)) needed[map.cells[i].bit_index] = 1'b1;
+        end
+        if (needed.num() <= geom.spare_cols) return 1;
+      end
+      return 0;
     endfunction
   endclass
 

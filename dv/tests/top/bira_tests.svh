@@ -1,0 +1,388 @@
+// =============================================================================
+// bira_tests.svh : top-level redundancy analysis tests
+// =============================================================================
+
+import kz_ref_bira_pkg::*;
+
+// -----------------------------------------------------------------------------
+// Settings
+// -----------------------------------------------------------------------------
+// verilog_format: off
+localparam int unsigned            BiraViewWait   = 8;         // WRCK cycles, update to capture
+localparam int unsigned            BiraAbortWait  = 400;       // WRCK cycles into the march
+localparam int unsigned            BiraResetWait  = 300;
+localparam int unsigned            BiraStopCount  = 3;
+localparam int unsigned            BiraRowMem     = 2;         // 4,096 x 16, mux 4, 2 and 2 spares
+localparam int unsigned            BiraWideMem    = 12;        // 512 x 64, mux 4, 4 and 4 spares
+localparam int unsigned            BiraBusyMem    = 5;         // 512 x 32, mux 4, 2 and 2 spares
+localparam logic [KZ_NUM_MEMS-1:0] BiraShortMask  = 16'hDF7D;  // memories 1, 7 and 13 left out
+// verilog_format: on
+
+kz_bira_model bira_models[KZ_NUM_MEMS];
+
+// -----------------------------------------------------------------------------
+// Model helpers
+// -----------------------------------------------------------------------------
+task automatic bira_begin();
+  /* verilator no_inline_task */
+  march_begin();
+  foreach (bira_models[mem]) bira_models[mem] = new(MEM_CFG[mem]);
+endtask
+
+function automatic kz_setup_t bira_setup(input logic [KZ_NUM_MEMS-1:0] mask,
+                                         input bit spare_region = 1'b0, input int unsigned alg = 1);
+  kz_setup_t setup;
+  setup              = march_setup(mask, alg, 4'b0001, 1'b0);
+  setup.raw          = 1'b1;
+  setup.spare_region = spare_region;
+  return setup;
+endfunction
+
+task automatic bira_add_faults(input int unsigned mem, input kz_fault_t faults[$]);
+  /* verilator no_inline_task */
+  foreach (faults[i]) march_add_fault(mem, faults[i]);
+endtask
+
+// Feeds the failing reads of the last model run to the analyzer models
+function automatic void bira_predict(input kz_setup_t setup, input bit complete);
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    kz_bira_read_t reads[$];
+    if (!setup.mem_mask[mem] || !setup.raw) continue;
+    if (setup.spare_region && MEM_CFG[mem].spare_rows == 0) continue;
+    kz_bira_replay(MEM_CFG[mem], kz_fault_list[mem], march_model.accesses[mem], reads);
+    bira_models[mem].run(setup.spare_region, reads, complete);
+  end
+endfunction
+
+// A complete run, checked against both models
+task automatic bira_run(input string label, input kz_setup_t setup);
+  /* verilator no_inline_task */
+  kz_status_t status;
+  march_run(label, setup, status);
+  bira_predict(setup, 1'b1);
+  bira_check(label);
+endtask
+
+// rst_ni while idle, with the models following
+task automatic bira_reset();
+  /* verilator no_inline_task */
+  string messages[$];
+  kz_func_state.run_mask = '0;
+  reset_core();
+  kz_op_check.disarm(messages);
+  foreach (messages[i]) error(messages[i]);
+  march_model.reset();
+  march_owned               = '0;
+  kz_func_state.owned       = '0;
+  kz_func_state.owned_known = 1'b1;
+  foreach (bira_models[mem]) bira_models[mem].reset();
+  u_wsp.idle(KZ_TB_STATUS_AGE + 2);
+endtask
+
+// -----------------------------------------------------------------------------
+// KZ_REPAIR view
+// -----------------------------------------------------------------------------
+// The index is sent with an update, and the view is captured once the
+// selection has crossed into clk_i.
+task automatic bira_view(input int unsigned mem, output kz_view_t view);
+  /* verilator no_inline_task */
+  kz_view_t request;
+  request           = '0;
+  request.sel.kind  = KZ_VIEW_REPAIR;
+  request.sel.index = 8'(mem);
+  u_wsp.post_scan(1'b1, KZ_WIR_REPAIR, KZ_VIEW_W, kz_scan_t'(request), 1'b1, 1'b1, 1'b0);
+  u_wsp.idle(BiraViewWait);
+  u_wsp.post_scan(1'b1, KZ_WIR_REPAIR, KZ_VIEW_W, kz_scan_t'(request), 1'b1, 1'b0, 1'b0);
+  view = u_wsp.reply_data[KZ_VIEW_W-1:0];
+endtask
+
+// Solution of every memory through KZ_REPAIR, and the summary bits of the status
+task automatic bira_check(input string label);
+  /* verilator no_inline_task */
+  kz_status_t             status;
+  logic [KZ_NUM_MEMS-1:0] valid_mask;
+  logic [KZ_NUM_MEMS-1:0] repairable_mask;
+
+  valid_mask      = '0;
+  repairable_mask = '0;
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    kz_view_t     view;
+    kz_bira_sol_t seen;
+    kz_bira_sol_t expected;
+    expected = bira_models[mem].sol;
+    bira_view(mem, view);
+    seen = view.data[$bits(kz_bira_sol_t)-1:0];
+    check(view.valid && view.sel.kind == KZ_VIEW_REPAIR && view.sel.index == 8'(mem), $sformatf(
+          "%s: mem %0d view valid=%b kind=%0d index=%0d", label, mem, view.valid, view.sel.kind,
+          view.sel.index));
+    if (bira_models[mem].exact) begin
+      check(seen == expected, $sformatf("%s: mem %0d solution %s, expected %s", label, mem,
+                                        kz_bira_sol_str(seen), kz_bira_sol_str(expected)));
+    end else begin
+      check(!seen.valid, $sformatf("%s: mem %0d solution valid after a run that ended early",
+                                   label, mem));
+    end
+    valid_mask[mem]      = expected.valid;
+    repairable_mask[mem] = expected.valid && expected.repairable;
+  end
+
+  u_wsp.read_status(status);
+  check(status.solution_valid == valid_mask, $sformatf(
+        "%s: solution_valid 0x%04h, expected 0x%04h", label, status.solution_valid, valid_mask));
+  check(status.repairable_mask == repairable_mask, $sformatf(
+        "%s: repairable_mask 0x%04h, expected 0x%04h", label, status.repairable_mask,
+        repairable_mask));
+endtask
+
+// The solution of one memory holds exactly these lines, on any spare index
+function automatic void bira_expect_lines(input string label, input int unsigned mem,
+                                          input int rows[$], input int bits[$]);
+  kz_bira_sol_t sol;
+  int           seen_rows[$];
+  int           seen_bits[$];
+  sol = bira_models[mem].sol;
+  for (int j = 0; j < KZ_SPARE_MAX; j++) begin
+    if (sol.repair.row_en[j]) seen_rows.push_back(int'(sol.repair.row_addr[j]));
+    if (sol.repair.col_en[j]) seen_bits.push_back(int'(sol.repair.col_bit[j]));
+  end
+  seen_rows.sort();
+  seen_bits.sort();
+  rows.sort();
+  bits.sort();
+  check(sol.valid && sol.repairable && seen_rows == rows && seen_bits == bits, $sformatf(
+        "%s: model solution of mem %0d is %s", label, mem, kz_bira_sol_str(sol)));
+endfunction
+
+// -----------------------------------------------------------------------------
+// Tester flow
+// -----------------------------------------------------------------------------
+// Spare test, then the main array in raw mode, with faults on four memories
+task automatic bira_tester_flow();
+  /* verilator no_inline_task */
+  kz_fault_t faults[$];
+
+  march_add_fault(3, kz_stuck_at(kz_cell(1'b0, 'h155, 9), 1'b1));
+  march_add_fault(3, kz_stuck_at(kz_cell(1'b0, 'h2A0, 40), 1'b0));
+  kz_dead_row(16 + 2, 2, 1'b0, 77, 1'b0, faults);
+  bira_add_faults(BiraRowMem, faults);
+  march_add_fault(8, kz_stuck_at(kz_cell(1'b0, 'h11, 3), 1'b0));
+  march_add_fault(8, kz_stuck_at(kz_cell(1'b0, 'h51, 3), 1'b1));
+  march_add_fault(8, kz_stuck_at(kz_cell(1'b0, 'h20, 7), 1'b1));
+  march_add_fault(10, kz_stuck_at(kz_cell(1'b0, 'h3FF, 2), 1'b1));
+  march_add_fault(10, kz_stuck_at(kz_cell(1'b0, 'h100, 5), 1'b1));
+  march_add_fault(10, kz_stuck_at(kz_cell(1'b0, 'h200, 6), 1'b0));
+
+  bira_run("spare test", bira_setup(BiraShortMask, 1'b1));
+  bira_run("main array", bira_setup(BiraShortMask));
+endtask
+
+// -----------------------------------------------------------------------------
+// Dead word line and dead data bit
+// -----------------------------------------------------------------------------
+task automatic bira_dead_line();
+  /* verilator no_inline_task */
+  kz_fault_t faults[$];
+  int        rows[$];
+  int        bits[$];
+
+  kz_dead_row(16 + 2, 2, 1'b0, 300, 1'b1, faults);
+  kz_dead_bit(4096, 11, 1'b0, faults);
+  bira_add_faults(BiraRowMem, faults);
+
+  bira_run("spare test", bira_setup(KZ_NUM_MEMS'(1) << BiraRowMem, 1'b1));
+  bira_run("dead line", bira_setup(KZ_NUM_MEMS'(1) << BiraRowMem));
+  rows = '{kz_bira_row(MEM_CFG[BiraRowMem], 1'b0, 300 << 2)};
+  bits = '{11};
+  bira_expect_lines("dead line", BiraRowMem, rows, bits);
+endtask
+
+// -----------------------------------------------------------------------------
+// Faulty spare rows
+// -----------------------------------------------------------------------------
+// Spare row 0 of memory 2 holds a stuck cell. Two dead main rows need both
+// spare rows unless a spare column happens to cover the stuck bit.
+task automatic bira_spare_stuck();
+  /* verilator no_inline_task */
+  kz_fault_t faults[$];
+  march_add_fault(BiraRowMem, kz_stuck_at(kz_cell(1'b1, 1, 6), 1'b1));
+  kz_dead_row(16 + 2, 2, 1'b0, 40, 1'b0, faults);
+  kz_dead_row(16 + 2, 2, 1'b0, 41, 1'b1, faults);
+  bira_add_faults(BiraRowMem, faults);
+  march_add_fault(BiraWideMem, kz_stuck_at(kz_cell(1'b1, (2 << 2) | 3, 70), 1'b0));
+  march_add_fault(BiraWideMem, kz_stuck_at(kz_cell(1'b0, 'h40, 17), 1'b1));
+  bira_run("spare test", bira_setup(BiraShortMask, 1'b1));
+  bira_run("main array", bira_setup(BiraShortMask));
+endtask
+
+// A dead spare word line leaves one usable spare row on memory 2 and three on
+// memory 12
+task automatic bira_spare_dead();
+  /* verilator no_inline_task */
+  kz_fault_t faults[$];
+  kz_dead_row(16 + 2, 2, 1'b1, 0, 1'b1, faults);
+  kz_dead_row(16 + 2, 2, 1'b0, 500, 1'b0, faults);
+  bira_add_faults(BiraRowMem, faults);
+  faults.delete();
+  kz_dead_row(64 + 4, 2, 1'b1, 1, 1'b0, faults);
+  kz_dead_row(64 + 4, 2, 1'b0, 3, 1'b1, faults);
+  kz_dead_row(64 + 4, 2, 1'b0, 90, 1'b1, faults);
+  kz_dead_row(64 + 4, 2, 1'b0, 127, 1'b0, faults);
+  bira_add_faults(BiraWideMem, faults);
+  bira_run("spare test", bira_setup(BiraShortMask, 1'b1));
+  bira_run("main array", bira_setup(BiraShortMask));
+
+  // A second dead main row is one too many for memory 2
+  faults.delete();
+  kz_dead_row(16 + 2, 2, 1'b0, 501, 1'b0, faults);
+  bira_add_faults(BiraRowMem, faults);
+  bira_reset();
+  bira_run("spare test again", bira_setup(BiraShortMask, 1'b1));
+  bira_run("one row short", bira_setup(BiraShortMask));
+endtask
+
+// -----------------------------------------------------------------------------
+// Main run before and after the spare test
+// -----------------------------------------------------------------------------
+task automatic bira_main_spare_main();
+  /* verilator no_inline_task */
+  kz_fault_t faults[$];
+  march_add_fault(BiraRowMem, kz_stuck_at(kz_cell(1'b1, 2, 3), 1'b0));
+  kz_dead_row(16 + 2, 2, 1'b0, 12, 1'b1, faults);
+  bira_add_faults(BiraRowMem, faults);
+  march_add_fault(BiraBusyMem, kz_stuck_at(kz_cell(1'b0, 'h1F0, 30), 1'b1));
+  bira_run("main first", bira_setup(BiraShortMask));
+  bira_run("spare test", bira_setup(BiraShortMask, 1'b1));
+  bira_run("main again", bira_setup(BiraShortMask));
+endtask
+
+// -----------------------------------------------------------------------------
+// Two raw runs that add up
+// -----------------------------------------------------------------------------
+task automatic bira_accumulate();
+  /* verilator no_inline_task */
+  kz_fault_t faults[$];
+  int        rows[$];
+  int        bits[$];
+  kz_dead_row(16 + 2, 2, 1'b0, 200, 1'b0, faults);
+  bira_add_faults(BiraRowMem, faults);
+  bira_run("spare test", bira_setup(KZ_NUM_MEMS'(1) << BiraRowMem, 1'b1));
+  bira_run("first rows", bira_setup(KZ_NUM_MEMS'(1) << BiraRowMem));
+
+  // The faults of the first run are left in, so the second run finds both rows
+  faults.delete();
+  kz_dead_row(16 + 2, 2, 1'b0, 900, 1'b1, faults);
+  bira_add_faults(BiraRowMem, faults);
+  bira_run("second rows", bira_setup(KZ_NUM_MEMS'(1) << BiraRowMem));
+  rows = '{kz_bira_row(MEM_CFG[BiraRowMem], 1'b0, 200 << 2),
+           kz_bira_row(MEM_CFG[BiraRowMem], 1'b0, 900 << 2)};
+  bira_expect_lines("second rows", BiraRowMem, rows, bits);
+endtask
+
+// -----------------------------------------------------------------------------
+// Runs that end early
+// -----------------------------------------------------------------------------
+task automatic bira_abort();
+  /* verilator no_inline_task */
+  kz_setup_t  setup;
+  kz_status_t status;
+  kz_record_t records[$];
+
+  march_add_fault(BiraRowMem, kz_stuck_at(kz_cell(1'b0, 'h10, 4), 1'b1));
+  bira_run("complete", bira_setup(BiraShortMask));
+
+  setup = bira_setup(BiraShortMask);
+  march_model.run(setup);
+  kz_op_check.arm(march_model, 1'b1);
+  march_start(setup);
+  u_wsp.idle(BiraAbortWait);
+  u_wsp.run_cmd(KZ_CMD_ABORT);
+  march_finish(setup, records, status);
+  check(status.aborted, $sformatf("abort: %s", kz_status_str(status)));
+  foreach (bira_models[mem]) begin
+    if (setup.mem_mask[mem]) bira_models[mem].abandon();
+  end
+  bira_check("aborted");
+endtask
+
+task automatic bira_stop_nth();
+  /* verilator no_inline_task */
+  kz_setup_t  setup;
+  kz_status_t status;
+
+  march_add_fault(BiraBusyMem, kz_stuck_at(kz_cell(1'b0, 'h21, 4), 1'b1));
+  march_add_fault(BiraBusyMem, kz_stuck_at(kz_cell(1'b0, 'h99, 8), 1'b0));
+  setup            = bira_setup(BiraShortMask);
+  setup.stop_mode  = KZ_STOP_NTH;
+  setup.stop_count = KZ_COUNT_W'(BiraStopCount);
+  march_run("stop on nth", setup, status);
+  check(status.stopped, $sformatf("stop on nth: %s", kz_status_str(status)));
+  foreach (bira_models[mem]) begin
+    if (setup.mem_mask[mem]) bira_models[mem].abandon();
+  end
+  bira_check("stop on nth");
+endtask
+
+// rst_ni in mid-run clears every solution, and a later run starts afresh
+task automatic bira_reset_mid();
+  /* verilator no_inline_task */
+  kz_setup_t setup;
+
+  march_add_fault(BiraRowMem, kz_stuck_at(kz_cell(1'b0, 'h400, 1), 1'b0));
+  bira_run("before reset", bira_setup(BiraShortMask));
+
+  setup = bira_setup(BiraShortMask);
+  march_model.run(setup);
+  kz_op_check.arm(march_model, 1'b1);
+  march_start(setup);
+  u_wsp.idle(BiraResetWait);
+  bira_reset();
+  bira_check("after reset");
+
+  bira_run("spare test", bira_setup(BiraShortMask, 1'b1));
+  bira_run("main array", bira_setup(BiraShortMask));
+endtask
+
+// -----------------------------------------------------------------------------
+// Every read of one memory fails
+// -----------------------------------------------------------------------------
+// Bit 4 stuck at 0 and bit 21 stuck at 1 in every word fail every read, and
+// two spare columns repair them.
+task automatic bira_fail_every_read();
+  /* verilator no_inline_task */
+  kz_fault_t faults[$];
+  int        rows[$];
+  int        bits[$];
+  kz_dead_bit(512, 4, 1'b0, faults);
+  kz_dead_bit(512, 21, 1'b1, faults);
+  bira_add_faults(BiraBusyMem, faults);
+  bira_run("spare test", bira_setup(BiraShortMask, 1'b1));
+  bira_run("every read", bira_setup(BiraShortMask));
+  bits = '{4, 21};
+  bira_expect_lines("every read", BiraBusyMem, rows, bits);
+endtask
+
+// -----------------------------------------------------------------------------
+// Dispatch
+// -----------------------------------------------------------------------------
+task automatic run_bira_test(input string name, output bit known);
+  /* verilator no_inline_task */
+  known = 1'b1;
+  if (name.len() < 5 || name.substr(0, 4) != "bira_") begin
+    known = 1'b0;
+    return;
+  end
+  bira_begin();
+  case (name)
+    "bira_tester_flow":     bira_tester_flow();
+    "bira_dead_line":       bira_dead_line();
+    "bira_spare_stuck":     bira_spare_stuck();
+    "bira_spare_dead":      bira_spare_dead();
+    "bira_main_spare_main": bira_main_spare_main();
+    "bira_accumulate":      bira_accumulate();
+    "bira_abort":           bira_abort();
+    "bira_stop_nth":        bira_stop_nth();
+    "bira_reset_mid":       bira_reset_mid();
+    "bira_fail_every_read": bira_fail_every_read();
+    default:                known = 1'b0;
+  endcase
+endtask

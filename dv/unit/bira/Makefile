@@ -1,0 +1,41 @@
+# =============================================================================
+# Makefile : kz_bira unit testbench and repair-rate run
+# =============================================================================
+
+ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD ?= $(ROOT)/build/unit_bira
+
+# -----------------------------------------------------------------------------
+# Sources
+# -----------------------------------------------------------------------------
+RTL := $(ROOT)/rtl/pkg/kz_pkg.sv \
+       $(ROOT)/rtl/bira/kz_bira.sv
+
+TB  := $(ROOT)/dv/tb/kz_tb_pkg.sv \
+       $(ROOT)/dv/tb/kz_ref_pkg.sv \
+       $(ROOT)/dv/tb/kz_ref_bira_pkg.sv \
+       $(ROOT)/dv/unit/bira/kz_bira_maps_pkg.sv \
+       $(ROOT)/dv/unit/bira/kz_bira_lane.sv \
+       $(ROOT)/dv/unit/bira/kz_bira_tb.sv
+
+VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j 2 --timescale 1ns/1ps \
+          -I$(ROOT)/rtl/common --top-module kz_bira_tb \
+          -CFLAGS -O1 --Mdir $(BUILD)/obj
+
+# -----------------------------------------------------------------------------
+# Targets
+# -----------------------------------------------------------------------------
+.PHONY: all run clean
+
+all: run
+
+$(BUILD)/obj/Vkz_bira_tb: $(RTL) $(TB)
+	mkdir -p $(BUILD)
+	verilator $(VFLAGS) $(ROOT)/rtl/lint/kz_top.vlt $(RTL) $(TB) > $(BUILD)/build.log 2>&1 \
+	  || (cat $(BUILD)/build.log; exit 1)
+
+run: $(BUILD)/obj/Vkz_bira_tb
+	$(BUILD)/obj/Vkz_bira_tb +verilator+seed+1
+
+clean:
+	rm -rf $(BUILD)

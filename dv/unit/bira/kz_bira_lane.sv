@@ -1,0 +1,217 @@
+// =============================================================================
+// kz_bira_lane.sv : one kz_bira fed random fault maps
+// =============================================================================
+
+module kz_bira_lane
+  import kz_pkg::*;
+  import kz_tb_pkg::*;
+  import kz_ref_pkg::*;
+  import kz_ref_bira_pkg::*;
+  import kz_bira_maps_pkg::*;
+#(
+  parameter int unsigned     SPARE_ROWS = 2,
+  parameter int unsigned     SPARE_COLS = 2,
+  parameter int unsigned     TARGET     = 1000,
+  parameter longint unsigned SEED       = 1
+) (
+  input  logic        clk_i,
+  output logic        done_o,
+  output int unsigned maps_o,
+  output int unsigned repairable_o,
+  output int unsigned repaired_o,
+  output int unsigned passed_o,
+  output int unsigned failed_o
+);
+
+  // verilog_format: off
+  localparam kz_mem_cfg_t CFG        = kz_mem(8, 16, 2, 1, SPARE_ROWS, SPARE_COLS, 1,
+                                              KZ_SCRAMBLE_NONE);
+  localparam int unsigned MapLimit   = 40 * TARGET;
+  localparam int unsigned CountMax   = 1 + (3 * (SPARE_ROWS + SPARE_COLS)) / 2;
+  localparam int unsigned GapMax     = 6;     // idle or passing cycles between fails
+  localparam int unsigned BurstPct   = 50;    // fails sent back to back
+  localparam int unsigned FinishMax  = 4;     // extra cycles before finish
+  localparam int unsigned ReportMax  = 20;
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  logic                      rst_n;
+  kz_bira_ctl_t              ctl;
+  logic                      read_valid;
+  logic                      read_fail;
+  logic [KZ_TDATA_W-1:0]     read_syndrome;
+  logic [KZ_ROW_W-1:0]       read_row;
+  kz_bira_sol_t              sol;
+
+  kz_bira #(
+    .CFG(CFG)
+  ) u_dut (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_n),
+    .ctl_i     (ctl),
+    .valid_i   (read_valid),
+    .fail_i    (read_fail),
+    .syndrome_i(read_syndrome),
+    .row_i     (read_row),
+    .sol_o     (sol)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Drive one run
+  // ---------------------------------------------------------------------------
+  kz_bira_case     trial;
+  kz_bira_geom_t   geom;
+  longint unsigned stream_state;
+
+  function automatic int unsigned pick(input int unsigned limit);
+    stream_state = kz_mix64(stream_state);
+    return (limit == 0) ? 0 : int'(stream_state % longint'(limit));
+  endfunction
+
+  task automatic idle_cycle(input bit passing_read);
+    @(negedge clk_i);
+    ctl.start     = 1'b0;
+    ctl.finish    = 1'b0;
+    ctl.complete  = 1'b0;
+    read_valid    = passing_read;
+    read_fail     = 1'b0;
+    read_syndrome = '0;
+    read_row      = KZ_ROW_W'(pick(spare_run ? SPARE_ROWS : geom.rows));
+  endtask
+
+  bit spare_run;
+
+  task automatic drive_run(input bit spare_region, input kz_bira_read_t reads[$]);
+    spare_run = spare_region;
+    @(negedge clk_i);
+    ctl.start        = 1'b1;
+    ctl.finish       = 1'b0;
+    ctl.complete     = 1'b0;
+    ctl.raw          = 1'b1;
+    ctl.spare_region = spare_region;
+    ctl.mask         = '1;
+    read_valid       = 1'b0;
+    read_fail        = 1'b0;
+
+    foreach (reads[i]) begin
+      int unsigned gap = (pick(100) < BurstPct) ? 0 : pick(GapMax + 1);
+      repeat (gap) idle_cycle(1'(pick(2)));
+      @(negedge clk_i);
+      ctl.start     = 1'b0;
+      read_valid    = 1'b1;
+      read_fail     = 1'b1;
+      read_syndrome = reads[i].syndrome;
+      read_row      = KZ_ROW_W'(reads[i].row);
+    end
+
+    repeat (1 + pick(FinishMax)) idle_cycle(1'(pick(2)));
+    @(negedge clk_i);
+    read_valid   = 1'b0;
+    ctl.finish   = 1'b1;
+    ctl.complete = 1'b1;
+    @(negedge clk_i);
+    ctl.finish   = 1'b0;
+    ctl.complete = 1'b0;
+    repeat (KZ_BIRA_VERDICT_LAT) @(negedge clk_i);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Map loop
+  // ---------------------------------------------------------------------------
+  int unsigned maps;
+  int unsigned repairable;
+  int unsigned repaired;
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned misses;
+  bit          done;
+
+  assign done_o       = done;
+  assign maps_o       = maps;
+  assign repairable_o = repairable;
+  assign repaired_o   = repaired;
+  assign passed_o     = passed;
+  assign failed_o     = failed;
+
+  function automatic void report(input string kind, input string detail);
+    if (kind != "miss" && failed > ReportMax) return;
+    $display("bira Rs=%0d Cs=%0d %s: seed 0x%016h,%s, %s", SPARE_ROWS, SPARE_COLS, kind, trial.seed,
+             trial.gen.summary, detail);
+  endfunction
+
+  initial begin
+    geom         = kz_bira_geom(CFG);
+    trial        = new(CFG);
+    stream_state = kz_mix64(SEED ^ 64'h5EED_0B1A);
+    maps         = 0;
+    repairable   = 0;
+    repaired     = 0;
+    passed       = 0;
+    failed       = 0;
+    misses       = 0;
+    done         = 1'b0;
+    rst_n        = 1'b0;
+    ctl          = '0;
+    read_valid   = 1'b0;
+    read_fail    = 1'b0;
+    read_syndrome = '0;
+    read_row     = '0;
+    spare_run    = 1'b0;
+    repeat (3) @(negedge clk_i);
+
+    while (repairable < TARGET && maps < MapLimit) begin
+      string why;
+
+      trial.prepare(kz_mix64(SEED ^ (64'(maps) << 8) ^ (64'(SPARE_ROWS) << 4) ^ 64'(SPARE_COLS)),
+                  CountMax);
+      if (trial.second_opinion >= 0) begin
+        if (trial.second_opinion != int'(trial.can_repair)) begin
+          failed++;
+          report("allocator disagrees with the subset search", trial.map.str());
+        end else begin
+          passed++;
+        end
+      end
+
+      // Fresh analyzer for every map
+      @(negedge clk_i);
+      rst_n = 1'b0;
+      @(negedge clk_i);
+      rst_n = 1'b1;
+      drive_run(1'b1, trial.spare_reads);
+      drive_run(1'b0, trial.main_reads);
+
+      // Checks
+      maps++;
+      if (sol !== trial.expected) begin
+        failed++;
+        report("mismatch", $sformatf("expected %s, seen %s", kz_bira_sol_str(trial.expected),
+                                     kz_bira_sol_str(sol)));
+      end else begin
+        passed++;
+      end
+      if (sol.repairable) begin
+        why = trial.map.check_repair(sol.repair);
+        if (why != "") begin
+          failed++;
+          report("bad repair", why);
+        end
+      end
+      if (trial.can_repair) begin
+        repairable++;
+        if (sol.valid && sol.repairable) repaired++;
+        else begin
+          misses++;
+          report("miss", trial.map.str());
+        end
+      end else if (sol.repairable) begin
+        failed++;
+        report("repaired a map the allocator calls unrepairable", trial.map.str());
+      end
+    end
+    done = 1'b1;
+  end
+
+endmodule

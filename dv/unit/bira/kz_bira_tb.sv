@@ -1,0 +1,87 @@
+// =============================================================================
+// kz_bira_tb.sv : kz_bira unit testbench and repair-rate run
+// =============================================================================
+
+module kz_bira_tb;
+  import kz_pkg::*;
+
+  // verilog_format: off
+  localparam int unsigned     SpareMax   = KZ_SPARE_MAX;
+  localparam int unsigned     Pairs      = (SpareMax + 1) * (SpareMax + 1);
+  localparam int unsigned     Target     = 1000;
+  localparam int unsigned     RatePct    = 95;
+  localparam longint unsigned Seed       = 64'h4B5A_B1A0;
+  localparam realtime         ClkPeriod  = 12.5ns;
+  // verilog_format: on
+
+  logic        clk;
+  logic        done       [Pairs];
+  int unsigned maps       [Pairs];
+  int unsigned repairable [Pairs];
+  int unsigned repaired   [Pairs];
+  int unsigned passed     [Pairs];
+  int unsigned failed     [Pairs];
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClkPeriod / 2) clk = !clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // One analyzer per spare pair
+  // ---------------------------------------------------------------------------
+  for (genvar rows = 0; rows <= SpareMax; rows++) begin : g_rows
+    for (genvar cols = 0; cols <= SpareMax; cols++) begin : g_cols
+      localparam int unsigned Index = rows * (SpareMax + 1) + cols;
+      kz_bira_lane #(
+        .SPARE_ROWS(rows),
+        .SPARE_COLS(cols),
+        .TARGET    (Target),
+        .SEED      (Seed)
+      ) u_lane (
+        .clk_i       (clk),
+        .done_o      (done[Index]),
+        .maps_o      (maps[Index]),
+        .repairable_o(repairable[Index]),
+        .repaired_o  (repaired[Index]),
+        .passed_o    (passed[Index]),
+        .failed_o    (failed[Index])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rate table and summary
+  // ---------------------------------------------------------------------------
+  initial begin
+    int unsigned total_passed;
+    int unsigned total_failed;
+    int unsigned short_pairs;
+
+    wait (done.and() == 1'b1);
+    @(posedge clk);
+
+    total_passed = 0;
+    total_failed = 0;
+    short_pairs  = 0;
+    $display("bira: repair rate against the exhaustive allocator, target %0d%%", RatePct);
+    $display("bira:   Rs  Cs   maps  repairable  repaired    rate  result");
+    for (int unsigned i = 0; i < Pairs; i++) begin
+      real rate;
+      bit  met;
+      rate = (repairable[i] == 0) ? 0.0 : 100.0 * real'(repaired[i]) / real'(repairable[i]);
+      met  = repairable[i] >= Target && repaired[i] * 100 >= repairable[i] * RatePct;
+      if (!met) short_pairs++;
+      $display("bira:  %3d %3d %6d  %10d  %8d  %6.2f  %s", i / (SpareMax + 1), i % (SpareMax + 1),
+               maps[i], repairable[i], repaired[i], rate, met ? "met" : "MISSED");
+      total_passed += passed[i];
+      total_failed += failed[i];
+    end
+    if (short_pairs == 0) $display("bira: rate target met for all %0d spare pairs", Pairs);
+    else $display("bira: RATE TARGET MISSED for %0d of %0d spare pairs", short_pairs, Pairs);
+    $display("bira: %0d passed, %0d failed", total_passed, total_failed);
+    if (total_failed != 0) $fatal(1, "bira: mismatches found");
+    $finish;
+  end
+
+endmodule
