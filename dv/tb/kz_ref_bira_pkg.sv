@@ -46,10 +46,6 @@ package kz_ref_bira_pkg;
     return addr >> cfg.mux_log2;
   endfunction
 
-  function automatic int unsigned kz_bira_ones(input kz_ref_word_t word);
-    return $countones(word);
-  endfunction
-
   function automatic string kz_bira_repair_str(input kz_repair_t repair);
     string text = "rows {";
     for (int j = 0; j < KZ_SPARE_MAX; j++) begin
@@ -172,13 +168,17 @@ package kz_ref_bira_pkg;
   // ---------------------------------------------------------------------------
   class kz_bira_map;
     kz_bira_geom_t geom;
-    kz_bira_cell_t cells[$];                      // main-array data cells
+    kz_bira_cell_t cells[$];                         // main-array data cells
     int unsigned   spare_col_rows[KZ_SPARE_MAX][$];  // main rows failing on spare column j
-    kz_ref_word_t  spare_row_bits[KZ_SPARE_MAX];     // failing bits of spare row j
+    bit            spare_col_marked[KZ_SPARE_MAX];   // failing outside a must-repair read
+    kz_ref_word_t  spare_row_bits[KZ_SPARE_MAX];     // failing bits of spare row i
 
     function new(kz_bira_geom_t map_geom);
       geom = map_geom;
-      foreach (spare_row_bits[j]) spare_row_bits[j] = '0;
+      foreach (spare_row_bits[i]) begin
+        spare_row_bits[i]   = '0;
+        spare_col_marked[i] = 1'b0;
+      end
     endfunction
 
     function void add_spare_reads(kz_bira_read_t reads[$]);
@@ -189,9 +189,16 @@ package kz_ref_bira_pkg;
 
     function void add_main_reads(kz_bira_read_t reads[$]);
       kz_ref_word_t seen[int unsigned];
+      kz_ref_word_t data_bits;
+      data_bits = kz_ref_low_bits(geom.width);
       foreach (reads[i]) begin
         kz_ref_word_t fresh;
         int unsigned  row = reads[i].row;
+        if ($countones(reads[i].syndrome & data_bits) <= geom.spare_cols) begin
+          for (int unsigned j = 0; j < geom.spare_cols; j++) begin
+            if (reads[i].syndrome[geom.width+j]) spare_col_marked[j] = 1'b1;
+          end
+        end
         if (!seen.exists(row)) seen[row] = '0;
         fresh = reads[i].syndrome & ~seen[row];
         seen[row] |= fresh;
@@ -207,6 +214,23 @@ package kz_ref_bira_pkg;
           end
         end
       end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Spare usability as the specification states it
+    // -------------------------------------------------------------------------
+    // A spare row with more failing data bits than spare columns is never
+    // used. One with fewer is used only under column repairs of those bits.
+    function bit spare_row_broken(int unsigned i);
+      return $countones(spare_row_bits[i] & kz_ref_low_bits(geom.width)) > geom.spare_cols;
+    endfunction
+
+    function bit spare_col_usable(int unsigned j);
+      if (spare_col_marked[j]) return 1'b0;
+      for (int unsigned i = 0; i < geom.spare_rows; i++) begin
+        if (!spare_row_broken(i) && spare_row_bits[i][geom.width+j]) return 1'b0;
+      end
+      return 1'b1;
     endfunction
 
     function string str();
@@ -234,33 +258,30 @@ package kz_ref_bira_pkg;
     // Returns an empty string when the repair leaves no failing cell in any
     // accessed location, or the first reason it does not.
     function string check_repair(kz_repair_t repair);
-      bit          row_used[int unsigned];
-      bit          bit_used[int unsigned];
+      bit           row_used[int unsigned];
+      bit           bit_used[int unsigned];
       kz_ref_word_t spare_bits_used;
 
       spare_bits_used = '0;
       for (int unsigned j = 0; j < KZ_SPARE_MAX; j++) begin
+        int unsigned row      = int'(repair.row_addr[j]);
+        int unsigned position = int'(repair.col_bit[j]);
         if (repair.row_en[j]) begin
           if (j >= geom.spare_rows) return $sformatf("row repair on missing spare row %0d", j);
-          if (repair.row_addr[j] >= geom.rows) begin
-            return $sformatf("row repair %0d to row %0d beyond %0d rows", j, repair.row_addr[j],
-                             geom.rows);
+          if (row >= geom.rows) begin
+            return $sformatf("row repair %0d to row %0d beyond %0d rows", j, row, geom.rows);
           end
-          if (row_used.exists(repair.row_addr[j])) begin
-            return $sformatf("row %0d repaired twice", repair.row_addr[j]);
-          end
-          row_used[repair.row_addr[j]] = 1'b1;
+          if (row_used.exists(row)) return $sformatf("row %0d repaired twice", row);
+          row_used[row] = 1'b1;
         end
         if (repair.col_en[j]) begin
           if (j >= geom.spare_cols) return $sformatf("column repair on missing spare column %0d", j);
-          if (repair.col_bit[j] >= geom.width) begin
-            return $sformatf("column repair %0d to bit %0d beyond %0d bits", j, repair.col_bit[j],
+          if (position >= geom.width) begin
+            return $sformatf("column repair %0d to bit %0d beyond %0d bits", j, position,
                              geom.width);
           end
-          if (bit_used.exists(repair.col_bit[j])) begin
-            return $sformatf("bit %0d repaired twice", repair.col_bit[j]);
-          end
-          bit_used[repair.col_bit[j]]           = 1'b1;
+          if (bit_used.exists(position)) return $sformatf("bit %0d repaired twice", position);
+          bit_used[position]            = 1'b1;
           spare_bits_used[geom.width+j] = 1'b1;
         end
       end
@@ -306,6 +327,7 @@ package kz_ref_bira_pkg;
   // the spares left over where a faulty spare needs them.
   class kz_bira_exhaustive;
     kz_bira_map  map;
+    bit          specified;
     int unsigned row_pick[$];
     int unsigned bit_pick[$];
     int unsigned row_best[$];
@@ -314,8 +336,11 @@ package kz_ref_bira_pkg;
     int unsigned spare_col_best[$];
     longint      visits;
 
-    function new(kz_bira_map fault_map);
-      map = fault_map;
+    // With specified set the spares are judged by the usability rules of
+    // the specification, otherwise by the cells they would actually bring in.
+    function new(kz_bira_map fault_map, bit usable_as_specified);
+      map       = fault_map;
+      specified = usable_as_specified;
     endfunction
 
     protected function bit row_in(int unsigned row);
@@ -343,14 +368,19 @@ package kz_ref_bira_pkg;
         for (int unsigned j = 0; j < map.geom.spare_cols; j++) begin
           if (!col_set[j]) continue;
           col_bits[map.geom.width+j] = 1'b1;
-          foreach (map.spare_col_rows[j][i]) begin
-            if (!row_in(map.spare_col_rows[j][i])) usable = 1'b0;
+          if (specified) begin
+            if (!map.spare_col_usable(j)) usable = 1'b0;
+          end else begin
+            foreach (map.spare_col_rows[j][i]) begin
+              if (!row_in(map.spare_col_rows[j][i])) usable = 1'b0;
+            end
           end
           cols_ok.push_back(j);
         end
         if (!usable) continue;
         for (int unsigned j = 0; j < map.geom.spare_rows; j++) begin
-          bit fits = (map.spare_row_bits[j] & col_bits) == '0;
+          bit fits = specified ? !map.spare_row_broken(j) :
+              (map.spare_row_bits[j] & col_bits) == '0;
           for (int unsigned b = 0; b < map.geom.width; b++) begin
             if (map.spare_row_bits[j][b] && !bit_in(b)) fits = 1'b0;
           end
@@ -371,7 +401,7 @@ package kz_ref_bira_pkg;
     // spare-column cell, or a column under a failing spare-row bit.
     protected function bit extend(int unsigned from_row, int unsigned from_bit);
       if (assign_spares()) return 1'b1;
-      if (row_pick.size() < map.geom.spare_rows) begin
+      if (!specified && row_pick.size() < map.geom.spare_rows) begin
         for (int unsigned j = 0; j < map.geom.spare_cols; j++) begin
           if (map.spare_col_rows[j].size() > map.geom.spare_rows) continue;
           foreach (map.spare_col_rows[j][i]) begin
@@ -445,37 +475,339 @@ package kz_ref_bira_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Order table
+  // ---------------------------------------------------------------------------
+  // Allocation orders of the sub-analyzers, sub-analyzer 0 first, copied from
+  // the specification and not from the package table.
+  function automatic string kz_bira_orders(input int unsigned rows, input int unsigned cols);
+    case ({3'(rows), 3'(cols)})
+      6'o00: return "-";
+      6'o01: return "C";
+      6'o02: return "CC";
+      6'o03: return "CCC";
+      6'o04: return "CCCC";
+      6'o10: return "R";
+      6'o11: return "CR RC";
+      6'o12: return "CCR CRC RCC";
+      6'o13: return "CCCR CCRC CRCC RCCC";
+      6'o14: return "CCCCR CCCRC CCRCC CRCCC RCCCC";
+      6'o20: return "RR";
+      6'o21: return "CRR RCR RRC";
+      6'o22: return "CCRR CRCR RCCR CRRC RRCC RCRC";
+      6'o23: return "CCCRR CCRCR CRCCR CCRRC RCCCR CRRCC";
+      6'o24: return {"CCCCRR CCCRCR CCRCCR CRCCRC CCRRCC RCCCCR CRCCCR CCCRRC"};
+      6'o30: return "RRR";
+      6'o31: return "CRRR RRCR RCRR RRRC";
+      6'o32: return "CCRRR CRCRR CRRCR RRCCR RCCRR RCRCR CRRRC";
+      6'o33: return {"CCCRRR CRRCCR CCRRCR RCCCRR CCRCRR RRCCCR CRCCRR CRCRCR CCRRRC ",
+                     "RCCRCR"};
+      6'o34: return {"CCCCRRR CCCRCRR CRRCCCR CCCRRCR CCRCCRR RRCCCCR CCRRCCR CCRCRCR ",
+                     "CRCCCRR CRCCRCR CCRRRCC CRCRCCR RCCCCRR CRCCRRC CCCRRRC"};
+      6'o40: return "RRRR";
+      6'o41: return "CRRRR RRCRR RRRCR RCRRR RRRRC";
+      6'o42: return {"CCRRRR CRRCRR CRCRRR CRRRCR RCCRRR RRRCCR RRCCRR RCRRCR RCRCRR ",
+                     "RRCRCR"};
+      6'o43: return {"CCCRRRR CRRCCRR CCRRRCR RRCCCRR CCRCRRR CCRRCRR CRRRCCR CRCRRCR ",
+                     "CRRCRCR CRCRCRR RCCCRRR RCRRCCR CRCCRRR RRCRCCR CCRRRRC RCCRCRR ",
+                     "RRRCCCR"};
+      6'o44: return {"CCCCRRRR CCRRCCRR CRRCCCRR CCCRRRCR CCCRCRRR CCCRRCRR CRRRCCCR ",
+                     "RRCCCCRR CCRCCRRR CRCCRRCR CCRCRCRR CCRRCRCR CCRRRCCR RRRCCCCR ",
+                     "CRCRCCRR CRCCCRRR CCRCRRCR RCCCCRRR CRRCRCCR RCCRRCCR CCCRRRRC ",
+                     "CRRCCRCR CRCCRCRR RCRCCCRR RCRRCCCR RRCRCCCR RCRCRCCR RRCCCRCR ",
+                     "RCCCRCRR"};
+      default: return "";
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Analyzer of one memory
   // ---------------------------------------------------------------------------
+  class kz_bira_sub;
+    string       order;
+    int unsigned rows[$];
+    int unsigned cols[$];
+    bit          failed;
+
+    function new(string sub_order);
+      order = sub_order;
+      clear();
+    endfunction
+
+    function void clear();
+      rows.delete();
+      cols.delete();
+      failed = 1'b0;
+    endfunction
+
+    function bit has_row(int unsigned row);
+      foreach (rows[i]) if (rows[i] == row) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function bit has_col(int unsigned position);
+      foreach (cols[i]) if (cols[i] == position) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void take(int unsigned row, bit must_repair, int unsigned bits[$],
+                       int unsigned free_rows, int unsigned free_cols);
+      if (failed || has_row(row)) return;
+      if (must_repair) begin
+        if (rows.size() < free_rows) rows.push_back(row);
+        else failed = 1'b1;
+        return;
+      end
+      foreach (bits[i]) begin
+        byte letter;
+        if (has_col(bits[i])) continue;
+        if (rows.size() == free_rows && cols.size() == free_cols) begin
+          failed = 1'b1;
+          return;
+        end
+        letter = order[rows.size()+cols.size()];
+        if (letter == "R" && rows.size() == free_rows) letter = "C";
+        if (letter == "C" && cols.size() == free_cols) letter = "R";
+        if (letter == "R") begin
+          rows.push_back(row);
+          return;
+        end
+        cols.push_back(bits[i]);
+      end
+    endfunction
+  endclass
+
   class kz_bira_model;
     kz_mem_cfg_t  cfg;
+    int unsigned  width;
+    int unsigned  spare_rows;
+    int unsigned  spare_cols;
     kz_bira_sol_t sol;
     bit           exact;
+    bit           records_known;
+
+    // Held lines, loaded from the repair pins at a main-array start
+    kz_repair_t   held;
+
+    // Flags and records
+    bit           col_flag[KZ_SPARE_MAX];
+    int unsigned  record[KZ_SPARE_MAX][$];
+    bit           row_faulty[KZ_SPARE_MAX];
+    kz_ref_word_t row_spare_bits[KZ_SPARE_MAX];
+    bit           tested;
+
+    kz_bira_sub   subs[$];
 
     function new(kz_mem_cfg_t mem_cfg);
-      cfg = mem_cfg;
+      string orders;
+      string word;
+      cfg        = mem_cfg;
+      width      = int'(cfg.width);
+      spare_rows = int'(cfg.spare_rows);
+      spare_cols = int'(cfg.spare_cols);
+      orders     = {kz_bira_orders(spare_rows, spare_cols), " "};
+      word       = "";
+      for (int i = 0; i < orders.len(); i++) begin
+        if (orders[i] != " ") begin
+          word = {word, string'(orders[i])};
+        end else if (word != "") begin
+          kz_bira_sub sub = new((word == "-") ? "" : word);
+          subs.push_back(sub);
+          word = "";
+        end
+      end
       reset();
     endfunction
 
     function void reset();
-      sol   = '0;
-      exact = 1'b1;
+      sol           = '0;
+      exact         = 1'b1;
+      records_known = 1'b1;
+      held          = '0;
+      tested        = 1'b0;
+      foreach (col_flag[j]) begin
+        col_flag[j] = 1'b0;
+        record[j].delete();
+        row_faulty[j]     = 1'b0;
+        row_spare_bits[j] = '0;
+      end
+      foreach (subs[k]) subs[k].clear();
+      sol.spares_tested = spare_rows == 0;
     endfunction
 
-    // A run that ended early leaves no valid solution and contents that
+    // A run that ended early leaves no valid solution, and contents that
     // depend on how far it got
-    function void abandon();
-      sol.valid = 1'b0;
-      exact     = 1'b0;
+    function void abandon(bit spare_region);
+      if (spare_region) begin
+        records_known = 1'b0;
+        if (spare_rows > 0) sol.spares_tested = 1'b0;
+      end else begin
+        sol.valid = 1'b0;
+      end
+      exact = 1'b0;
     endfunction
 
-    function void run(bit spare_region, kz_bira_read_t reads[$], bit complete);
-      sol.valid = 1'b0;
-      exact     = 1'b1;
-      if (!complete) begin
-        exact = 1'b0;
+    // -------------------------------------------------------------------------
+    // Intake
+    // -------------------------------------------------------------------------
+    protected function bit held_row(int unsigned row);
+      for (int i = 0; i < spare_rows; i++) begin
+        if (held.row_en[i] && int'(held.row_addr[i]) == row) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    protected function bit held_col(int unsigned position);
+      for (int j = 0; j < spare_cols; j++) begin
+        if (held.col_en[j] && int'(held.col_bit[j]) == position) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    protected function int unsigned held_rows();
+      int unsigned count = 0;
+      for (int i = 0; i < spare_rows; i++) count += int'(held.row_en[i]);
+      return count;
+    endfunction
+
+    protected function int unsigned held_cols();
+      int unsigned count = 0;
+      for (int j = 0; j < spare_cols; j++) count += int'(held.col_en[j]);
+      return count;
+    endfunction
+
+    protected function void take_main(kz_bira_read_t read);
+      int unsigned data[$];
+      int unsigned fresh[$];
+      bit          must_repair;
+      for (int unsigned b = 0; b < width; b++) if (read.syndrome[b]) data.push_back(b);
+      must_repair = data.size() > spare_cols;
+
+      if (!must_repair) begin
+        for (int unsigned j = 0; j < spare_cols; j++) begin
+          if (read.syndrome[width+j]) col_flag[j] = 1'b1;
+        end
+      end
+      if (held_row(read.row)) return;
+      foreach (data[i]) if (!held_col(data[i])) fresh.push_back(data[i]);
+      if (fresh.size() == 0) return;
+      foreach (subs[k]) begin
+        subs[k].take(read.row, must_repair, fresh, spare_rows - held_rows(),
+                     spare_cols - held_cols());
+      end
+    endfunction
+
+    protected function void take_spare(kz_bira_read_t read);
+      int unsigned spare = read.row;
+      if (spare >= spare_rows) return;
+      for (int unsigned b = 0; b < width; b++) begin
+        bit listed = 1'b0;
+        if (!read.syndrome[b]) continue;
+        foreach (record[spare][i]) if (record[spare][i] == b) listed = 1'b1;
+        if (listed) continue;
+        if (record[spare].size() < spare_cols) record[spare].push_back(b);
+        else row_faulty[spare] = 1'b1;
+      end
+      for (int unsigned j = 0; j < spare_cols; j++) begin
+        if (read.syndrome[width+j]) row_spare_bits[spare][j] = 1'b1;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Verdict
+    // -------------------------------------------------------------------------
+    protected function bit col_usable(int unsigned j);
+      if (col_flag[j]) return 1'b0;
+      for (int unsigned i = 0; i < spare_rows; i++) begin
+        if (!row_faulty[i] && row_spare_bits[i][j]) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    protected function bit row_usable(int unsigned i, kz_bira_sub sub);
+      if (row_faulty[i]) return 1'b0;
+      foreach (record[i][n]) begin
+        if (!held_col(record[i][n]) && !sub.has_col(record[i][n])) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    protected function void verdict();
+      kz_repair_t repair;
+      sol.repairable = 1'b0;
+      sol.repair     = '0;
+      foreach (subs[k]) begin
+        int unsigned free_rows[$];
+        int unsigned free_cols[$];
+        bit          fits;
+        fits = !subs[k].failed;
+        for (int unsigned i = 0; i < spare_rows; i++) begin
+          bit usable = row_usable(i, subs[k]);
+          if (held.row_en[i] && !usable) fits = 1'b0;
+          if (!held.row_en[i] && usable) free_rows.push_back(i);
+        end
+        for (int unsigned j = 0; j < spare_cols; j++) begin
+          bit usable = col_usable(j);
+          if (held.col_en[j] && !usable) fits = 1'b0;
+          if (!held.col_en[j] && usable) free_cols.push_back(j);
+        end
+        if (subs[k].rows.size() > free_rows.size()) fits = 1'b0;
+        if (subs[k].cols.size() > free_cols.size()) fits = 1'b0;
+        if (!fits) continue;
+
+        repair = '0;
+        for (int unsigned i = 0; i < spare_rows; i++) begin
+          repair.row_en[i]   = held.row_en[i];
+          repair.row_addr[i] = held.row_en[i] ? held.row_addr[i] : '0;
+        end
+        for (int unsigned j = 0; j < spare_cols; j++) begin
+          repair.col_en[j]  = held.col_en[j];
+          repair.col_bit[j] = held.col_en[j] ? held.col_bit[j] : '0;
+        end
+        foreach (subs[k].rows[n]) begin
+          repair.row_en[free_rows[n]]   = 1'b1;
+          repair.row_addr[free_rows[n]] = KZ_ROW_W'(subs[k].rows[n]);
+        end
+        foreach (subs[k].cols[n]) begin
+          repair.col_en[free_cols[n]]  = 1'b1;
+          repair.col_bit[free_cols[n]] = KZ_BIT_IDX_W'(subs[k].cols[n]);
+        end
+        sol.repairable = 1'b1;
+        sol.repair     = repair;
         return;
       end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // One raw run
+    // -------------------------------------------------------------------------
+    // segment is the memory's repair pins at the start. Only the failing reads
+    // are needed, in the order they reach the compare stage.
+    function void run(bit spare_region, kz_bira_read_t reads[$], bit complete,
+                      kz_repair_t segment = '0);
+      if (spare_region) begin
+        foreach (record[i]) begin
+          record[i].delete();
+          row_faulty[i]     = 1'b0;
+          row_spare_bits[i] = '0;
+        end
+        if (spare_rows > 0) sol.spares_tested = 1'b0;
+        foreach (reads[i]) take_spare(reads[i]);
+      end else begin
+        held      = segment;
+        sol.valid = 1'b0;
+        foreach (col_flag[j]) col_flag[j] = 1'b0;
+        foreach (subs[k]) subs[k].clear();
+        foreach (reads[i]) take_main(reads[i]);
+      end
+
+      verdict();
+      if (spare_region) begin
+        if (spare_rows > 0) sol.spares_tested = complete;
+        records_known = complete;
+      end else begin
+        sol.valid = complete;
+      end
+      exact = complete && records_known;
     endfunction
   endclass
 

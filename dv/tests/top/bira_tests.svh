@@ -8,7 +8,8 @@ import kz_ref_bira_pkg::*;
 // Settings
 // -----------------------------------------------------------------------------
 // verilog_format: off
-localparam int unsigned            BiraViewWait   = 8;         // WRCK cycles, update to capture
+localparam int unsigned            BiraViewWait   = 12;        // WRCK cycles, update to capture
+localparam int unsigned            BiraViewTries  = 4;
 localparam int unsigned            BiraAbortWait  = 400;       // WRCK cycles into the march
 localparam int unsigned            BiraResetWait  = 300;
 localparam int unsigned            BiraStopCount  = 3;
@@ -82,8 +83,8 @@ endtask
 // -----------------------------------------------------------------------------
 // KZ_REPAIR view
 // -----------------------------------------------------------------------------
-// The index is sent with an update, and the view is captured once the
-// selection has crossed into clk_i.
+// The index is sent with an update, and the view is captured again while it
+// still shows another selection or valid 0.
 task automatic bira_view(input int unsigned mem, output kz_view_t view);
   /* verilator no_inline_task */
   kz_view_t request;
@@ -92,8 +93,11 @@ task automatic bira_view(input int unsigned mem, output kz_view_t view);
   request.sel.index = 8'(mem);
   u_wsp.post_scan(1'b1, KZ_WIR_REPAIR, KZ_VIEW_W, kz_scan_t'(request), 1'b1, 1'b1, 1'b0);
   u_wsp.idle(BiraViewWait);
-  u_wsp.post_scan(1'b1, KZ_WIR_REPAIR, KZ_VIEW_W, kz_scan_t'(request), 1'b1, 1'b0, 1'b0);
-  view = u_wsp.reply_data[KZ_VIEW_W-1:0];
+  for (int unsigned attempt = 0; attempt < BiraViewTries; attempt++) begin
+    u_wsp.post_scan(1'b1, KZ_WIR_REPAIR, KZ_VIEW_W, kz_scan_t'(request), 1'b1, 1'b0, 1'b0);
+    view = u_wsp.reply_data[KZ_VIEW_W-1:0];
+    if (view.valid && view.sel == request.sel) break;
+  end
 endtask
 
 // Solution of every memory through KZ_REPAIR, and the summary bits of the status
@@ -299,7 +303,7 @@ task automatic bira_abort();
   march_finish(setup, records, status);
   check(status.aborted, $sformatf("abort: %s", kz_status_str(status)));
   foreach (bira_models[mem]) begin
-    if (setup.mem_mask[mem]) bira_models[mem].abandon();
+    if (setup.mem_mask[mem]) bira_models[mem].abandon(1'b0);
   end
   bira_check("aborted");
 endtask
@@ -317,7 +321,7 @@ task automatic bira_stop_nth();
   march_run("stop on nth", setup, status);
   check(status.stopped, $sformatf("stop on nth: %s", kz_status_str(status)));
   foreach (bira_models[mem]) begin
-    if (setup.mem_mask[mem]) bira_models[mem].abandon();
+    if (setup.mem_mask[mem]) bira_models[mem].abandon(1'b0);
   end
   bira_check("stop on nth");
 endtask

@@ -9,6 +9,7 @@ BUILD ?= $(ROOT)/build/unit_bira
 # Sources
 # -----------------------------------------------------------------------------
 RTL := $(ROOT)/rtl/pkg/kz_pkg.sv \
+       $(ROOT)/rtl/bira/kz_bira_sub.sv \
        $(ROOT)/rtl/bira/kz_bira.sv
 
 TB  := $(ROOT)/dv/tb/kz_tb_pkg.sv \

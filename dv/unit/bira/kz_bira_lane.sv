@@ -19,6 +19,8 @@ module kz_bira_lane
   output int unsigned maps_o,
   output int unsigned repairable_o,
   output int unsigned repaired_o,
+  output int unsigned physical_o,
+  output int unsigned physical_repaired_o,
   output int unsigned passed_o,
   output int unsigned failed_o
 );
@@ -28,30 +30,32 @@ module kz_bira_lane
                                               KZ_SCRAMBLE_NONE);
   localparam int unsigned MapLimit   = 40 * TARGET;
   localparam int unsigned CountMax   = 1 + (3 * (SPARE_ROWS + SPARE_COLS)) / 2;
-  localparam int unsigned GapMax     = 6;     // idle or passing cycles between fails
-  localparam int unsigned BurstPct   = 50;    // fails sent back to back
-  localparam int unsigned FinishMax  = 4;     // extra cycles before finish
+  localparam int unsigned GapMax     = 4;     // cycles without a fail between fails
+  localparam int unsigned BurstPct   = 70;    // fails sent back to back
+  localparam int unsigned FinishMax  = 3;     // extra cycles before finish
   localparam int unsigned ReportMax  = 20;
+  localparam int unsigned Index      = (SPARE_ROWS * 5 + SPARE_COLS) % KZ_NUM_MEMS;
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
-  logic                      rst_n;
-  kz_bira_ctl_t              ctl;
-  logic                      read_valid;
-  logic                      read_fail;
-  logic [KZ_TDATA_W-1:0]     read_syndrome;
-  logic [KZ_ROW_W-1:0]       read_row;
-  kz_bira_sol_t              sol;
+  logic                  rst_n;
+  kz_bira_ctl_t          ctl;
+  kz_repair_t            segment;
+  logic                  read_fail;
+  logic [KZ_TDATA_W-1:0] read_syndrome;
+  logic [  KZ_ROW_W-1:0] read_row;
+  kz_bira_sol_t          sol;
 
   kz_bira #(
-    .CFG(CFG)
+    .CFG  (CFG),
+    .INDEX(Index)
   ) u_dut (
     .clk_i     (clk_i),
     .rst_ni    (rst_n),
     .ctl_i     (ctl),
-    .valid_i   (read_valid),
+    .segment_i (segment),
     .fail_i    (read_fail),
     .syndrome_i(read_syndrome),
     .row_i     (read_row),
@@ -70,45 +74,41 @@ module kz_bira_lane
     return (limit == 0) ? 0 : int'(stream_state % longint'(limit));
   endfunction
 
-  task automatic idle_cycle(input bit passing_read);
+  task automatic idle_cycle();
     @(negedge clk_i);
     ctl.start     = 1'b0;
     ctl.finish    = 1'b0;
     ctl.complete  = 1'b0;
-    read_valid    = passing_read;
     read_fail     = 1'b0;
     read_syndrome = '0;
-    read_row      = KZ_ROW_W'(pick(spare_run ? SPARE_ROWS : geom.rows));
+    read_row      = KZ_ROW_W'(pick(geom.rows));
   endtask
 
-  bit spare_run;
-
+  // The last read comes at least 2 cycles before finish
   task automatic drive_run(input bit spare_region, input kz_bira_read_t reads[$]);
-    spare_run = spare_region;
     @(negedge clk_i);
-    ctl.start        = 1'b1;
-    ctl.finish       = 1'b0;
-    ctl.complete     = 1'b0;
-    ctl.raw          = 1'b1;
-    ctl.spare_region = spare_region;
-    ctl.mask         = '1;
-    read_valid       = 1'b0;
-    read_fail        = 1'b0;
+    ctl.start           = 1'b1;
+    ctl.finish          = 1'b0;
+    ctl.complete        = 1'b0;
+    ctl.raw             = 1'b1;
+    ctl.spare_region    = spare_region;
+    ctl.mask            = KZ_NUM_MEMS'(pick(1 << KZ_NUM_MEMS));
+    ctl.mask[Index]     = 1'b1;
+    read_fail           = 1'b0;
+    read_syndrome       = '0;
 
     foreach (reads[i]) begin
       int unsigned gap = (pick(100) < BurstPct) ? 0 : pick(GapMax + 1);
-      repeat (gap) idle_cycle(1'(pick(2)));
+      repeat (gap) idle_cycle();
       @(negedge clk_i);
       ctl.start     = 1'b0;
-      read_valid    = 1'b1;
       read_fail     = 1'b1;
       read_syndrome = reads[i].syndrome;
       read_row      = KZ_ROW_W'(reads[i].row);
     end
 
-    repeat (1 + pick(FinishMax)) idle_cycle(1'(pick(2)));
+    repeat (1 + pick(FinishMax)) idle_cycle();
     @(negedge clk_i);
-    read_valid   = 1'b0;
     ctl.finish   = 1'b1;
     ctl.complete = 1'b1;
     @(negedge clk_i);
@@ -123,6 +123,8 @@ module kz_bira_lane
   int unsigned maps;
   int unsigned repairable;
   int unsigned repaired;
+  int unsigned physical;
+  int unsigned physical_repaired;
   int unsigned passed;
   int unsigned failed;
   int unsigned misses;
@@ -132,6 +134,8 @@ module kz_bira_lane
   assign maps_o       = maps;
   assign repairable_o = repairable;
   assign repaired_o   = repaired;
+  assign physical_o   = physical;
+  assign physical_repaired_o = physical_repaired;
   assign passed_o     = passed;
   assign failed_o     = failed;
 
@@ -148,17 +152,18 @@ module kz_bira_lane
     maps         = 0;
     repairable   = 0;
     repaired     = 0;
+    physical     = 0;
+    physical_repaired = 0;
     passed       = 0;
     failed       = 0;
     misses       = 0;
     done         = 1'b0;
     rst_n        = 1'b0;
-    ctl          = '0;
-    read_valid   = 1'b0;
-    read_fail    = 1'b0;
+    ctl           = '0;
+    segment       = '0;
+    read_fail     = 1'b0;
     read_syndrome = '0;
-    read_row     = '0;
-    spare_run    = 1'b0;
+    read_row      = '0;
     repeat (3) @(negedge clk_i);
 
     while (repairable < TARGET && maps < MapLimit) begin
@@ -167,7 +172,8 @@ module kz_bira_lane
       trial.prepare(kz_mix64(SEED ^ (64'(maps) << 8) ^ (64'(SPARE_ROWS) << 4) ^ 64'(SPARE_COLS)),
                   CountMax);
       if (trial.second_opinion >= 0) begin
-        if (trial.second_opinion != int'(trial.can_repair)) begin
+        if (trial.second_opinion != int'(trial.can_repair) ||
+            trial.second_opinion != int'(trial.can_repair_physical)) begin
           failed++;
           report("allocator disagrees with the subset search", trial.map.str());
         end else begin
@@ -210,7 +216,12 @@ module kz_bira_lane
         failed++;
         report("repaired a map the allocator calls unrepairable", trial.map.str());
       end
+      if (trial.can_repair_physical) begin
+        physical++;
+        if (sol.valid && sol.repairable) physical_repaired++;
+      end
     end
+
     done = 1'b1;
   end
 

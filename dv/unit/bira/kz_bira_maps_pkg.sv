@@ -17,6 +17,7 @@ package kz_bira_maps_pkg;
   localparam int unsigned MapClusterPct     = 20;
   localparam int unsigned MapSparePct       = 25;   // maps with a faulty spare
   localparam int unsigned MapClusterMax     = 3;    // rows and bits of a cluster
+  localparam int unsigned MapWholeBitPct    = 25;   // columns that span every column select
   localparam int unsigned MapBruteRowsMax   = 10;   // failing rows for the subset search
   // verilog_format: on
 
@@ -79,12 +80,12 @@ package kz_bira_maps_pkg;
       summary = {summary, " row"};
     endfunction
 
-    // Half of the columns are one physical column, the others a whole data bit
+    // Most columns are one physical column, the others a whole data bit
     protected function void add_column();
       kz_fault_t   line[$];
       int unsigned position = draw(test_width());
       bit          value = 1'(draw(2));
-      if (draw(2) == 0) begin
+      if (draw(100) >= MapWholeBitPct) begin
         int unsigned column = draw(1 << geom.mux_log2);
         for (int unsigned row = 0; row < geom.rows; row++) stuck(1'b0, row, column, position, value);
       end else begin
@@ -171,6 +172,7 @@ package kz_bira_maps_pkg;
     kz_bira_read_t     main_reads[$];
     kz_bira_map        map;
     bit                can_repair;
+    bit                can_repair_physical;
     int                second_opinion;
     kz_bira_sol_t      expected;
 
@@ -182,6 +184,7 @@ package kz_bira_maps_pkg;
 
     function void prepare(longint unsigned map_seed, int unsigned count_max);
       kz_bira_exhaustive search;
+      kz_bira_exhaustive physical;
       kz_bira_model      model;
       seed = map_seed;
       gen.make(seed, count_max);
@@ -192,9 +195,11 @@ package kz_bira_maps_pkg;
       map = new(geom);
       map.add_spare_reads(spare_reads);
       map.add_main_reads(main_reads);
-      search         = new(map);
-      can_repair     = search.repairable();
-      second_opinion = brute_force();
+      search              = new(map, 1'b1);
+      physical            = new(map, 1'b0);
+      can_repair          = search.repairable();
+      can_repair_physical = physical.repairable();
+      second_opinion      = brute_force();
       model          = new(cfg);
       model.run(1'b1, spare_reads, 1'b1);
       model.run(1'b0, main_reads, 1'b1);

@@ -19,6 +19,8 @@ module kz_bira_tb;
   int unsigned maps       [Pairs];
   int unsigned repairable [Pairs];
   int unsigned repaired   [Pairs];
+  int unsigned physical   [Pairs];
+  int unsigned phys_fixed [Pairs];
   int unsigned passed     [Pairs];
   int unsigned failed     [Pairs];
 
@@ -44,6 +46,8 @@ module kz_bira_tb;
         .maps_o      (maps[Index]),
         .repairable_o(repairable[Index]),
         .repaired_o  (repaired[Index]),
+        .physical_o  (physical[Index]),
+        .physical_repaired_o(phys_fixed[Index]),
         .passed_o    (passed[Index]),
         .failed_o    (failed[Index])
       );
@@ -53,6 +57,10 @@ module kz_bira_tb;
   // ---------------------------------------------------------------------------
   // Rate table and summary
   // ---------------------------------------------------------------------------
+  function automatic real percent(input int unsigned part, input int unsigned whole);
+    return (whole == 0) ? 0.0 : 100.0 * real'(part) / real'(whole);
+  endfunction
+
   initial begin
     int unsigned total_passed;
     int unsigned total_failed;
@@ -64,16 +72,18 @@ module kz_bira_tb;
     total_passed = 0;
     total_failed = 0;
     short_pairs  = 0;
-    $display("bira: repair rate against the exhaustive allocator, target %0d%%", RatePct);
-    $display("bira:   Rs  Cs   maps  repairable  repaired    rate  result");
+    $display("bira: repair rate against the exhaustive allocator, target %0d%% of %0d maps",
+             RatePct, Target);
+    $display("bira: usable spares as specified, and spares judged by their cells alone");
+    $display("bira:  Rs Cs   maps  repairable  repaired    rate  result   physical  repaired    rate");
     for (int unsigned i = 0; i < Pairs; i++) begin
-      real rate;
-      bit  met;
-      rate = (repairable[i] == 0) ? 0.0 : 100.0 * real'(repaired[i]) / real'(repairable[i]);
-      met  = repairable[i] >= Target && repaired[i] * 100 >= repairable[i] * RatePct;
+      bit met;
+      met = repairable[i] >= Target && repaired[i] * 100 >= repairable[i] * RatePct;
       if (!met) short_pairs++;
-      $display("bira:  %3d %3d %6d  %10d  %8d  %6.2f  %s", i / (SpareMax + 1), i % (SpareMax + 1),
-               maps[i], repairable[i], repaired[i], rate, met ? "met" : "MISSED");
+      $display("bira:  %2d %2d %6d  %10d  %8d  %6.2f  %-6s  %9d  %8d  %6.2f", i / (SpareMax + 1),
+               i % (SpareMax + 1), maps[i], repairable[i], repaired[i],
+               percent(repaired[i], repairable[i]), met ? "met" : "MISSED", physical[i],
+               phys_fixed[i], percent(phys_fixed[i], physical[i]));
       total_passed += passed[i];
       total_failed += failed[i];
     end
