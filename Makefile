@@ -10,7 +10,7 @@ FILELIST := rtl/kz_top.f
 WAIVERS  := rtl/lint/kz_top.vlt
 BUILD    := build
 
-.PHONY: lint elab test mutants filelist-check clean
+.PHONY: lint elab test mutants bira-rate filelist-check clean
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -46,6 +46,10 @@ elab: filelist-check
 # -----------------------------------------------------------------------------
 test:
 	BUILD=$(BUILD) dv/run_tests.sh
+
+# The analyzer unit testbench prints the repair rate of every spare pair
+bira-rate:
+	$(MAKE) -C dv/unit/bira BUILD=$(abspath $(BUILD))/unit/bira
 
 # -----------------------------------------------------------------------------
 # Mutants

@@ -13,6 +13,9 @@ localparam int unsigned            BiraViewTries  = 4;
 localparam int unsigned            BiraAbortWait  = 400;       // WRCK cycles into the march
 localparam int unsigned            BiraResetWait  = 300;
 localparam int unsigned            BiraStopCount  = 3;
+localparam int unsigned            BiraReadyPolls = 100;
+localparam int unsigned            BiraReadyGap   = 20;        // WRCK cycles between polls
+localparam int unsigned            BiraRepairWait = 12;        // WRCK cycles for a soft repair
 localparam int unsigned            BiraRowMem     = 2;         // 4,096 x 16, mux 4, 2 and 2 spares
 localparam int unsigned            BiraWideMem    = 12;        // 512 x 64, mux 4, 4 and 4 spares
 localparam int unsigned            BiraBusyMem    = 5;         // 512 x 32, mux 4, 2 and 2 spares
@@ -20,6 +23,7 @@ localparam logic [KZ_NUM_MEMS-1:0] BiraShortMask  = 16'hDF7D;  // memories 1, 7 
 // verilog_format: on
 
 kz_bira_model bira_models[KZ_NUM_MEMS];
+kz_repair_t   bira_segments[KZ_NUM_MEMS];
 
 // -----------------------------------------------------------------------------
 // Model helpers
@@ -27,7 +31,10 @@ kz_bira_model bira_models[KZ_NUM_MEMS];
 task automatic bira_begin();
   /* verilator no_inline_task */
   march_begin();
-  foreach (bira_models[mem]) bira_models[mem] = new(MEM_CFG[mem]);
+  foreach (bira_models[mem]) begin
+    bira_models[mem]   = new(MEM_CFG[mem]);
+    bira_segments[mem] = '0;
+  end
 endtask
 
 function automatic kz_setup_t bira_setup(input logic [KZ_NUM_MEMS-1:0] mask,
@@ -49,9 +56,8 @@ function automatic void bira_predict(input kz_setup_t setup, input bit complete)
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     kz_bira_read_t reads[$];
     if (!setup.mem_mask[mem] || !setup.raw) continue;
-    if (setup.spare_region && MEM_CFG[mem].spare_rows == 0) continue;
     kz_bira_replay(MEM_CFG[mem], kz_fault_list[mem], march_model.accesses[mem], reads);
-    bira_models[mem].run(setup.spare_region, reads, complete);
+    bira_models[mem].run(setup.spare_region, reads, complete, bira_segments[mem]);
   end
 endfunction
 
@@ -64,10 +70,12 @@ task automatic bira_run(input string label, input kz_setup_t setup);
   bira_check(label);
 endtask
 
-// rst_ni while idle, with the models following
+// rst_ni while idle, with the models following. The OTP is blank, so the
+// power-up load leaves every segment empty.
 task automatic bira_reset();
   /* verilator no_inline_task */
-  string messages[$];
+  string      messages[$];
+  kz_status_t status;
   kz_func_state.run_mask = '0;
   reset_core();
   kz_op_check.disarm(messages);
@@ -76,8 +84,32 @@ task automatic bira_reset();
   march_owned               = '0;
   kz_func_state.owned       = '0;
   kz_func_state.owned_known = 1'b1;
-  foreach (bira_models[mem]) bira_models[mem].reset();
-  u_wsp.idle(KZ_TB_STATUS_AGE + 2);
+  foreach (bira_models[mem]) begin
+    bira_models[mem].reset();
+    bira_segments[mem] = '0;
+  end
+  for (int unsigned poll = 0; poll < BiraReadyPolls; poll++) begin
+    u_wsp.idle(BiraReadyGap);
+    u_wsp.read_status(status);
+    if (status.ready) break;
+  end
+  check(status.ready, "reset: ready did not rise after the power-up load");
+endtask
+
+// Soft repair copies every valid solution into its segment
+task automatic bira_soft_repair(input string label);
+  /* verilator no_inline_task */
+  kz_status_t status;
+  u_wsp.run_cmd(KZ_CMD_SOFT_REPAIR);
+  u_wsp.idle(BiraRepairWait);
+  u_wsp.read_status(status);
+  check(!status.errors[KZ_ERR_REPAIR_REFUSED], $sformatf("%s: soft repair refused", label));
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    if (bira_models[mem].sol.valid) bira_segments[mem] = bira_models[mem].sol.repair;
+    check(mem_repair[mem] == bira_segments[mem], $sformatf(
+          "%s: mem %0d repair pins %s, expected %s", label, mem, kz_bira_repair_str(mem_repair[mem]),
+          kz_bira_repair_str(bira_segments[mem])));
+  end
 endtask
 
 // -----------------------------------------------------------------------------
@@ -100,42 +132,51 @@ task automatic bira_view(input int unsigned mem, output kz_view_t view);
   end
 endtask
 
-// Solution of every memory through KZ_REPAIR, and the summary bits of the status
+// Solution and segment of every memory through KZ_REPAIR, and the status
+// masks. A memory whose last run ended early is checked for valid 0 only.
 task automatic bira_check(input string label);
   /* verilator no_inline_task */
   kz_status_t             status;
   logic [KZ_NUM_MEMS-1:0] valid_mask;
   logic [KZ_NUM_MEMS-1:0] repairable_mask;
+  logic [KZ_NUM_MEMS-1:0] known_mask;
 
   valid_mask      = '0;
   repairable_mask = '0;
+  known_mask      = '0;
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     kz_view_t     view;
     kz_bira_sol_t seen;
     kz_bira_sol_t expected;
+    kz_repair_t   segment;
     expected = bira_models[mem].sol;
     bira_view(mem, view);
-    seen = view.data[$bits(kz_bira_sol_t)-1:0];
+    seen    = view.data[$bits(kz_bira_sol_t)-1:0];
+    segment = view.data[$bits(kz_bira_sol_t)+:$bits(kz_repair_t)];
     check(view.valid && view.sel.kind == KZ_VIEW_REPAIR && view.sel.index == 8'(mem), $sformatf(
           "%s: mem %0d view valid=%b kind=%0d index=%0d", label, mem, view.valid, view.sel.kind,
           view.sel.index));
     if (bira_models[mem].exact) begin
       check(seen == expected, $sformatf("%s: mem %0d solution %s, expected %s", label, mem,
                                         kz_bira_sol_str(seen), kz_bira_sol_str(expected)));
+      known_mask[mem] = 1'b1;
     end else begin
       check(!seen.valid, $sformatf("%s: mem %0d solution valid after a run that ended early",
                                    label, mem));
     end
+    check(segment == bira_segments[mem], $sformatf("%s: mem %0d segment %s, expected %s", label,
+                                                   mem, kz_bira_repair_str(segment),
+                                                   kz_bira_repair_str(bira_segments[mem])));
     valid_mask[mem]      = expected.valid;
-    repairable_mask[mem] = expected.valid && expected.repairable;
+    repairable_mask[mem] = expected.repairable;
   end
 
   u_wsp.read_status(status);
   check(status.solution_valid == valid_mask, $sformatf(
         "%s: solution_valid 0x%04h, expected 0x%04h", label, status.solution_valid, valid_mask));
-  check(status.repairable_mask == repairable_mask, $sformatf(
-        "%s: repairable_mask 0x%04h, expected 0x%04h", label, status.repairable_mask,
-        repairable_mask));
+  check((status.repairable_mask & known_mask) == (repairable_mask & known_mask), $sformatf(
+        "%s: repairable_mask 0x%04h, expected 0x%04h on 0x%04h", label, status.repairable_mask,
+        repairable_mask, known_mask));
 endtask
 
 // The solution of one memory holds exactly these lines, on any spare index
@@ -156,6 +197,107 @@ function automatic void bira_expect_lines(input string label, input int unsigned
   check(sol.valid && sol.repairable && seen_rows == rows && seen_bits == bits, $sformatf(
         "%s: model solution of mem %0d is %s", label, mem, kz_bira_sol_str(sol)));
 endfunction
+
+// -----------------------------------------------------------------------------
+// Model self-check on hand-computed cases
+// -----------------------------------------------------------------------------
+function automatic kz_bira_read_t bira_read(input int unsigned row, input kz_ref_word_t syndrome);
+  kz_bira_read_t read;
+  read.row      = row;
+  read.syndrome = syndrome;
+  return read;
+endfunction
+
+function automatic void bira_expect_sol(input string what, input kz_bira_sol_t seen,
+                                        input kz_bira_sol_t expected);
+  if (seen != expected) begin
+    error($sformatf("analyzer model %s: %s, expected %s", what, kz_bira_sol_str(seen),
+                    kz_bira_sol_str(expected)));
+  end
+endfunction
+
+// Memory 2 (16 bits, 2 and 2 spares) and memory 0 (no spares), no design run
+task automatic bira_model_selftest();
+  /* verilator no_inline_task */
+  kz_bira_model  model;
+  kz_bira_read_t reads[$];
+  kz_bira_sol_t  expected;
+  kz_repair_t    held;
+
+  // Columns first in order CCRR, and a two-bit read ending on a row
+  model = new(MEM_CFG[BiraRowMem]);
+  reads = '{bira_read(5, 'h8), bira_read(9, 'h8), bira_read(7, 'h6)};
+  model.run(1'b0, reads, 1'b1);
+  expected                    = '0;
+  expected.valid              = 1'b1;
+  expected.repairable         = 1'b1;
+  expected.repair.row_en[0]   = 1'b1;
+  expected.repair.row_addr[0] = 7;
+  expected.repair.col_en      = 4'b0011;
+  expected.repair.col_bit[0]  = 3;
+  expected.repair.col_bit[1]  = 1;
+  bira_expect_sol("order CCRR", model.sol, expected);
+
+  // Spare row 0 needs column 6 and spare row 1 is faulty, so a must-repair
+  // row finds no spare
+  model = new(MEM_CFG[BiraRowMem]);
+  reads = '{bira_read(0, 'h40), bira_read(1, 'hFFFF)};
+  model.run(1'b1, reads, 1'b1);
+  reads = '{bira_read(40, 'hFFFF)};
+  model.run(1'b0, reads, 1'b1);
+  expected               = '0;
+  expected.valid         = 1'b1;
+  expected.spares_tested = 1'b1;
+  bira_expect_sol("faulty spare rows", model.sol, expected);
+
+  // Held row 99 on spare 1 and held column 5 on spare 0 stay, and entries
+  // beyond the memory's spares are ignored
+  model            = new(MEM_CFG[BiraRowMem]);
+  held             = '0;
+  held.row_en[1]   = 1'b1;
+  held.row_addr[1] = 99;
+  held.row_en[3]   = 1'b1;
+  held.row_addr[3] = 7;
+  held.col_en[0]   = 1'b1;
+  held.col_bit[0]  = 5;
+  reads            = '{bira_read(99, 'hE), bira_read(10, 'h20), bira_read(11, 'h100)};
+  model.run(1'b0, reads, 1'b1, held);
+  expected                    = '0;
+  expected.valid              = 1'b1;
+  expected.repairable         = 1'b1;
+  expected.repair.row_en[1]   = 1'b1;
+  expected.repair.row_addr[1] = 99;
+  expected.repair.col_en      = 4'b0011;
+  expected.repair.col_bit[0]  = 5;
+  expected.repair.col_bit[1]  = 8;
+  bira_expect_sol("held lines", model.sol, expected);
+
+  // A spare-column fail marks spare column 1, but not inside a must-repair read
+  model = new(MEM_CFG[BiraRowMem]);
+  reads = '{bira_read(20, 'h20004), bira_read(30, 'h10007)};
+  model.run(1'b0, reads, 1'b1);
+  expected                    = '0;
+  expected.valid              = 1'b1;
+  expected.repairable         = 1'b1;
+  expected.repair.row_en[0]   = 1'b1;
+  expected.repair.row_addr[0] = 30;
+  expected.repair.col_en[0]   = 1'b1;
+  expected.repair.col_bit[0]  = 2;
+  bira_expect_sol("spare column marks", model.sol, expected);
+
+  // Without spares one failing bit is too many
+  model = new(MEM_CFG[0]);
+  reads = '{bira_read(3, 'h1)};
+  model.run(1'b0, reads, 1'b1);
+  expected               = '0;
+  expected.valid         = 1'b1;
+  expected.spares_tested = 1'b1;
+  bira_expect_sol("no spares", model.sol, expected);
+  reads.delete();
+  model.run(1'b0, reads, 1'b1);
+  expected.repairable = 1'b1;
+  bira_expect_sol("no spares, no fail", model.sol, expected);
+endtask
 
 // -----------------------------------------------------------------------------
 // Tester flow
@@ -195,7 +337,7 @@ task automatic bira_dead_line();
 
   bira_run("spare test", bira_setup(KZ_NUM_MEMS'(1) << BiraRowMem, 1'b1));
   bira_run("dead line", bira_setup(KZ_NUM_MEMS'(1) << BiraRowMem));
-  rows = '{kz_bira_row(MEM_CFG[BiraRowMem], 1'b0, 300 << 2)};
+  rows = '{300};
   bits = '{11};
   bira_expect_lines("dead line", BiraRowMem, rows, bits);
 endtask
@@ -203,8 +345,10 @@ endtask
 // -----------------------------------------------------------------------------
 // Faulty spare rows
 // -----------------------------------------------------------------------------
-// Spare row 0 of memory 2 holds a stuck cell. Two dead main rows need both
-// spare rows unless a spare column happens to cover the stuck bit.
+// Spare row 0 of memory 2 holds a stuck cell, and two dead main rows need
+// both spare rows. The sub-analyzers hold no column under the stuck bit, so
+// the memory is reported unrepairable. On memory 12 a stuck spare-column
+// cell of spare row 2 takes spare column 2 out of use.
 task automatic bira_spare_stuck();
   /* verilator no_inline_task */
   kz_fault_t faults[$];
@@ -212,7 +356,7 @@ task automatic bira_spare_stuck();
   kz_dead_row(16 + 2, 2, 1'b0, 40, 1'b0, faults);
   kz_dead_row(16 + 2, 2, 1'b0, 41, 1'b1, faults);
   bira_add_faults(BiraRowMem, faults);
-  march_add_fault(BiraWideMem, kz_stuck_at(kz_cell(1'b1, (2 << 2) | 3, 70), 1'b0));
+  march_add_fault(BiraWideMem, kz_stuck_at(kz_cell(1'b1, (2 << 2) | 3, 66), 1'b0));
   march_add_fault(BiraWideMem, kz_stuck_at(kz_cell(1'b0, 'h40, 17), 1'b1));
   bira_run("spare test", bira_setup(BiraShortMask, 1'b1));
   bira_run("main array", bira_setup(BiraShortMask));
@@ -262,6 +406,8 @@ endtask
 // -----------------------------------------------------------------------------
 // Two raw runs that add up
 // -----------------------------------------------------------------------------
+// The first solution goes to the segment by soft repair, and the second run
+// keeps it on its spare index and adds the new row.
 task automatic bira_accumulate();
   /* verilator no_inline_task */
   kz_fault_t faults[$];
@@ -271,15 +417,17 @@ task automatic bira_accumulate();
   bira_add_faults(BiraRowMem, faults);
   bira_run("spare test", bira_setup(KZ_NUM_MEMS'(1) << BiraRowMem, 1'b1));
   bira_run("first rows", bira_setup(KZ_NUM_MEMS'(1) << BiraRowMem));
+  bira_soft_repair("first rows");
 
-  // The faults of the first run are left in, so the second run finds both rows
   faults.delete();
   kz_dead_row(16 + 2, 2, 1'b0, 900, 1'b1, faults);
   bira_add_faults(BiraRowMem, faults);
   bira_run("second rows", bira_setup(KZ_NUM_MEMS'(1) << BiraRowMem));
-  rows = '{kz_bira_row(MEM_CFG[BiraRowMem], 1'b0, 200 << 2),
-           kz_bira_row(MEM_CFG[BiraRowMem], 1'b0, 900 << 2)};
+  rows = '{200, 900};
   bira_expect_lines("second rows", BiraRowMem, rows, bits);
+  check(bira_models[BiraRowMem].sol.repair.row_en[0] &&
+        bira_models[BiraRowMem].sol.repair.row_addr[0] == KZ_ROW_W'(200),
+        "second rows: the held row left spare row 0");
 endtask
 
 // -----------------------------------------------------------------------------
@@ -359,8 +507,8 @@ task automatic bira_fail_every_read();
   kz_dead_bit(512, 4, 1'b0, faults);
   kz_dead_bit(512, 21, 1'b1, faults);
   bira_add_faults(BiraBusyMem, faults);
-  bira_run("spare test", bira_setup(BiraShortMask, 1'b1));
-  bira_run("every read", bira_setup(BiraShortMask));
+  bira_run("spare test", bira_setup('1, 1'b1));
+  bira_run("every read", bira_setup('1));
   bits = '{4, 21};
   bira_expect_lines("every read", BiraBusyMem, rows, bits);
 endtask
@@ -375,8 +523,9 @@ task automatic run_bira_test(input string name, output bit known);
     known = 1'b0;
     return;
   end
-  bira_begin();
+  if (name != "bira_model_selftest") bira_begin();
   case (name)
+    "bira_model_selftest":  bira_model_selftest();
     "bira_tester_flow":     bira_tester_flow();
     "bira_dead_line":       bira_dead_line();
     "bira_spare_stuck":     bira_spare_stuck();

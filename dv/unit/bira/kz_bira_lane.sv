@@ -34,6 +34,11 @@ module kz_bira_lane
   localparam int unsigned BurstPct   = 70;    // fails sent back to back
   localparam int unsigned FinishMax  = 3;     // extra cycles before finish
   localparam int unsigned ReportMax  = 20;
+  localparam int unsigned ExtraReadsMax = 200;  // reads of a map given further runs
+  localparam int unsigned HeldPct    = 10;
+  localparam int unsigned IgnoredPct = 5;
+  localparam int unsigned IncompletePct = 5;
+  localparam int unsigned ResetPct   = 3;
   localparam int unsigned Index      = (SPARE_ROWS * 5 + SPARE_COLS) % KZ_NUM_MEMS;
   // verilog_format: on
 
@@ -84,24 +89,29 @@ module kz_bira_lane
     read_row      = KZ_ROW_W'(pick(geom.rows));
   endtask
 
-  // The last read comes at least 2 cycles before finish
-  task automatic drive_run(input bit spare_region, input kz_bira_read_t reads[$]);
+  // The last read comes at least 2 cycles before finish. The segment holds
+  // its value only in the start cycle, because the analyzer samples it there.
+  task automatic drive_run(input bit spare_region, input kz_bira_read_t reads[$],
+                           input bit complete = 1'b1, input bit selected = 1'b1,
+                           input bit raw = 1'b1, input kz_repair_t held = '0);
     @(negedge clk_i);
-    ctl.start           = 1'b1;
-    ctl.finish          = 1'b0;
-    ctl.complete        = 1'b0;
-    ctl.raw             = 1'b1;
-    ctl.spare_region    = spare_region;
-    ctl.mask            = KZ_NUM_MEMS'(pick(1 << KZ_NUM_MEMS));
-    ctl.mask[Index]     = 1'b1;
-    read_fail           = 1'b0;
-    read_syndrome       = '0;
+    ctl.start        = 1'b1;
+    ctl.finish       = 1'b0;
+    ctl.complete     = 1'b0;
+    ctl.raw          = raw;
+    ctl.spare_region = spare_region;
+    ctl.mask         = KZ_NUM_MEMS'(pick(1 << KZ_NUM_MEMS));
+    ctl.mask[Index]  = selected;
+    segment          = held;
+    read_fail        = 1'b0;
+    read_syndrome    = '0;
 
     foreach (reads[i]) begin
       int unsigned gap = (pick(100) < BurstPct) ? 0 : pick(GapMax + 1);
       repeat (gap) idle_cycle();
       @(negedge clk_i);
       ctl.start     = 1'b0;
+      segment       = random_lines();
       read_fail     = 1'b1;
       read_syndrome = reads[i].syndrome;
       read_row      = KZ_ROW_W'(reads[i].row);
@@ -109,13 +119,51 @@ module kz_bira_lane
 
     repeat (1 + pick(FinishMax)) idle_cycle();
     @(negedge clk_i);
+    segment      = random_lines();
     ctl.finish   = 1'b1;
-    ctl.complete = 1'b1;
+    ctl.complete = complete;
     @(negedge clk_i);
     ctl.finish   = 1'b0;
     ctl.complete = 1'b0;
     repeat (KZ_BIRA_VERDICT_LAT) @(negedge clk_i);
   endtask
+
+  // Starts a main-array run and asserts rst_ni after some of its reads
+  task automatic drive_reset(input kz_bira_read_t reads[$]);
+    int unsigned cut = pick(reads.size() + 1);
+    @(negedge clk_i);
+    ctl.start        = 1'b1;
+    ctl.raw          = 1'b1;
+    ctl.spare_region = 1'b0;
+    ctl.mask[Index]  = 1'b1;
+    for (int unsigned i = 0; i < cut; i++) begin
+      @(negedge clk_i);
+      ctl.start     = 1'b0;
+      read_fail     = 1'b1;
+      read_syndrome = reads[i].syndrome;
+      read_row      = KZ_ROW_W'(reads[i].row);
+    end
+    @(negedge clk_i);
+    ctl.start = 1'b0;
+    read_fail = 1'b0;
+    rst_n     = 1'b0;
+    @(negedge clk_i);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk_i);
+  endtask
+
+  // Held lines anywhere, enables on missing spares included
+  function automatic kz_repair_t random_lines();
+    kz_repair_t lines;
+    lines = '0;
+    for (int j = 0; j < KZ_SPARE_MAX; j++) begin
+      lines.row_en[j]   = (pick(3) == 0);
+      lines.row_addr[j] = KZ_ROW_W'(pick(geom.rows));
+      lines.col_en[j]   = (pick(3) == 0);
+      lines.col_bit[j]  = KZ_BIT_IDX_W'(pick(geom.width));
+    end
+    return lines;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Map loop
@@ -145,6 +193,16 @@ module kz_bira_lane
              trial.gen.summary, detail);
   endfunction
 
+  function automatic void compare(input string kind, input kz_bira_sol_t expected);
+    if (sol !== expected) begin
+      failed++;
+      report(kind, $sformatf("expected %s, seen %s", kz_bira_sol_str(expected),
+                             kz_bira_sol_str(sol)));
+    end else begin
+      passed++;
+    end
+  endfunction
+
   initial begin
     geom         = kz_bira_geom(CFG);
     trial        = new(CFG);
@@ -167,7 +225,11 @@ module kz_bira_lane
     repeat (3) @(negedge clk_i);
 
     while (repairable < TARGET && maps < MapLimit) begin
-      string why;
+      string         why;
+      int unsigned   extra;
+      int unsigned   cut;
+      kz_repair_t    held;
+      kz_bira_read_t part[$];
 
       trial.prepare(kz_mix64(SEED ^ (64'(maps) << 8) ^ (64'(SPARE_ROWS) << 4) ^ 64'(SPARE_COLS)),
                   CountMax);
@@ -191,13 +253,7 @@ module kz_bira_lane
 
       // Checks
       maps++;
-      if (sol !== trial.expected) begin
-        failed++;
-        report("mismatch", $sformatf("expected %s, seen %s", kz_bira_sol_str(trial.expected),
-                                     kz_bira_sol_str(sol)));
-      end else begin
-        passed++;
-      end
+      compare("mismatch", trial.expected);
       if (sol.repairable) begin
         why = trial.map.check_repair(sol.repair);
         if (why != "") begin
@@ -219,6 +275,31 @@ module kz_bira_lane
       if (trial.can_repair_physical) begin
         physical++;
         if (sol.valid && sol.repairable) physical_repaired++;
+      end
+
+      // Further runs on the same map
+      extra = pick(100);
+      if (trial.main_reads.size() > ExtraReadsMax) extra = 100;
+      if (extra < HeldPct) begin
+        held = (sol.repairable && pick(2) == 0) ? sol.repair : random_lines();
+        trial.model.run(1'b0, trial.main_reads, 1'b1, held);
+        drive_run(1'b0, trial.main_reads, 1'b1, 1'b1, 1'b1, held);
+        compare("held lines", trial.model.sol);
+      end else if (extra < HeldPct + IgnoredPct) begin
+        drive_run(1'(pick(2)), trial.main_reads, 1'b1, 1'(pick(2)), 1'b0);
+        drive_run(1'b0, trial.main_reads, 1'b1, 1'b0, 1'b1);
+        compare("run ignored", trial.model.sol);
+      end else if (extra < HeldPct + IgnoredPct + IncompletePct) begin
+        cut = pick(trial.main_reads.size() + 1);
+        part.delete();
+        for (int unsigned i = 0; i < cut; i++) part.push_back(trial.main_reads[i]);
+        trial.model.run(1'b0, part, 1'b0);
+        drive_run(1'b0, part, 1'b0);
+        compare("incomplete run", trial.model.sol);
+      end else if (extra < HeldPct + IgnoredPct + IncompletePct + ResetPct) begin
+        trial.model.reset();
+        drive_reset(trial.main_reads);
+        compare("reset in a run", trial.model.sol);
       end
     end
 

@@ -174,6 +174,7 @@ package kz_bira_maps_pkg;
     bit                can_repair;
     bit                can_repair_physical;
     int                second_opinion;
+    kz_bira_model      model;
     kz_bira_sol_t      expected;
 
     function new(kz_mem_cfg_t mem_cfg);
@@ -185,7 +186,6 @@ package kz_bira_maps_pkg;
     function void prepare(longint unsigned map_seed, int unsigned count_max);
       kz_bira_exhaustive search;
       kz_bira_exhaustive physical;
-      kz_bira_model      model;
       seed = map_seed;
       gen.make(seed, count_max);
       order = kz_order_e'(gen.draw(2));
