@@ -46,18 +46,30 @@ function automatic kz_setup_t bira_setup(input logic [KZ_NUM_MEMS-1:0] mask,
   return setup;
 endfunction
 
-task automatic bira_add_faults(input int unsigned mem, input kz_fault_t faults[$]);
+task automatic bira_dead_row(input int unsigned mem, input bit spare, input int unsigned row,
+                             input logic value);
   /* verilator no_inline_task */
+  kz_fault_t faults[$];
+  kz_dead_row(int'(MEM_CFG[mem].width) + int'(MEM_CFG[mem].spare_cols),
+              int'(MEM_CFG[mem].mux_log2), spare, row, value, faults);
+  foreach (faults[i]) march_add_fault(mem, faults[i]);
+endtask
+
+task automatic bira_dead_bit(input int unsigned mem, input int unsigned position,
+                             input logic value);
+  /* verilator no_inline_task */
+  kz_fault_t faults[$];
+  kz_dead_bit(1 << MEM_CFG[mem].depth_log2, position, value, faults);
   foreach (faults[i]) march_add_fault(mem, faults[i]);
 endtask
 
 // Feeds the failing reads of the last model run to the analyzer models
-function automatic void bira_predict(input kz_setup_t setup, input bit complete);
+function automatic void bira_predict(input kz_setup_t setup);
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     kz_bira_read_t reads[$];
     if (!setup.mem_mask[mem] || !setup.raw) continue;
     kz_bira_replay(MEM_CFG[mem], kz_fault_list[mem], march_model.accesses[mem], reads);
-    bira_models[mem].run(setup.spare_region, reads, complete, bira_segments[mem]);
+    bira_models[mem].run(setup.spare_region, reads, 1'b1, bira_segments[mem]);
   end
 endfunction
 
@@ -66,7 +78,7 @@ task automatic bira_run(input string label, input kz_setup_t setup);
   /* verilator no_inline_task */
   kz_status_t status;
   march_run(label, setup, status);
-  bira_predict(setup, 1'b1);
+  bira_predict(setup);
   bira_check(label);
 endtask
 
@@ -305,12 +317,9 @@ endtask
 // Spare test, then the main array in raw mode, with faults on four memories
 task automatic bira_tester_flow();
   /* verilator no_inline_task */
-  kz_fault_t faults[$];
-
   march_add_fault(3, kz_stuck_at(kz_cell(1'b0, 'h155, 9), 1'b1));
   march_add_fault(3, kz_stuck_at(kz_cell(1'b0, 'h2A0, 40), 1'b0));
-  kz_dead_row(16 + 2, 2, 1'b0, 77, 1'b0, faults);
-  bira_add_faults(BiraRowMem, faults);
+  bira_dead_row(BiraRowMem, 1'b0, 77, 1'b0);
   march_add_fault(8, kz_stuck_at(kz_cell(1'b0, 'h11, 3), 1'b0));
   march_add_fault(8, kz_stuck_at(kz_cell(1'b0, 'h51, 3), 1'b1));
   march_add_fault(8, kz_stuck_at(kz_cell(1'b0, 'h20, 7), 1'b1));
@@ -327,19 +336,16 @@ endtask
 // -----------------------------------------------------------------------------
 task automatic bira_dead_line();
   /* verilator no_inline_task */
-  kz_fault_t faults[$];
-  int        rows[$];
-  int        bits[$];
+  int rows[$];
+  int bits[$];
 
-  kz_dead_row(16 + 2, 2, 1'b0, 300, 1'b1, faults);
-  kz_dead_bit(4096, 11, 1'b0, faults);
-  bira_add_faults(BiraRowMem, faults);
-
-  bira_run("spare test", bira_setup(KZ_NUM_MEMS'(1) << BiraRowMem, 1'b1));
-  bira_run("dead line", bira_setup(KZ_NUM_MEMS'(1) << BiraRowMem));
-  rows = '{300};
+  bira_dead_row(BiraBusyMem, 1'b0, 100, 1'b1);
+  bira_dead_bit(BiraBusyMem, 11, 1'b0);
+  bira_run("spare test", bira_setup(BiraShortMask, 1'b1));
+  bira_run("dead line", bira_setup(BiraShortMask));
+  rows = '{100};
   bits = '{11};
-  bira_expect_lines("dead line", BiraRowMem, rows, bits);
+  bira_expect_lines("dead line", BiraBusyMem, rows, bits);
 endtask
 
 // -----------------------------------------------------------------------------
@@ -351,11 +357,9 @@ endtask
 // cell of spare row 2 takes spare column 2 out of use.
 task automatic bira_spare_stuck();
   /* verilator no_inline_task */
-  kz_fault_t faults[$];
   march_add_fault(BiraRowMem, kz_stuck_at(kz_cell(1'b1, 1, 6), 1'b1));
-  kz_dead_row(16 + 2, 2, 1'b0, 40, 1'b0, faults);
-  kz_dead_row(16 + 2, 2, 1'b0, 41, 1'b1, faults);
-  bira_add_faults(BiraRowMem, faults);
+  bira_dead_row(BiraRowMem, 1'b0, 40, 1'b0);
+  bira_dead_row(BiraRowMem, 1'b0, 41, 1'b1);
   march_add_fault(BiraWideMem, kz_stuck_at(kz_cell(1'b1, (2 << 2) | 3, 66), 1'b0));
   march_add_fault(BiraWideMem, kz_stuck_at(kz_cell(1'b0, 'h40, 17), 1'b1));
   bira_run("spare test", bira_setup(BiraShortMask, 1'b1));
@@ -366,23 +370,17 @@ endtask
 // memory 12
 task automatic bira_spare_dead();
   /* verilator no_inline_task */
-  kz_fault_t faults[$];
-  kz_dead_row(16 + 2, 2, 1'b1, 0, 1'b1, faults);
-  kz_dead_row(16 + 2, 2, 1'b0, 500, 1'b0, faults);
-  bira_add_faults(BiraRowMem, faults);
-  faults.delete();
-  kz_dead_row(64 + 4, 2, 1'b1, 1, 1'b0, faults);
-  kz_dead_row(64 + 4, 2, 1'b0, 3, 1'b1, faults);
-  kz_dead_row(64 + 4, 2, 1'b0, 90, 1'b1, faults);
-  kz_dead_row(64 + 4, 2, 1'b0, 127, 1'b0, faults);
-  bira_add_faults(BiraWideMem, faults);
+  bira_dead_row(BiraRowMem, 1'b1, 0, 1'b1);
+  bira_dead_row(BiraRowMem, 1'b0, 500, 1'b0);
+  bira_dead_row(BiraWideMem, 1'b1, 1, 1'b0);
+  bira_dead_row(BiraWideMem, 1'b0, 3, 1'b1);
+  bira_dead_row(BiraWideMem, 1'b0, 90, 1'b1);
+  bira_dead_row(BiraWideMem, 1'b0, 127, 1'b0);
   bira_run("spare test", bira_setup(BiraShortMask, 1'b1));
   bira_run("main array", bira_setup(BiraShortMask));
 
   // A second dead main row is one too many for memory 2
-  faults.delete();
-  kz_dead_row(16 + 2, 2, 1'b0, 501, 1'b0, faults);
-  bira_add_faults(BiraRowMem, faults);
+  bira_dead_row(BiraRowMem, 1'b0, 501, 1'b0);
   bira_reset();
   bira_run("spare test again", bira_setup(BiraShortMask, 1'b1));
   bira_run("one row short", bira_setup(BiraShortMask));
@@ -393,10 +391,8 @@ endtask
 // -----------------------------------------------------------------------------
 task automatic bira_main_spare_main();
   /* verilator no_inline_task */
-  kz_fault_t faults[$];
   march_add_fault(BiraRowMem, kz_stuck_at(kz_cell(1'b1, 2, 3), 1'b0));
-  kz_dead_row(16 + 2, 2, 1'b0, 12, 1'b1, faults);
-  bira_add_faults(BiraRowMem, faults);
+  bira_dead_row(BiraRowMem, 1'b0, 12, 1'b1);
   march_add_fault(BiraBusyMem, kz_stuck_at(kz_cell(1'b0, 'h1F0, 30), 1'b1));
   bira_run("main first", bira_setup(BiraShortMask));
   bira_run("spare test", bira_setup(BiraShortMask, 1'b1));
@@ -410,18 +406,14 @@ endtask
 // keeps it on its spare index and adds the new row.
 task automatic bira_accumulate();
   /* verilator no_inline_task */
-  kz_fault_t faults[$];
-  int        rows[$];
-  int        bits[$];
-  kz_dead_row(16 + 2, 2, 1'b0, 200, 1'b0, faults);
-  bira_add_faults(BiraRowMem, faults);
+  int rows[$];
+  int bits[$];
+  bira_dead_row(BiraRowMem, 1'b0, 200, 1'b0);
   bira_run("spare test", bira_setup(KZ_NUM_MEMS'(1) << BiraRowMem, 1'b1));
   bira_run("first rows", bira_setup(KZ_NUM_MEMS'(1) << BiraRowMem));
   bira_soft_repair("first rows");
 
-  faults.delete();
-  kz_dead_row(16 + 2, 2, 1'b0, 900, 1'b1, faults);
-  bira_add_faults(BiraRowMem, faults);
+  bira_dead_row(BiraRowMem, 1'b0, 900, 1'b1);
   bira_run("second rows", bira_setup(KZ_NUM_MEMS'(1) << BiraRowMem));
   rows = '{200, 900};
   bira_expect_lines("second rows", BiraRowMem, rows, bits);
@@ -501,12 +493,10 @@ endtask
 // two spare columns repair them.
 task automatic bira_fail_every_read();
   /* verilator no_inline_task */
-  kz_fault_t faults[$];
-  int        rows[$];
-  int        bits[$];
-  kz_dead_bit(512, 4, 1'b0, faults);
-  kz_dead_bit(512, 21, 1'b1, faults);
-  bira_add_faults(BiraBusyMem, faults);
+  int rows[$];
+  int bits[$];
+  bira_dead_bit(BiraBusyMem, 4, 1'b0);
+  bira_dead_bit(BiraBusyMem, 21, 1'b1);
   bira_run("spare test", bira_setup('1, 1'b1));
   bira_run("every read", bira_setup('1));
   bits = '{4, 21};

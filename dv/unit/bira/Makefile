@@ -19,9 +19,12 @@ TB  := $(ROOT)/dv/tb/kz_tb_pkg.sv \
        $(ROOT)/dv/unit/bira/kz_bira_lane.sv \
        $(ROOT)/dv/unit/bira/kz_bira_tb.sv
 
+# Initialization code is compiled without optimization, because the 25
+# analyzers make it large and it runs once.
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j 2 --timescale 1ns/1ps \
           -I$(ROOT)/rtl/common --top-module kz_bira_tb \
-          -CFLAGS -O1 --Mdir $(BUILD)/obj
+          -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
+          --Mdir $(BUILD)/obj
 
 # -----------------------------------------------------------------------------
 # Targets

@@ -152,15 +152,18 @@ module kz_bira_lane
     repeat (2) @(negedge clk_i);
   endtask
 
-  // Held lines anywhere, enables on missing spares included
+  // Held lines on distinct rows and bits, enables on missing spares included.
+  // A segment never holds one row or bit twice, because it comes from a
+  // solution.
   function automatic kz_repair_t random_lines();
     kz_repair_t lines;
     lines = '0;
     for (int j = 0; j < KZ_SPARE_MAX; j++) begin
       lines.row_en[j]   = (pick(3) == 0);
-      lines.row_addr[j] = KZ_ROW_W'(pick(geom.rows));
+      lines.row_addr[j] = KZ_ROW_W'(j * (geom.rows / KZ_SPARE_MAX) + pick(geom.rows / KZ_SPARE_MAX));
       lines.col_en[j]   = (pick(3) == 0);
-      lines.col_bit[j]  = KZ_BIT_IDX_W'(pick(geom.width));
+      lines.col_bit[j]  = KZ_BIT_IDX_W'(j * (geom.width / KZ_SPARE_MAX) +
+                                        pick(geom.width / KZ_SPARE_MAX));
     end
     return lines;
   endfunction

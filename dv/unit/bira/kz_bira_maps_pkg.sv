@@ -17,7 +17,9 @@ package kz_bira_maps_pkg;
   localparam int unsigned MapClusterPct     = 20;
   localparam int unsigned MapSparePct       = 25;   // maps with a faulty spare
   localparam int unsigned MapClusterMax     = 3;    // rows and bits of a cluster
-  localparam int unsigned MapWholeBitPct    = 25;   // columns that span every column select
+  localparam int unsigned MapWholeBitPct    = 15;   // columns that span every column select
+  localparam int unsigned MapMatsPct        = 50;   // maps marched with MATS+
+  localparam int unsigned MapRawPct         = 10;   // maps marched with March RAW
   localparam int unsigned MapBruteRowsMax   = 10;   // failing rows for the subset search
   // verilog_format: on
 
@@ -177,6 +179,14 @@ package kz_bira_maps_pkg;
     kz_bira_model      model;
     kz_bira_sol_t      expected;
 
+    // MATS+ for half of the maps keeps the streams short, and March RAW
+    // gives runs of failing reads of one word
+    function int unsigned pick_alg(int unsigned percent);
+      if (percent < MapMatsPct) return 2;
+      if (percent < MapMatsPct + MapRawPct) return 3;
+      return 1;
+    endfunction
+
     function new(kz_mem_cfg_t mem_cfg);
       cfg  = mem_cfg;
       geom = kz_bira_geom(cfg);
@@ -189,7 +199,7 @@ package kz_bira_maps_pkg;
       seed = map_seed;
       gen.make(seed, count_max);
       order = kz_order_e'(gen.draw(2));
-      alg   = (gen.draw(4) == 0) ? 3 : 1;
+      alg   = pick_alg(gen.draw(100));
       kz_bira_march(geom, gen.faults, alg, order, 1'b1, spare_reads);
       kz_bira_march(geom, gen.faults, alg, order, 1'b0, main_reads);
       map = new(geom);
