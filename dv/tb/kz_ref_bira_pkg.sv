@@ -40,9 +40,9 @@ package kz_ref_bira_pkg;
     return geom;
   endfunction
 
-  // Row of a pin address as the analyzer sees it
-  function automatic int unsigned kz_bira_row(input kz_mem_cfg_t cfg, input bit spare_region,
-                                              input int unsigned addr);
+  // Row of a pin address as the analyzer sees it, which in a spare-region
+  // run is the spare index
+  function automatic int unsigned kz_bira_row(input kz_mem_cfg_t cfg, input int unsigned addr);
     return addr >> cfg.mux_log2;
   endfunction
 
@@ -157,7 +157,7 @@ package kz_ref_bira_pkg;
                             int'(accesses[i].addr), accesses[i].wdata, accesses[i].wmask,
                             longint'(i), known);
       if (accesses[i].we || !accesses[i].raw) continue;
-      read.row      = kz_bira_row(cfg, accesses[i].spare_row, int'(accesses[i].addr));
+      read.row      = kz_bira_row(cfg, int'(accesses[i].addr));
       read.syndrome = (rdata ^ accesses[i].wdata) & accesses[i].wmask;
       if (read.syndrome != '0) reads.push_back(read);
     end
