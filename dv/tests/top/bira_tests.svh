@@ -146,6 +146,8 @@ endtask
 
 // Solution and segment of every memory through KZ_REPAIR, and the status
 // masks. A memory whose last run ended early is checked for valid 0 only.
+// repairable_mask is taken as valid and repairable, because a verdict of a
+// spare-region run alone is not a result for the tester.
 task automatic bira_check(input string label);
   /* verilator no_inline_task */
   kz_status_t             status;
@@ -180,7 +182,7 @@ task automatic bira_check(input string label);
                                                    mem, kz_bira_repair_str(segment),
                                                    kz_bira_repair_str(bira_segments[mem])));
     valid_mask[mem]      = expected.valid;
-    repairable_mask[mem] = expected.repairable;
+    repairable_mask[mem] = expected.valid && expected.repairable;
   end
 
   u_wsp.read_status(status);
