@@ -275,7 +275,9 @@ package kz_ref_bira_pkg;
           row_used[row] = 1'b1;
         end
         if (repair.col_en[j]) begin
-          if (j >= geom.spare_cols) return $sformatf("column repair on missing spare column %0d", j);
+          if (j >= geom.spare_cols) begin
+            return $sformatf("column repair on missing spare column %0d", j);
+          end
           if (position >= geom.width) begin
             return $sformatf("column repair %0d to bit %0d beyond %0d bits", j, position,
                              geom.width);

@@ -119,8 +119,8 @@ task automatic bira_soft_repair(input string label);
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     if (bira_models[mem].sol.valid) bira_segments[mem] = bira_models[mem].sol.repair;
     check(mem_repair[mem] == bira_segments[mem], $sformatf(
-          "%s: mem %0d repair pins %s, expected %s", label, mem, kz_bira_repair_str(mem_repair[mem]),
-          kz_bira_repair_str(bira_segments[mem])));
+          "%s: mem %0d repair pins %s, expected %s", label, mem,
+          kz_bira_repair_str(mem_repair[mem]), kz_bira_repair_str(bira_segments[mem])));
   end
 endtask
 

@@ -26,20 +26,20 @@ module kz_bira_lane
 );
 
   // verilog_format: off
-  localparam kz_mem_cfg_t CFG        = kz_mem(8, 16, 2, 1, SPARE_ROWS, SPARE_COLS, 1,
-                                              KZ_SCRAMBLE_NONE);
-  localparam int unsigned MapLimit   = 40 * TARGET;
-  localparam int unsigned CountMax   = 1 + (3 * (SPARE_ROWS + SPARE_COLS)) / 2;
-  localparam int unsigned GapMax     = 4;     // cycles without a fail between fails
-  localparam int unsigned BurstPct   = 70;    // fails sent back to back
-  localparam int unsigned FinishMax  = 3;     // extra cycles before finish
-  localparam int unsigned ReportMax  = 20;
-  localparam int unsigned ExtraReadsMax = 200;  // reads of a map given further runs
-  localparam int unsigned HeldPct    = 10;
-  localparam int unsigned IgnoredPct = 5;
+  localparam kz_mem_cfg_t CFG           = kz_mem(8, 16, 2, 1, SPARE_ROWS, SPARE_COLS, 1,
+                                                 KZ_SCRAMBLE_NONE);
+  localparam int unsigned Index         = (SPARE_ROWS * 5 + SPARE_COLS) % KZ_NUM_MEMS;
+  localparam int unsigned MapLimit      = 40 * TARGET;
+  localparam int unsigned CountMax      = 1 + (3 * (SPARE_ROWS + SPARE_COLS)) / 2;
+  localparam int unsigned GapMax        = 4;    // cycles without a fail between fails
+  localparam int unsigned BurstPct      = 70;   // fails sent back to back
+  localparam int unsigned FinishMax     = 3;    // extra cycles before finish
+  localparam int unsigned ReportMax     = 20;
+  localparam int unsigned ExtraReadsMax = 200;  // longest stream given further runs
+  localparam int unsigned HeldPct       = 10;
+  localparam int unsigned IgnoredPct    = 5;
   localparam int unsigned IncompletePct = 5;
-  localparam int unsigned ResetPct   = 3;
-  localparam int unsigned Index      = (SPARE_ROWS * 5 + SPARE_COLS) % KZ_NUM_MEMS;
+  localparam int unsigned ResetPct      = 3;
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -156,14 +156,15 @@ module kz_bira_lane
   // A segment never holds one row or bit twice, because it comes from a
   // solution.
   function automatic kz_repair_t random_lines();
-    kz_repair_t lines;
+    kz_repair_t  lines;
+    int unsigned row_span = geom.rows / KZ_SPARE_MAX;
+    int unsigned bit_span = geom.width / KZ_SPARE_MAX;
     lines = '0;
     for (int j = 0; j < KZ_SPARE_MAX; j++) begin
       lines.row_en[j]   = (pick(3) == 0);
-      lines.row_addr[j] = KZ_ROW_W'(j * (geom.rows / KZ_SPARE_MAX) + pick(geom.rows / KZ_SPARE_MAX));
+      lines.row_addr[j] = KZ_ROW_W'(j * row_span + pick(row_span));
       lines.col_en[j]   = (pick(3) == 0);
-      lines.col_bit[j]  = KZ_BIT_IDX_W'(j * (geom.width / KZ_SPARE_MAX) +
-                                        pick(geom.width / KZ_SPARE_MAX));
+      lines.col_bit[j]  = KZ_BIT_IDX_W'(j * bit_span + pick(bit_span));
     end
     return lines;
   endfunction
@@ -181,14 +182,14 @@ module kz_bira_lane
   int unsigned misses;
   bit          done;
 
-  assign done_o       = done;
-  assign maps_o       = maps;
-  assign repairable_o = repairable;
-  assign repaired_o   = repaired;
-  assign physical_o   = physical;
+  assign done_o              = done;
+  assign maps_o              = maps;
+  assign repairable_o        = repairable;
+  assign repaired_o          = repaired;
+  assign physical_o          = physical;
   assign physical_repaired_o = physical_repaired;
-  assign passed_o     = passed;
-  assign failed_o     = failed;
+  assign passed_o            = passed;
+  assign failed_o            = failed;
 
   function automatic void report(input string kind, input string detail);
     if (kind != "miss" && failed > ReportMax) return;
@@ -207,24 +208,24 @@ module kz_bira_lane
   endfunction
 
   initial begin
-    geom         = kz_bira_geom(CFG);
-    trial        = new(CFG);
-    stream_state = kz_mix64(SEED ^ 64'h5EED_0B1A);
-    maps         = 0;
-    repairable   = 0;
-    repaired     = 0;
-    physical     = 0;
+    geom              = kz_bira_geom(CFG);
+    trial             = new(CFG);
+    stream_state      = kz_mix64(SEED ^ 64'h5EED_0B1A);
+    maps              = 0;
+    repairable        = 0;
+    repaired          = 0;
+    physical          = 0;
     physical_repaired = 0;
-    passed       = 0;
-    failed       = 0;
-    misses       = 0;
-    done         = 1'b0;
-    rst_n        = 1'b0;
-    ctl           = '0;
-    segment       = '0;
-    read_fail     = 1'b0;
-    read_syndrome = '0;
-    read_row      = '0;
+    passed            = 0;
+    failed            = 0;
+    misses            = 0;
+    done              = 1'b0;
+    rst_n             = 1'b0;
+    ctl               = '0;
+    segment           = '0;
+    read_fail         = 1'b0;
+    read_syndrome     = '0;
+    read_row          = '0;
     repeat (3) @(negedge clk_i);
 
     while (repairable < TARGET && maps < MapLimit) begin
@@ -266,8 +267,9 @@ module kz_bira_lane
       end
       if (trial.can_repair) begin
         repairable++;
-        if (sol.valid && sol.repairable) repaired++;
-        else begin
+        if (sol.valid && sol.repairable) begin
+          repaired++;
+        end else begin
           misses++;
           report("miss", trial.map.str());
         end

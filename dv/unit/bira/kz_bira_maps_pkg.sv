@@ -89,7 +89,9 @@ package kz_bira_maps_pkg;
       bit          value = 1'(draw(2));
       if (draw(100) >= MapWholeBitPct) begin
         int unsigned column = draw(1 << geom.mux_log2);
-        for (int unsigned row = 0; row < geom.rows; row++) stuck(1'b0, row, column, position, value);
+        for (int unsigned row = 0; row < geom.rows; row++) begin
+          stuck(1'b0, row, column, position, value);
+        end
       end else begin
         kz_dead_bit(depth(), position, value, line);
         foreach (line[i]) faults.push_back(line[i]);

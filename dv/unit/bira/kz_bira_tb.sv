@@ -20,7 +20,7 @@ module kz_bira_tb;
   int unsigned repairable [Pairs];
   int unsigned repaired   [Pairs];
   int unsigned physical   [Pairs];
-  int unsigned phys_fixed [Pairs];
+  int unsigned covered    [Pairs];
   int unsigned passed     [Pairs];
   int unsigned failed     [Pairs];
 
@@ -41,15 +41,15 @@ module kz_bira_tb;
         .TARGET    (Target),
         .SEED      (Seed)
       ) u_lane (
-        .clk_i       (clk),
-        .done_o      (done[Index]),
-        .maps_o      (maps[Index]),
-        .repairable_o(repairable[Index]),
-        .repaired_o  (repaired[Index]),
-        .physical_o  (physical[Index]),
-        .physical_repaired_o(phys_fixed[Index]),
-        .passed_o    (passed[Index]),
-        .failed_o    (failed[Index])
+        .clk_i              (clk),
+        .done_o             (done[Index]),
+        .maps_o             (maps[Index]),
+        .repairable_o       (repairable[Index]),
+        .repaired_o         (repaired[Index]),
+        .physical_o         (physical[Index]),
+        .physical_repaired_o(covered[Index]),
+        .passed_o           (passed[Index]),
+        .failed_o           (failed[Index])
       );
     end
   end
@@ -74,16 +74,18 @@ module kz_bira_tb;
     short_pairs  = 0;
     $display("bira: repair rate against the exhaustive allocator, target %0d%% of %0d maps",
              RatePct, Target);
-    $display("bira: usable spares as specified, and spares judged by their cells alone");
-    $display("bira:  Rs Cs   maps  repairable  repaired    rate  result   physical  repaired    rate");
+    $display("bira: repairable counts maps with the usable spares the specification defines");
+    $display("bira: physical counts maps where a faulty spare is used if its fails are covered");
+    $display("bira: %3s %3s %6s %11s %9s %7s %7s %9s %9s %7s", "Rs", "Cs", "maps", "repairable",
+             "repaired", "rate", "result", "physical", "repaired", "rate");
     for (int unsigned i = 0; i < Pairs; i++) begin
       bit met;
       met = repairable[i] >= Target && repaired[i] * 100 >= repairable[i] * RatePct;
       if (!met) short_pairs++;
-      $display("bira:  %2d %2d %6d  %10d  %8d  %6.2f  %-6s  %9d  %8d  %6.2f", i / (SpareMax + 1),
+      $display("bira: %3d %3d %6d %11d %9d %7.2f %7s %9d %9d %7.2f", i / (SpareMax + 1),
                i % (SpareMax + 1), maps[i], repairable[i], repaired[i],
                percent(repaired[i], repairable[i]), met ? "met" : "MISSED", physical[i],
-               phys_fixed[i], percent(phys_fixed[i], physical[i]));
+               covered[i], percent(covered[i], physical[i]));
       total_passed += passed[i];
       total_failed += failed[i];
     end
