@@ -371,6 +371,7 @@ module tb_top;
   `include "fuse_tests.svh"
   `include "apb_tests.svh"
   `include "extest_tests.svh"
+  `include "bira_tests.svh"
 
   // One out-of-line function per group, so that no group is compiled into
   // the dispatch process
@@ -407,6 +408,11 @@ module tb_top;
   task automatic dispatch_extest(input string name, output bit known);
     /* verilator no_inline_task */
     run_extest_test(name, known);
+  endtask
+
+  task automatic dispatch_bira(input string name, output bit known);
+    /* verilator no_inline_task */
+    run_bira_test(name, known);
   endtask
 
   task automatic end_test(input string reason = "");
@@ -474,6 +480,7 @@ module tb_top;
     if (!known) dispatch_fuse(test_name, known);
     if (!known) dispatch_apb(test_name, known);
     if (!known) dispatch_extest(test_name, known);
+    if (!known) dispatch_bira(test_name, known);
     if (!known) end_test($sformatf("unknown test %s", test_name));
     end_test();
   end
