@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, elaboration, tests and mutants
+# Makefile : lint, elaboration, tests, mutants and synthesis
 # =============================================================================
 
 SHELL       := /bin/bash
@@ -10,7 +10,7 @@ FILELIST := rtl/kz_top.f
 WAIVERS  := rtl/lint/kz_top.vlt
 BUILD    := build
 
-.PHONY: lint elab test mutants filelist-check clean
+.PHONY: lint elab test mutants synth filelist-check clean
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -52,6 +52,48 @@ test:
 # -----------------------------------------------------------------------------
 mutants:
 	python3 dv/mutants/run.py
+
+# -----------------------------------------------------------------------------
+# Synthesis and slow-corner timing
+# -----------------------------------------------------------------------------
+SYNTH_BUILD   = $(abspath $(BUILD))/synth
+SYNTH_RESULTS = $(SYNTH_BUILD)/results/ihp-sg13g2/$(TOP)/base
+SLOW_LIBERTY  = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+NUM_CORES    ?= 2
+
+# The flow leaves thousands of files behind, so it runs in a folder outside
+# the repository and starts from an empty one every time.
+synth: filelist-check
+	@test -n "$${FLOW_HOME:-}" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@case "$(SYNTH_BUILD)/" in "$(CURDIR)/"*) \
+	  echo "synth: set BUILD to a folder outside the repository"; exit 1;; esac
+	rm -rf $(SYNTH_BUILD)
+	@mkdir -p $(SYNTH_BUILD)
+	@date +%s > $(SYNTH_BUILD)/start_time
+	@echo "synth: ORFS synthesis of $(TOP) in $(SYNTH_BUILD)"
+	@MAKEFLAGS= make -C $(SYNTH_BUILD) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(NUM_CORES) synth \
+	  > $(SYNTH_BUILD)/flow.log 2>&1 || \
+	  { tail -n 30 $(SYNTH_BUILD)/flow.log; echo "synth: flow failed"; exit 1; }
+	@echo "synth: timing at the slow corner"
+	@status=0; \
+	KZ_DB=$(SYNTH_RESULTS)/1_synth.odb KZ_LIBERTY=$(SLOW_LIBERTY) \
+	KZ_SDC=$(CURDIR)/syn/kz_top.sdc KZ_REPORTS=$(SYNTH_BUILD)/timing \
+	  openroad -no_splash -exit syn/sta.tcl > $(SYNTH_BUILD)/sta.log 2>&1 || status=$$?; \
+	grep -E "^(sta|Error)" $(SYNTH_BUILD)/sta.log || true; \
+	test -s $(SYNTH_BUILD)/timing/summary.txt || { echo "synth: no timing summary"; exit 1; }; \
+	cp $(SYNTH_BUILD)/timing/summary.txt $(SYNTH_BUILD)/summary.txt; \
+	printf "%-18s %d\n" run_time_s $$(( $$(date +%s) - $$(cat $(SYNTH_BUILD)/start_time) )) \
+	  >> $(SYNTH_BUILD)/summary.txt; \
+	cat $(SYNTH_BUILD)/summary.txt; \
+	for key in cells flops setup_wns_ns; do \
+	  grep -Eq "^$$key +-?[0-9]" $(SYNTH_BUILD)/summary.txt || \
+	    { echo "synth: $$key is missing from the reports"; exit 1; }; \
+	done; \
+	test $$status -eq 0 || { echo "synth: timing script failed ($$status)"; exit 1; }; \
+	awk '$$1 == "setup_wns_ns" && $$2 < 0 { exit 1 }' $(SYNTH_BUILD)/summary.txt || \
+	  { echo "synth: paths fail 80 MHz, see $(SYNTH_BUILD)/timing/failing_paths.txt"; exit 1; }
+	@echo "synth: clean"
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,158 @@
+# =============================================================================
+# kz_top.sdc : timing constraints of the Konstanz-MBIST block
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Clocks
+# -----------------------------------------------------------------------------
+set clk_period  12.5
+set wrck_period 50.0
+
+create_clock -name clk_i  -period $clk_period  [get_ports clk_i]
+create_clock -name wrck_i -period $wrck_period [get_ports wrck_i]
+
+# Margin for skew and jitter until the clock trees exist
+set_clock_uncertainty -setup 0.30 [all_clocks]
+set_clock_uncertainty -hold  0.05 [all_clocks]
+
+# The two clocks are asynchronous. -allow_paths keeps the paths between them
+# in the analysis, because a plain asynchronous group would also cancel the
+# max-delay exceptions on the crossings below. Every crossing path therefore
+# has an exception of its own, and hold is never checked across.
+set_clock_groups -asynchronous -allow_paths -group {clk_i} -group {wrck_i}
+set_false_path -hold -from [get_clocks clk_i]  -to [get_clocks wrck_i]
+set_false_path -hold -from [get_clocks wrck_i] -to [get_clocks clk_i]
+
+# -----------------------------------------------------------------------------
+# Port budgets (ns)
+# -----------------------------------------------------------------------------
+set clk_input_max    5.0
+set clk_input_min    0.5
+set clk_output_max   5.0
+set clk_output_min  -0.2
+set wrck_input_max  20.0
+set wrck_input_min   1.0
+set wrck_output_max 20.0
+set wrck_output_min -1.0
+set feedthrough_max  2.0
+set crossing_max    $clk_period
+
+set wrck_inputs  {selectwir_i shiftwr_i capturewr_i updatewr_i wsi_i wrstn_i}
+set wrck_outputs {wso_o}
+
+# -----------------------------------------------------------------------------
+# Object lookup
+# -----------------------------------------------------------------------------
+# An exception that matches nothing is dropped with a mere warning, so every
+# lookup goes through these procedures and a miss is listed in
+# sdc_unmatched, which the timing script turns into a failure.
+set sdc_unmatched {}
+
+proc ports_except {ports names} {
+  set kept {}
+  foreach port $ports {
+    if {[lsearch -exact $names [get_full_name $port]] < 0} {
+      lappend kept $port
+    }
+  }
+  return $kept
+}
+
+proc crossing_registers {label pattern clock} {
+  set matched {}
+  foreach cell [all_registers -cells -clock [get_clocks $clock]] {
+    if {[string match $pattern [get_full_name $cell]]} {
+      lappend matched $cell
+    }
+  }
+  if {[llength $matched] == 0} {
+    puts "Error: SDC $label matches no register ($pattern on $clock)"
+    lappend ::sdc_unmatched $label
+  }
+  return $matched
+}
+
+proc crossing_max_delay {label pattern from_clock to_clock} {
+  set registers [crossing_registers $label $pattern $from_clock]
+  if {[llength $registers] > 0} {
+    set_max_delay $::crossing_max -from $registers -to [get_clocks $to_clock]
+  }
+}
+
+proc required_ports {label pattern} {
+  set ports [get_ports -quiet $pattern]
+  if {[llength $ports] == 0} {
+    puts "Error: SDC $label matches no port ($pattern)"
+    lappend ::sdc_unmatched $label
+  }
+  return $ports
+}
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+set clk_inputs  [ports_except [all_inputs -no_clocks] $wrck_inputs]
+set clk_outputs [ports_except [all_outputs] $wrck_outputs]
+
+set_input_delay  -max $clk_input_max  -clock clk_i $clk_inputs
+set_input_delay  -min $clk_input_min  -clock clk_i $clk_inputs
+set_output_delay -max $clk_output_max -clock clk_i $clk_outputs
+set_output_delay -min $clk_output_min -clock clk_i $clk_outputs
+
+set_input_delay  -max $wrck_input_max  -clock wrck_i [get_ports $wrck_inputs]
+set_input_delay  -min $wrck_input_min  -clock wrck_i [get_ports $wrck_inputs]
+set_output_delay -max $wrck_output_max -clock wrck_i [get_ports $wrck_outputs]
+set_output_delay -min $wrck_output_min -clock wrck_i [get_ports $wrck_outputs]
+
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X [all_inputs -no_clocks]
+set_load 0.02 [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Resets
+# -----------------------------------------------------------------------------
+# Both resets are asserted asynchronously and released through kz_rst_sync,
+# and wrstn_i also clears the WRCK side of the crossings without a clock.
+# No path from the reset pins is synchronous to either clock.
+set_false_path -from [get_ports {rst_ni wrstn_i}]
+
+# -----------------------------------------------------------------------------
+# Functional path through the WBR
+# -----------------------------------------------------------------------------
+# A memory not under test is wired to the system through the WBR mux with no
+# register in between, so the system logic, the mux and the memory setup share
+# one clk_i cycle. The block may use feedthrough_max of it. The port delays
+# count inside a port-to-port max delay, so the share is added to them.
+set feedthrough_total [expr {$clk_input_max + $feedthrough_max + $clk_output_max}]
+
+set_max_delay $feedthrough_total \
+    -from [required_ports "system request" sys_req_i*] \
+    -to   [required_ports "memory request" mem_req_o*]
+set_max_delay $feedthrough_total \
+    -from [required_ports "memory read data" mem_rdata_i*] \
+    -to   [required_ports "system read data" sys_rdata_o*]
+
+# -----------------------------------------------------------------------------
+# Handshake crossings
+# -----------------------------------------------------------------------------
+# Each word is written in its source domain together with a toggle and holds
+# still until the toggle has passed a two-stage kz_sync, so the destination
+# reads it at least one destination cycle after it can have settled. The word
+# is limited to one clk_i period so it always arrives ahead of its toggle.
+crossing_max_delay "command word"    {*u_cmd?message_cmd*}   wrck_i clk_i
+crossing_max_delay "microcode word"  {*u_cmd?message_ucode*} wrck_i clk_i
+crossing_max_delay "setup word"      {*u_wsp?u_regs?*}       wrck_i clk_i
+crossing_max_delay "status mailbox"  {*u_wsp?u_mailbox?*}    clk_i  wrck_i
+crossing_max_delay "record prefetch" {*u_wsp?u_prefetch?*}   clk_i  wrck_i
+crossing_max_delay "view data"       {*view*}                clk_i  wrck_i
+crossing_max_delay "view selection"  {*u_wsp?*view*}         wrck_i clk_i
+
+# -----------------------------------------------------------------------------
+# Synchronizers
+# -----------------------------------------------------------------------------
+# The first stage of every kz_sync samples an asynchronous level and may go
+# metastable by design. The second stage resolves it, so the path into the
+# first stage has no timing requirement.
+set_false_path -from [get_clocks clk_i] \
+    -to [crossing_registers "clk_i to wrck_i synchronizers" {*sync?stage_q*} wrck_i]
+set_false_path -from [get_clocks wrck_i] \
+    -to [crossing_registers "wrck_i to clk_i synchronizers" {*sync?stage_q*} clk_i]
