@@ -107,7 +107,7 @@ The findings are listed below.
      - medium
      - ``make synth`` on the full default cluster, ``make pnr`` on a reduced
        cluster from the same configuration and SDC.
-     - Not built
+     - ``make synth`` at the slow corner. ``make pnr`` is not built
    * - 12
      - Exhaustive CRESTA at 4 and 4 spares needs 70 sub-analyzers per memory,
        and an arbitrary subset of orders has no bound on its shortfall.

@@ -1,0 +1,114 @@
+==========================================
+Konstanz-MBIST Implementation
+==========================================
+
+.. sectnum::
+
+Synthesis
+=========
+
+The full block (``kz_top`` with ``KZ_DEFAULT_CFG``, 16 memories) is
+synthesized for IHP SG13G2 by the stock OpenROAD flow with the slang
+front end and a flat netlist. ``make synth`` runs the flow in
+``$(BUILD)/synth``, which must lie outside the repository, and then times the
+netlist at the slow corner (``sg13g2_stdcell_slow_1p08V_125C``) with the same
+SDC that the flow reads. The configuration is ``syn/config.mk``, the
+constraints are ``syn/kz_top.sdc`` and the timing script is ``syn/sta.tcl``.
+``make synth`` is not part of the CI run because it takes several minutes.
+
+The target prints the summary and writes it to ``$(BUILD)/synth/summary.txt``.
+The timing reports are placed in ``$(BUILD)/synth/timing``. The target fails
+in each of the cases below.
+
+- The flow or the timing script stops with an error.
+- The cell count, flop count or worst setup slack is missing from the summary.
+- An exception of the SDC matches no register or port.
+- A path between ``clk_i`` and ``wrck_i`` is timed without an exception.
+- The worst setup slack at the slow corner is negative.
+
+Clocks
+======
+
+The clocks are listed below. Both are ideal until the clock trees are built,
+and the uncertainty stands for their skew and jitter.
+
+=======  ===========  ============  ===================  ==================
+Clock    Period (ns)  Frequency     Setup uncertainty    Hold uncertainty
+=======  ===========  ============  ===================  ==================
+clk_i    12.5         80 MHz        0.30 ns              0.05 ns
+wrck_i   50.0         20 MHz        0.30 ns              0.05 ns
+=======  ===========  ============  ===================  ==================
+
+The two clocks form asynchronous groups. The groups are declared with
+``-allow_paths``, because a plain asynchronous group also cancels every
+max-delay exception between the clocks. Each path between the clocks is then
+covered by one of the exceptions in section 4, and hold is not checked
+between them.
+
+Port delays
+===========
+
+Every port has a minimum and a maximum delay against the clock of its
+domain, as listed below. The WSP pins belong to ``wrck_i`` and all other ports
+to ``clk_i``. The tester samples ``wso_o`` on the rising WRCK edge after the
+falling edge that launches it.
+
+==================================  ======  ===========  ===========
+Ports                               Clock   Max (ns)     Min (ns)
+==================================  ======  ===========  ===========
+clk_i domain inputs                 clk_i   5.0          0.5
+clk_i domain outputs                clk_i   5.0          -0.2
+WSP inputs and ``wrstn_i``          wrck_i  20.0         1.0
+``wso_o``                           wrck_i  20.0         -1.0
+==================================  ======  ===========  ===========
+
+Inputs are driven by ``sg13g2_buf_4`` and outputs carry a load of 20 fF.
+
+Timing exceptions
+=================
+
+The exceptions are listed below with their reasons. A crossing is found by
+the source-domain registers of its instance, because synthesis renames a
+register after the port it drives.
+
+========================  =====================================  ==========  ==================================
+Exception                 Paths                                  Value       Reason
+========================  =====================================  ==========  ==================================
+Command word              ``u_cmd.message_cmd_q`` to clk_i       12.5 ns     Held by its toggle handshake
+Microcode word            ``u_cmd.message_ucode_q`` to clk_i     12.5 ns     Held by its toggle handshake
+Setup word                WRCK registers of ``u_regs`` to clk_i  12.5 ns     Held by the command toggle
+Status mailbox            clk_i registers of ``u_mailbox``       12.5 ns     Held until acknowledged
+Record prefetch           clk_i registers of ``u_prefetch``      12.5 ns     Held until confirmed
+View data                 clk_i registers named ``*view*``       12.5 ns     Held by the view mailbox
+View selection            WRCK registers of ``u_wsp`` named      12.5 ns     Held by the view mailbox
+                          ``*view*``
+Synchronizer inputs       Into the first stage of ``kz_sync``    false       Metastability resolved by stage 2
+Reset inputs              From ``rst_ni`` and ``wrstn_i``        false       Asynchronous assertion
+System to memory          ``sys_req_i`` to ``mem_req_o``         2.0 ns      Combinational WBR mux
+Memory to system          ``mem_rdata_i`` to ``sys_rdata_o``     2.0 ns      Combinational WBR mux
+========================  =====================================  ==========  ==================================
+
+A crossing word is written together with its toggle and holds still until the
+toggle has passed a two-stage synchronizer. Its limit of one ``clk_i`` period
+keeps it ahead of the toggle with at least one destination cycle to spare.
+The two feedthrough limits are the share of the ``clk_i`` cycle that the block
+may use between a system pin and a memory pin. Because the port delays count
+inside a port-to-port max delay, the SDC adds them to the share (12.0 ns in
+all).
+
+Timing run
+==========
+
+The timing script reads the slow-corner Liberty, the netlist the flow wrote
+and the SDC. It records the cell and flop counts of the netlist as
+synthesized, then buffers high-fanout nets with ``repair_design
+-pre_placement`` and times the result. The buffering is needed because ABC
+leaves register outputs with over a thousand loads unbuffered (the record
+FIFO read pointer drives 1,004 pins), which the layout flow buffers after
+placement. The slack given by ``make synth`` is therefore the slack after
+that buffering.
+
+Note that the run has no wire parasitics, so wire delay is not included.
+Recovery and removal checks are switched off, because the reset nets are not
+buffered before placement. Hold and the fast corner are not checked by
+``make synth``.
