@@ -138,6 +138,8 @@ set_max_delay $feedthrough_total \
 # still until the toggle has passed a two-stage kz_sync, so the destination
 # reads it at least one destination cycle after it can have settled. The word
 # is limited to one clk_i period so it always arrives ahead of its toggle.
+# Synthesis renames a register after the port it drives, so a crossing is
+# found by its instance and source clock rather than by the register name.
 crossing_max_delay "command word"    {*u_cmd?message_cmd*}   wrck_i clk_i
 crossing_max_delay "microcode word"  {*u_cmd?message_ucode*} wrck_i clk_i
 crossing_max_delay "setup word"      {*u_wsp?u_regs?*}       wrck_i clk_i

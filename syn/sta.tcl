@@ -124,6 +124,33 @@ set feedthrough_wns [worst_between [all_inputs -no_clocks] [all_outputs]]
 set clk_to_wrck_wns [worst_between [get_clocks clk_i] [get_clocks wrck_i]]
 set wrck_to_clk_wns [worst_between [get_clocks wrck_i] [get_clocks clk_i]]
 
+# Worst path into the registers of each unit, slots taken together
+set units {}
+foreach cell [all_registers -cells -edge_triggered] {
+  set parts [split [get_full_name $cell] "."]
+  set unit [regsub {\[[0-9]+\]$} [lindex $parts 0] {}]
+  if {$unit eq "g_slot" && [llength $parts] > 3} {
+    append unit "." [lindex $parts 2]
+  }
+  dict lappend units $unit $cell
+}
+set table [open $reports/unit_slack.txt w]
+puts $table [format "%-24s  %-6s  %-9s  %-6s  %s" unit flops slack_ns levels startpoint]
+foreach unit [lsort [dict keys $units]] {
+  set cells [dict get $units $unit]
+  set path_ends [find_timing_paths -path_delay max -to $cells \
+                     -group_path_count 1 -endpoint_path_count 1]
+  if {[llength $path_ends] == 0} {
+    puts $table [format "%-24s  %-6d  %-9s" $unit [llength $cells] none]
+    continue
+  }
+  set pins [data_pins [lindex $path_ends 0]]
+  puts $table [format "%-24s  %-6d  %-9.3f  %-6d  %s" $unit [llength $cells] \
+                   [slack_ns [lindex $path_ends 0]] [logic_levels $pins] \
+                   [owner [lindex $pins 0]]]
+}
+close $table
+
 # Every path between the clocks must carry an exception of the SDC, because
 # the clock relation between asynchronous clocks means nothing
 set crossing_count 0
@@ -144,7 +171,10 @@ foreach {source target} {clk_i wrck_i wrck_i clk_i} {
 # Reports
 # -----------------------------------------------------------------------------
 sta::redirect_file_begin $reports/setup_paths.rpt
-report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+    -fields {fanout slew cap} -digits 3
+report_checks -path_delay max -from [all_registers -clock clk_i] \
+    -to [all_registers -clock clk_i] -group_path_count 10 -endpoint_path_count 1 \
     -fields {fanout slew cap} -digits 3
 sta::redirect_file_end
 
