@@ -83,7 +83,7 @@ synth: filelist-check
 	grep -E "^(sta|Error)" $(SYNTH_BUILD)/sta.log || true; \
 	test -s $(SYNTH_BUILD)/timing/summary.txt || { echo "synth: no timing summary"; exit 1; }; \
 	cp $(SYNTH_BUILD)/timing/summary.txt $(SYNTH_BUILD)/summary.txt; \
-	printf "%-18s %d\n" run_time_s $$(( $$(date +%s) - $$(cat $(SYNTH_BUILD)/start_time) )) \
+	printf "%-28s %d\n" run_time_s $$(( $$(date +%s) - $$(cat $(SYNTH_BUILD)/start_time) )) \
 	  >> $(SYNTH_BUILD)/summary.txt; \
 	cat $(SYNTH_BUILD)/summary.txt; \
 	for key in cells flops setup_wns_ns; do \
