@@ -32,18 +32,25 @@ Clocks
 The clocks are listed below. Both are ideal until the clock trees are built,
 and the uncertainty stands for their skew and jitter.
 
-=======  ===========  ============  ===================  ==================
-Clock    Period (ns)  Frequency     Setup uncertainty    Hold uncertainty
-=======  ===========  ============  ===================  ==================
-clk_i    12.5         80 MHz        0.30 ns              0.05 ns
-wrck_i   50.0         20 MHz        0.30 ns              0.05 ns
-=======  ===========  ============  ===================  ==================
+==========  ===========  ============  ===================  ==================
+Clock       Period (ns)  Source        Setup uncertainty    Hold uncertainty
+==========  ===========  ============  ===================  ==================
+clk_i       12.5         ``clk_i``     0.30 ns              0.05 ns
+wrck_i      50.0         ``wrck_i``    0.30 ns              0.05 ns
+wbr_clk_i   12.5         WBR clock     0.30 ns              0.05 ns
+wbr_wrck_i  50.0         WBR clock     0.30 ns              0.05 ns
+==========  ===========  ============  ===================  ==================
 
-The two clocks form asynchronous groups. The groups are declared with
-``-allow_paths``, because a plain asynchronous group also cancels every
-max-delay exception between the clocks. Each path between the clocks is then
-covered by one of the exceptions in section 4, and hold is not checked
-between them.
+The boundary cells run on the output of ``kz_clk_mux``. Synthesis turns the
+mux into ordinary gates, which may invert, followed by a buffer tree. The two WBR clocks are therefore generated
+on the pins that drive the clock pins of the cells, where the clock has the
+sense of the RTL. They are physically exclusive.
+
+``clk_i`` and ``wbr_clk_i`` form one asynchronous group, ``wrck_i`` and
+``wbr_wrck_i`` the other. The groups are declared with ``-allow_paths``,
+because a plain asynchronous group also cancels every max-delay exception
+between the clocks. Each path between the groups is then covered by one of
+the exceptions in section 4, and hold is not checked between them.
 
 Port delays
 ===========
@@ -86,11 +93,20 @@ Synchronizer inputs       Into the first stage of ``kz_sync``    false       Met
 Reset inputs              From ``rst_ni`` and ``wrstn_i``        false       Asynchronous assertion
 System to memory          ``sys_req_i`` to ``mem_req_o``         2.0 ns      Combinational WBR mux
 Memory to system          ``mem_rdata_i`` to ``sys_rdata_o``     2.0 ns      Combinational WBR mux
+WBR on WRCK               clk_i to and from wbr_wrck_i           12.5 ns     Levels and a synchronized access
+WSP to WBR on clk_i       wrck_i to and from wbr_clk_i           false       Gated by the mux state
 ========================  =====================================  ==========  ==================================
 
 A crossing word is written together with its toggle and holds still until the
 toggle has passed a two-stage synchronizer. Its limit of one ``clk_i`` period
 keeps it ahead of the toggle with at least one destination cycle to spare.
+The WBR runs on ``wrck_i`` only in WS_EXTEST and WS_INTEST_RING with no run
+active. The ``clk_i`` signals that meet the cells are then levels, the system
+pins are static, and a ring access reaches the memory through a synchronized
+pulse after the cells have settled, so these paths get the crossing limit.
+The WSP controls and the chain output are gated by the mux state and never
+meet the cells while they run on ``clk_i``.
+
 The two feedthrough limits are the share of the ``clk_i`` cycle that the block
 may use between a system pin and a memory pin. Because the port delays count
 inside a port-to-port max delay, the SDC adds them to the share (12.0 ns in

@@ -11,35 +11,6 @@ set wrck_period 50.0
 create_clock -name clk_i  -period $clk_period  [get_ports clk_i]
 create_clock -name wrck_i -period $wrck_period [get_ports wrck_i]
 
-# Margin for skew and jitter until the clock trees exist
-set_clock_uncertainty -setup 0.30 [all_clocks]
-set_clock_uncertainty -hold  0.05 [all_clocks]
-
-# The two clocks are asynchronous. -allow_paths keeps the paths between them
-# in the analysis, because a plain asynchronous group would also cancel the
-# max-delay exceptions on the crossings below. Every crossing path therefore
-# has an exception of its own, and hold is never checked across.
-set_clock_groups -asynchronous -allow_paths -group {clk_i} -group {wrck_i}
-set_false_path -hold -from [get_clocks clk_i]  -to [get_clocks wrck_i]
-set_false_path -hold -from [get_clocks wrck_i] -to [get_clocks clk_i]
-
-# -----------------------------------------------------------------------------
-# Port budgets (ns)
-# -----------------------------------------------------------------------------
-set clk_input_max    5.0
-set clk_input_min    0.5
-set clk_output_max   5.0
-set clk_output_min  -0.2
-set wrck_input_max  20.0
-set wrck_input_min   1.0
-set wrck_output_max 20.0
-set wrck_output_min -1.0
-set feedthrough_max  2.0
-set crossing_max    $clk_period
-
-set wrck_inputs  {selectwir_i shiftwr_i capturewr_i updatewr_i wsi_i wrstn_i}
-set wrck_outputs {wso_o}
-
 # -----------------------------------------------------------------------------
 # Object lookup
 # -----------------------------------------------------------------------------
@@ -87,6 +58,81 @@ proc required_ports {label pattern} {
   }
   return $ports
 }
+
+# -----------------------------------------------------------------------------
+# WBR clock
+# -----------------------------------------------------------------------------
+# The boundary cells run on the output of kz_clk_mux, which synthesis turns
+# into plain gates, sometimes inverting, followed by a buffer tree. Both
+# generated clocks are therefore placed on the pins that drive the clock pins
+# of the cells, where the clock has the sense of the RTL.
+proc wbr_clock_drivers {pattern} {
+  set drivers {}
+  foreach cell [get_cells -quiet $pattern] {
+    foreach pin [get_pins -of_objects $cell] {
+      if {![get_property $pin is_register_clock]} {
+        continue
+      }
+      foreach driver [get_pins -quiet -of_objects [get_nets -of_objects $pin] \
+                          -filter "direction == output"] {
+        if {[lsearch -exact $drivers $driver] < 0} {
+          lappend drivers $driver
+        }
+      }
+    }
+  }
+  if {[llength $drivers] == 0} {
+    puts "Error: SDC WBR clock mux has no gate driving the boundary cells ($pattern)"
+    lappend ::sdc_unmatched "WBR clock mux"
+  }
+  return $drivers
+}
+
+set wbr_drivers [wbr_clock_drivers {*u_wbr?g_*}]
+set clk_group   {clk_i}
+set wrck_group  {wrck_i}
+
+if {[llength $wbr_drivers] > 0} {
+  create_generated_clock -name wbr_clk_i -source [get_ports clk_i] \
+      -master_clock clk_i -combinational $wbr_drivers
+  create_generated_clock -name wbr_wrck_i -source [get_ports wrck_i] \
+      -master_clock wrck_i -combinational -add $wbr_drivers
+  set_clock_groups -physically_exclusive -group {wbr_clk_i} -group {wbr_wrck_i}
+  lappend clk_group  wbr_clk_i
+  lappend wrck_group wbr_wrck_i
+}
+
+# -----------------------------------------------------------------------------
+# Clock relations
+# -----------------------------------------------------------------------------
+# Margin for skew and jitter until the clock trees exist
+set_clock_uncertainty -setup 0.30 [all_clocks]
+set_clock_uncertainty -hold  0.05 [all_clocks]
+
+# The two domains are asynchronous. -allow_paths keeps the paths between them
+# in the analysis, because a plain asynchronous group would also cancel the
+# max-delay exceptions on the crossings below. Every crossing path therefore
+# has an exception of its own, and hold is never checked across.
+set_clock_groups -asynchronous -allow_paths -group $clk_group -group $wrck_group
+set_false_path -hold -from [get_clocks $clk_group]  -to [get_clocks $wrck_group]
+set_false_path -hold -from [get_clocks $wrck_group] -to [get_clocks $clk_group]
+
+# -----------------------------------------------------------------------------
+# Port budgets (ns)
+# -----------------------------------------------------------------------------
+set clk_input_max    5.0
+set clk_input_min    0.5
+set clk_output_max   5.0
+set clk_output_min  -0.2
+set wrck_input_max  20.0
+set wrck_input_min   1.0
+set wrck_output_max 20.0
+set wrck_output_min -1.0
+set feedthrough_max  2.0
+set crossing_max    $clk_period
+
+set wrck_inputs  {selectwir_i shiftwr_i capturewr_i updatewr_i wsi_i wrstn_i}
+set wrck_outputs {wso_o}
 
 # -----------------------------------------------------------------------------
 # Port delays
@@ -155,6 +201,22 @@ crossing_max_delay "view selection"  {*u_wsp?*view*}         wrck_i clk_i
 # metastable by design. The second stage resolves it, so the path into the
 # first stage has no timing requirement.
 set_false_path -from [get_clocks clk_i] \
-    -to [crossing_registers "clk_i to wrck_i synchronizers" {*sync?stage_q*} wrck_i]
+    -to [crossing_registers "clk_i to wrck_i synchronizers" {*sync*stage_q*} wrck_i]
 set_false_path -from [get_clocks wrck_i] \
-    -to [crossing_registers "wrck_i to clk_i synchronizers" {*sync?stage_q*} clk_i]
+    -to [crossing_registers "wrck_i to clk_i synchronizers" {*sync*stage_q*} clk_i]
+
+# -----------------------------------------------------------------------------
+# WBR on WRCK
+# -----------------------------------------------------------------------------
+# The WBR runs on wrck_i only in WS_EXTEST and WS_INTEST_RING with no run
+# active. Every clk_i signal that meets the cells is then a level, the system
+# pins are static, and a ring access reaches the memory through a synchronized
+# pulse after the cells have settled, so these paths get the crossing limit.
+# The WSP controls and the chain output are gated by the mux state, so the
+# WRCK side never meets the cells while they run on clk_i.
+if {[llength $wbr_drivers] > 0} {
+  set_max_delay $crossing_max -from [get_clocks clk_i] -to [get_clocks wbr_wrck_i]
+  set_max_delay $crossing_max -from [get_clocks wbr_wrck_i] -to [get_clocks clk_i]
+  set_false_path -from [get_clocks wrck_i]    -to [get_clocks wbr_clk_i]
+  set_false_path -from [get_clocks wbr_clk_i] -to [get_clocks wrck_i]
+}

@@ -121,8 +121,19 @@ close $table
 set clk_wns [worst_between [all_registers -clock clk_i] [all_registers -clock clk_i]]
 set wrck_wns [worst_between [get_clocks wrck_i] [get_clocks wrck_i]]
 set feedthrough_wns [worst_between [all_inputs -no_clocks] [all_outputs]]
-set clk_to_wrck_wns [worst_between [get_clocks clk_i] [get_clocks wrck_i]]
-set wrck_to_clk_wns [worst_between [get_clocks wrck_i] [get_clocks clk_i]]
+# The WBR clocks derived from wrck_i belong to the WRCK side
+set clk_side  {}
+set wrck_side {}
+foreach clock [all_clocks] {
+  if {[string match "*wrck*" [get_name $clock]]} {
+    lappend wrck_side $clock
+  } else {
+    lappend clk_side $clock
+  }
+}
+
+set clk_to_wrck_wns [worst_between $clk_side $wrck_side]
+set wrck_to_clk_wns [worst_between $wrck_side $clk_side]
 
 # Worst path into the registers of each unit, slots taken together
 set units {}
@@ -151,13 +162,13 @@ foreach unit [lsort [dict keys $units]] {
 }
 close $table
 
-# Every path between the clocks must carry an exception of the SDC, because
-# the clock relation between asynchronous clocks means nothing
+# Every path between the two sides must carry an exception of the SDC,
+# because the clock relation between asynchronous clocks means nothing
 set crossing_count 0
 set uncovered {}
-foreach {source target} {clk_i wrck_i wrck_i clk_i} {
-  foreach path_end [find_timing_paths -path_delay max -from [get_clocks $source] \
-                        -to [get_clocks $target] -group_path_count 100000 \
+foreach {source target} [list $clk_side $wrck_side $wrck_side $clk_side] {
+  foreach path_end [find_timing_paths -path_delay max -from $source \
+                        -to $target -group_path_count 100000 \
                         -endpoint_path_count 1] {
     incr crossing_count
     if {![$path_end is_path_delay]} {
@@ -179,9 +190,9 @@ report_checks -path_delay max -from [all_registers -clock clk_i] \
 sta::redirect_file_end
 
 sta::redirect_file_begin $reports/crossings.rpt
-report_checks -path_delay max -from [get_clocks clk_i] -to [get_clocks wrck_i] \
+report_checks -path_delay max -from $clk_side -to $wrck_side \
     -group_path_count 10 -digits 3
-report_checks -path_delay max -from [get_clocks wrck_i] -to [get_clocks clk_i] \
+report_checks -path_delay max -from $wrck_side -to $clk_side \
     -group_path_count 10 -digits 3
 report_checks -path_delay max -from [all_inputs -no_clocks] -to [all_outputs] \
     -group_path_count 4 -digits 3
