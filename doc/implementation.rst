@@ -23,13 +23,14 @@ in each of the cases below.
 - The flow or the timing script stops with an error.
 - The cell count, flop count or worst setup slack is missing from the summary.
 - An exception of the SDC matches no register or port.
-- A path between ``clk_i`` and ``wrck_i`` is timed without an exception.
+- A path between the ``clk_i`` and ``wrck_i`` clock groups is timed without
+  an exception.
 - The worst setup slack at the slow corner is negative.
 
 Clocks
 ======
 
-The clocks are listed below. Both are ideal until the clock trees are built,
+The clocks are listed below. All are ideal until the clock trees are built,
 and the uncertainty stands for their skew and jitter.
 
 ==========  ===========  ============  ===================  ==================
@@ -42,9 +43,10 @@ wbr_wrck_i  50.0         WBR clock     0.30 ns              0.05 ns
 ==========  ===========  ============  ===================  ==================
 
 The boundary cells run on the output of ``kz_clk_mux``. Synthesis turns the
-mux into ordinary gates, which may invert, followed by a buffer tree. The two WBR clocks are therefore generated
-on the pins that drive the clock pins of the cells, where the clock has the
-sense of the RTL. They are physically exclusive.
+mux into ordinary gates, which may invert, followed by a buffer tree. The two
+WBR clocks are therefore generated on the pins that drive the clock pins of
+the cells, where the clock has the sense of the RTL. They are physically
+exclusive.
 
 ``clk_i`` and ``wbr_clk_i`` form one asynchronous group, ``wrck_i`` and
 ``wbr_wrck_i`` the other. The groups are declared with ``-allow_paths``,
@@ -100,6 +102,7 @@ WSP to WBR on clk_i       wrck_i to and from wbr_clk_i           false       Gat
 A crossing word is written together with its toggle and holds still until the
 toggle has passed a two-stage synchronizer. Its limit of one ``clk_i`` period
 keeps it ahead of the toggle with at least one destination cycle to spare.
+
 The WBR runs on ``wrck_i`` only in WS_EXTEST and WS_INTEST_RING with no run
 active. The ``clk_i`` signals that meet the cells are then levels, the system
 pins are static, and a ring access reaches the memory through a synchronized
@@ -119,9 +122,8 @@ The timing script reads the slow-corner Liberty, the netlist the flow wrote
 and the SDC. It records the cell and flop counts of the netlist as
 synthesized, then buffers high-fanout nets with ``repair_design
 -pre_placement`` and times the result. The buffering is needed because ABC
-leaves register outputs with over a thousand loads unbuffered (the record
-FIFO read pointer drives 1,004 pins), which the layout flow buffers after
-placement. The slack given by ``make synth`` is therefore the slack after
+leaves register outputs with over a thousand loads unbuffered, and the layout
+flow buffers them after placement. The slack given by ``make synth`` is therefore the slack after
 that buffering.
 
 Note that the run has no wire parasitics, so wire delay is not included.
