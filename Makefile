@@ -35,7 +35,7 @@ filelist-check:
 # -----------------------------------------------------------------------------
 elab: filelist-check
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys -p "write_rtlil $(BUILD)/elab/$(TOP).il"
 	@if grep -nE "^  connect .*[0-9]+'[01xz]*x" $(BUILD)/elab/$(TOP).il; then \
 	  echo "elab: nets above are undriven or tied to x"; exit 1; \
 	fi

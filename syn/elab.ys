@@ -18,6 +18,5 @@ select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
 check -assert
 
 # read_slang ties a net without a driver to x instead of leaving it open, so
-# check cannot see it. The netlist is written out and the Makefile rejects
-# any wire connected to an x constant.
-write_rtlil build/elab/kz_top.il
+# check cannot see it. The Makefile writes the netlist into its build folder
+# and rejects any wire connected to an x constant.
