@@ -13,6 +13,11 @@ foreach name {KZ_DB KZ_LIBERTY KZ_SDC KZ_REPORTS} {
 }
 set reports $::env(KZ_REPORTS)
 file mkdir $reports
+set start_time [clock seconds]
+
+proc step {name} {
+  puts [format "timing: %-28s %5d s" $name [expr {[clock seconds] - $::start_time}]]
+}
 
 if {[catch {
   read_liberty $::env(KZ_LIBERTY)
@@ -80,6 +85,7 @@ proc worst_between {from to} {
 # -----------------------------------------------------------------------------
 # Netlist as synthesized
 # -----------------------------------------------------------------------------
+step "netlist read"
 set cell_count   [llength [get_cells *]]
 set buffer_count [llength [get_cells -filter "ref_name =~ sg13g2_buf_*" *]]
 set flop_count   [llength [all_registers -cells -edge_triggered]]
@@ -97,12 +103,14 @@ sta::redirect_file_end
 # costs tens of ns at the slow corner. The layout flow buffers them after
 # placement, so the same gain buffering is applied here without wires, and the
 # slack below is the one the RTL is judged by.
+step "figures as synthesized"
 repair_design -pre_placement
 set repaired_cell_count [llength [get_cells *]]
 
 # -----------------------------------------------------------------------------
 # Setup timing
 # -----------------------------------------------------------------------------
+step "fanout buffering"
 set setup_wns [sta::worst_slack_cmd max]
 set setup_tns [sta::total_negative_slack_cmd max]
 
@@ -118,6 +126,7 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 100000 \
 }
 close $table
 
+step "failing paths"
 set clk_wns [worst_between [all_registers -clock clk_i] [all_registers -clock clk_i]]
 set wrck_wns [worst_between [get_clocks wrck_i] [get_clocks wrck_i]]
 set feedthrough_wns [worst_between [all_inputs -no_clocks] [all_outputs]]
@@ -135,6 +144,7 @@ foreach clock [all_clocks] {
 set clk_to_wrck_wns [worst_between $clk_side $wrck_side]
 set wrck_to_clk_wns [worst_between $wrck_side $clk_side]
 
+step "worst slack per group"
 # Worst path into the registers of each unit, slots taken together
 set units {}
 foreach cell [all_registers -cells -edge_triggered] {
@@ -162,6 +172,7 @@ foreach unit [lsort [dict keys $units]] {
 }
 close $table
 
+step "worst slack per unit"
 # Every path between the two sides must carry an exception of the SDC,
 # because the clock relation between asynchronous clocks means nothing
 set crossing_count 0
@@ -177,6 +188,8 @@ foreach {source target} [list $clk_side $wrck_side $wrck_side $clk_side] {
     }
   }
 }
+
+step "crossing check"
 
 # -----------------------------------------------------------------------------
 # Reports
@@ -197,6 +210,8 @@ report_checks -path_delay max -from $wrck_side -to $clk_side \
 report_checks -path_delay max -from [all_inputs -no_clocks] -to [all_outputs] \
     -group_path_count 4 -digits 3
 sta::redirect_file_end
+
+step "reports"
 
 # -----------------------------------------------------------------------------
 # Summary
