@@ -17,7 +17,7 @@ PARALLEL = 4
 TIMEOUT = 1200
 
 # Results that make the run fail, because the row or its test must be fixed
-TABLE_PROBLEMS = ("not applied", "no test", "build error")
+TABLE_PROBLEMS = ("not applied", "no test", "build error", "timeout")
 
 
 # -----------------------------------------------------------------------------
@@ -41,15 +41,19 @@ def read_table(table):
     return rows, problems
 
 
-def test_exists(tree, test):
-    if test.startswith("unit/"):
-        return (tree / "dv" / test / "Makefile").exists()
+def test_exists(tree, tests):
     top_list = tree / "dv" / "tests" / "top.list"
-    if not top_list.exists():
-        return False
-    names = [line.split()[0] for line in top_list.read_text().splitlines()
-             if line.strip() and not line.startswith("#")]
-    return test.split()[0] in names
+    names = []
+    if top_list.exists():
+        names = [line.split()[0] for line in top_list.read_text().splitlines()
+                 if line.strip() and not line.startswith("#")]
+    for test in tests.split(","):
+        if test.startswith("unit/"):
+            if not (tree / "dv" / test / "Makefile").exists():
+                return False
+        elif test.split()[0] not in names:
+            return False
+    return True
 
 
 # -----------------------------------------------------------------------------
@@ -104,14 +108,16 @@ def run_mutant(row, work):
             result = "build error"
         else:
             try:
-                test = subprocess.run(["dv/run_tests.sh", row["test"]], cwd=tree,
+                # A row may name several tests, and any failing one kills it
+                test = subprocess.run(["dv/run_tests.sh"] + row["test"].split(","), cwd=tree,
                                       capture_output=True, text=True, timeout=TIMEOUT)
                 details = [path.read_text(errors="replace")
                            for path in sorted((tree / "build").glob("*/*.log"))]
                 log.write_text("\n".join([test.stdout + test.stderr] + details))
                 result = {0: "survived", 1: "killed"}.get(test.returncode, "build error")
             except subprocess.TimeoutExpired:
-                result = "killed (timeout)"
+                # Only the testbench cycle watchdog counts as a kill
+                result = "timeout"
 
     shutil.rmtree(tree, ignore_errors=True)
     return result
