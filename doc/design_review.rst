@@ -11,8 +11,6 @@ The architecture was reviewed before any RTL was written, by reviewers who
 had only the requirements and the plan. Each row below is a failing case that
 a reviewer worked through the plan, the change that was made, and the test or
 run that covers it. A second reading of the plan later added rows 13 to 18.
-Rows whose fix lies in a unit that is not built yet name the test that is
-planned for it, and section 2 lists them.
 
 The findings are listed below.
 
@@ -59,9 +57,11 @@ The findings are listed below.
      - WBR mode and mux select are levels from the current WIR and run state.
        WRSTN clears the WRCK-side select asynchronously, and a start is
        refused until the mux reports ``clk_i``.
-     - ``cmd_serial_abort`` (abort, then every memory in the mode).
-       ``dv/unit/wsp`` (select held while busy, WRSTN with WRCK stopped).
-       ``dv/unit/clk_mux`` (switch-over at 51 clock phases)
+     - ``extest_wrstn_stopped`` (WS_EXTEST, WRSTN with WRCK stopped, then a
+       run that passes), ``extest_mid_run`` and ``wsp_extest_mid_run`` (abort,
+       then external test), ``cmd_serial_abort``. ``dv/unit/wsp`` (select held
+       while busy, WRSTN with WRCK stopped). ``dv/unit/clk_mux`` (switch-over
+       at 51 clock phases)
    * - 5
      - A burn interrupted by reset or a verify mismatch leaves a non-blank
        region with a bad CRC, every retry is refused and the die stays
@@ -133,7 +133,7 @@ The findings are listed below.
        analysis, and they keep their spare indices. New lines take the free
        spares only. Solution-valid is cleared at the start of the run and set
        when it completes.
-     - ``bira_accumulate``
+     - ``bira_accumulate``, ``fuse_hot_cold``
    * - 14
      - KZ_FUSE_PGM shifts the repair registers through the chain while they
        drive live memories, so a memory in function sees its neighbours' bits
@@ -164,7 +164,8 @@ The findings are listed below.
        have not been tested since reset. Each spare-region run clears and
        rebuilds that memory's spare-row records, gives a new verdict and
        reassigns its spares.
-     - ``bira_spare_stuck``, ``bira_spare_dead``, ``bira_tester_flow``
+     - ``bira_spare_stuck``, ``bira_spare_dead``, ``bira_main_spare_main``,
+       ``bira_tester_flow``, ``fuse_pgm_no_spare_run``
    * - 17
      - A reset of ``rst_ni`` alone leaves a prefetched record in the WRCK
        domain. A new run writes record A, the tester drains the stale record,
@@ -182,11 +183,3 @@ The findings are listed below.
      - The visited depth of a spare-region run rounds the spare-row count up
        to a power of two, and CE stays low for spare indices at or above Rs.
      - ``dv/unit/agen`` (Rs = 3, mux 4, both orders)
-
-Open rows
-=========
-
-Rows 5, 7, 9, 11, 12 and 13 to 16 belong to the redundancy analysis, the fuse
-path and the layout flow, which are not built in this release. Their rules
-are fixed in the interface specification, section 13, and their tests are
-part of the test plan for those units.
