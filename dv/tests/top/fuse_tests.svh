@@ -767,13 +767,16 @@ endtask
 task automatic fuse_wait_otp(input string label, input bit burn, input int unsigned count);
   /* verilator no_inline_task */
   longint unsigned start;
+  string           what;
+  if (burn) what = "programs";
+  else what = "reads";
   start = clk_cycles;
   while ((burn ? u_otp.programs : u_otp.reads) < count && clk_cycles - start < FuseReadyLimit) begin
     @(posedge clk_i);
   end
   if ((burn ? u_otp.programs : u_otp.reads) < count) begin
-    end_test($sformatf("%s: the OTP took no %0d %s within %0d cycles", label, count,
-                       burn ? "programs" : "reads", FuseReadyLimit));
+    end_test($sformatf("%s: the OTP took no %0d %s within %0d cycles", label, count, what,
+                       FuseReadyLimit));
   end
 endtask
 
