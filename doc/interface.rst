@@ -20,9 +20,7 @@ the firmware's path for power-on self-test. Every memory pin passes through
 the block, so the memories sit outside it and the block is transparent to the
 system logic whenever a memory is not under test.
 
-This document describes the behaviour visible at the ports. Features that are
-not part of this release are listed in section 13 together with the rules
-they will follow.
+This document describes the behaviour visible at the ports.
 
 Clocks and resets
 =================
@@ -62,8 +60,10 @@ Reset                      Effect
                            update stage keep their contents, but every
                            crossing is reset on both sides, so a record
                            prefetched into the WRCK domain before the reset
-                           is discarded and no command is repeated. The
-                           memories return to function when the reset ends.
+                           is discarded and no command is repeated.
+                           Analyzer solutions and repair segments clear.
+                           The memories return to function once the
+                           power-up repair load has ended (section 20).
 ``wrstn_i`` alone          The WIR returns to WS_BYPASS and every WSP
                            register clears, including the KZ_SETUP update
                            stage. A run in progress continues and its
@@ -247,7 +247,8 @@ The transition from functional to locked happens without any memory access,
 so an owned memory never sees a write that the system did not request or the
 test did not issue. In functional mode the memory pins stay transparent
 whatever the serial port does, because functional mode is left only through
-ownership or reset.
+ownership, reset, or the external-test instructions WS_EXTEST and
+WS_INTEST_RING. Their two modes are described in section External test.
 
 Wrapper serial port
 ===================
@@ -264,6 +265,12 @@ WSO, so bit 0 leaves first and WSI enters at the most significant bit. Update
 copies the shift stage into the update stage. WSO is bit 0 of the selected
 shift stage and changes on the falling WRCK edge.
 
+Every data register except the boundary register uses one shared shift
+stage. An update therefore acts on the bits last captured or shifted in any
+of them, and the tester shifts the complete value of a register, after
+selecting it, before each update. An update repeated without a scan in
+between acts on the same bits again.
+
 Instructions
 ------------
 
@@ -274,21 +281,23 @@ instruction takes effect on its update. The codes are listed below.
 Code  Instruction      DR length   Data register
 ====  ===============  ==========  =============================================
 0x0   WS_BYPASS        1           WBY, captures 0
-0x1   WS_EXTEST        1           WBY in this release (section 13)
-0x2   WS_INTEST_RING   1           WBY in this release (section 13)
-0x3   KZ_SETUP         78          Setup (section 6), captures its update stage
+0x1   WS_EXTEST        2,003       Boundary register (External test)
+0x2   WS_INTEST_RING   2,003       Boundary register (External test)
+0x3   KZ_SETUP         84          Setup (section 6), captures its update stage
 0x4   KZ_RUN           3           Command code (section 7), captures 0
 0x5   KZ_STATUS        649         Status snapshot (section 8)
 0x6   KZ_DIAG          129         Valid bit and fail record (section 9)
 0x7   KZ_UCODE         38          Microcode write (section 10.3), captures 0
-0x8   KZ_REPAIR        1           WBY in this release
-0x9   KZ_FUSE_PGM      1           WBY in this release
-0xA   KZ_FUSE_READ     1           WBY in this release
+0x8   KZ_REPAIR        197         Read view of a memory's repair (section 5.6)
+0x9   KZ_FUSE_PGM      1           Fuse programming request, captures 0
+0xA   KZ_FUSE_READ     197         Read view of an OTP word (section 5.6)
 0xB+  unused           1           WBY
 ====  ===============  ==========  =============================================
 
 The lengths follow from the packed types in ``kz_pkg`` (``KZ_SETUP_W``,
-``KZ_RUN_DR_W``, ``KZ_STATUS_W``, ``KZ_DIAG_DR_W``, ``KZ_UCODE_DR_W``).
+``KZ_RUN_DR_W``, ``KZ_STATUS_W``, ``KZ_DIAG_DR_W``, ``KZ_UCODE_DR_W``,
+``KZ_VIEW_W``). The boundary register length is that of the default cluster
+and follows from the memory geometry as given in section External test.
 
 Updates that send a command
 ---------------------------
@@ -324,6 +333,48 @@ offered again with the same sequence number. A wrapper reset that follows a
 confirming update by less than 8 WRCK cycles can also repeat that record, so
 the tester discards a record whose sequence number it has already seen.
 
+Read views
+----------
+
+KZ_REPAIR and KZ_FUSE_READ share one read view (``kz_view_t``) of the repair
+unit. The view is refreshed continuously from the ``clk_i`` domain in the
+same way as the status snapshot, so a capture of either register loads the
+view as it was no more than 8 WRCK cycles before the CaptureWR edge. Both
+registers have the layout below, bit 0 first.
+
+=======  =====  ==============================================================
+Bits     Field  Meaning
+=======  =====  ==============================================================
+0        valid  The data belongs to the kind and index of this view
+1        kind   0 repair of a memory (KZ_REPAIR), 1 OTP word (KZ_FUSE_READ)
+9:2      index  Memory index for kind 0, OTP word address for kind 1
+104:10   sol    Kind 0: analyzer solution of the memory (``kz_bira_sol_t``)
+196:105  seg    Kind 0: repair segment of the memory (``kz_repair_t``)
+=======  =====  ==============================================================
+
+For kind 1 the OTP word is held in bits 41:10. The other data bits of kind 1
+are described with the repair unit.
+
+An update of KZ_REPAIR or KZ_FUSE_READ selects what the view shows. The
+index is taken from bits 9:2 of the shifted value and the kind from the
+instruction, whatever bits 0 and 1 hold. The selection reaches the
+``clk_i`` domain within 5 ``clk_i`` cycles of the UpdateWR edge, and the
+repair unit presents the new kind and index within 4 further cycles. A
+capture taken at least 12 WRCK cycles after the selecting update therefore
+shows the new kind and index. The tester compares kind and index with its
+selection and captures again while they differ or while ``valid`` is 0,
+which it can be for as long as the OTP word is being read. A capture that
+follows no selecting update shows the last selection made by either
+register.
+
+An update of KZ_FUSE_PGM with bit 0 set sends one programming request to
+the repair unit, which arrives within 5 ``clk_i`` cycles of the UpdateWR
+edge. An update with bit 0 clear sends nothing. Selecting updates and
+programming requests use their own crossing, separate from the commands, and
+two of them must be at least 4 WRCK cycles apart. If they come closer,
+either one can be lost. A reset of either domain sends nothing, and the
+selection held by the repair unit is kept through a wrapper reset.
+
 Setup
 =====
 
@@ -343,6 +394,8 @@ Bits     Field         Meaning
 29:28    stop_mode     0 none, 1 stop on first fail, 2 stop on nth fail
 53:30    stop_count    n for stop on nth fail (0 and 1 mean the first)
 77:54    pause_cycles  Length of each retention pause in clk_i cycles
+83:78    budget        Session power cap in weight units, 0 for
+                       POWER_BUDGET (section Sessions)
 =======  ============  =====================================================
 
 A run uses the setup delivered with its RUN command. Later KZ_SETUP updates
@@ -360,16 +413,18 @@ Code  Command      Action
 1     run          Start a run with the current setup, or refuse it (section 12)
 2     abort        Stop issue, let issued operations finish, end the run
 3     release      Return every owned memory to function, after the run if busy
-4     soft repair  Refused in this release (KZ_ERR_REPAIR_REFUSED)
+4     soft repair  Copy the valid analyzer solutions into the repair
+                   registers, or refuse (section 18)
 5     clear        Clear every sticky error bit
 6     reserved     No action
 7     (bypass)     Sent by a WS_BYPASS update, acts as release. Shifted into
                    KZ_RUN it has no effect.
 ====  ===========  ==============================================================
 
-A run is accepted when no run is busy, the memory mask is not zero, the
-algorithm exists, the memories are out of reset and the WIR does not hold
-WS_EXTEST or WS_INTEST_RING. On acceptance every memory in the mask becomes
+A run is accepted when no run is busy, the repair path is not busy, the
+memory mask is not zero, the algorithm exists, the memories are out of
+reset, the WIR does not hold WS_EXTEST or WS_INTEST_RING and no memory is
+owned by an APB run. On acceptance every memory in the mask becomes
 owned and stays owned until a release. Memories owned by an earlier run stay
 owned. A refused run changes nothing but its error bit.
 
@@ -384,28 +439,30 @@ Bits       Field            Meaning
 0          busy             A run is in progress
 1          done             A run has ended since the last accepted start
 2          go               done, no failing read, not aborted, not stopped
-3          repairable       0 in this release
+3          repairable       Some solution is valid and every valid solution
+                            is repairable (section 17)
 4          records_waiting  The record FIFO is not empty
 5          frozen           Issue is held for diagnosis credit
 6          stopped          The stop-on-nth condition ended the run
 7          aborted          The run ended by abort or by a program error
 8          ready            The memories are out of reset
-9          wbr_on_wrck      0 in this release
+9          wbr_on_wrck      The boundary register is not clocked by clk_i
 15:10      record_count     Records in the FIFO, 0 to 32
 31:16      fail_mask        Memories with at least one counted fail
 47:32      owned            Memories owned by a run
-63:48      repairable_mask  0 in this release
-79:64      solution_valid   0 in this release
+63:48      repairable_mask  Memories whose valid solution is repairable
+79:64      solution_valid   Memories with a valid analyzer solution
 95:80      errors           Sticky error bits (section 12)
 103:96     snapshot         Snapshot refresh counter
 136:104    stop_point       Context of the nth fail (kz_ctx_t, section 9)
 168:137    frozen_cycles    Cycles with issue held for credit
 200:169    pause_cycles     Cycles spent in retention pauses
 232:201    run_cycles       Cycles of the last or current run
-236:233    session          Current session, 0 in this release
-240:237    session_count    Sessions of the run, 1 in this release
-248:241    reserved         0
-264:249    fuse             Repair path summary (``kz_fuse_status_t``), 0 in this release
+236:233    session          Session being run, or the last one of an ended run
+241:237    session_count    Sessions planned for the run, 1 to 16
+248:242    reserved         0
+264:249    fuse             Repair path summary (``kz_fuse_status_t``,
+                            section 18)
 648:265    fail_count       24-bit saturating fail counter per memory,
                             memory 0 in bits 288:265
 =========  ===============  ==================================================
@@ -609,72 +666,1048 @@ The bits are listed below.
 ===  =======================  ==============================================
 Bit  Name                     Cause and action
 ===  =======================  ==============================================
-0    KZ_ERR_START_BUSY        Run while busy, refused
+0    KZ_ERR_START_BUSY        Run while busy or while the repair path is
+                              busy, or an APB start in the same cycle as
+                              a WSP start, refused
 1    KZ_ERR_START_MASK        Run with an empty mask, refused
 2    KZ_ERR_START_ALG         Run with algorithm 6 to 15, refused
-3    KZ_ERR_START_NOT_READY   Run while in reset or with WS_EXTEST or
-                              WS_INTEST_RING current, refused
+3    KZ_ERR_START_NOT_READY   Run while in reset, with WS_EXTEST or
+                              WS_INTEST_RING current, or before the boundary
+                              register is back on clk_i, refused
 4    KZ_ERR_UCODE_BUSY        Microcode write while busy, refused
 5    KZ_ERR_NO_END            Program without end, run aborted
 6    KZ_ERR_SERIAL_ABORT      WS_EXTEST or WS_INTEST_RING loaded while busy,
                               run aborted, memories stay owned
 7    KZ_ERR_SATURATED         A fail counter saturated
-12   KZ_ERR_REPAIR_REFUSED    Soft repair refused
+8    KZ_ERR_FUSE_REFUSED      KZ_FUSE_PGM refused (section 19)
+9    KZ_ERR_FUSE_VERIFY       Read-back mismatch during a burn
+10   KZ_ERR_OTP_CRC           Committed OTP slot with a bad header or CRC
+11   KZ_ERR_OTP_NONE          Committed OTP slots exist but none is good
+12   KZ_ERR_REPAIR_REFUSED    Soft repair refused (section 18)
+13   KZ_ERR_CMD_REFUSED       Start or release from the port that does not
+                              own the memories, or a CTRL write with more
+                              than one command bit, refused
 ===  =======================  ==============================================
 
-Bits 8 to 11 and 13 to 15 are reserved for the fuse path and read 0.
+Bits 14 and 15 read 0.
 
 Meeting requests
 ================
 
-The outcome where two requests meet on one resource is listed below.
+The outcome where two requests meet on one resource is listed below. A
+start, release, abort, clear or soft repair has the same effect from either
+port unless a row names the port. An APB request that is refused ends its
+transfer with PSLVERR.
 
-==============================================  ==============================================
-Case                                            Outcome
-==============================================  ==============================================
-RUN while a run is busy                         Refused, KZ_ERR_START_BUSY
-ABORT while idle                                No effect
-RELEASE or WS_BYPASS update while busy          Applied when the run ends
-KZ_SETUP update while busy                      Affects the next run only
-Microcode write while busy                      Refused, KZ_ERR_UCODE_BUSY
-KZ_STATUS capture during a run                  Allowed, never delays issue
-KZ_DIAG drain during a run                      Allowed, the freeze lifts as records leave
-WS_EXTEST or WS_INTEST_RING update while busy   Run aborted, KZ_ERR_SERIAL_ABORT
-WS_EXTEST update right after a RUN update       Refused with KZ_ERR_START_NOT_READY, or
-                                                started and aborted with KZ_ERR_SERIAL_ABORT
-Two command updates closer than 4 WRCK cycles   Not allowed, either command can be lost
-WSP and APB start in the same cycle             The WSP start wins (APB not in this release)
-``rst_ni`` during a KZ_DIAG shift               Capture afterwards returns valid 0
-``wrstn_i`` during a KZ_DIAG shift              The record is offered again
-==============================================  ==============================================
+================================================  ==================================================
+Case                                              Outcome
+================================================  ==================================================
+Start while a run is busy                         Refused, KZ_ERR_START_BUSY
+Start while the repair path is busy               Refused, KZ_ERR_START_BUSY
+WSP start and APB start in the same cycle         The WSP start is taken, the APB start is refused
+                                                  with KZ_ERR_START_BUSY
+APB start while memories are owned by a WSP run   Refused, KZ_ERR_CMD_REFUSED
+WSP start while memories are owned by an APB run  Refused, KZ_ERR_CMD_REFUSED
+Abort while idle                                  No effect
+Abort of a run started by the other port          The run is aborted
+Release while busy, from the owning port          Applied when the run ends
+CTRL.release while a WSP run owns memories        Refused, KZ_ERR_CMD_REFUSED
+KZ_RUN release while an APB run owns memories     No effect, KZ_ERR_CMD_REFUSED
+WS_BYPASS update while an APB run owns memories   No effect
+Release while no memory is owned                  No effect
+CTRL write with more than one command bit         Refused, KZ_ERR_CMD_REFUSED, no command acts
+KZ_SETUP update or SETUP write while busy         Affects the next run only
+Microcode write from either port while busy       Refused, KZ_ERR_UCODE_BUSY
+WSP and APB microcode writes in the same cycle    The WSP write is taken, the APB write is refused
+                                                  with KZ_ERR_UCODE_BUSY
+Microcode write and a start in the same cycle     The write is taken and the run uses it
+Clear from both ports in the same cycle           Every error bit is cleared once, and a bit set
+                                                  in the same cycle stays set
+Soft repair from either port                      Passed to the repair path, which decides
+IRQ_STATUS clear in the cycle of a new event      The bit stays set
+KZ_STATUS capture or APB read during a run        Allowed, never delays issue
+KZ_DIAG drain during a run                        Allowed, the freeze lifts as records leave
+WS_EXTEST or WS_INTEST_RING update while busy     Run aborted, KZ_ERR_SERIAL_ABORT
+WS_EXTEST update right after a RUN update         Refused with KZ_ERR_START_NOT_READY, or
+                                                  started and aborted with KZ_ERR_SERIAL_ABORT
+Two command updates closer than 4 WRCK cycles     Not allowed, either command can be lost
+RUN update less than 8 WRCK cycles after the      Refused with KZ_ERR_START_NOT_READY, or
+WIR update that leaves WS_EXTEST or               accepted
+WS_INTEST_RING
+KZ_REPAIR or KZ_FUSE_READ update while busy       Allowed, the view changes, the run goes on
+KZ_FUSE_PGM update while busy                     Sent, the repair unit decides
+``rst_ni`` during a KZ_DIAG shift                 Capture afterwards returns valid 0
+``wrstn_i`` during a KZ_DIAG shift                The record is offered again
+``rst_ni`` during an APB transfer                 PSLVERR, the transfer has no effect
+================================================  ==================================================
 
-Not in this release
+Sessions
+========
+
+Planning
+--------
+
+A run is split into sessions so that the memories exercised together stay
+within the power budget. The cap of a run is the instance parameter
+POWER_BUDGET when the setup field ``budget`` is 0, and otherwise the smaller
+of ``budget`` and POWER_BUDGET. KZ_DEFAULT_BUDGET is 40, above the summed
+weight of the default cluster (35), so a run of all 16 default memories is
+one session unless a smaller cap is set.
+
+The memories of the mask are taken in increasing index order. A memory joins
+the current session when that session is empty or when the summed weight of
+its memories, the new one included, stays at or below the cap. Otherwise the
+current session is closed and the memory opens the next one. A memory
+heavier than the cap therefore runs alone. Sessions are numbered from 0 in
+the order in which they run. The plan depends only on the mask, the weights
+and the cap, so it is the same in spare-region runs, where a memory without
+spare rows idles through its session.
+
+The plan of the default cluster with all 16 memories and ``budget`` 8 is
+given below as an example.
+
+=======  =========  ======
+Session  Memories   Weight
+=======  =========  ======
+0        0 to 2     7
+1        3 to 5     8
+2        6 to 8     5
+3        9 to 11    7
+4        12 to 15   8
+=======  =========  ======
+
+Execution
+---------
+
+Each session runs the whole program over its own largest visited depth and
+uses the setup of the run. Only the memories of the current session are
+exercised. The other memories of the run are owned and locked from the
+acceptance of the run, and they stay owned until a release. The next session
+is planned while the current one runs, and it starts without waiting for the
+fails of the current session to be recorded.
+
+With no freeze and no pause, the first operation of session s+1 is issued
+exactly 6 cycles after the last operation of session s, leaving 5 cycles
+without issue. This holds for every program that begins with an element, and
+the built-in algorithms all do. The run ends after the last session, and
+``run_cycles``, ``done`` and ``go`` describe the whole run.
+
+The ``session`` field of a fail record, of the stop point and of the status
+gives the session in which the operation was issued. ``session_count``
+gives the number of sessions planned for the run. Planning takes 2 cycles
+per session from the acceptance of the run, so a read in the first cycles of
+a run can return a lower count.
+
+Across sessions
+---------------
+
+Counters, the fail mask and the cycle counters cover the whole run and are
+cleared only when a run is accepted. Records of all sessions follow the
+order of section 9.2, in which every operation of session s comes before
+every operation of session s+1.
+
+- Stop-on-nth numbers the fails of the whole run. Once the nth fail is seen,
+  issue stops and no later session starts. The nth fail can be seen after
+  the next session has started, and the 16-operation bound of section 9.3
+  still holds.
+- An abort stops issue in the current session, and no later session starts.
+- A full record FIFO freezes issue in whichever session is running, and a
+  freeze can hold the first read of a session.
+- The redundancy analyzers see one start when the run is accepted and one
+  finish after the last operation of the last session. Each memory is
+  analysed over the operations of its own session.
+- A release during a run of several sessions is applied when the run ends.
+
+APB3 registers
+==============
+
+Transfers
+---------
+
+The APB3 slave gives firmware the same engine as the WSP. It runs on
+``clk_i`` with zero wait states. Every register is a 32-bit word, and
+``paddr_i[1:0]`` must be 0. PREADY is always high, so every transfer takes
+exactly one setup phase and one access phase. A write acts at the rising
+edge that ends its access phase. PRDATA of a read holds the register value
+of the setup phase, so a read that follows a write shows its effect.
+
+PSLVERR is high in the access phase of a transfer in any of the cases below,
+and PRDATA is 0 then:
+
+- The address is not in the register map or ``paddr_i[1:0]`` is not 0.
+- A write goes to a read-only register.
+- The write is refused (CTRL and UCODE below). A refused write has no effect
+  apart from the error bits it sets and the ``mem_mask`` and ``alg`` fields
+  of CTRL, which every CTRL write updates.
+
+Reserved bits read 0 and ignore writes. The microcode window is write-only
+and reads 0 without an error.
+
+While ``rst_ni`` is asserted and until its release has passed the internal
+synchronizer, no transfer is accepted. PREADY stays high, every access phase
+ends with PSLVERR high and PRDATA 0, and writes have no effect. The first
+transfer that is accepted is one whose setup phase is sampled at the third
+rising ``clk_i`` edge after ``rst_ni`` rises or later, so its access phase
+ends at the fourth edge or later. An access phase that ends at the third
+edge still gets PSLVERR. The registers below return to their reset values
+with ``rst_ni``.
+
+Register map
+------------
+
+The registers are listed below. RO registers refuse writes, and W1C bits are
+cleared by writing 1.
+
+=============  ==============  ======  ===========  ================================================
+Offset         Register        Access  Reset        Content
+=============  ==============  ======  ===========  ================================================
+0x000          ID              RO      0x4B5A_0100  Block identification
+0x004          CTRL            RW      0            Memory mask, algorithm and commands
+0x008          SETUP           RW      0            Run options
+0x00C          PAUSE           RW      0            ``pause_cycles`` in bits 23:0
+0x010          STATUS          RO                   Run state (below)
+0x014          ERRORS          RO      0            ``errors`` in bits 15:0 (section 12)
+0x018          FAIL_MASK       RO      0            ``fail_mask`` in bits 15:0
+0x01C          REPAIRABLE      RO      0            ``repairable_mask`` in bits 15:0
+0x020          IRQ_STATUS      W1C     0            Interrupt events (below)
+0x024          IRQ_ENABLE      RW      0            Interrupt enables, same bits as IRQ_STATUS
+0x028          FROZEN_CYCLES   RO      0            ``frozen_cycles``
+0x02C          PAUSE_CYCLES    RO      0            ``pause_cycles`` of the status
+0x030          RUN_CYCLES      RO      0            ``run_cycles``
+0x034          SOFT_REPAIR     RO                   ``solution_valid`` in bits 15:0, ``fuse`` in
+                                                    bits 31:16
+0x038          STOP_COUNT      RW      0            ``stop_count`` in bits 23:0
+0x03C          OWNED           RO      0            ``owned`` in bits 15:0, bit 16 set when the
+                                                    owner is an APB run
+0x100 + 4*m    FAIL_COUNT[m]   RO      0            ``fail_count`` of memory m in bits 23:0
+0x200 + 4*i    UCODE[i]        WO      0            Microcode entry i, 0 to 31
+0x300 + 16*m   REPAIR[m]       RO      0            Four words of analyzer solution of memory m
+=============  ==============  ======  ===========  ================================================
+
+Every other address is unmapped. Status values are the same as those of
+KZ_STATUS (section 8) and are read live, not from the snapshot.
+
+Control
+-------
+
+The CTRL fields are listed below. The command bits read 0.
+
+=====  ===========  ============================================================
+Bits   Field        Meaning
+=====  ===========  ============================================================
+15:0   mem_mask     Memories of a run started by this write
+19:16  alg          Algorithm of a run started by this write
+24     start        Start a run
+25     abort        Stop issue and end the run
+26     release      Return every owned memory to function, after the run if busy
+27     clear        Clear every sticky error bit
+28     soft_repair  Send a soft-repair command to the repair path
+=====  ===========  ============================================================
+
+A CTRL write with none of bits 28:24 set only stores ``mem_mask`` and
+``alg``. A write with more than one of them set is refused with
+KZ_ERR_CMD_REFUSED. A start takes ``mem_mask`` and ``alg`` from the same
+write and the other setup fields from SETUP, PAUSE and STOP_COUNT. An APB run
+always has ``record_en`` 0, because nothing drains records in the field.
+
+A start is refused for the reasons of section 7 and also when a WSP start
+arrives in the same cycle (KZ_ERR_START_BUSY) or when memories are owned by
+a WSP run (KZ_ERR_CMD_REFUSED). A refused start sets the bit of every check
+that it failed. A release is refused with KZ_ERR_CMD_REFUSED while a WSP run
+owns memories, and with no memory owned it has no effect. A soft repair is
+never refused by the APB slave, and the repair path reports its own refusal
+with KZ_ERR_REPAIR_REFUSED after the transfer has ended.
+
+The SETUP fields are listed below. They take the meaning of the KZ_SETUP
+fields with the same names (section 6), and ``budget`` is described in the
+section Sessions.
+
+=====  ============  ===========================================================
+Bits   Field         Meaning
+=====  ============  ===========================================================
+3:0    bg_set        Data backgrounds
+4      order         0 fast column, 1 fast row
+5      raw           Repair bypassed, spare columns tested
+6      spare_region  Visit the spare rows instead of the main array
+9:8    stop_mode     0 none, 1 stop on first fail, 2 stop on nth fail
+21:16  budget        Session power cap, 0 for POWER_BUDGET
+=====  ============  ===========================================================
+
+A write to UCODE[i] stores the instruction in entry i of the instruction RAM
+when no run is busy and no WSP microcode write arrives in the same cycle.
+Otherwise it is refused with KZ_ERR_UCODE_BUSY.
+
+Ownership
+---------
+
+The port that starts a run owns its memories until a release from the same
+port. Memories owned by an earlier run of the same port stay owned, and a
+start from the other port is refused while any memory is owned. A run
+started through APB is released only by CTRL.release, and neither a KZ_RUN
+release nor a WS_BYPASS update releases it. A run started through the WSP is
+released only through the WSP. While a memory is owned, ``lock_o`` of that
+memory is high and its system requests are dropped (section 4.3).
+
+Status
+------
+
+The STATUS fields are listed below.
+
+=====  ================  ========================================================
+Bits   Field             Meaning
+=====  ================  ========================================================
+15:0   status[15:0]      Bits 15:0 of KZ_STATUS, from ``busy`` to ``record_count``
+19:16  session           Session being run, or the last one of an ended run
+24:20  session_count     Sessions planned for the run
+=====  ================  ========================================================
+
+Each of the four REPAIR[m] words holds part of the analyzer solution of
+memory m (``kz_bira_sol_t``), as listed below.
+
+=======  =====  ===================================================
+Offset   Bits   Field
+=======  =====  ===================================================
++0x0     0      valid
++0x0     1      repairable
++0x0     2      spares_tested
++0x0     7:4    repair.row_en
++0x0     11:8   repair.col_en
++0x4     13:0   repair.row_addr[0]
++0x4     29:16  repair.row_addr[1]
++0x8     13:0   repair.row_addr[2]
++0x8     29:16  repair.row_addr[3]
++0xC     6:0    repair.col_bit[0]
++0xC     14:8   repair.col_bit[1]
++0xC     22:16  repair.col_bit[2]
++0xC     30:24  repair.col_bit[3]
+=======  =====  ===================================================
+
+Interrupt
+---------
+
+``irq_o`` is a level. It is high while any bit of IRQ_STATUS is set whose
+bit in IRQ_ENABLE is set. It is driven from a flop that changes at the same
+clock edge as the register bit that causes the change. An event sets its
+IRQ_STATUS bit whatever the enable, and a write of 1 clears the bit unless
+an event sets it in the same cycle. The IRQ_STATUS bits are listed below.
+
+===  =====  =========================================================
+Bit  Name   Set when
+===  =====  =========================================================
+0    done   A run of either port ends
+1    error  An error bit is set, including one that was already set
+===  =====  =========================================================
+
+External test
+=============
+
+Boundary register
+-----------------
+
+Every memory pin passes through one cell of the wrapper boundary register
+(WBR). The segments of the 16 memories form a single chain from WSI through
+memory 15 down to memory 0 and on to WSO, so bit 0 of memory 0 leaves first.
+The chain is the data register of WS_EXTEST and WS_INTEST_RING only. In every
+other instruction its cells are neither shifted nor captured and WSO does not
+see them.
+
+A memory with D address bits (``depth_log2``) and a test width of T = W + Cs
+bits has a segment of 4 + D + 3T cells. The cells of one segment are listed
+below, bit 0 nearest to WSO. Input cells drive the memory, output cells take
+its read data.
+
+=====================  ====  ======  ==========================================
+Segment bits           Kind  Pin     Description
+=====================  ====  ======  ==========================================
+0                      in    ce      Chip enable
+1                      in    we      Write enable
+D+1:2                  in    addr    Address bits 0 to D-1
+D+T+1:D+2              in    wdata   Write data bits 0 to T-1
+D+2T+1:D+T+2           in    wmask   Bit write enables 0 to T-1
+D+2T+2                 in    spare   ``spare_row``
+D+2T+3                 in    raw     ``raw``
+D+3T+3:D+2T+4          out   rdata   Read data bits 0 to T-1
+=====================  ====  ======  ==========================================
+
+The segments of the default cluster are listed below. Memory m starts at
+the sum of the lengths of memories 0 to m-1, and the register is 2,003 bits
+long.
+
+======  ==  ==  ======  ======
+Memory  D   T   Offset  Length
+======  ==  ==  ======  ======
+0       6   8   0       34
+1       14  34  34      120
+2       12  18  154     70
+3       10  76  224     242
+4       11  66  466     213
+5       9   34  679     115
+6       8   16  794     60
+7       13  40  854     137
+8       7   26  991     89
+9       12  74  1,080   238
+10      10  8   1,318   38
+11      11  42  1,356   141
+12      9   68  1,497   217
+13      13  18  1,714   71
+14      8   50  1,785   162
+15      10  14  1,947   56
+======  ==  ==  ======  ======
+
+Modes
+-----
+
+While WS_EXTEST or WS_INTEST_RING is current and no run is busy, every
+memory is in the mode of that instruction, whether it is owned or not.
+WS_EXTEST gives external test and WS_INTEST_RING gives ring test, as listed
+below. In both modes the cells keep the value they held when the mode began,
+which is 0 after ``rst_ni`` or the last test word of a run, until the tester
+shifts new values in. UpdateWR changes no cell.
+
+==============  ================================  ================================  ================================
+Mode            Memory pins                       System side                       CaptureWR
+==============  ================================  ================================  ================================
+External test   CE and WE low. addr, wdata,       Requests dropped. sys_rdata_o     Input cells load the system
+                wmask, spare_row and raw from     bit b is output cell b for b      request. Output cells keep
+                the input cells.                  below W, 0 above. lock_o high.    their value.
+Ring test       All pins from the input cells.    Requests dropped, sys_rdata_o     Output cells load the memory
+                CE and WE high only in the        zero, lock_o high.                read data. Input cells keep
+                access cycle of an UpdateWR.                                        their value.
+==============  ================================  ================================  ================================
+
+In external test the input cells capture ``ce``, ``we``, the D address bits
+and the W data and mask bits of the system request. Data and mask cells at W
+and above, ``spare_row`` and ``raw`` capture 0. The cells sample the request
+on WRCK, so it must be stable around the CaptureWR edge.
+
+When the instruction changes away from WS_EXTEST or WS_INTEST_RING, a memory
+that is not owned turns functional at once and an owned memory is locked
+again. A run that is busy when either instruction is loaded is aborted with
+KZ_ERR_SERIAL_ABORT, and the memories stay in parallel test until it has
+ended. Its memories stay owned.
+
+Ring test access
+----------------
+
+In ring test the tester shifts a complete memory request into the input
+cells and then updates. Each UpdateWR of the chain with WS_INTEST_RING
+current makes exactly one memory access with the pins held in the input
+cells. CE and WE follow their cells for one ``clk_i`` cycle, which begins
+within 4 ``clk_i`` cycles of the UpdateWR edge, and are low at every other
+time, so shifting never reaches a memory. A ``ce`` cell of 0 gives no
+access. The access follows the memory pin rules (section 4.2), so a read
+with ``raw`` low returns W bits through the repair.
+
+After an UpdateWR the tester waits at least 4 WRCK cycles before the next
+CaptureWR or ShiftWR. The CaptureWR that follows then loads the read data of
+the access into the output cells. Two UpdateWR edges must be at least 4 WRCK
+cycles apart.
+
+WBR clock
+---------
+
+The cells are clocked through a glitch-free clock mux. The mux selects WRCK
+while WS_EXTEST or WS_INTEST_RING is current and no run is busy, and
+``clk_i`` at every other time. Its select and every cell mode are levels
+taken from the current instruction and the run state, so they are
+re-evaluated when a run ends and never depend on the order of updates.
+Status bit ``wbr_on_wrck`` is set while the cells are not clocked by
+``clk_i``, which includes the switch-over in either direction. Switching
+needs WRCK and ``clk_i`` to run, and the times below assume the clock ratio
+of section 2.
+
+==============================================  ===============================================
+Event                                           Cells clocked by the new source
+==============================================  ===============================================
+WIR update to WS_EXTEST or WS_INTEST_RING,      WRCK from the 8th rising WRCK edge after the
+no run busy                                     UpdateWR edge
+The same update while a run is busy             WRCK from the 32nd rising WRCK edge
+WIR update to any other instruction             ``clk_i`` within 8 WRCK cycles
+``wrstn_i`` asserted                            ``clk_i`` within 8 ``clk_i`` cycles, also with
+                                                WRCK stopped
+``rst_ni`` asserted                             No clock until ``rst_ni`` ends, then as for a
+                                                WIR update if the instruction is still current
+==============================================  ===============================================
+
+CaptureWR, ShiftWR and UpdateWR that come before the cells are clocked by
+WRCK have no effect, and WSO is 0 while the chain is selected but not on
+WRCK. A run is
+refused with KZ_ERR_START_NOT_READY until the mux reports ``clk_i`` again, so
+a RUN update should follow the WIR update that leaves the mode by at least 8
+WRCK cycles. If WRCK stops before the mux has returned, a run is refused
+until ``wrstn_i`` is asserted.
+
+Redundancy analysis
 ===================
 
-The units and features below are not built. Their ports hold fixed values:
-``prdata_o`` 0, ``pready_o`` 1, ``pslverr_o`` 1, ``irq_o`` 0, every OTP
-output 0 and every repair pin 0. Memories are released as soon as ``rst_ni``
-ends because no repair is loaded.
+Every memory has its own analyzer (``kz_bira``) beside its collar. It
+follows every read of a raw run at the compare stage, allocates spare rows
+and spare columns while the march runs and gives the memory's verdict once
+the run has ended. The verdict is held as a solution (``kz_bira_sol_t``),
+which the repair path copies into the repair pins and which KZ_REPAIR reads.
+Runs with ``raw`` low leave the analyzers unchanged.
 
-- APB3 register file and interrupt.
-- Session planning under the power budget. Every run is one session with all
-  memories in the mask.
-- WS_EXTEST and WS_INTEST_RING data paths and the WBR clock mux.
-- Redundancy analysis, repair registers, KZ_REPAIR, KZ_FUSE_PGM, KZ_FUSE_READ
-  and power-up soft repair from the OTP.
+In this section W, Rs and Cs are the width, spare rows and spare columns of
+one memory. The row of a read is the row field of the word address on the
+memory pins (``addr >> mux_log2``), which is the value the repair pins
+compare against. In a spare-region run it is the spare index. A spare row
+replaces one row, and a spare column replaces one data bit b below W at every
+column select (``col_bit`` = b).
 
-The following rules are fixed for those parts:
+Run events
+----------
 
-- A raw main-array run starts its analysis from the repair lines already held
-  for that memory and keeps their spare indices, so a later run adds repairs
-  and never replaces an earlier one. Solution-valid is cleared at the start of
-  the run and set only when it completes.
-- KZ_FUSE_PGM reads the repair registers through a separate shift path, so the
-  repair pins of a memory change only on a parallel update. It is refused
-  unless every memory whose repair would change is locked.
-- Fails on spare-column bits inside a must-repair row do not mark the spare
-  columns unusable. A spare row stores up to Cs failing data bits, and it
-  stays usable when the chosen column repairs cover them.
-- Soft repair and KZ_FUSE_PGM are refused for a memory whose spare rows have
-  not been tested by a spare-region run since ``rst_ni``. Every spare-region
-  run reassigns that memory's spares and updates its verdict.
+An analyzer acts on the start and the finish of a raw run whose mask holds
+its memory, as listed below. ``complete`` is high at the finish when the run
+ended without abort and without stop on the nth fail.
+
+=========================  ====================================================
+Event                      Action
+=========================  ====================================================
+Start, main-array run      The held lines are loaded, every sub-analyzer is
+                           emptied, ``valid`` and the main-array column flags
+                           are cleared.
+Start, spare-region run    The spare-row records are cleared. ``spares_tested``
+                           is cleared when Rs > 0.
+Finish, main-array run     Verdict. ``valid`` is set to ``complete``.
+Finish, spare-region run   Verdict. ``spares_tested`` is set to ``complete``
+                           when Rs > 0. ``valid`` is unchanged.
+=========================  ====================================================
+
+The held lines are the enabled entries of the memory's repair pins
+(``mem_repair_o``) in the start cycle, with row entries at and above Rs and
+column entries at and above Cs ignored. They stay at their spare indices, so
+a later run adds repairs and never replaces an earlier one.
+
+Intake
+------
+
+Every failing read of the run is taken, one per memory per cycle, back to
+back, whether records are on or off and whether the record FIFO is full. For
+a failing read, D is the set of failing data bits below W and S the set of
+failing spare-column bits (bit W+j is spare column j). The read is a
+must-repair read when D holds more than Cs bits.
+
+In a main-array run a failing read is handled by the rules below, in order.
+
+1. If the read is not a must-repair read, every spare column in S is marked
+   faulty in the main-array column flags.
+2. If the row equals the row of an enabled held row, nothing else happens.
+3. D' is D without the bits of the enabled held columns. If D' is empty,
+   nothing else happens.
+4. Every sub-analyzer processes the fail (row, must-repair, D').
+
+In a spare-region run a failing read of spare row i is recorded as follows.
+The bits of D are added to the record of spare row i, which keeps up to Cs
+distinct bits. A spare row whose reads fail on more than Cs distinct data
+bits in total is faulty. The bits of S are added to the spare-column bits of
+spare row i.
+
+Sub-analyzers
+-------------
+
+A memory has one sub-analyzer for each order string of its spare pair in
+the order table. Sub-analyzer k follows string O_k, which has Rs+Cs letters
+R and C, position 0 first. It holds a list of new rows, a list of new
+columns and a failed flag, all empty after ``rst_ni`` and after the start of
+a main-array run. nr and nc are the lengths of the lists. RF is Rs minus the
+number of enabled held rows and CF is Cs minus the number of enabled held
+columns. A fail (row, must-repair, D') updates the sub-analyzer in a single
+step as follows.
+
+1. If failed is set or the row is in the row list, nothing happens.
+2. A must-repair fail appends the row when nr < RF and sets failed
+   otherwise.
+3. Any other fail takes the bits of D' in increasing order. A bit that is in
+   the column list is skipped. For any other bit, failed is set and the
+   processing ends when nr = RF and nc = CF. Otherwise the letter at
+   position nr + nc of O_k is used, where R counts as C when nr = RF and C
+   counts as R when nc = CF. R appends the row and ends the processing of
+   the read. C appends the bit and goes on with the next bit.
+
+Order table
+-----------
+
+The order strings are listed below. Sub-analyzer k uses the kth string of
+its pair, counted from 0. With every string of a pair present, and every
+spare usable, the sub-analyzers repair every fault map that the spares can
+repair. All strings are therefore built for up to 2 spare rows and 2 spare
+columns and for pairs with one spare line of a kind. The other pairs use a
+chosen subset.
+
+=====  =====  ================================================================
+Rs     Cs     Order strings, sub-analyzer 0 first
+=====  =====  ================================================================
+0      0      (one sub-analyzer with an empty string)
+0      1      C
+0      2      CC
+0      3      CCC
+0      4      CCCC
+1      0      R
+1      1      CR RC
+1      2      CCR CRC RCC
+1      3      CCCR CCRC CRCC RCCC
+1      4      CCCCR CCCRC CCRCC CRCCC RCCCC
+2      0      RR
+2      1      CRR RCR RRC
+2      2      CCRR CRCR RCCR CRRC RRCC RCRC
+2      3      CCCRR CCRCR CRCCR CCRRC RCCCR CRRCC
+2      4      CCCCRR CCCRCR CCRCCR CRCCRC CCRRCC RCCCCR CRCCCR CCCRRC
+3      0      RRR
+3      1      CRRR RRCR RCRR RRRC
+3      2      CCRRR CRCRR CRRCR RRCCR RCCRR RCRCR CRRRC
+3      3      CCCRRR CRRCCR CCRRCR RCCCRR CCRCRR RRCCCR CRCCRR CRCRCR CCRRRC
+              RCCRCR
+3      4      CCCCRRR CCCRCRR CRRCCCR CCCRRCR CCRCCRR RRCCCCR CCRRCCR CCRCRCR
+              CRCCCRR CRCCRCR CCRRRCC CRCRCCR RCCCCRR CRCCRRC CCCRRRC
+4      0      RRRR
+4      1      CRRRR RRCRR RRRCR RCRRR RRRRC
+4      2      CCRRRR CRRCRR CRCRRR CRRRCR RCCRRR RRRCCR RRCCRR RCRRCR RCRCRR
+              RRCRCR
+4      3      CCCRRRR CRRCCRR CCRRRCR RRCCCRR CCRCRRR CCRRCRR CRRRCCR CRCRRCR
+              CRRCRCR CRCRCRR RCCCRRR RCRRCCR CRCCRRR RRCRCCR CCRRRRC RCCRCRR
+              RRRCCCR
+4      4      CCCCRRRR CCRRCCRR CRRCCCRR CCCRRRCR CCCRCRRR CCCRRCRR CRRRCCCR
+              RRCCCCRR CCRCCRRR CRCCRRCR CCRCRCRR CCRRCRCR CCRRRCCR RRRCCCCR
+              CRCRCCRR CRCCCRRR CCRCRRCR RCCCCRRR CRRCRCCR RCCRRCCR CCCRRRRC
+              CRRCCRCR CRCCRCRR RCRCCCRR RCRRCCCR RRCRCCCR RCRCRCCR RRCCCRCR
+              RCCCRCRR
+=====  =====  ================================================================
+
+The subsets were chosen in a scratch C++ model that is not part of the
+repository. It built random fault maps on 64 rows, 16 data bits and a mux of
+4 from single cells (50%), whole rows (15%), whole columns of one data bit at
+one column select (15%) and 2 x 2 clusters of physical cells (20%). Failing
+reads reached the sub-analyzers in address order, in fast-column or fast-row
+order. For each pair the fault count was the one that left closest to half
+of the maps repairable. Strings were added by greedy set cover on 4,000
+repairable maps until they repaired 96.5% of a second set of 4,000. The
+rates below were then measured on a third set of 10,000 maps, as the share of
+the maps an exhaustive allocator finds repairable that the sub-analyzers
+repair. Pairs not listed have every string built and repair every such map.
+
+=====  =====  ======  ==========  =============  =======
+Rs     Cs     Faults  Repairable  Sub-analyzers  Rate
+=====  =====  ======  ==========  =============  =======
+2      3      6       41.9%       6 of 10        96.9%
+2      4      7       53.8%       8 of 15        97.7%
+3      2      6       32.8%       7 of 10        98.1%
+3      3      7       49.9%       10 of 20       96.3%
+3      4      9       36.3%       15 of 35       96.0%
+4      2      7       36.5%       10 of 15       98.1%
+4      3      8       56.0%       17 of 35       96.9%
+4      4      10      46.1%       29 of 70       97.1%
+=====  =====  ======  ==========  =============  =======
+
+The analyzer size grows with the number of sub-analyzers. A scratch Yosys
+run (generic synthesis mapped to the IHP SG13G2 slow library, outside the
+make targets) gave the cell counts below for two memories of the default
+cluster. ``make synth`` gives the figure for the whole instance.
+
+======  ==============  ==============  =====  =====
+Memory  Spares (Rs/Cs)  Sub-analyzers   Flops  Cells
+======  ==============  ==============  =====  =====
+2       2 / 2           6               422    3,220
+3       4 / 4           29              2,537  34,430
+======  ==============  ==============  =====  =====
+
+Spare usability
+---------------
+
+Usability is evaluated at every verdict from the flags and records that are
+held at that time. Spare column j (j < Cs) is usable unless the main-array
+column flags mark it or a spare row that is not faulty has bit j among its
+spare-column bits. Spare row i (i < Rs) is usable for sub-analyzer k when it
+is not faulty and every bit in its record is an enabled held column or in
+the column list of sub-analyzer k. Before the first spare-region run after
+``rst_ni`` every spare row is usable.
+
+Verdict
+-------
+
+At a verdict the sub-analyzers are checked in table order. Sub-analyzer k
+fits when all of the following hold:
+
+- failed is clear,
+- every enabled held row and held column sits on a spare usable for k,
+- nr is at most the number of usable spare rows for k that hold no held row,
+- nc is at most the number of usable spare columns that hold no held column.
+
+The first sub-analyzer that fits gives the solution and ``repairable`` is
+set. The held lines keep their spare indices. The new rows, in list order,
+take the usable spare rows without a held row in increasing index order, and
+the new columns do the same with the spare columns. When no sub-analyzer
+fits, ``repairable`` is 0 and every repair field is 0. A memory with no spare
+rows and no spare columns is therefore repairable only when no data bit
+failed. Row and column fields whose enable is 0 read 0, and so does every
+field of a spare index at or above Rs or Cs.
+
+The solution is final ``KZ_BIRA_VERDICT_LAT`` (8) cycles after the last read
+of the run has passed the compare stage. A raw run stays busy for these
+cycles, so it reports done only with a final solution and its
+``run_cycles`` is 8 larger than for the same run without raw.
+
+Solution
+--------
+
+The solution fields are listed below, bit 0 first. KZ_REPAIR shows them for
+memory m in data bits 94:0.
+
+=======  ==============  ======================================================
+Bits     Field           Meaning
+=======  ==============  ======================================================
+0        valid           Set when a raw main-array run of the memory
+                         completes, cleared when one starts
+1        repairable      The last verdict found a fitting sub-analyzer
+2        spares_tested   A complete spare-region run since ``rst_ni`` and since
+                         the start of the last one. Always 1 for Rs = 0.
+30:3     col_bit         Data bit of spare column j in bits 7j+9:7j+3
+34:31    col_en          Spare column j in use, bit 31 for j = 0
+90:35    row_addr        Row of spare row i in bits 14i+48:14i+35
+94:91    row_en          Spare row i in use, bit 91 for i = 0
+=======  ==============  ======================================================
+
+``valid``, ``repairable`` and the repair fields are 0 after ``rst_ni``, and
+so is ``spares_tested`` for Rs > 0. ``repairable`` and the repair fields change only at a
+verdict. Soft repair and KZ_FUSE_PGM use a solution only while ``valid`` is
+set.
+
+Analyzer ports
+--------------
+
+``kz_bira`` has the parameters ``CFG`` (the memory's ``kz_mem_cfg_t``) and
+``INDEX`` (its bit in the run mask). Its ports are listed below.
+
+===========  ===  ==============  ================================================
+Port         Dir  Type or width   Description
+===========  ===  ==============  ================================================
+clk_i        in   1               Clock
+rst_ni       in   1               Reset, active low
+ctl_i        in   kz_bira_ctl_t   Run events
+segment_i    in   kz_repair_t     The memory's repair pins, sampled at start
+fail_i       in   1               The read at the compare stage failed
+syndrome_i   in   76              Failing bits of that read over W+Cs
+row_i        in   14              Row of that read
+sol_o        out  kz_bira_sol_t   Solution
+===========  ===  ==============  ================================================
+
+``fail_i``, ``syndrome_i`` and ``row_i`` come from the collar's compare
+register (S8). The analyzer takes reads from the cycle after start up to
+finish, and the last read of a run must come at least 2 cycles before
+finish. Inside the block finish follows the last read by at least 4 cycles.
+
+Repair registers and soft repair
+================================
+
+Repair segments
+---------------
+
+Every memory has a repair segment that drives its ``mem_repair_o`` pins
+(``kz_repair_t``) at all times. Spare row i is enabled by ``row_en[i]`` and
+replaces physical row ``row_addr[i]``. Spare column j is enabled by
+``col_en[j]`` and replaces data bit ``col_bit[j]``. A segment holds only the
+bits its memory has: ``row_en`` and ``row_addr`` for i below Rs, with
+``depth_log2 - mux_log2`` row address bits, and ``col_en`` and ``col_bit``
+for j below Cs. Every other bit of ``mem_repair_o`` is constant 0. A value
+written into a segment loses the bits that the memory lacks and the address
+of every line whose enable is 0. ``rst_ni`` clears every segment, and the
+power-up load (`Power-up repair`_) then fills them.
+
+A segment changes only in a parallel update, in which any number of segments
+take new values in the same ``clk_i`` edge. Four events update segments:
+the power-up load, a soft repair, the end of a successful KZ_FUSE_PGM and
+``rst_ni``. The record builder and the power-up loader work on a separate
+staging register per memory, so a memory never sees partial or neighbouring
+values on its repair pins.
+
+Soft repair
+-----------
+
+A soft repair is requested by KZ_RUN code 4. It copies the analyzer solution
+``bira_sol.repair`` of every memory whose solution is valid into that
+memory's segment, in one parallel update, and leaves every other segment
+unchanged. The solution of a memory already contains the repair lines held
+for it when its raw run started, so copying it never drops an earlier
+repair. The segments hold their new values from the cycle after the request
+reaches the repair unit.
+
+A memory is taken by a soft repair or by KZ_FUSE_PGM when its solution is
+valid. A memory is changed when it is taken and its solution, reduced to the
+bits the memory has, differs from its segment. A memory is locked when it is
+owned and no run is busy. A soft repair is refused with
+KZ_ERR_REPAIR_REFUSED, and no segment changes, in each of the cases below.
+
+- No memory has a valid solution.
+- A taken memory has ``repairable`` low.
+- A taken memory with spare rows has ``spares_tested`` low, which means no
+  complete spare-region run has covered it since ``rst_ni``.
+- A changed memory is not locked, or a run is busy.
+- The power-up load or a KZ_FUSE_PGM is in progress.
+
+KZ_REPAIR view
+--------------
+
+KZ_REPAIR (0x8) and KZ_FUSE_READ (0xA) are data registers of ``KZ_VIEW_W``
+(197) bits with the layout of ``kz_view_t``. Bit 0 (``valid``) is shifted out
+first, bit 1 holds the kind (0 repair, 1 OTP), bits 9:2 the index and bits
+196:10 the data. An update sends the shifted-in index with the register's kind
+to the repair unit as the new view selection, and a later capture loads the
+view. The captured kind and index identify what was read, and ``valid`` is 1
+only when the data belongs to that selection.
+
+For KZ_REPAIR the index is a memory number m. The view data is listed below.
+Memory numbers 16 to 255 read as zero data with ``valid`` 1.
+
+========  =============  ==================================================
+Data      Field          Content
+========  =============  ==================================================
+0         valid          Solution of memory m is valid
+1         repairable     Memory m can be repaired with its usable spares
+2         spares_tested  Spare rows of memory m tested since ``rst_ni``
+94:3      repair         Solution lines of memory m (``kz_repair_t``)
+186:95    segment        Repair segment of memory m (``kz_repair_t``)
+========  =============  ==================================================
+
+Inside ``kz_repair_t`` the lowest bits are ``col_bit[0]`` (6:0) up to
+``col_bit[3]`` (27:21), then ``col_en`` (31:28), ``row_addr[0]`` (45:32) up to
+``row_addr[3]`` (87:74) and ``row_en`` (91:88). A KZ_REPAIR view is valid
+from the second ``clk_i`` cycle after the selection reaches the repair unit,
+and from then on it follows the segment and the solution one cycle late.
+
+OTP interface and repair record
+===============================
+
+OTP port protocol
+-----------------
+
+The OTP array (256 words of 32 bits) is outside the block. Its bits read 0
+when blank and can only be programmed from 0 to 1. The block drives it
+through the ports below, all in the ``clk_i`` domain.
+
+=============  ===  =====  ====================================================
+Port           Dir  Width  Description
+=============  ===  =====  ====================================================
+otp_rd_o       out  1      Read request, high for exactly one cycle
+otp_pgm_o      out  1      Program request, high for exactly one cycle
+otp_addr_o     out  8      Word address, valid with a request
+otp_wdata_o    out  32     Bits to set, valid with a program request
+otp_rdata_i    in   32     Read data
+otp_busy_i     in   1      Operation in progress
+=============  ===  =====  ====================================================
+
+A request is a one-cycle pulse of ``otp_rd_o`` or ``otp_pgm_o``, never both.
+The OTP samples it at the rising edge that ends the request cycle and raises
+``otp_busy_i`` at that same edge. Busy stays high for ``L`` cycles, where L is
+at least 1 and may differ between reads and programs. A program sets every
+bit that is 1 in ``otp_wdata_o`` and leaves the others. For a read,
+``otp_rdata_i`` holds the word from the first cycle in which busy is low
+again until the next request. ``otp_addr_o`` and ``otp_wdata_o`` keep their
+values until the next request.
+
+The block issues a request only in a cycle that follows a cycle with
+``otp_busy_i`` low, and it has at most one request in flight. After a
+response it leaves at least one idle cycle before the next request, so a
+sequence of reads or programs runs at one word every ``L + 3`` cycles. The
+OTP may hold busy high after its own power-up. It must not raise busy at any
+other time without a request. ``rst_ni`` drops a request strobe at once, and
+an operation that the OTP has already accepted completes inside the OTP.
+
+Slots and commit word
+---------------------
+
+The OTP is divided into ``KZ_OTP_SLOTS`` (4) slots of ``KZ_OTP_SLOT_WORDS``
+(64) words. Slot s occupies word addresses ``64*s`` to ``64*s + 63``. A record
+is written from word 0 of its slot upward, and word 63 is the commit word. A
+slot is committed when its commit word reads exactly 0xA55AC33C
+(``KZ_OTP_COMMIT``), and any other value leaves it uncommitted. A slot is
+blank when all of its 64 words read 0. The block programs only slots that
+were blank at the last power-up load and have not been programmed since,
+so it never programs a word that was read as non-blank. The commit word is
+always the last word programmed in a slot.
+
+Repair record
+-------------
+
+A repair record describes the whole cluster. It holds a header word, one
+entry of three words for each repaired memory, in increasing memory order,
+and a CRC word. A memory is repaired when any enable bit of its segment is
+set. With n entries the record is ``3*n + 2`` words long, at most 50, so it
+always fits a slot. The header word is listed below.
+
+=====  ========  ===========================================================
+Bits   Field     Content
+=====  ========  ===========================================================
+7:0    format    0x01
+15:8   length    Record length in words, ``3*n + 2``, header and CRC included
+20:16  entries   Number of entries n, 0 to 16
+31:21  reserved  0
+=====  ========  ===========================================================
+
+An entry is a 96-bit value (``kz_otp_entry_t``). Its word k (0 to 2) holds
+entry bits ``32*k + 31`` to ``32*k``. The fields are listed below. Each line
+stays at its own spare index, so an entry loads back into exactly the
+segment it was built from.
+
+======  ===========  =====================================================
+Bits    Field        Content
+======  ===========  =====================================================
+3:0     mem          Memory number
+7:4     row_en       Row enables, bit i for spare row i
+11:8    col_en       Column enables, bit j for spare column j
+67:12   row_addr     Four 14-bit row addresses, spare row 0 in bits 25:12
+95:68   col_bit      Four 7-bit data bit indices, spare column 0 in bits 74:68
+======  ===========  =====================================================
+
+Bits of a line whose enable is 0, and bits the memory lacks, are written as
+0.
+
+The CRC word holds the CRC in bits 15:0 and 0 in bits 31:16. The CRC is
+CRC-16/CCITT-FALSE (polynomial 0x1021, initial value 0xFFFF, no reflection,
+no final XOR) over the header and entry words in address order, each word
+taken from bit 31 down to bit 0. This equals the standard byte-wise
+CRC-16/CCITT-FALSE over the four bytes of each word, most significant byte
+first.
+
+Programming a record
+--------------------
+
+KZ_FUSE_PGM (0x9) is a 1-bit data register that captures 0. An update with
+the bit set requests a burn. The record is built from a merged set of values:
+each taken memory contributes its solution, and every other memory
+contributes its current segment. The burn is refused with
+KZ_ERR_FUSE_REFUSED, without any OTP access, in each of the cases below.
+
+- No memory has a valid solution.
+- A taken memory has ``repairable`` low.
+- A taken memory with spare rows has ``spares_tested`` low.
+- A changed memory is not locked, or a run is busy.
+- No blank slot is left.
+- The power-up load or another burn is in progress.
+
+An accepted burn writes the first blank slot (the lowest number) in the steps
+below. The status field ``fuse.pgm_busy`` stays high until the last step
+ends, and a start is refused until then. The status bit ``busy`` belongs to
+runs and stays low during a burn.
+
+1. The merged values are copied into the staging registers, and the slot
+   is no longer blank for later burns, whatever the outcome.
+2. Every record word is programmed in address order, the CRC word last.
+3. Every record word is read back and compared with the value programmed.
+   The first mismatch ends the burn.
+4. The commit word is programmed and then read back.
+5. The staging registers are copied into the segments in one parallel
+   update.
+
+A mismatch in step 3 or 4 ends the burn with ``pgm_fail`` set and
+KZ_ERR_FUSE_VERIFY, leaves the slot uncommitted and the segments unchanged.
+A later burn uses the next blank slot. A successful burn sets ``pgm_done``
+and ``pgm_slot``. If a changed memory has lost its lock by step 5, its
+segment keeps its old value, KZ_ERR_REPAIR_REFUSED is set and the memory
+takes the new record at the next power-up. A ``rst_ni`` during a burn stops
+it at once and can leave at most one uncommitted slot.
+
+A burn requested while a KZ_FUSE_READ access is in flight starts after that
+access.
+
+KZ_FUSE_READ view
+-----------------
+
+For KZ_FUSE_READ the index is an OTP word address. The repair unit reads
+that word when it is idle and presents it in the view data below. During a
+power-up load or a burn the read waits until the sequence has ended. When it
+is idle, ``valid`` rises at most ``L + 6`` cycles after the selection reaches
+the repair unit. A new selection clears ``valid`` until its own word has been
+read. The word is read once per selection, so a view taken before a burn
+keeps its old word until the tester selects the address again.
+
+=======  ===========  ==========================================================
+Data     Field        Content
+=======  ===========  ==========================================================
+31:0     word         OTP word at the selected address
+47:32    fuse status  Repair path status (``kz_fuse_status_t``), live
+51:48    blank        Bit s set while slot s is available to a burn, live
+186:52   reserved     0
+=======  ===========  ==========================================================
+
+Repair status and errors
+------------------------
+
+The repair path status ``kz_fuse_status_t`` appears in the ``fuse`` field of
+KZ_STATUS and in the KZ_FUSE_READ view. Its fields are listed below.
+
+=====  ===========  ===========================================================
+Bits   Field        Meaning
+=====  ===========  ===========================================================
+0      ready        Power-up load finished, memories may be released
+1      loading      Power-up load in progress
+2      pgm_busy     A burn is requested or in progress
+3      pgm_done     The last burn committed its slot
+4      pgm_fail     The last burn ended without a commit
+5      loaded       A record was loaded at power-up
+8:6    loaded_slot  Slot loaded at power-up, 0 when none
+11:9   pgm_slot     Slot of the last accepted burn
+15:12  reserved     0
+=====  ===========  ===========================================================
+
+``pgm_done`` and ``pgm_fail`` clear when the next burn is accepted. A refused
+burn changes no status field. The repair path sets the error bits below.
+
+===  =======================  =================================================
+Bit  Name                     Cause
+===  =======================  =================================================
+8    KZ_ERR_FUSE_REFUSED      KZ_FUSE_PGM refused
+9    KZ_ERR_FUSE_VERIFY       Read-back mismatch during a burn
+10   KZ_ERR_OTP_CRC           Committed slot with a bad header or CRC at
+                              power-up, set once per such slot
+11   KZ_ERR_OTP_NONE          Committed slots exist but none is good
+12   KZ_ERR_REPAIR_REFUSED    Soft repair refused, or a segment not loaded
+                              after a burn because its memory was released
+===  =======================  =================================================
+
+Power-up repair
+===============
+
+Load sequence
+-------------
+
+After ``rst_ni`` every memory stays locked until the repair segments are
+loaded. The loader waits until ``otp_busy_i`` is low and then reads all 256
+words, slot 3 first and slot 0 last, each slot from word 0 to word 63. The
+first slot in this order that is committed and good is loaded into the
+staging registers, and older slots are read only to learn whether they are
+blank. A committed slot is good when its header has format 0x01, reserved
+bits 0, a length of ``3*n + 2`` with n at most 16, and a CRC word that
+matches. After the last read the staging registers are copied into the
+segments in one parallel update, and then ``ready`` (``ready_o`` of the
+repair unit and the ``fuse.ready`` status field) rises. The repair unit
+reports busy during the load, so a run until then is refused with both
+KZ_ERR_START_NOT_READY and KZ_ERR_START_BUSY.
+
+The cases below decide the result of a load.
+
+=================================  ===========================================
+OTP contents                       Result
+=================================  ===========================================
+All slots blank                    No repair, no error, ``loaded`` 0
+Good committed slot                Highest-numbered good slot loaded,
+                                   ``loaded`` 1, ``loaded_slot`` set
+Committed slot with a bad CRC      Skipped, KZ_ERR_OTP_CRC, an older good slot
+                                   is used
+Committed slots, none good         No repair, KZ_ERR_OTP_NONE, memories
+                                   released
+Uncommitted non-blank slot         Skipped without error
+=================================  ===========================================
+
+Memories without an entry in the loaded record get an empty segment. An entry
+for a memory number that appears twice takes the later entry.
+
+Load time
+---------
+
+The load reads ``64 * S`` words (S = ``KZ_OTP_SLOTS``) at one word every
+``L + 3`` cycles, where L is the read busy time. The first read request is
+issued at the first rising ``clk_i`` edge at which the reset has ended and
+``otp_busy_i`` was low in the cycle before. ``ready`` rises exactly
+``64 * S * (L + 3) + 1`` cycles after that edge, which is 1,025 cycles for
+S = 4 and L = 1. The load errors reach the error bits at most one cycle
+after ``ready`` rises.

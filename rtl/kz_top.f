@@ -21,7 +21,11 @@ rtl/wsp/kz_wsp_cmd.sv
 rtl/wsp/kz_wsp_mailbox.sv
 rtl/wsp/kz_wsp_prefetch.sv
 rtl/wsp/kz_wsp_regs.sv
+rtl/wsp/kz_wsp_view.sv
+rtl/wsp/kz_wsp_wbr.sv
 rtl/sched/kz_sched.sv
+rtl/sched/kz_sched_plan.sv
+rtl/apb/kz_apb.sv
 rtl/seq/kz_seq.sv
 rtl/seq/kz_seq_rom.sv
 rtl/bus/kz_bus.sv
@@ -36,6 +40,13 @@ rtl/slot/kz_slot.sv
 rtl/slot/kz_wbr.sv
 rtl/slot/kz_wbr_in_cell.sv
 rtl/slot/kz_wbr_out_cell.sv
+rtl/bira/kz_bira.sv
+rtl/bira/kz_bira_sub.sv
+rtl/fuse/kz_fuse.sv
+rtl/fuse/kz_fuse_load.sv
+rtl/fuse/kz_fuse_otp.sv
+rtl/fuse/kz_fuse_rec.sv
+rtl/fuse/kz_fuse_seg.sv
 
 // -----------------------------------------------------------------------------
 // Top level

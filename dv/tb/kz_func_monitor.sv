@@ -118,7 +118,8 @@ module kz_func_monitor
     if (rst_ni !== 1'b1) loading = 1'b1;
     else if (lock_i === '0) loading = 1'b0;
 
-    if (rst_ni === 1'b1) begin
+    // The external-test modes drive the pins from the boundary register
+    if (rst_ni === 1'b1 && !kz_func_state.serial) begin
       for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
         if (lock_i[mem] === 1'b0) begin
           check_transparent(mem);
@@ -126,7 +127,7 @@ module kz_func_monitor
             report($sformatf("mem %0d owned but lock_o low", mem));
           end
         end else if (lock_i[mem] === 1'b1) begin
-          if (sys_rdata_i[mem] !== '0) begin
+          if (sys_rdata_i[mem] !== '0 && !kz_ref_external_test) begin
             report($sformatf("mem %0d locked with sys_rdata 0x%0h", mem, sys_rdata_i[mem]));
           end
           if (mem_req_i[mem].ce !== 1'b0 && !kz_func_state.run_mask[mem]) begin

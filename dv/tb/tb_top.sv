@@ -84,7 +84,7 @@ module tb_top;
   // Errors of the BFM, driver and memories are folded into errors
   function automatic void fold_errors();
     int unsigned total;
-    total = u_wsp.errors + sys_errors + otp_errors;
+    total = u_wsp.errors + u_apb.errors + sys_errors + otp_errors;
     foreach (mem_errors[i]) total += mem_errors[i];
     if (total != folded_errors) begin
       errors += total - folded_errors;
@@ -100,17 +100,24 @@ module tb_top;
     forever #(ClkPeriod / 2) clk_i = ~clk_i;
   end
 
-  // WRCK starts at a seed-dependent phase, because it is asynchronous
+  // WRCK starts at a seed-dependent phase, because it is asynchronous.
+  // wrck_hold stops it low, as a tester that parks the clock.
+  bit wrck_hold;
+
   initial begin
     longint unsigned start_seed;
     realtime         phase;
     if (!$value$plusargs("SEED=%d", start_seed)) start_seed = 1;
-    phase  = real'(kz_mix64(start_seed) % 64'd5000) / 100.0;
-    wrck_i = 1'b0;
+    phase     = real'(kz_mix64(start_seed) % 64'd5000) / 100.0;
+    wrck_i    = 1'b0;
+    wrck_hold = 1'b0;
     /* verilator lint_off ZERODLY */
     #(phase);
     /* verilator lint_on ZERODLY */
-    forever #(WrckPeriod / 2) wrck_i = ~wrck_i;
+    forever begin
+      #(WrckPeriod / 2);
+      if (!wrck_hold || wrck_i) wrck_i = ~wrck_i;
+    end
   end
 
   always @(posedge clk_i) begin
@@ -243,38 +250,27 @@ module tb_top;
     .error_count_o(sys_errors)
   );
 
+  kz_apb_bfm u_apb (
+    .clk_i    (clk_i),
+    .psel_o   (psel),
+    .penable_o(penable),
+    .pwrite_o (pwrite),
+    .paddr_o  (paddr),
+    .pwdata_o (pwdata),
+    .prdata_i (prdata),
+    .pready_i (pready),
+    .pslverr_i(pslverr)
+  );
+
   // APB3 master, single transfers
   task automatic apb_write(input logic [KZ_APB_ADDR_W-1:0] addr, input logic [31:0] data,
                            output logic slverr);
-    @(negedge clk_i);
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = addr;
-    pwdata = data;
-    @(negedge clk_i);
-    penable = 1'b1;
-    do @(posedge clk_i); while (pready !== 1'b1);
-    slverr = pslverr;
-    @(negedge clk_i);
-    psel    = 1'b0;
-    penable = 1'b0;
-    pwrite  = 1'b0;
+    u_apb.write(addr, data, slverr);
   endtask
 
   task automatic apb_read(input logic [KZ_APB_ADDR_W-1:0] addr, output logic [31:0] data,
                           output logic slverr);
-    @(negedge clk_i);
-    psel   = 1'b1;
-    pwrite = 1'b0;
-    paddr  = addr;
-    @(negedge clk_i);
-    penable = 1'b1;
-    do @(posedge clk_i); while (pready !== 1'b1);
-    data   = prdata;
-    slverr = pslverr;
-    @(negedge clk_i);
-    psel    = 1'b0;
-    penable = 1'b0;
+    u_apb.read(addr, data, slverr);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -295,10 +291,10 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Monitors
   // ---------------------------------------------------------------------------
-  // Ports of the parts not built in this release hold fixed values
+  // Idle port values
   always @(posedge clk_i) begin
     if (monitors_on) begin
-      if (prdata !== '0 || pready !== 1'b1 || pslverr !== 1'b1 || irq !== 1'b0) begin
+      if (!psel && (prdata !== '0 || pready !== 1'b1 || pslverr !== 1'b0 || $isunknown(irq))) begin
         error($sformatf("APB outputs prdata=0x%0h pready=%b pslverr=%b irq=%b", prdata, pready,
                         pslverr, irq));
       end
@@ -373,6 +369,9 @@ module tb_top;
   `include "diag_tests.svh"
   `include "cmd_tests.svh"
   `include "fuse_tests.svh"
+  `include "apb_tests.svh"
+  `include "extest_tests.svh"
+  `include "bira_tests.svh"
 
   // One out-of-line function per group, so that no group is compiled into
   // the dispatch process
@@ -399,6 +398,21 @@ module tb_top;
   task automatic dispatch_fuse(input string name, output bit known);
     /* verilator no_inline_task */
     run_fuse_test(name, known);
+  endtask
+
+  task automatic dispatch_apb(input string name, output bit known);
+    /* verilator no_inline_task */
+    run_apb_test(name, known);
+  endtask
+
+  task automatic dispatch_extest(input string name, output bit known);
+    /* verilator no_inline_task */
+    run_extest_test(name, known);
+  endtask
+
+  task automatic dispatch_bira(input string name, output bit known);
+    /* verilator no_inline_task */
+    run_bira_test(name, known);
   endtask
 
   task automatic end_test(input string reason = "");
@@ -435,11 +449,6 @@ module tb_top;
     folded_errors    = 0;
     expect_no_access = '0;
     monitors_on      = 1'b0;
-    psel             = 1'b0;
-    penable          = 1'b0;
-    pwrite           = 1'b0;
-    paddr            = '0;
-    pwdata           = '0;
     drive_rst_n(1'b1);
     fork
       watchdog();
@@ -469,6 +478,9 @@ module tb_top;
     if (!known) dispatch_diag(test_name, known);
     if (!known) dispatch_cmd(test_name, known);
     if (!known) dispatch_fuse(test_name, known);
+    if (!known) dispatch_apb(test_name, known);
+    if (!known) dispatch_extest(test_name, known);
+    if (!known) dispatch_bira(test_name, known);
     if (!known) end_test($sformatf("unknown test %s", test_name));
     end_test();
   end

@@ -5,7 +5,8 @@
 module kz_slot
   import kz_pkg::*;
 #(
-  parameter kz_mem_cfg_t CFG = KZ_DEFAULT_CFG[0]
+  parameter kz_mem_cfg_t CFG   = KZ_DEFAULT_CFG[0],
+  parameter int unsigned INDEX = 0
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -35,16 +36,21 @@ module kz_slot
   output kz_mem_req_t                  mem_req_o,
   input  logic        [KZ_TDATA_W-1:0] mem_rdata_i,
 
-  // Boundary register serial chain
+  // Redundancy analysis
+  input  kz_bira_ctl_t bira_ctl_i,
+  input  kz_repair_t   segment_i,
+  output kz_bira_sol_t bira_sol_o,
+
+  // Boundary register
+  input  logic wbr_clk_i,
+  input  logic wbr_serial_i,
+  input  logic wbr_ring_i,
+  input  logic wbr_access_i,
   input  logic wbr_si_i,
   output logic wbr_so_o,
   input  logic wbr_shift_i,
-  input  logic wbr_capture_i,
-  // The compact cells have no update stage. The port is kept for the memory
-  // access of WS_INTEST_RING, which is not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic wbr_update_i
-  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic wbr_capture_in_i,
+  input  logic wbr_capture_out_i
 );
 
   `include "kz_assert.svh"
@@ -59,8 +65,12 @@ module kz_slot
   // so an op accepted while testing_i was high always reaches the memory and
   // stale cell contents never do. A release waits for the delayed level too,
   // so a memory never turns functional while its last op is still applied.
+  // The external-test levels take every memory out of function, owned or not.
   logic                   functional;
   logic                   apply;
+  logic                   extest;
+  logic                   access;
+  logic                   parallel;
   logic [APPLY_DELAY-1:0] testing_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -72,7 +82,10 @@ module kz_slot
   end
 
   assign apply      = ready_i && testing_q[APPLY_DELAY-1];
-  assign functional = ready_i && !owned_i && !apply;
+  assign functional = ready_i && !owned_i && !apply && !wbr_serial_i;
+  assign extest     = wbr_serial_i && !wbr_ring_i;
+  assign access     = ready_i && wbr_serial_i && wbr_ring_i && wbr_access_i;
+  assign parallel   = owned_i && !wbr_serial_i;
   assign lock_o     = !functional;
 
   // ---------------------------------------------------------------------------
@@ -111,50 +124,84 @@ module kz_slot
   kz_wbr #(
     .CFG(CFG)
   ) u_wbr (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .functional_i(functional),
-    .apply_i     (apply),
-    .parallel_i  (owned_i),
-    .shift_i     (wbr_shift_i),
-    .capture_i   (wbr_capture_i),
-    .si_i        (wbr_si_i),
-    .so_o        (wbr_so_o),
-    .sys_req_i   (sys_req_i),
-    .sys_rdata_o (sys_rdata_o),
-    .test_req_i  (test_req),
-    .test_rdata_o(test_rdata),
-    .mem_req_o   (mem_req_o),
-    .mem_rdata_i (mem_rdata_i)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .wbr_clk_i    (wbr_clk_i),
+    .functional_i (functional),
+    .apply_i      (apply),
+    .extest_i     (extest),
+    .access_i     (access),
+    .parallel_i   (parallel),
+    .shift_i      (wbr_shift_i),
+    .capture_in_i (wbr_capture_in_i),
+    .capture_out_i(wbr_capture_out_i),
+    .si_i         (wbr_si_i),
+    .so_o         (wbr_so_o),
+    .sys_req_i    (sys_req_i),
+    .sys_rdata_o  (sys_rdata_o),
+    .test_req_i   (test_req),
+    .test_rdata_o (test_rdata),
+    .mem_req_o    (mem_req_o),
+    .mem_rdata_i  (mem_rdata_i)
   );
 
   // ---------------------------------------------------------------------------
   // Collar (S8)
   // ---------------------------------------------------------------------------
+  // The repair pins compare the row field of the pin address, which in a
+  // spare-region run is the spare index.
+  logic [  KZ_ROW_W-1:0] test_row;
+  logic [KZ_TDATA_W-1:0] cmp_syndrome;
+  logic [  KZ_ROW_W-1:0] cmp_row;
+
+  assign test_row = KZ_ROW_W'(test_req.addr >> CFG.mux_log2);
+
   kz_collar #(
     .CFG(CFG)
   ) u_collar (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .record_en_i(run_cfg_i.record_en),
-    .flush_i    (flush_i),
-    .grant_i    (grant_i),
-    .read_i     (read),
-    .raw_i      (test_req.raw),
-    .pol_i      (pol),
-    .bg_i       (bg),
-    .row_i      (row),
-    .col_i      (col),
-    .rdata_i    (test_rdata),
-    .fail_o     (fail_o),
-    .syndrome_o (syndrome_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .record_en_i   (run_cfg_i.record_en),
+    .flush_i       (flush_i),
+    .grant_i       (grant_i),
+    .read_i        (read),
+    .raw_i         (test_req.raw),
+    .pol_i         (pol),
+    .bg_i          (bg),
+    .row_i         (row),
+    .col_i         (col),
+    .row_addr_i    (test_row),
+    .rdata_i       (test_rdata),
+    .fail_o        (fail_o),
+    .syndrome_o    (syndrome_o),
+    .cmp_syndrome_o(cmp_syndrome),
+    .cmp_row_o     (cmp_row)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Redundancy analysis (S9 and later)
+  // ---------------------------------------------------------------------------
+  kz_bira #(
+    .CFG  (CFG),
+    .INDEX(INDEX)
+  ) u_bira (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .ctl_i     (bira_ctl_i),
+    .segment_i (segment_i),
+    .fail_i    (fail_o),
+    .syndrome_i(cmp_syndrome),
+    .row_i     (cmp_row),
+    .sol_o     (bira_sol_o)
   );
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `KZ_ASSERT_NEVER(a_testing_unowned, testing_i && !owned_i, clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_locked_access, !functional && !apply && mem_req_o.ce, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_locked_access, !functional && !apply && !access && mem_req_o.ce, clk_i,
+                   rst_ni)
+  `KZ_ASSERT_NEVER(a_serial_apply, wbr_serial_i && apply, clk_i, rst_ni)
   `KZ_ASSERT(a_functional_rdata, !functional || (sys_rdata_o == (mem_rdata_i[KZ_DATA_W-1:0]
              & WIDTH_MASK)), clk_i, rst_ni)
 

@@ -10,6 +10,7 @@ localparam int unsigned WspPeekBits  = 16;
 localparam int unsigned WspPollLimit = 2000;
 localparam int unsigned WspSettle    = 4;    // WRCK cycles after a WRSTN release
 localparam int unsigned WspResetEdges = 2;   // rising WRCK edges that end a reset
+localparam int unsigned WspWbrSettle = 8;    // WRCK cycles until the WBR runs on WRCK
 
 // MATS+ on memory 0: three writes and two reads per address and background
 localparam int unsigned WspRunMem    = 0;
@@ -28,6 +29,16 @@ function automatic kz_setup_t wsp_run_setup(input logic [3:0] bg_set);
   setup.record_en    = 1'b1;
   setup.stop_mode    = KZ_STOP_NONE;
   return setup;
+endfunction
+
+// Boundary register length of the cluster: per memory 4 + D + 3 (W + Cs)
+function automatic int unsigned wsp_wbr_length();
+  int unsigned length;
+  length = 0;
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    length += 4 + MEM_CFG[mem].depth_log2 + 3 * (MEM_CFG[mem].width + MEM_CFG[mem].spare_cols);
+  end
+  return length;
 endfunction
 
 function automatic kz_scan_t wsp_random_bits();
@@ -167,8 +178,18 @@ task automatic wsp_dr_lengths();
     string label;
     code  = kz_wir_e'(value);
     label = $sformatf("code 0x%0h", value);
+    if (code inside {KZ_WIR_EXTEST, KZ_WIR_INTEST_RING}) kz_ref_pkg::kz_func_state.serial = 1'b1;
     u_wsp.wir1(code);
+    if (!(code inside {KZ_WIR_EXTEST, KZ_WIR_INTEST_RING}) && kz_ref_pkg::kz_func_state.serial) begin
+      u_wsp.idle(WspSettle);
+      kz_ref_pkg::kz_func_state.serial = 1'b0;
+    end
     case (code)
+      KZ_WIR_EXTEST, KZ_WIR_INTEST_RING: begin
+        u_wsp.idle(WspWbrSettle);
+        wsp_probe(1'b0, label, wsp_wbr_length(), '0, '0);
+      end
+      KZ_WIR_REPAIR, KZ_WIR_FUSE_READ: wsp_probe(1'b0, label, KZ_VIEW_W, '0, '0);
       KZ_WIR_SETUP:  wsp_probe(1'b0, label, KZ_SETUP_W, kz_scan_t'(setup), '1);
       KZ_WIR_RUN:    wsp_probe(1'b0, label, KZ_RUN_DR_W, '0, '1);
       KZ_WIR_STATUS: wsp_probe(1'b0, label, KZ_STATUS_W, kz_scan_t'(expected), kz_scan_t'(care));
@@ -498,6 +519,208 @@ task automatic wsp_functional_traffic();
 endtask
 
 // -----------------------------------------------------------------------------
+// Ring test access and external test through the whole chain
+// -----------------------------------------------------------------------------
+localparam int unsigned WspRingMem  = 2;
+localparam int unsigned WspRingAddr = 1234;
+localparam int unsigned WspRingWait = 4;    // WRCK cycles after an UpdateWR
+
+function automatic int unsigned wsp_segment_offset(input int unsigned mem);
+  int unsigned offset;
+  offset = 0;
+  for (int unsigned m = 0; m < mem; m++) begin
+    offset += 4 + MEM_CFG[m].depth_log2 + 3 * (MEM_CFG[m].width + MEM_CFG[m].spare_cols);
+  end
+  return offset;
+endfunction
+
+// Segment bits of one memory request, bit 0 first
+function automatic kz_scan_t wsp_segment(input int unsigned mem, input kz_mem_req_t req);
+  kz_scan_t    bits;
+  int unsigned depth_bits;
+  int unsigned test_w;
+  depth_bits = MEM_CFG[mem].depth_log2;
+  test_w     = MEM_CFG[mem].width + MEM_CFG[mem].spare_cols;
+  bits       = '0;
+  bits[0]    = req.ce;
+  bits[1]    = req.we;
+  for (int unsigned i = 0; i < depth_bits; i++) bits[2+i] = req.addr[i];
+  for (int unsigned b = 0; b < test_w; b++) begin
+    bits[2+depth_bits+b]        = req.wdata[b];
+    bits[2+depth_bits+test_w+b] = req.wmask[b];
+  end
+  bits[2+depth_bits+2*test_w] = req.spare_row;
+  bits[3+depth_bits+2*test_w] = req.raw;
+  return bits;
+endfunction
+
+task automatic wsp_ring_extest();
+  /* verilator no_inline_task */
+  kz_mem_req_t           req;
+  kz_sys_req_t           sys;
+  kz_scan_t              data_in;
+  kz_scan_t              data_out;
+  kz_scan_t              segment;
+  logic [KZ_TDATA_W-1:0] word;
+  int unsigned           length;
+  int unsigned           offset;
+  int unsigned           rdata_at;
+  int unsigned           test_w;
+  int unsigned           width;
+  int unsigned           writes_before;
+  int unsigned           reads_before;
+
+  length   = wsp_wbr_length();
+  offset   = wsp_segment_offset(WspRingMem);
+  width    = MEM_CFG[WspRingMem].width;
+  test_w   = width + MEM_CFG[WspRingMem].spare_cols;
+  rdata_at = offset + 4 + MEM_CFG[WspRingMem].depth_log2 + 2 * test_w;
+  word     = KZ_TDATA_W'({$urandom(), $urandom(), $urandom()}) &
+             ((KZ_TDATA_W'(1) << test_w) - KZ_TDATA_W'(1));
+  kz_ref_pkg::kz_func_state.serial = 1'b1;
+
+  // Raw write and raw read of one word, one access per update
+  u_wsp.wir1(KZ_WIR_INTEST_RING);
+  u_wsp.idle(WspWbrSettle);
+  check(lock == '1, $sformatf("lock_o 0x%04h in ring test", lock));
+  writes_before = mem_writes[WspRingMem];
+  reads_before  = mem_reads[WspRingMem];
+  req           = '0;
+  req.ce        = 1'b1;
+  req.we        = 1'b1;
+  req.raw       = 1'b1;
+  req.addr      = KZ_ADDR_W'(WspRingAddr);
+  req.wdata     = word;
+  req.wmask     = '1;
+  data_in       = wsp_segment(WspRingMem, req) << offset;
+  u_wsp.scan(1'b0, length, data_in, data_out);
+  u_wsp.idle(WspRingWait);
+  req.we    = 1'b0;
+  req.wdata = '0;
+  data_in   = wsp_segment(WspRingMem, req) << offset;
+  u_wsp.scan(1'b0, length, data_in, data_out);
+  u_wsp.idle(WspRingWait);
+  u_wsp.scan(1'b0, length, data_in, data_out, 1'b1, 1'b0);
+  check(mem_writes[WspRingMem] - writes_before == 1 && mem_reads[WspRingMem] - reads_before == 1,
+        $sformatf("ring test made %0d writes and %0d reads, expected one of each",
+                  mem_writes[WspRingMem] - writes_before, mem_reads[WspRingMem] - reads_before));
+  segment = (data_out >> rdata_at) & ((kz_scan_t'(1) << test_w) - 1);
+  check(segment == kz_scan_t'(word), $sformatf("ring read 0x%0h, expected 0x%0h", segment, word));
+
+  // External test: capture the system request, drive the system read data
+  u_wsp.wir1(KZ_WIR_EXTEST);
+  u_wsp.idle(WspWbrSettle);
+  sys       = '0;
+  sys.ce    = 1'b1;
+  sys.we    = 1'b1;
+  sys.addr  = KZ_ADDR_W'($urandom());
+  sys.wdata = KZ_DATA_W'({$urandom(), $urandom(), $urandom()});
+  sys.wmask = KZ_DATA_W'({$urandom(), $urandom(), $urandom()});
+  u_sys.requests[WspRingMem] = sys;
+  ->u_sys.requests_changed;
+  writes_before = mem_writes[WspRingMem];
+  data_in = '0;
+  for (int unsigned b = 0; b < test_w; b++) data_in[rdata_at+b] = word[b];
+  u_wsp.scan(1'b0, length, data_in, data_out, 1'b1, 1'b0);
+  req       = '0;
+  req.ce    = sys.ce;
+  req.we    = sys.we;
+  req.addr  = sys.addr & ((KZ_ADDR_W'(1) << MEM_CFG[WspRingMem].depth_log2) - 1);
+  req.wdata = KZ_TDATA_W'(sys.wdata) & ((KZ_TDATA_W'(1) << width) - 1);
+  req.wmask = KZ_TDATA_W'(sys.wmask) & ((KZ_TDATA_W'(1) << width) - 1);
+  segment   = (data_out >> offset) & ((kz_scan_t'(1) << (rdata_at - offset)) - 1);
+  check(segment == wsp_segment(WspRingMem, req), $sformatf(
+        "EXTEST capture 0x%0h, expected 0x%0h", segment, wsp_segment(WspRingMem, req)));
+  check(sys_rdata[WspRingMem] == KZ_DATA_W'(word & ((KZ_TDATA_W'(1) << width) - 1)), $sformatf(
+        "EXTEST sys_rdata 0x%0h, expected 0x%0h", sys_rdata[WspRingMem], word));
+  check(mem_req[WspRingMem].ce == 1'b0 && mem_writes[WspRingMem] == writes_before,
+        "memory accessed in EXTEST");
+  u_sys.requests[WspRingMem] = '0;
+  ->u_sys.requests_changed;
+
+  // Back to function
+  u_wsp.wir1(KZ_WIR_BYPASS);
+  u_wsp.idle(WspWbrSettle);
+  kz_ref_pkg::kz_func_state.serial = 1'b0;
+  check(lock == '0, $sformatf("lock_o 0x%04h after WS_BYPASS", lock));
+endtask
+
+// -----------------------------------------------------------------------------
+// WS_EXTEST loaded during a run aborts it, then external test works
+// -----------------------------------------------------------------------------
+localparam int unsigned WspAbortSettle = 32;   // WRCK cycles until the WBR runs on WRCK
+
+task automatic wsp_extest_mid_run();
+  /* verilator no_inline_task */
+  kz_setup_t   setup;
+  kz_status_t  status;
+  kz_sys_req_t sys;
+  kz_mem_req_t req;
+  kz_scan_t    data_out;
+  kz_scan_t    segment;
+  int unsigned offset;
+  int unsigned width;
+  int unsigned writes_before;
+
+  setup            = wsp_run_setup(4'b1111);
+  expect_no_access = ~(KZ_NUM_MEMS'(1) << WspRunMem);
+  u_wsp.write_setup(setup);
+  u_wsp.run_cmd(KZ_CMD_RUN);
+  u_wsp.wir1(KZ_WIR_STATUS);
+  u_wsp.peek_status(WspPeekBits, status);
+  check(status.busy, $sformatf("run not busy: %s", kz_status_str(status)));
+
+  // The load aborts the run, and every memory enters external test
+  kz_ref_pkg::kz_func_state.serial = 1'b1;
+  u_wsp.wir1(KZ_WIR_EXTEST);
+  u_wsp.idle(WspAbortSettle);
+  check(lock == '1, $sformatf("lock_o 0x%04h in external test after the abort", lock));
+
+  offset        = wsp_segment_offset(WspRingMem);
+  width         = MEM_CFG[WspRingMem].width;
+  sys           = '0;
+  sys.ce        = 1'b1;
+  sys.addr      = KZ_ADDR_W'($urandom());
+  sys.wdata     = KZ_DATA_W'({$urandom(), $urandom(), $urandom()});
+  sys.wmask     = KZ_DATA_W'({$urandom(), $urandom(), $urandom()});
+  writes_before = mem_writes[WspRingMem] + mem_reads[WspRingMem];
+  u_sys.requests[WspRingMem] = sys;
+  ->u_sys.requests_changed;
+  u_wsp.scan(1'b0, wsp_wbr_length(), '0, data_out, 1'b1, 1'b0);
+  u_sys.requests[WspRingMem] = '0;
+  ->u_sys.requests_changed;
+  req       = '0;
+  req.ce    = sys.ce;
+  req.addr  = sys.addr & ((KZ_ADDR_W'(1) << MEM_CFG[WspRingMem].depth_log2) - 1);
+  req.wdata = KZ_TDATA_W'(sys.wdata) & ((KZ_TDATA_W'(1) << width) - 1);
+  req.wmask = KZ_TDATA_W'(sys.wmask) & ((KZ_TDATA_W'(1) << width) - 1);
+  segment   = (data_out >> offset) & ((kz_scan_t'(1) << (4 + MEM_CFG[WspRingMem].depth_log2 +
+              2 * (width + MEM_CFG[WspRingMem].spare_cols))) - 1);
+  check(segment == wsp_segment(WspRingMem, req), $sformatf(
+        "EXTEST capture after the abort 0x%0h, expected 0x%0h", segment,
+        wsp_segment(WspRingMem, req)));
+  check(mem_writes[WspRingMem] + mem_reads[WspRingMem] == writes_before,
+        "system request reached the memory in EXTEST");
+
+  // The run ended aborted and its memory stays owned
+  u_wsp.wir1(KZ_WIR_STATUS);
+  u_wsp.idle(WspWbrSettle + KZ_TB_STATUS_AGE);
+  kz_ref_pkg::kz_func_state.serial = 1'b0;
+  u_wsp.read_status(status);
+  check(!status.busy && status.done && status.aborted && !status.go, $sformatf(
+        "run after the EXTEST load: %s", kz_status_str(status)));
+  check(status.errors == KZ_ERR_W'(1) << KZ_ERR_SERIAL_ABORT, $sformatf(
+        "errors 0x%04h after the EXTEST load", status.errors));
+  check(status.owned == KZ_NUM_MEMS'(1) << WspRunMem && !status.wbr_on_wrck, $sformatf(
+        "ownership or WBR clock after the EXTEST load: %s", kz_status_str(status)));
+
+  u_wsp.wir1(KZ_WIR_BYPASS);
+  u_wsp.idle(WspWbrSettle);
+  check(lock == '0, $sformatf("lock_o 0x%04h after WS_BYPASS", lock));
+  expect_no_access = '0;
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 task automatic run_wsp_test(input string name, output bit known);
@@ -512,6 +735,8 @@ task automatic run_wsp_test(input string name, output bit known);
     "wsp_rstn_mid_shift":     wsp_rstn_mid_shift();
     "wsp_first_access":       wsp_first_access();
     "wsp_functional_traffic": wsp_functional_traffic();
+    "wsp_ring_extest":        wsp_ring_extest();
+    "wsp_extest_mid_run":     wsp_extest_mid_run();
     default:                  known = 1'b0;
   endcase
 endtask
