@@ -595,7 +595,6 @@ package kz_ref_bira_pkg;
     int unsigned  record[KZ_SPARE_MAX][$];
     bit           row_faulty[KZ_SPARE_MAX];
     kz_ref_word_t row_spare_bits[KZ_SPARE_MAX];
-    bit           tested;
 
     kz_bira_sub   subs[$];
 
@@ -625,7 +624,6 @@ package kz_ref_bira_pkg;
       exact         = 1'b1;
       records_known = 1'b1;
       held          = '0;
-      tested        = 1'b0;
       foreach (col_flag[j]) begin
         col_flag[j] = 1'b0;
         record[j].delete();
@@ -633,6 +631,8 @@ package kz_ref_bira_pkg;
         row_spare_bits[j] = '0;
       end
       foreach (subs[k]) subs[k].clear();
+
+      // Without spare rows spares_tested reads 1 at all times, reset included
       sol.spares_tested = spare_rows == 0;
     endfunction
 
