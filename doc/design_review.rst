@@ -49,7 +49,8 @@ The findings are listed below.
      - high
      - APB runs are always go/no-go. Abort discards the pending queue. Status
        shows records waiting, and the tester drains while the run is busy.
-     - ``diag_tester_polls_busy``, ``diag_abort_frozen``. APB part: not built
+     - ``diag_tester_polls_busy``, ``diag_abort_frozen``,
+       ``diag_apb_post_2048``
    * - 4
      - After WS_EXTEST and a WRSTN with WRCK stopped, the WBR clock mux stays on
        WRCK and every later run fails good memories. WS_EXTEST loaded during a
@@ -58,16 +59,20 @@ The findings are listed below.
      - WBR mode and mux select are levels from the current WIR and run state.
        WRSTN clears the WRCK-side select asynchronously, and a start is
        refused until the mux reports ``clk_i``.
-     - Abort on WS_EXTEST and WS_INTEST_RING load: ``cmd_serial_abort``.
-       Clock mux: not built
+     - ``cmd_serial_abort`` (abort, then every memory in the mode).
+       ``dv/unit/wsp`` (select held while busy, WRSTN with WRCK stopped).
+       ``dv/unit/clk_mux`` (switch-over at 51 clock phases)
    * - 5
      - A burn interrupted by reset or a verify mismatch leaves a non-blank
        region with a bad CRC, every retry is refused and the die stays
        unrepaired.
      - high
-     - Several OTP record slots, each closed by a commit word programmed last.
-       Power-up takes the last committed slot with a good CRC.
-     - Not built
+     - Four OTP record slots. A burn writes the lowest blank slot, reads it
+       back and programs the commit word last. Power-up waits for OTP busy to
+       fall and takes the highest committed slot with a good CRC. An
+       all-blank OTP means no repair and no error.
+     - ``fuse_verify_mismatch``, ``fuse_cut_burn``, ``fuse_bad_crc``,
+       ``fuse_slots_full``
    * - 6
      - A stuck bit in a 16,384-word memory over four backgrounds gives at
        least 131,072 failing reads, beyond a 16-bit counter.
@@ -79,8 +84,9 @@ The findings are listed below.
        a record built from empty segments is burned and blocks later burns.
      - high
      - KZ_FUSE_PGM builds the record from valid BIRA solutions merged with the
-       segments and is refused without a valid solution.
-     - Not built
+       segments, loads the segments after the commit and is refused without a
+       valid solution.
+     - ``fuse_tester_flow``, ``fuse_pgm_no_soft_repair``
    * - 8
      - Status captured once after a long march returns the snapshot requested
        at the KZ_STATUS update, still showing busy.
@@ -93,7 +99,7 @@ The findings are listed below.
      - high
      - Per-memory solution-valid bit. Soft repair and the record use valid
        solutions only and leave other segments unchanged.
-     - Not built
+     - ``fuse_soft_repair_other``
    * - 10
      - Visiting the spare rows inside the March C- run adds ``10 * Rs * mux``
        cycles, beyond 10n + 40.
@@ -107,52 +113,58 @@ The findings are listed below.
      - medium
      - ``make synth`` on the full default cluster, ``make pnr`` on a reduced
        cluster from the same configuration and SDC.
-     - Not built
+     - ``make synth`` at the slow corner. ``make pnr`` is not built
    * - 12
      - Exhaustive CRESTA at 4 and 4 spares needs 70 sub-analyzers per memory,
        and an arbitrary subset of orders has no bound on its shortfall.
      - high
-     - Full CRESTA up to 2 and 2. For larger counts the scheme is chosen in
-       the reference model first and must reach 95% for every spare pair.
-     - Not built
+     - Every order is built up to 2 and 2 and for pairs with a single spare
+       of one kind. The other pairs carry a subset of orders chosen on random
+       fault maps, each reaching at least 95%. The order table and the
+       measured rates are in the interface specification.
+     - ``dv/unit/bira`` (repair rate over random fault maps per spare pair,
+       misses listed)
    * - 13
      - A later raw run replaces a memory's earlier repair, because the raw run
        bypasses it and the analysis gives the same spare to a new line, and
        KZ_FUSE_PGM burns the loss.
      - high
-     - A raw run starts its analysis from the lines already held for that
-       memory, keeping their spare indices. Solution-valid is cleared at the
-       start of the run and set when it completes.
-     - Not built. Planned: hot and cold runs on one memory, both rows repaired
+     - A raw main-array run loads the lines held on the repair pins into its
+       analysis, and they keep their spare indices. New lines take the free
+       spares only. Solution-valid is cleared at the start of the run and set
+       when it completes.
+     - ``bira_accumulate``
    * - 14
      - KZ_FUSE_PGM shifts the repair registers through the chain while they
        drive live memories, so a memory in function sees its neighbours' bits
        as repair addresses.
      - high
-     - The chain shifts through a separate register and the repair pins change
-       only on a parallel update. KZ_FUSE_PGM is refused unless every memory
-       whose repair would change is locked.
-     - Not built. Planned: functional traffic on one memory during a burn for
-       another, repair pins checked every cycle
+     - Burns and the power-up load build their values in staging registers
+       beside the segments, and the repair pins change only in a parallel
+       update. KZ_FUSE_PGM and soft repair are refused unless every memory
+       whose repair would change is locked. A memory released during a burn
+       keeps its segment until the next power-up.
+     - ``fuse_pgm_traffic``
    * - 15
      - One dead row marks every spare column unusable through its spare-column
        bits, and one dead column marks every spare row unusable, so a
        repairable memory is reported unrepairable.
      - high
-     - Spare-column fails inside a must-repair row are ignored. Each spare row
-       keeps up to Cs failing data bits and stays usable when the chosen
-       column repairs cover them.
-     - Not built. Planned: open word line plus dead bit line, repaired with
-       one spare row and one spare column
+     - A spare-column fail marks that column faulty only in a read that is
+       not must-repair, and in a spare row only when that row is not faulty.
+       Each spare row keeps up to Cs failing data bits and stays usable when
+       the chosen columns cover them.
+     - ``bira_dead_line``
    * - 16
      - A faulty spare row can be burned, because a main-array run never
        visits the spare rows and nothing ties the solution to a spare-region
        run.
      - high
      - Soft repair and KZ_FUSE_PGM are refused for a memory whose spare rows
-       have not been tested since reset. Each spare-region run reassigns that
-       memory's spares and updates its verdict.
-     - Not built. Planned: the customer's flow with a faulty spare row 0
+       have not been tested since reset. Each spare-region run clears and
+       rebuilds that memory's spare-row records, gives a new verdict and
+       reassigns its spares.
+     - ``bira_spare_stuck``, ``bira_spare_dead``, ``bira_tester_flow``
    * - 17
      - A reset of ``rst_ni`` alone leaves a prefetched record in the WRCK
        domain. A new run writes record A, the tester drains the stale record,
@@ -177,6 +189,4 @@ Open rows
 Rows 5, 7, 9, 11, 12 and 13 to 16 belong to the redundancy analysis, the fuse
 path and the layout flow, which are not built in this release. Their rules
 are fixed in the interface specification, section 13, and their tests are
-part of the test plan for those units. The APB half of row 3 and the clock
-mux half of row 4 wait for the APB3 register file and the external-test
-modes.
+part of the test plan for those units.

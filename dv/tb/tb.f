@@ -7,10 +7,14 @@
 +incdir+dv/tests/top
 dv/tb/kz_tb_pkg.sv
 dv/tb/kz_ref_pkg.sv
+dv/tb/kz_ref_fuse_pkg.sv
 dv/tb/kz_ref_bira_pkg.sv
 dv/tb/kz_sram_model.sv
+dv/tb/kz_otp_model.sv
 dv/tb/kz_sys_driver.sv
 dv/tb/kz_wsp_bfm.sv
+dv/tb/kz_apb_bfm.sv
 dv/tb/kz_op_monitor.sv
 dv/tb/kz_func_monitor.sv
 dv/tb/tb_top.sv
+dv/tb/kz_apb_dpi.c

@@ -70,6 +70,7 @@ module tb_top;
   int unsigned                            mem_reads[KZ_NUM_MEMS];
   int unsigned                            mem_errors[KZ_NUM_MEMS];
   int unsigned                            sys_errors;
+  int unsigned                            otp_errors;
 
   function automatic void error(input string message);
     $display("%t ERROR %s", $realtime, message);
@@ -83,7 +84,7 @@ module tb_top;
   // Errors of the BFM, driver and memories are folded into errors
   function automatic void fold_errors();
     int unsigned total;
-    total = u_wsp.errors + sys_errors;
+    total = u_wsp.errors + u_apb.errors + sys_errors + otp_errors;
     foreach (mem_errors[i]) total += mem_errors[i];
     if (total != folded_errors) begin
       errors += total - folded_errors;
@@ -99,17 +100,24 @@ module tb_top;
     forever #(ClkPeriod / 2) clk_i = ~clk_i;
   end
 
-  // WRCK starts at a seed-dependent phase, because it is asynchronous
+  // WRCK starts at a seed-dependent phase, because it is asynchronous.
+  // wrck_hold stops it low, as a tester that parks the clock.
+  bit wrck_hold;
+
   initial begin
     longint unsigned start_seed;
     realtime         phase;
     if (!$value$plusargs("SEED=%d", start_seed)) start_seed = 1;
-    phase  = real'(kz_mix64(start_seed) % 64'd5000) / 100.0;
-    wrck_i = 1'b0;
+    phase     = real'(kz_mix64(start_seed) % 64'd5000) / 100.0;
+    wrck_i    = 1'b0;
+    wrck_hold = 1'b0;
     /* verilator lint_off ZERODLY */
     #(phase);
     /* verilator lint_on ZERODLY */
-    forever #(WrckPeriod / 2) wrck_i = ~wrck_i;
+    forever begin
+      #(WrckPeriod / 2);
+      if (!wrck_hold || wrck_i) wrck_i = ~wrck_i;
+    end
   end
 
   always @(posedge clk_i) begin
@@ -242,58 +250,55 @@ module tb_top;
     .error_count_o(sys_errors)
   );
 
+  kz_apb_bfm u_apb (
+    .clk_i    (clk_i),
+    .psel_o   (psel),
+    .penable_o(penable),
+    .pwrite_o (pwrite),
+    .paddr_o  (paddr),
+    .pwdata_o (pwdata),
+    .prdata_i (prdata),
+    .pready_i (pready),
+    .pslverr_i(pslverr)
+  );
+
   // APB3 master, single transfers
   task automatic apb_write(input logic [KZ_APB_ADDR_W-1:0] addr, input logic [31:0] data,
                            output logic slverr);
-    @(negedge clk_i);
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = addr;
-    pwdata = data;
-    @(negedge clk_i);
-    penable = 1'b1;
-    do @(posedge clk_i); while (pready !== 1'b1);
-    slverr = pslverr;
-    @(negedge clk_i);
-    psel    = 1'b0;
-    penable = 1'b0;
-    pwrite  = 1'b0;
+    u_apb.write(addr, data, slverr);
   endtask
 
   task automatic apb_read(input logic [KZ_APB_ADDR_W-1:0] addr, output logic [31:0] data,
                           output logic slverr);
-    @(negedge clk_i);
-    psel   = 1'b1;
-    pwrite = 1'b0;
-    paddr  = addr;
-    @(negedge clk_i);
-    penable = 1'b1;
-    do @(posedge clk_i); while (pready !== 1'b1);
-    data   = prdata;
-    slverr = pslverr;
-    @(negedge clk_i);
-    psel    = 1'b0;
-    penable = 1'b0;
+    u_apb.read(addr, data, slverr);
   endtask
 
-  // OTP array is not part of this release
-  assign otp_rdata = '0;
-  assign otp_busy  = 1'b0;
+  // ---------------------------------------------------------------------------
+  // OTP array
+  // ---------------------------------------------------------------------------
+  kz_otp_model u_otp (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .rd_i         (otp_rd),
+    .pgm_i        (otp_pgm),
+    .addr_i       (otp_addr),
+    .wdata_i      (otp_wdata),
+    .rdata_o      (otp_rdata),
+    .busy_o       (otp_busy),
+    .error_count_o(otp_errors)
+  );
 
   // ---------------------------------------------------------------------------
   // Monitors
   // ---------------------------------------------------------------------------
-  // Ports of the parts not built in this release hold fixed values
+  // Idle port values
   always @(posedge clk_i) begin
     if (monitors_on) begin
-      if (prdata !== '0 || pready !== 1'b1 || pslverr !== 1'b1 || irq !== 1'b0) begin
+      if (!psel && (prdata !== '0 || pready !== 1'b1 || pslverr !== 1'b0 || $isunknown(irq))) begin
         error($sformatf("APB outputs prdata=0x%0h pready=%b pslverr=%b irq=%b", prdata, pready,
                         pslverr, irq));
       end
-      if (otp_rd !== 1'b0 || otp_pgm !== 1'b0 || otp_addr !== '0 || otp_wdata !== '0) begin
-        error("OTP outputs not held at 0");
-      end
-      if (mem_repair !== '0) error("repair pins not held at 0");
+      if ($isunknown(mem_repair)) error("mem_repair_o unknown");
       if ($isunknown(lock)) error("lock_o unknown");
     end
   end
@@ -363,6 +368,9 @@ module tb_top;
   `include "march_tests.svh"
   `include "diag_tests.svh"
   `include "cmd_tests.svh"
+  `include "fuse_tests.svh"
+  `include "apb_tests.svh"
+  `include "extest_tests.svh"
   `include "bira_tests.svh"
 
   // One out-of-line function per group, so that no group is compiled into
@@ -385,6 +393,21 @@ module tb_top;
   task automatic dispatch_cmd(input string name, output bit known);
     /* verilator no_inline_task */
     run_cmd_test(name, known);
+  endtask
+
+  task automatic dispatch_fuse(input string name, output bit known);
+    /* verilator no_inline_task */
+    run_fuse_test(name, known);
+  endtask
+
+  task automatic dispatch_apb(input string name, output bit known);
+    /* verilator no_inline_task */
+    run_apb_test(name, known);
+  endtask
+
+  task automatic dispatch_extest(input string name, output bit known);
+    /* verilator no_inline_task */
+    run_extest_test(name, known);
   endtask
 
   task automatic dispatch_bira(input string name, output bit known);
@@ -426,11 +449,6 @@ module tb_top;
     folded_errors    = 0;
     expect_no_access = '0;
     monitors_on      = 1'b0;
-    psel             = 1'b0;
-    penable          = 1'b0;
-    pwrite           = 1'b0;
-    paddr            = '0;
-    pwdata           = '0;
     drive_rst_n(1'b1);
     fork
       watchdog();
@@ -449,6 +467,9 @@ module tb_top;
     monitors_on = 1'b1;
     wait_clk(ResetCycles);
 
+    // Power-up repair keeps the memories locked while it reads the OTP
+    while (lock !== '0) @(posedge clk_i);
+
     // Dispatch
     known = 1'b0;
     if (test_name == "") end_test("no +TEST given");
@@ -456,6 +477,9 @@ module tb_top;
     if (!known) dispatch_march(test_name, known);
     if (!known) dispatch_diag(test_name, known);
     if (!known) dispatch_cmd(test_name, known);
+    if (!known) dispatch_fuse(test_name, known);
+    if (!known) dispatch_apb(test_name, known);
+    if (!known) dispatch_extest(test_name, known);
     if (!known) dispatch_bira(test_name, known);
     if (!known) end_test($sformatf("unknown test %s", test_name));
     end_test();

@@ -34,6 +34,7 @@ package kz_pkg;
   localparam int unsigned KZ_NUM_ALGS      = 6;    // 0 = instruction RAM, 1..5 built in
   localparam int unsigned KZ_PAUSE_W       = 24;
   localparam int unsigned KZ_SESSION_W     = 4;
+  localparam int unsigned KZ_BUDGET_W      = 6;    // run-time session power cap
 
   // ---------------------------------------------------------------------------
   // Diagnosis
@@ -146,7 +147,7 @@ package kz_pkg;
     0:  kz_mem(6, 8, 0, 1, 0, 0, 1, KZ_SCRAMBLE_NONE)
   };
 
-  localparam int unsigned KZ_DEFAULT_BUDGET = 16;
+  localparam int unsigned KZ_DEFAULT_BUDGET = 40;
 
   // ---------------------------------------------------------------------------
   // Microcode
@@ -228,6 +229,7 @@ package kz_pkg;
 
   // KZ_SETUP data register, bit 0 shifted out first
   typedef struct packed {
+    logic [KZ_BUDGET_W-1:0] budget;        // 0 selects POWER_BUDGET
     logic [KZ_PAUSE_W-1:0]  pause_cycles;
     logic [KZ_COUNT_W-1:0]  stop_count;
     kz_stop_e               stop_mode;
@@ -349,9 +351,9 @@ package kz_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [KZ_NUM_MEMS-1:0][KZ_COUNT_W-1:0] fail_count;
-    logic [7:0]                             reserved;
     kz_fuse_status_t                        fuse;
-    logic [KZ_SESSION_W-1:0]                session_count;
+    logic [6:0]                             reserved;
+    logic [KZ_SESSION_W:0]                  session_count;  // up to 16
     logic [KZ_SESSION_W-1:0]                session;
     logic [KZ_CYCLE_W-1:0]                  run_cycles;
     logic [KZ_CYCLE_W-1:0]                  pause_cycles;
@@ -468,7 +470,7 @@ package kz_pkg;
   } kz_bira_ctl_t;
 
   // Cycles from finish to a final verdict
-  localparam int unsigned KZ_BIRA_VERDICT_LAT = 4;
+  localparam int unsigned KZ_BIRA_VERDICT_LAT = 8;
 
   typedef struct packed {
     kz_repair_t repair;
@@ -476,6 +478,126 @@ package kz_pkg;
     logic       repairable;
     logic       valid;
   } kz_bira_sol_t;
+
+  // ---------------------------------------------------------------------------
+  // Analyzer order table
+  // ---------------------------------------------------------------------------
+  // One word per sub-analyzer, sub-analyzer 0 first, and one letter per spare
+  // in allocation order (R row, C column). Pairs up to 2 and 2 and pairs with
+  // a single spare of one kind carry every order, the others the subset that
+  // reached the repair-rate target in the scratch study.
+  localparam int unsigned KZ_BIRA_SUB_MAX = 29;
+  localparam int unsigned KZ_BIRA_ORDER_W = 2 * KZ_SPARE_MAX;
+  localparam int unsigned KZ_BIRA_TEXT_W  = 8 * 272;
+
+  function automatic logic [KZ_BIRA_TEXT_W-1:0] kz_bira_order_text(input logic [2:0] rows,
+                                                                  input logic [2:0] cols);
+    unique case ({rows, cols})
+      6'o00: return "";
+      6'o01: return "C";
+      6'o02: return "CC";
+      6'o03: return "CCC";
+      6'o04: return "CCCC";
+      6'o10: return "R";
+      6'o11: return "CR RC";
+      6'o12: return "CCR CRC RCC";
+      6'o13: return "CCCR CCRC CRCC RCCC";
+      6'o14:
+        return KZ_BIRA_TEXT_W'({"CCCCR CCCRC CCRCC CRCCC ",
+                "RCCCC"});
+      6'o20: return "RR";
+      6'o21: return "CRR RCR RRC";
+      6'o22:
+        return KZ_BIRA_TEXT_W'({"CCRR CRCR RCCR CRRC ",
+                "RRCC RCRC"});
+      6'o23:
+        return KZ_BIRA_TEXT_W'({"CCCRR CCRCR CRCCR CCRRC ",
+                "RCCCR CRRCC"});
+      6'o24:
+        return KZ_BIRA_TEXT_W'({"CCCCRR CCCRCR CCRCCR CRCCRC ",
+                "CCRRCC RCCCCR CRCCCR CCCRRC"});
+      6'o30: return "RRR";
+      6'o31: return "CRRR RRCR RCRR RRRC";
+      6'o32:
+        return KZ_BIRA_TEXT_W'({"CCRRR CRCRR CRRCR RRCCR ",
+                "RCCRR RCRCR CRRRC"});
+      6'o33:
+        return KZ_BIRA_TEXT_W'({"CCCRRR CRRCCR CCRRCR RCCCRR ",
+                "CCRCRR RRCCCR CRCCRR CRCRCR ",
+                "CCRRRC RCCRCR"});
+      6'o34:
+        return KZ_BIRA_TEXT_W'({"CCCCRRR CCCRCRR CRRCCCR CCCRRCR ",
+                "CCRCCRR RRCCCCR CCRRCCR CCRCRCR ",
+                "CRCCCRR CRCCRCR CCRRRCC CRCRCCR ",
+                "RCCCCRR CRCCRRC CCCRRRC"});
+      6'o40: return "RRRR";
+      6'o41:
+        return KZ_BIRA_TEXT_W'({"CRRRR RRCRR RRRCR RCRRR ",
+                "RRRRC"});
+      6'o42:
+        return KZ_BIRA_TEXT_W'({"CCRRRR CRRCRR CRCRRR CRRRCR ",
+                "RCCRRR RRRCCR RRCCRR RCRRCR ",
+                "RCRCRR RRCRCR"});
+      6'o43:
+        return KZ_BIRA_TEXT_W'({"CCCRRRR CRRCCRR CCRRRCR RRCCCRR ",
+                "CCRCRRR CCRRCRR CRRRCCR CRCRRCR ",
+                "CRRCRCR CRCRCRR RCCCRRR RCRRCCR ",
+                "CRCCRRR RRCRCCR CCRRRRC RCCRCRR ",
+                "RRRCCCR"});
+      6'o44:
+        return KZ_BIRA_TEXT_W'({"CCCCRRRR CCRRCCRR CRRCCCRR CCCRRRCR ",
+                "CCCRCRRR CCCRRCRR CRRRCCCR RRCCCCRR ",
+                "CCRCCRRR CRCCRRCR CCRCRCRR CCRRCRCR ",
+                "CCRRRCCR RRRCCCCR CRCRCCRR CRCCCRRR ",
+                "CCRCRRCR RCCCCRRR CRRCRCCR RCCRRCCR ",
+                "CCCRRRRC CRRCCRCR CRCCRCRR RCRCCCRR ",
+                "RCRRCCCR RRCRCCCR RCRCRCCR RRCCCRCR ",
+                "RCCCRCRR"});
+      default: return "";
+    endcase
+  endfunction
+
+  // Letter p of word index sits in bit p, set for a row
+  function automatic logic [KZ_BIRA_ORDER_W-1:0] kz_bira_order(input logic [2:0] rows,
+                                                              input logic [2:0] cols,
+                                                              input int unsigned index);
+    logic [KZ_BIRA_TEXT_W-1:0]  text;
+    logic [KZ_BIRA_ORDER_W-1:0] order;
+    logic [7:0]                 letter;
+    int unsigned                word;
+    int unsigned                position;
+    text     = kz_bira_order_text(rows, cols);
+    order    = '0;
+    word     = 0;
+    position = 0;
+    for (int c = KZ_BIRA_TEXT_W / 8 - 1; c >= 0; c--) begin
+      letter = text[8*c+:8];
+      if (letter == " ") begin
+        word     = word + 1;
+        position = 0;
+      end else if (letter != 8'd0) begin
+        if (word == index && position < KZ_BIRA_ORDER_W) begin
+          order[position] = (letter == "R");
+        end
+        position = position + 1;
+      end
+    end
+    return order;
+  endfunction
+
+  // An empty word still gives one sub-analyzer, which fails on any fail
+  function automatic int unsigned kz_bira_subs(input logic [2:0] rows, input logic [2:0] cols);
+    logic [KZ_BIRA_TEXT_W-1:0] text;
+    int unsigned               words;
+    text  = kz_bira_order_text(rows, cols);
+    words = 1;
+    for (int c = 0; c < KZ_BIRA_TEXT_W / 8; c++) begin
+      if (text[8*c+:8] == " ") begin
+        words = words + 1;
+      end
+    end
+    return words;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Read views for KZ_REPAIR and KZ_FUSE_READ
@@ -509,6 +631,69 @@ package kz_pkg;
   localparam int unsigned KZ_OTP_SLOT_WORDS = 64;
 
   // ---------------------------------------------------------------------------
+  // Repair record
+  // ---------------------------------------------------------------------------
+  // The commit word mixes ones and zeros so that a program cut short never
+  // reads back as committed.
+  localparam logic [KZ_OTP_DATA_W-1:0] KZ_OTP_COMMIT    = 32'hA55A_C33C;
+  localparam logic [7:0]               KZ_REC_FORMAT    = 8'h01;
+  localparam logic [15:0]              KZ_CRC_INIT      = 16'hFFFF;
+  localparam logic [15:0]              KZ_CRC_POLY      = 16'h1021;
+  localparam int unsigned              KZ_ENTRY_WORDS   = 3;
+  localparam int unsigned              KZ_REC_MAX_WORDS = KZ_ENTRY_WORDS * KZ_NUM_MEMS + 2;
+  localparam int unsigned              KZ_SLOT_IDX_W    = 2;
+  localparam int unsigned              KZ_SLOT_WORD_W   = 6;
+
+  typedef struct packed {
+    logic [10:0] reserved;
+    logic [4:0]  entries;
+    logic [7:0]  length;   // words, header and CRC included
+    logic [7:0]  format;
+  } kz_otp_header_t;
+
+  // One repaired memory, three OTP words, lowest word first
+  typedef struct packed {
+    logic [KZ_SPARE_MAX-1:0][KZ_BIT_IDX_W-1:0] col_bit;
+    logic [KZ_SPARE_MAX-1:0][KZ_ROW_W-1:0]     row_addr;
+    logic [KZ_SPARE_MAX-1:0]                   col_en;
+    logic [KZ_SPARE_MAX-1:0]                   row_en;
+    logic [KZ_MEM_IDX_W-1:0]                   mem;
+  } kz_otp_entry_t;
+
+  // CRC-16/CCITT-FALSE step over one word, bit 31 first
+  function automatic logic [15:0] kz_crc16_word(input logic [15:0] crc,
+                                                input logic [KZ_OTP_DATA_W-1:0] word);
+    logic [15:0] value;
+    value = crc;
+    for (int i = KZ_OTP_DATA_W - 1; i >= 0; i--) begin
+      value = {value[14:0], 1'b0} ^ ((value[15] ^ word[i]) ? KZ_CRC_POLY : 16'h0000);
+    end
+    return value;
+  endfunction
+
+  // Drops the lines and row bits a memory lacks and the address of every
+  // disabled line
+  function automatic kz_repair_t kz_repair_clean(input kz_mem_cfg_t cfg, input kz_repair_t repair);
+    kz_repair_t           clean;
+    logic [KZ_LOG2_W-1:0] row_bits;
+    logic [KZ_ROW_W-1:0]  row_mask;
+    clean    = '0;
+    row_bits = cfg.depth_log2 - KZ_LOG2_W'(cfg.mux_log2);
+    row_mask = KZ_ROW_W'((15'd1 << row_bits) - 15'd1);
+    for (int i = 0; i < KZ_SPARE_MAX; i++) begin
+      if (i < int'(cfg.spare_rows) && repair.row_en[i]) begin
+        clean.row_en[i]   = 1'b1;
+        clean.row_addr[i] = repair.row_addr[i] & row_mask;
+      end
+      if (i < int'(cfg.spare_cols) && repair.col_en[i]) begin
+        clean.col_en[i]  = 1'b1;
+        clean.col_bit[i] = repair.col_bit[i];
+      end
+    end
+    return clean;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // APB3 register offsets
   // ---------------------------------------------------------------------------
   localparam int unsigned KZ_APB_ADDR_W = 12;
@@ -527,11 +712,36 @@ package kz_pkg;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_PAUSE_CYCLES  = 12'h02C;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_RUN_CYCLES    = 12'h030;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_SOFT_REPAIR   = 12'h034;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_STOP_COUNT    = 12'h038;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_OWNED         = 12'h03C;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_FAIL_COUNT    = 12'h100;  // 16 words
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_UCODE         = 12'h200;  // 32 words
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_REPAIR        = 12'h300;  // 4 words per memory
 
   localparam logic [31:0] KZ_ID_VALUE = 32'h4B5A_0100;
+
+  localparam int unsigned KZ_APB_DATA_W      = 32;
+  localparam int unsigned KZ_REPAIR_WORDS    = 4;
+
+  // CTRL command bits, one per write
+  localparam int unsigned KZ_CTRL_ALG_LSB     = 16;
+  localparam int unsigned KZ_CTRL_START       = 24;
+  localparam int unsigned KZ_CTRL_ABORT       = 25;
+  localparam int unsigned KZ_CTRL_RELEASE     = 26;
+  localparam int unsigned KZ_CTRL_CLEAR       = 27;
+  localparam int unsigned KZ_CTRL_SOFT_REPAIR = 28;
+
+  // SETUP fields
+  localparam int unsigned KZ_APB_SETUP_ORDER  = 4;
+  localparam int unsigned KZ_APB_SETUP_RAW    = 5;
+  localparam int unsigned KZ_APB_SETUP_SPARE  = 6;
+  localparam int unsigned KZ_APB_SETUP_STOP   = 8;
+  localparam int unsigned KZ_APB_SETUP_BUDGET = 16;
+
+  // IRQ_STATUS and IRQ_ENABLE
+  localparam int unsigned KZ_IRQ_W     = 2;
+  localparam int unsigned KZ_IRQ_DONE  = 0;
+  localparam int unsigned KZ_IRQ_ERROR = 1;
 
   // ---------------------------------------------------------------------------
   // Geometry helpers

@@ -79,6 +79,23 @@ module kz_top
   logic                       rec_valid;
   kz_record_t                 rec;
   logic                       rec_pop;
+  kz_view_t                   view;
+  // Held here until the repair unit takes them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       fuse_pgm;
+  logic                       view_sel_valid;
+  kz_view_sel_t               view_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       wbr_clk;
+  logic                       wbr_on_clk;
+  logic                       wbr_serial;
+  logic                       wbr_ring;
+  logic                       wbr_access;
+  logic                       wbr_shift;
+  logic                       wbr_capture_in;
+  logic                       wbr_capture_out;
+  logic [KZ_NUM_MEMS:0]       wbr_chain;
+
 
   kz_wsp u_wsp (
     .wrck_i            (wrck_i),
@@ -102,7 +119,22 @@ module kz_top
     .status_i          (status),
     .rec_valid_i       (rec_valid),
     .rec_i             (rec),
-    .rec_pop_o         (rec_pop)
+    .rec_pop_o         (rec_pop),
+    .fuse_pgm_o        (fuse_pgm),
+    .view_sel_valid_o  (view_sel_valid),
+    .view_sel_o        (view_sel),
+    .view_i            (view),
+    .run_busy_i        (status.busy),
+    .wbr_clk_o         (wbr_clk),
+    .wbr_on_clk_o      (wbr_on_clk),
+    .wbr_serial_o      (wbr_serial),
+    .wbr_ring_o        (wbr_ring),
+    .wbr_access_o      (wbr_access),
+    .wbr_shift_o       (wbr_shift),
+    .wbr_capture_in_o  (wbr_capture_in),
+    .wbr_capture_out_o (wbr_capture_out),
+    .wbr_si_o          (wbr_chain[KZ_NUM_MEMS]),
+    .wbr_so_i          (wbr_chain[0])
   );
 
   // ---------------------------------------------------------------------------
@@ -138,23 +170,20 @@ module kz_top
   kz_fuse_status_t                fuse_status;
   kz_bira_sol_t [KZ_NUM_MEMS-1:0] bira_sol;
   kz_repair_t [KZ_NUM_MEMS-1:0]   segment;
-  // Read by the analyzers and kz_fuse once they are wired
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           apb_cmd_valid;
+  kz_cmd_e                        apb_cmd;
+  kz_setup_t                      apb_setup;
+  logic                           apb_ucode_we;
+  logic [KZ_UCODE_ADDR_W-1:0]     apb_ucode_addr;
+  logic [KZ_UCODE_W-1:0]          apb_ucode_data;
+  logic [KZ_ERR_W-1:0]            apb_err_set;
+  logic                           apb_cmd_refused;
+  logic                           apb_ucode_refused;
+  logic                           apb_owner;
+  logic                           run_end;
+  logic                           err_event;
   logic                           run_busy;
   kz_bira_ctl_t                   bira_ctl;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // ---------------------------------------------------------------------------
-  // Repair path not built yet
-  // ---------------------------------------------------------------------------
-  // Without an OTP sequencer the memories are released as soon as the clk_i
-  // reset ends, no analyzer reports a solution and soft repair is refused.
-  assign ready        = rst_clk_n;
-  assign bira_sol     = '0;
-  assign segment      = '0;
-  assign fuse_busy    = 1'b0;
-  assign fuse_status  = '0;
-  assign fuse_err_set = KZ_ERR_W'(soft_repair) << KZ_ERR_REPAIR_REFUSED;
 
   kz_sched #(
     .MEM_CFG      (MEM_CFG),
@@ -170,8 +199,20 @@ module kz_top
     .wsp_ucode_data_i     (wsp_ucode_data),
     .wir_extest_i         (wir_extest),
     .wir_intest_ring_i    (wir_intest_ring),
-    .wbr_on_clk_i         (1'b1),
+    .wbr_on_clk_i         (wbr_on_clk),
     .ready_i              (ready),
+    .apb_cmd_valid_i      (apb_cmd_valid),
+    .apb_cmd_i            (apb_cmd),
+    .apb_setup_i          (apb_setup),
+    .apb_ucode_we_i       (apb_ucode_we),
+    .apb_ucode_addr_i     (apb_ucode_addr),
+    .apb_ucode_data_i     (apb_ucode_data),
+    .apb_err_set_i        (apb_err_set),
+    .apb_cmd_refused_o    (apb_cmd_refused),
+    .apb_ucode_refused_o  (apb_ucode_refused),
+    .apb_owner_o          (apb_owner),
+    .run_end_o            (run_end),
+    .err_event_o          (err_event),
     .bira_ctl_o           (bira_ctl),
     .bira_sol_i           (bira_sol),
     .soft_repair_o        (soft_repair),
@@ -201,6 +242,37 @@ module kz_top
     .testing_o            (testing),
     .busy_o               (run_busy),
     .status_o             (status)
+  );
+
+  // ---------------------------------------------------------------------------
+  // APB3 slave
+  // ---------------------------------------------------------------------------
+  kz_apb u_apb (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_clk_n),
+    .psel_i          (psel_i),
+    .penable_i       (penable_i),
+    .pwrite_i        (pwrite_i),
+    .paddr_i         (paddr_i),
+    .pwdata_i        (pwdata_i),
+    .prdata_o        (prdata_o),
+    .pready_o        (pready_o),
+    .pslverr_o       (pslverr_o),
+    .irq_o           (irq_o),
+    .cmd_valid_o     (apb_cmd_valid),
+    .cmd_o           (apb_cmd),
+    .setup_o         (apb_setup),
+    .ucode_we_o      (apb_ucode_we),
+    .ucode_addr_o    (apb_ucode_addr),
+    .ucode_data_o    (apb_ucode_data),
+    .err_set_o       (apb_err_set),
+    .cmd_refused_i   (apb_cmd_refused),
+    .ucode_refused_i (apb_ucode_refused),
+    .run_end_i       (run_end),
+    .err_event_i     (err_event),
+    .apb_owner_i     (apb_owner),
+    .status_i        (status),
+    .bira_sol_i      (bira_sol)
   );
 
   // ---------------------------------------------------------------------------
@@ -304,7 +376,8 @@ module kz_top
   // ---------------------------------------------------------------------------
   for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_slot
     kz_slot #(
-      .CFG (MEM_CFG[m])
+      .CFG  (MEM_CFG[m]),
+      .INDEX(m)
     ) u_slot (
       .clk_i         (clk_i),
       .rst_ni        (rst_clk_n),
@@ -322,28 +395,50 @@ module kz_top
       .lock_o        (lock_o[m]),
       .mem_req_o     (mem_req_o[m]),
       .mem_rdata_i   (mem_rdata_i[m]),
-      .wbr_si_i      (1'b0),
-      .wbr_so_o      (),
-      .wbr_shift_i   (1'b0),
-      .wbr_capture_i (1'b0),
-      .wbr_update_i  (1'b0)
+      .bira_ctl_i        (bira_ctl),
+      .segment_i         (segment[m]),
+      .bira_sol_o        (bira_sol[m]),
+      .wbr_clk_i         (wbr_clk),
+      .wbr_serial_i      (wbr_serial),
+      .wbr_ring_i        (wbr_ring),
+      .wbr_access_i      (wbr_access),
+      .wbr_si_i          (wbr_chain[m+1]),
+      .wbr_so_o          (wbr_chain[m]),
+      .wbr_shift_i       (wbr_shift),
+      .wbr_capture_in_i  (wbr_capture_in),
+      .wbr_capture_out_i (wbr_capture_out)
     );
   end
 
   // ---------------------------------------------------------------------------
-  // Units not built yet
+  // Repair registers and OTP
   // ---------------------------------------------------------------------------
-  // The APB3 register file, the OTP sequencer and the repair registers are
-  // absent, so their outputs hold reset values. Every APB access completes
-  // at once with PSLVERR.
-  assign prdata_o     = '0;
-  assign pready_o     = 1'b1;
-  assign pslverr_o    = 1'b1;
-  assign irq_o        = 1'b0;
-  assign otp_rd_o     = 1'b0;
-  assign otp_pgm_o    = 1'b0;
-  assign otp_addr_o   = '0;
-  assign otp_wdata_o  = '0;
+  kz_fuse #(
+    .MEM_CFG (MEM_CFG)
+  ) u_fuse (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_clk_n),
+    .otp_rd_o         (otp_rd_o),
+    .otp_pgm_o        (otp_pgm_o),
+    .otp_addr_o       (otp_addr_o),
+    .otp_wdata_o      (otp_wdata_o),
+    .otp_rdata_i      (otp_rdata_i),
+    .otp_busy_i       (otp_busy_i),
+    .soft_repair_i    (soft_repair),
+    .fuse_pgm_i       (fuse_pgm),
+    .view_sel_valid_i (view_sel_valid),
+    .view_sel_i       (view_sel),
+    .view_o           (view),
+    .run_busy_i       (run_busy),
+    .owned_i          (owned),
+    .bira_sol_i       (bira_sol),
+    .segment_o        (segment),
+    .ready_o          (ready),
+    .busy_o           (fuse_busy),
+    .err_set_o        (fuse_err_set),
+    .status_o         (fuse_status)
+  );
+
   assign mem_repair_o = segment;
 
   // ---------------------------------------------------------------------------

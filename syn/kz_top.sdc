@@ -1,0 +1,222 @@
+# =============================================================================
+# kz_top.sdc : timing constraints of the Konstanz-MBIST block
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Clocks
+# -----------------------------------------------------------------------------
+set clk_period  12.5
+set wrck_period 50.0
+
+create_clock -name clk_i  -period $clk_period  [get_ports clk_i]
+create_clock -name wrck_i -period $wrck_period [get_ports wrck_i]
+
+# -----------------------------------------------------------------------------
+# Object lookup
+# -----------------------------------------------------------------------------
+# An exception that matches nothing is dropped with a mere warning, so every
+# lookup goes through these procedures and a miss is listed in
+# sdc_unmatched, which the timing script turns into a failure.
+set sdc_unmatched {}
+
+proc ports_except {ports names} {
+  set kept {}
+  foreach port $ports {
+    if {[lsearch -exact $names [get_full_name $port]] < 0} {
+      lappend kept $port
+    }
+  }
+  return $kept
+}
+
+proc crossing_registers {label pattern clock} {
+  set matched {}
+  foreach cell [all_registers -cells -clock [get_clocks $clock]] {
+    if {[string match $pattern [get_full_name $cell]]} {
+      lappend matched $cell
+    }
+  }
+  if {[llength $matched] == 0} {
+    puts "Error: SDC $label matches no register ($pattern on $clock)"
+    lappend ::sdc_unmatched $label
+  }
+  return $matched
+}
+
+proc crossing_max_delay {label pattern from_clock to_clock} {
+  set registers [crossing_registers $label $pattern $from_clock]
+  if {[llength $registers] > 0} {
+    set_max_delay $::crossing_max -from $registers -to [get_clocks $to_clock]
+  }
+}
+
+proc required_ports {label pattern} {
+  set ports [get_ports -quiet $pattern]
+  if {[llength $ports] == 0} {
+    puts "Error: SDC $label matches no port ($pattern)"
+    lappend ::sdc_unmatched $label
+  }
+  return $ports
+}
+
+# -----------------------------------------------------------------------------
+# WBR clock
+# -----------------------------------------------------------------------------
+# The boundary cells run on the output of kz_clk_mux, which synthesis turns
+# into plain gates, sometimes inverting, followed by a buffer tree. Both
+# generated clocks are therefore placed on the pins that drive the clock pins
+# of the cells, where the clock has the sense of the RTL.
+proc wbr_clock_drivers {pattern} {
+  set drivers {}
+  foreach cell [get_cells -quiet $pattern] {
+    foreach pin [get_pins -of_objects $cell] {
+      if {![get_property $pin is_register_clock]} {
+        continue
+      }
+      foreach driver [get_pins -quiet -of_objects [get_nets -of_objects $pin] \
+                          -filter "direction == output"] {
+        if {[lsearch -exact $drivers $driver] < 0} {
+          lappend drivers $driver
+        }
+      }
+    }
+  }
+  if {[llength $drivers] == 0} {
+    puts "Error: SDC WBR clock mux has no gate driving the boundary cells ($pattern)"
+    lappend ::sdc_unmatched "WBR clock mux"
+  }
+  return $drivers
+}
+
+set wbr_drivers [wbr_clock_drivers {*u_wbr?g_*}]
+set clk_group   {clk_i}
+set wrck_group  {wrck_i}
+
+if {[llength $wbr_drivers] > 0} {
+  create_generated_clock -name wbr_clk_i -source [get_ports clk_i] \
+      -master_clock clk_i -combinational $wbr_drivers
+  create_generated_clock -name wbr_wrck_i -source [get_ports wrck_i] \
+      -master_clock wrck_i -combinational -add $wbr_drivers
+  set_clock_groups -physically_exclusive -group {wbr_clk_i} -group {wbr_wrck_i}
+  lappend clk_group  wbr_clk_i
+  lappend wrck_group wbr_wrck_i
+}
+
+# -----------------------------------------------------------------------------
+# Clock relations
+# -----------------------------------------------------------------------------
+# Margin for skew and jitter until the clock trees exist
+set_clock_uncertainty -setup 0.30 [all_clocks]
+set_clock_uncertainty -hold  0.05 [all_clocks]
+
+# The two domains are asynchronous. -allow_paths keeps the paths between them
+# in the analysis, because a plain asynchronous group would also cancel the
+# max-delay exceptions on the crossings below. Every crossing path therefore
+# has an exception of its own, and hold is never checked across.
+set_clock_groups -asynchronous -allow_paths -group $clk_group -group $wrck_group
+set_false_path -hold -from [get_clocks $clk_group]  -to [get_clocks $wrck_group]
+set_false_path -hold -from [get_clocks $wrck_group] -to [get_clocks $clk_group]
+
+# -----------------------------------------------------------------------------
+# Port budgets (ns)
+# -----------------------------------------------------------------------------
+set clk_input_max    5.0
+set clk_input_min    0.5
+set clk_output_max   5.0
+set clk_output_min  -0.2
+set wrck_input_max  20.0
+set wrck_input_min   1.0
+set wrck_output_max 20.0
+set wrck_output_min -1.0
+set feedthrough_max  2.0
+set crossing_max    $clk_period
+
+set wrck_inputs  {selectwir_i shiftwr_i capturewr_i updatewr_i wsi_i wrstn_i}
+set wrck_outputs {wso_o}
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+set clk_inputs  [ports_except [all_inputs -no_clocks] $wrck_inputs]
+set clk_outputs [ports_except [all_outputs] $wrck_outputs]
+
+set_input_delay  -max $clk_input_max  -clock clk_i $clk_inputs
+set_input_delay  -min $clk_input_min  -clock clk_i $clk_inputs
+set_output_delay -max $clk_output_max -clock clk_i $clk_outputs
+set_output_delay -min $clk_output_min -clock clk_i $clk_outputs
+
+set_input_delay  -max $wrck_input_max  -clock wrck_i [get_ports $wrck_inputs]
+set_input_delay  -min $wrck_input_min  -clock wrck_i [get_ports $wrck_inputs]
+set_output_delay -max $wrck_output_max -clock wrck_i [get_ports $wrck_outputs]
+set_output_delay -min $wrck_output_min -clock wrck_i [get_ports $wrck_outputs]
+
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X [all_inputs -no_clocks]
+set_load 0.02 [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Resets
+# -----------------------------------------------------------------------------
+# Both resets are asserted asynchronously and released through kz_rst_sync,
+# and wrstn_i also clears the WRCK side of the crossings without a clock.
+# No path from the reset pins is synchronous to either clock.
+set_false_path -from [get_ports {rst_ni wrstn_i}]
+
+# -----------------------------------------------------------------------------
+# Functional path through the WBR
+# -----------------------------------------------------------------------------
+# A memory not under test is wired to the system through the WBR mux with no
+# register in between, so the system logic, the mux and the memory setup share
+# one clk_i cycle. The block may use feedthrough_max of it. The port delays
+# count inside a port-to-port max delay, so the share is added to them.
+set feedthrough_total [expr {$clk_input_max + $feedthrough_max + $clk_output_max}]
+
+set_max_delay $feedthrough_total \
+    -from [required_ports "system request" sys_req_i*] \
+    -to   [required_ports "memory request" mem_req_o*]
+set_max_delay $feedthrough_total \
+    -from [required_ports "memory read data" mem_rdata_i*] \
+    -to   [required_ports "system read data" sys_rdata_o*]
+
+# -----------------------------------------------------------------------------
+# Handshake crossings
+# -----------------------------------------------------------------------------
+# Each word is written in its source domain together with a toggle and holds
+# still until the toggle has passed a two-stage kz_sync, so the destination
+# reads it at least one destination cycle after it can have settled. The word
+# is limited to one clk_i period so it always arrives ahead of its toggle.
+# Synthesis renames a register after the port it drives, so a crossing is
+# found by its instance and source clock rather than by the register name.
+crossing_max_delay "command word"    {*u_cmd?message_cmd*}   wrck_i clk_i
+crossing_max_delay "microcode word"  {*u_cmd?message_ucode*} wrck_i clk_i
+crossing_max_delay "setup word"      {*u_wsp?u_regs?*}       wrck_i clk_i
+crossing_max_delay "status mailbox"  {*u_wsp?u_mailbox?*}    clk_i  wrck_i
+crossing_max_delay "record prefetch" {*u_wsp?u_prefetch?*}   clk_i  wrck_i
+crossing_max_delay "view data"       {*view*}                clk_i  wrck_i
+crossing_max_delay "view selection"  {*u_wsp?*view*}         wrck_i clk_i
+
+# -----------------------------------------------------------------------------
+# Synchronizers
+# -----------------------------------------------------------------------------
+# The first stage of every kz_sync samples an asynchronous level and may go
+# metastable by design. The second stage resolves it, so the path into the
+# first stage has no timing requirement.
+set_false_path -from [get_clocks clk_i] \
+    -to [crossing_registers "clk_i to wrck_i synchronizers" {*sync*stage_q*} wrck_i]
+set_false_path -from [get_clocks wrck_i] \
+    -to [crossing_registers "wrck_i to clk_i synchronizers" {*sync*stage_q*} clk_i]
+
+# -----------------------------------------------------------------------------
+# WBR on WRCK
+# -----------------------------------------------------------------------------
+# The WBR runs on wrck_i only in WS_EXTEST and WS_INTEST_RING with no run
+# active. Every clk_i signal that meets the cells is then a level, the system
+# pins are static, and a ring access reaches the memory through a synchronized
+# pulse after the cells have settled, so these paths get the crossing limit.
+# The WSP controls and the chain output are gated by the mux state, so the
+# WRCK side never meets the cells while they run on clk_i.
+if {[llength $wbr_drivers] > 0} {
+  set_max_delay $crossing_max -from [get_clocks clk_i] -to [get_clocks wbr_wrck_i]
+  set_max_delay $crossing_max -from [get_clocks wbr_wrck_i] -to [get_clocks clk_i]
+  set_false_path -from [get_clocks wrck_i]    -to [get_clocks wbr_clk_i]
+  set_false_path -from [get_clocks wbr_clk_i] -to [get_clocks wrck_i]
+}
