@@ -1177,7 +1177,9 @@ Finish, spare-region run   Verdict. ``spares_tested`` is set to ``complete``
 The held lines are the enabled entries of the memory's repair pins
 (``mem_repair_o``) in the start cycle, with row entries at and above Rs and
 column entries at and above Cs ignored. They stay at their spare indices, so
-a later run adds repairs and never replaces an earlier one.
+a later run adds repairs and never replaces an earlier one. Held lines come
+from earlier solutions, so no two enabled held rows carry the same row and
+no two enabled held columns carry the same bit. The analyzer asserts this.
 
 Intake
 ------
@@ -1368,8 +1370,8 @@ Bits     Field           Meaning
 =======  ==============  ======================================================
 
 ``valid``, ``repairable`` and the repair fields are 0 after ``rst_ni``, and
-so is ``spares_tested`` for Rs > 0. ``repairable`` and the repair fields change only at a
-verdict. Soft repair and KZ_FUSE_PGM use a solution only while ``valid`` is
+so is ``spares_tested`` for Rs > 0. ``repairable`` and the repair fields
+change only at a verdict. Soft repair and KZ_FUSE_PGM use a solution only while ``valid`` is
 set.
 
 Analyzer ports
