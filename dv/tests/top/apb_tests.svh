@@ -14,6 +14,7 @@ localparam int unsigned     ApbResetCycles  = 8;
 localparam int unsigned     ApbRefusedEdges = 3;       // rising edges after rst_ni that still refuse
 localparam int unsigned     ApbRandomProbes = 300;
 localparam int unsigned     ApbRaceOffsets  = 12;
+localparam int unsigned     ApbRaceRounds   = 4;
 localparam int unsigned     ApbMatsAlg      = 2;
 localparam int unsigned     ApbTightBudget  = 8;
 
@@ -569,12 +570,15 @@ task automatic apb_regs_header();
   apb_load("ID", apb_reg("ID"), word);
   check(word == apb_const("ID_VALUE"), $sformatf("ID 0x%08h", word));
   reset_zero = '{"CTRL", "SETUP", "PAUSE", "ERRORS", "FAIL_MASK", "REPAIRABLE", "IRQ_STATUS",
-                 "IRQ_ENABLE", "FROZEN_CYCLES", "PAUSE_CYCLES", "RUN_CYCLES", "SOFT_REPAIR",
-                 "STOP_COUNT", "OWNED"};
+                 "IRQ_ENABLE", "FROZEN_CYCLES", "PAUSE_CYCLES", "RUN_CYCLES", "STOP_COUNT",
+                 "OWNED"};
   foreach (reset_zero[i]) begin
     apb_load(reset_zero[i], apb_reg(reset_zero[i]), word);
     check(word == '0, $sformatf("%s reads 0x%08h after reset", reset_zero[i], word));
   end
+  // Only fuse.ready is set once the blank OTP has been loaded
+  apb_load("SOFT_REPAIR", apb_reg("SOFT_REPAIR"), word);
+  check(word == 32'h0001_0000, $sformatf("SOFT_REPAIR reads 0x%08h after reset", word));
   apb_read_status("STATUS", word);
   check(word == apb_reset_status(), $sformatf("STATUS 0x%08h after reset, expected 0x%08h", word,
                                               apb_reset_status()));
@@ -1035,7 +1039,12 @@ task automatic apb_wsp_same_cycle();
   apb_wins   = 0;
   same_cycle = 0;
   u_wsp.write_setup(wsp_setup);
-  for (int unsigned offset = 0; offset < ApbRaceOffsets; offset++) begin
+  // The WSP command lands on either of two cycles, depending on the WRCK
+  // phase, so the offsets are swept again until one race ties
+  for (int unsigned trial = 0; trial < ApbRaceRounds * ApbRaceOffsets; trial++) begin
+    int unsigned offset;
+    offset = trial % ApbRaceOffsets;
+    if (trial >= ApbRaceOffsets && same_cycle > 0) break;
     apb_watch_pins();
     fork
       u_wsp.run_cmd(KZ_CMD_RUN);
@@ -1084,7 +1093,7 @@ task automatic apb_wsp_same_cycle();
   apb_pin_watch = 1'b0;
   $display("%t race: WSP won %0d, APB won %0d, same cycle %0d", $realtime, wsp_wins, apb_wins,
            same_cycle);
-  check(same_cycle > 0, "race: no offset put both starts in the same cycle");
+  check(same_cycle > 0, "race: no race put both starts in the same cycle");
   check(apb_wins > 0, "race: the APB start never came first");
   apb_settled('0);
 endtask
