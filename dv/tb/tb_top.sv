@@ -353,6 +353,55 @@ module tb_top;
     drive_rst_n(1'b1);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Power-up repair load
+  // ---------------------------------------------------------------------------
+  localparam int unsigned     ResetEndEdge    = 2;        // rising clk_i edges that end rst_ni
+  localparam longint unsigned RepairLoadLimit = 200_000;
+
+  // Earliest edge after the release of rst_ni at which ready can rise
+  function automatic longint unsigned repair_ready_edge();
+    return ResetEndEdge + longint'(kz_ref_fuse_pkg::KZ_REF_FUSE_WORDS) *
+        longint'(u_otp.read_cycles + kz_ref_fuse_pkg::KZ_REF_FUSE_IDLE_GAP) + 1;
+  endfunction
+
+  // Follows lock_o from the release of rst_ni (clk_cycles in released) until
+  // every memory is back in function, and returns that edge counted from the
+  // release. No run can own a memory during the load, so every memory must
+  // stay locked with CE and WE low until then.
+  task automatic wait_repair_load(input string label, input longint unsigned released,
+                                  output longint unsigned ready_edge);
+    /* verilator no_inline_task */
+    int unsigned reports;
+    reports = 0;
+    forever begin
+      ready_edge = clk_cycles - released;
+      if (lock === '0) break;
+      if (reports < 4 && lock !== '1) begin
+        error($sformatf("%s: lock_o 0x%04h at edge %0d of the repair load", label, lock,
+                        ready_edge));
+        reports++;
+      end
+      for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+        if (reports < 4 && (mem_req[mem].ce !== 1'b0 || mem_req[mem].we !== 1'b0)) begin
+          error($sformatf("%s: mem %0d accessed at edge %0d of the repair load", label, mem,
+                          ready_edge));
+          reports++;
+        end
+      end
+      if (ready_edge > RepairLoadLimit) begin
+        error($sformatf("%s: memories still locked %0d cycles after rst_ni", label, ready_edge));
+        break;
+      end
+      @(posedge clk_i);
+      #1;
+    end
+    check(ready_edge >= repair_ready_edge(), $sformatf(
+          "%s: memories released at edge %0d after rst_ni, the load ends at edge %0d or later",
+          label, ready_edge, repair_ready_edge()));
+    $display("%t %s: memories released at edge %0d after rst_ni", $realtime, label, ready_edge);
+  endtask
+
   task automatic add_fault(input int unsigned mem, input kz_fault_t fault);
     kz_add_fault(mem, fault);
   endtask

@@ -1174,6 +1174,7 @@ task automatic apb_rst_mid_run();
   kz_setup_t       setup;
   longint unsigned asserted;
   longint unsigned released;
+  longint unsigned ready_edge;
   apb_word_t       word;
   apb_word_t       irq_enable;
   string           messages[$];
@@ -1189,21 +1190,50 @@ task automatic apb_rst_mid_run();
   wait_clk(3000);
 
   apb_reset_core(asserted, released);
-  wait_clk(12);
-  apb_traffic_on = 1'b0;
-  u_apb.idle(1);
-  kz_op_check.disarm(messages);
-  foreach (messages[i]) error($sformatf("reset run: %s", messages[i]));
-  march_model.reset();
-  apb_errors    = '0;
-  apb_owner_apb = 1'b0;
-  apb_settled('0);
+  fork
+    wait_repair_load("reset", released, ready_edge);
+    begin
+      wait_clk(12);
+      apb_traffic_on = 1'b0;
+      u_apb.idle(1);
+      kz_op_check.disarm(messages);
+      foreach (messages[i]) error($sformatf("reset run: %s", messages[i]));
+      march_model.reset();
+      apb_errors    = '0;
+      apb_owner_apb = 1'b0;
+      apb_settled('0);
 
-  // The last edge that refuses is the third after the release
-  apb_check_traffic("reset traffic", asserted, released + ApbRefusedEdges- 1, irq_enable);
-  apb_load("reset", apb_reg("IRQ_ENABLE"), word);
-  check(word == irq_enable, $sformatf("reset: IRQ_ENABLE 0x%08h, expected 0x%08h", word,
-                                      irq_enable));
+      // The last edge that refuses is the third after the release
+      apb_check_traffic("reset traffic", asserted, released + ApbRefusedEdges- 1, irq_enable);
+      apb_load("reset", apb_reg("IRQ_ENABLE"), word);
+      check(word == irq_enable, $sformatf("reset: IRQ_ENABLE 0x%08h, expected 0x%08h", word,
+                                          irq_enable));
+
+      // Repair load still running
+      apb_readout("reset, loading");
+      check(apb_status == (apb_reset_status() & ~apb_mask("STATUS_READY")), $sformatf(
+            "reset, loading: STATUS 0x%08h", apb_status));
+      check(apb_seen_errors == '0 && apb_seen_owned == '0 && apb_seen_fail_mask == '0 &&
+            apb_seen_run_cycles == 0, "reset, loading: run state survived rst_ni");
+    end
+  join
+
+  // Memories released, so ready must read 1 from the next setup phase on
+  u_apb.set_gap(0, 0);
+  apb_read_status("reset, released", word);
+  if (!apb_flag("STATUS_READY", word)) begin
+    longint unsigned first_low;
+    first_low = u_apb.last_access_cycle - released + 1;
+    for (int attempt = 0; attempt < 64 && !apb_flag("STATUS_READY", word); attempt++) begin
+      apb_read_status("reset, released", word);
+    end
+    error($sformatf({"reset: lock_o low from edge %0d after rst_ni, but STATUS.ready reads 0 ",
+                     "in the read ending at edge %0d and 1 first in the read ending at edge %0d"},
+                    ready_edge, first_low, u_apb.last_access_cycle - released + 1));
+  end
+  u_apb.set_gap(0, ApbGapMax);
+
+  // Load done
   apb_readout("reset");
   check(apb_status == apb_reset_status(), $sformatf("reset: STATUS 0x%08h", apb_status));
   check(apb_seen_errors == '0 && apb_seen_owned == '0 && apb_seen_fail_mask == '0 &&
@@ -1220,19 +1250,35 @@ task automatic apb_rst_mid_run();
   apb_release("after reset release");
 endtask
 
+// Reads ERRORS and OWNED after a transfer that must have left no run behind
+task automatic apb_check_no_run(input string label, input logic [KZ_ERR_W-1:0] errors);
+  /* verilator no_inline_task */
+  apb_word_t word;
+  apb_load(label, apb_reg("ERRORS"), word);
+  check(KZ_ERR_W'(word) == errors, $sformatf("%s: ERRORS 0x%08h, expected 0x%04h", label, word,
+                                             errors));
+  apb_load(label, apb_reg("OWNED"), word);
+  check(word == '0, $sformatf("%s: OWNED 0x%08h", label, word));
+endtask
+
 // The access phase that ends on the third rising edge after rst_ni is
-// refused, the one that ends on the fourth is taken
+// refused, the one that ends on the fourth is taken. A start taken by the
+// slave then meets the repair load and is refused until the memories are
+// released.
 task automatic apb_first_access();
   /* verilator no_inline_task */
-  longint unsigned asserted;
-  longint unsigned released;
-  apb_word_t       data;
-  logic            slverr;
-  kz_setup_t       setup;
+  longint unsigned     asserted;
+  longint unsigned     released;
+  longint unsigned     ready_edge;
+  apb_word_t           data;
+  logic                slverr;
+  kz_setup_t           setup;
+  logic [KZ_ERR_W-1:0] loading;
 
   // SETUP, PAUSE and STOP_COUNT hold their reset values of 0
   u_apb.set_gap(0, 0);
-  setup = apb_run_setup(march_setup(16'h0001, apb_const("ALG_MATS_PLUS"), 4'b0000));
+  setup   = apb_run_setup(march_setup(16'h0001, apb_const("ALG_MATS_PLUS"), 4'b0000));
+  loading = apb_err("START_NOT_READY") | apb_err("START_BUSY");
 
   // Gap 0: the BFM drives setup on the first falling edge after the call
   apb_reset_core(asserted, released);
@@ -1242,17 +1288,16 @@ task automatic apb_first_access();
         1, ApbRefusedEdges));
   check(slverr === 1'b1 && data == '0, $sformatf(
         "first access: ID read on the third edge PSLVERR=%b PRDATA=0x%08h", slverr, data));
+  wait_repair_load("first access, ID on the third edge", released, ready_edge);
 
   // A start on the third edge has no effect
   apb_reset_core(asserted, released);
   apb_transfer(1'b1, apb_reg("CTRL"), apb_ctrl(setup.mem_mask, setup.alg, "START"), data, slverr);
   check(slverr === 1'b1, "first access: start on the third edge without PSLVERR");
-  wait_clk(20);
-  check(lock === '0, $sformatf("first access: start on the third edge locked 0x%04h", lock));
-  apb_load("first access", apb_reg("ERRORS"), data);
-  check(data == '0, $sformatf("first access: ERRORS 0x%08h", data));
+  wait_repair_load("first access, start on the third edge", released, ready_edge);
+  apb_check_no_run("first access, start on the third edge", '0);
 
-  // Gap 1: a read on the fourth edge is taken
+  // Gap 1: a read on the fourth edge is taken during the repair load
   u_apb.set_gap(1, 1);
   apb_reset_core(asserted, released);
   apb_transfer(1'b0, apb_reg("ID"), '0, data, slverr);
@@ -1261,36 +1306,33 @@ task automatic apb_first_access();
         1, ApbRefusedEdges+ 1));
   check(slverr === 1'b0 && data == apb_const("ID_VALUE"), $sformatf(
         "first access: ID read on the fourth edge PSLVERR=%b PRDATA=0x%08h", slverr, data));
+  wait_repair_load("first access, ID on the fourth edge", released, ready_edge);
 
-  // And so is a start, which then runs
+  // A start on the fourth edge is refused by the repair path, which is busy
+  apb_reset_core(asserted, released);
+  apb_transfer(1'b1, apb_reg("CTRL"), apb_ctrl(setup.mem_mask, setup.alg, "START"), data, slverr);
+  check(u_apb.last_access_cycle == released + ApbRefusedEdges, $sformatf(
+        "first access: start access phase on edge %0d, expected %0d",
+        u_apb.last_access_cycle - released + 1, ApbRefusedEdges+ 1));
+  check(slverr === 1'b1 && data == '0, $sformatf(
+        "first access: start during the repair load PSLVERR=%b PRDATA=0x%08h", slverr, data));
+  u_apb.set_gap(0, 0);
+  fork
+    wait_repair_load("first access, start on the fourth edge", released, ready_edge);
+    apb_check_no_run("first access, start during the repair load", loading);
+  join
+
+  // The first start after the release is taken and the run passes
   march_model.reset();
   march_model.run(setup);
   kz_op_check.arm(march_model);
-  apb_reset_core(asserted, released);
   kz_func_state.owned_known = 1'b0;
   kz_func_state.run_mask    = setup.mem_mask;
   apb_transfer(1'b1, apb_reg("CTRL"), apb_ctrl(setup.mem_mask, setup.alg, "START"), data, slverr);
+  check(slverr === 1'b0, $sformatf("first access: first start after the repair load PSLVERR=%b",
+                                   slverr));
   u_apb.set_gap(0, ApbGapMax);
-  if (slverr !== 1'b0) begin
-    string messages[$];
-    apb_load("first access", apb_reg("ERRORS"), data);
-    error($sformatf("first access: start on the fourth edge refused, ERRORS 0x%08h", data));
-
-    // Report when a start is first taken, then go on from there
-    u_apb.set_gap(0, 0);
-    for (int attempt = 0; attempt < 200 && slverr !== 1'b0; attempt++) begin
-      apb_transfer(1'b1, apb_reg("CTRL"), apb_ctrl(setup.mem_mask, setup.alg, "START"), data,
-                   slverr);
-    end
-    $display("%t NOTE first access: a start is first taken on edge %0d after rst_ni", $realtime,
-             u_apb.last_access_cycle - released + 1);
-    u_apb.set_gap(0, ApbGapMax);
-    kz_op_check.disarm(messages);
-    if (slverr !== 1'b0) return;
-    apb_load("first access", apb_reg("ERRORS"), data);
-    apb_errors = KZ_ERR_W'(data);
-    march_model.run(setup);
-  end
+  apb_errors = loading;
   apb_finish("first access", setup);
   apb_check_run("first access");
   apb_release("first access release");

@@ -710,12 +710,26 @@ task automatic cmd_reset_aligned(output longint unsigned last_rise);
   last_rise = u_wsp.rise_count;
 endtask
 
+localparam int unsigned CmdLoadPeekBits = 265;  // busy up to fuse
+
+// Status captured while the repair load keeps every memory locked
+function automatic void cmd_check_loading(input string label, input kz_status_t status);
+  check(!status.busy && !status.done && !status.go && !status.stopped && !status.aborted &&
+        !status.ready && !status.fuse.ready && status.owned == '0 && status.fail_mask == '0 &&
+        status.record_count == 0 && status.errors == cmd_errors, $sformatf(
+        "%s: %s fuse.ready=%b, expected errors 0x%04h", label, kz_status_str(status),
+        status.fuse.ready, cmd_errors));
+endfunction
+
 task automatic cmd_start_after_rst();
   /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_setup_t       kept;
   kz_status_t      status;
   longint unsigned last_rise;
+  longint unsigned released;
+  longint unsigned ready_edge;
+  string           messages[$];
 
   cmd_run("own", cmd_setup(16'h0041), status);
 
@@ -723,10 +737,18 @@ task automatic cmd_start_after_rst();
   cmd_unsettled();
   kz_ref_pkg::kz_func_state.owned = '0;
   reset_core();
+  released = clk_cycles;
   cmd_model.reset();
-  wait_clk(ResetCycles);
   cmd_settled('0);
   cmd_errors = '0;
+  fork
+    wait_repair_load("after rst_ni", released, ready_edge);
+    begin
+      cmd_request_count = CmdLoadPeekBits;
+      cmd_send(CMD_WSP_PEEK);
+      cmd_check_loading("after rst_ni, loading", cmd_reply_status);
+    end
+  join
   cmd_check_lock("after rst_ni", '0);
   cmd_idle(KZ_TB_STATUS_AGE + 2);
   cmd_read_status(status);
@@ -734,31 +756,50 @@ task automatic cmd_start_after_rst();
         $sformatf("after rst_ni: %s", kz_status_str(status)));
   check(status.session_count == KZ_SESSION_W'(1) && status.errors == '0 &&
         status.owned == '0 && status.fail_mask == '0 && status.record_count == 0 &&
-        status.ready, $sformatf("after rst_ni: %s session_count=%0d", kz_status_str(status),
-                                status.session_count));
+        status.ready && status.fuse.ready, $sformatf("after rst_ni: %s session_count=%0d",
+                                                     kz_status_str(status),
+                                                     status.session_count));
   cmd_functional("after rst_ni", 16'h0041);
 
-  // RUN code shifted before a second rst_ni, updated at the third WRCK edge
+  // RUN code shifted before a second rst_ni and updated at the third WRCK
+  // edge, which falls inside the repair load
   setup = cmd_setup(16'h0001);
   cmd_write_setup(setup);
   cmd_request_code = KZ_CMD_RUN;
   cmd_send(CMD_WSP_SHIFT_CODE);
-  cmd_unsettled();
-  kz_ref_pkg::kz_func_state.run_mask = setup.mem_mask;
   cmd_reset_aligned(last_rise);
+  released = clk_cycles;
   cmd_model.reset();
+  cmd_settled('0);
+  kz_ref_pkg::kz_op_check.arm_quiet('1);
+  fork
+    wait_repair_load("RUN at the third edge", released, ready_edge);
+    begin
+      cmd_request_rise = last_rise + longint'(CmdReadyEdge);
+      cmd_send(CMD_WSP_UPDATE_AT);
+      check(cmd_reply_rise == cmd_request_rise, $sformatf(
+            "RUN update at WRCK edge %0d after rst_ni, wanted %0d", cmd_reply_rise - last_rise,
+            CmdReadyEdge));
+      cmd_errors = cmd_bit(KZ_ERR_START_NOT_READY) | cmd_bit(KZ_ERR_START_BUSY);
+      cmd_request_count = CmdLoadPeekBits;
+      cmd_send(CMD_WSP_PEEK);
+      cmd_check_loading("RUN at the third edge", cmd_reply_status);
+    end
+  join
+  kz_ref_pkg::kz_op_check.disarm(messages);
+  foreach (messages[i]) error($sformatf("RUN at the third edge: %s", messages[i]));
+  cmd_check_lock("RUN at the third edge", '0);
+
+  // First RUN after the load, with the setup kept through rst_ni
   cmd_model.run(setup);
   kz_ref_pkg::kz_op_check.arm(cmd_model);
-  cmd_request_rise = last_rise + longint'(CmdReadyEdge);
-  cmd_send(CMD_WSP_UPDATE_AT);
-  check(cmd_reply_rise == cmd_request_rise, $sformatf(
-        "RUN update at WRCK edge %0d after rst_ni, wanted %0d", cmd_reply_rise - last_rise,
-        CmdReadyEdge));
-
-  cmd_wait_done("RUN at the third edge", status);
+  cmd_unsettled();
+  kz_ref_pkg::kz_func_state.run_mask = setup.mem_mask;
+  cmd_command(KZ_CMD_RUN);
+  cmd_wait_done("first RUN after the load", status);
   cmd_settled(setup.mem_mask);
-  cmd_check_end("RUN at the third edge", status, 1'b0);
-  cmd_check_lock("RUN at the third edge", setup.mem_mask);
+  cmd_check_end("first RUN after the load", status, 1'b0);
+  cmd_check_lock("first RUN after the load", setup.mem_mask);
 
   // The setup update stage kept its contents through rst_ni
   cmd_read_setup(kept);

@@ -722,8 +722,11 @@ task automatic diag_rst_mid_march();
   kz_status_t      status;
   kz_record_t      records[$];
   kz_record_t      rec;
+  kz_scan_t        captured;
   kz_scan_t        data_out;
   bit              valid;
+  longint unsigned released;
+  longint unsigned ready_edge;
 
   for (int unsigned addr = 0; addr < 64; addr++) diag_stuck(0, addr, 6, 1'b1);
   setup = diag_setup(16'h0003, 1, KZ_BG_SOLID, 1'b1);
@@ -736,9 +739,20 @@ task automatic diag_rst_mid_march();
   end
   diag_idle(KZ_TB_DIAG_GAP);
 
-  // Capture and shift with rst_ni asserted halfway
+  // Capture and shift with rst_ni asserted halfway, then the update of the
+  // stale capture right after the release, during the repair load
   fork
-    diag_scan(KZ_DIAG_DR_W, '0, data_out, 1'b1, 1'b0);
+    begin
+      diag_scan(KZ_DIAG_DR_W, '0, captured, 1'b1, 1'b0);
+      diag_scan(0, '0, data_out, 1'b0, 1'b1);
+      diag_peek_status(DIAG_PEEK_BITS, status);
+      if (status.busy || status.ready || status.records_waiting || status.record_count != 0) begin
+        error($sformatf("state during the repair load: %s", kz_status_str(status)));
+      end
+      diag_idle(KZ_TB_DIAG_GAP);
+      diag_read_record(valid, rec);
+      if (valid) error($sformatf("record offered after rst_ni: %s", kz_record_str(rec)));
+    end
     begin
       repeat (KZ_DIAG_DR_W / 2) @(negedge wrck_i);
       fork
@@ -749,18 +763,15 @@ task automatic diag_rst_mid_march();
           expect_no_access = '1;
         end
       join
+      released = clk_cycles;
+      diag_model.reset();
+      wait_repair_load("rst_ni in mid-march", released, ready_edge);
     end
   join
-  diag_model.reset();
-  if (data_out[0] !== 1'b1) error("KZ_DIAG capture before rst_ni was not a valid record");
-
-  // Update of the stale capture right after the release
-  diag_scan(0, '0, data_out, 1'b0, 1'b1);
-  diag_idle(KZ_TB_DIAG_GAP);
+  if (captured[0] !== 1'b1) error("KZ_DIAG capture before rst_ni was not a valid record");
 
   // Empty FIFO and cleared run state
-  diag_read_record(valid, rec);
-  if (valid) error($sformatf("record offered after rst_ni: %s", kz_record_str(rec)));
+  diag_idle(KZ_TB_STATUS_AGE + 2);
   diag_read_status(status);
   if (status.busy || status.records_waiting || status.record_count != 0 ||
       status.fail_mask != '0 || status.owned != '0 || status.errors != '0 || !status.ready) begin
@@ -785,48 +796,65 @@ endtask
 // -----------------------------------------------------------------------------
 // The RUN code waits in the shift stage across rst_ni and its update comes
 // the given number of WRCK cycles after the release. An early command may be
-// refused or dropped while the crossing leaves reset, but it must never half
-// start a run. An update at the third rising WRCK edge after the release or
-// later must be taken.
+// dropped while the crossing leaves reset, and an update at the third rising
+// WRCK edge after the release or later must arrive. Either way it meets the
+// repair load, so it is refused with KZ_ERR_START_NOT_READY and
+// KZ_ERR_START_BUSY and must never half start a run.
+localparam int unsigned DIAG_ERROR_BITS = 96;  // busy up to errors
+
 task automatic diag_run_after_rst(input kz_setup_t setup, input int unsigned delay);
   /* verilator no_inline_task */
-  kz_status_t      status;
-  kz_scan_t        data_out;
-  logic [KZ_ERR_W-1:0] allowed;
-  longint unsigned release_rise;
-  longint unsigned update_edge;
+  kz_status_t          status;
+  kz_scan_t            data_out;
+  logic [KZ_ERR_W-1:0] refused;
+  longint unsigned     release_rise;
+  longint unsigned     update_edge;
+  longint unsigned     released;
+  longint unsigned     ready_edge;
+  string               label;
+
+  label                           = $sformatf("RUN %0d WRCK after rst_ni", delay);
+  refused                         = '0;
+  refused[KZ_ERR_START_NOT_READY] = 1'b1;
+  refused[KZ_ERR_START_BUSY]      = 1'b1;
 
   diag_select(KZ_WIR_RUN);
   diag_scan(KZ_RUN_DR_W, kz_scan_t'(KZ_CMD_RUN), data_out, 1'b1, 1'b0);
   reset_core();
+  released     = clk_cycles;
   release_rise = u_wsp.rise_count;
   diag_model.reset();
   diag_check.clear_seen();
   diag_watch = 1'b1;
-  if (delay != 0) diag_idle(delay);
-  diag_scan(0, '0, data_out, 1'b0, 1'b1);
-  update_edge = u_wsp.last_update_rise - release_rise;
+  fork
+    wait_repair_load(label, released, ready_edge);
+    begin
+      if (delay != 0) diag_idle(delay);
+      diag_scan(0, '0, data_out, 1'b0, 1'b1);
+      update_edge = u_wsp.last_update_rise - release_rise;
+      diag_idle(DIAG_START_SETTLE);
+      diag_peek_status(DIAG_ERROR_BITS, status);
+    end
+  join
 
-  diag_idle(DIAG_START_SETTLE);
-  diag_peek_status(DIAG_PEEK_BITS, status);
-  if (status.busy || status.done) begin
-    diag_model.run(setup);
-    diag_finish_run($sformatf("RUN %0d WRCK after rst_ni", delay), status);
-    return;
-  end
-
-  diag_read_status(status);
-  allowed                         = '0;
-  allowed[KZ_ERR_START_NOT_READY] = 1'b1;
-  if ((status.errors & ~allowed) != '0 || status.records_waiting || status.fail_mask != '0) begin
-    error($sformatf("RUN %0d WRCK after rst_ni left state: %s", delay, kz_status_str(status)));
+  // Refused during the load, or dropped when the update came too early
+  if (status.busy || status.done || status.ready || status.owned != '0 ||
+      status.records_waiting || status.fail_mask != '0) begin
+    error($sformatf("%s, update at WRCK edge %0d, during the repair load: %s", label, update_edge,
+                    kz_status_str(status)));
   end
   if (delay >= DIAG_READY_WRCK || update_edge >= DIAG_READY_EDGE) begin
-    error($sformatf("RUN %0d WRCK after rst_ni, update at WRCK edge %0d, not taken", delay,
-                    update_edge));
+    if (status.errors != refused) begin
+      error($sformatf("%s, update at WRCK edge %0d: errors 0x%04h, expected 0x%04h", label,
+                      update_edge, status.errors, refused));
+    end
+  end else if (status.errors != refused && status.errors != '0) begin
+    error($sformatf("%s, update at WRCK edge %0d: errors 0x%04h, expected 0 or 0x%04h", label,
+                    update_edge, status.errors, refused));
   end
-  $display("%t diag: RUN %0d WRCK after rst_ni, update at WRCK edge %0d, not taken", $realtime,
-           delay, update_edge);
+  diag_check.accesses(1'b1, label);
+  $display("%t diag: %s, update at WRCK edge %0d, errors 0x%04h", $realtime, label, update_edge,
+           status.errors);
 endtask
 
 task automatic diag_first_access_after_reset();
@@ -846,6 +874,9 @@ task automatic diag_first_access_after_reset();
 
   // clk_i side, the setup update stage survives rst_ni
   foreach (delays[i]) diag_run_after_rst(setup, delays[i]);
+
+  // Refusals cleared before the first RUN after the load
+  diag_run_cmd(KZ_CMD_CLEAR);
 
   // WRCK side, a fresh run with its records waiting. The wrapper ignores the
   // first two rising WRCK edges after the release, so each access starts at

@@ -347,11 +347,13 @@ endtask
 // -----------------------------------------------------------------------------
 task automatic wsp_rstn_mid_shift();
   /* verilator no_inline_task */
-  kz_setup_t  first;
-  kz_setup_t  second;
-  kz_setup_t  seen;
-  kz_status_t status;
-  kz_scan_t   data_out;
+  kz_setup_t       first;
+  kz_setup_t       second;
+  kz_setup_t       seen;
+  kz_status_t      status;
+  kz_scan_t        data_out;
+  longint unsigned released;
+  longint unsigned ready_edge;
 
   first  = wsp_run_setup(4'b1111);
   second = kz_setup_t'({$urandom(), $urandom(), $urandom()});
@@ -359,31 +361,36 @@ task automatic wsp_rstn_mid_shift();
   u_wsp.write_setup(first);
   u_wsp.run_cmd(KZ_CMD_RUN);
 
-  // Reset the clk_i domain after 20 bits of the second setup
+  // Reset the clk_i domain after 20 bits of the second setup. The serial
+  // port goes on during the repair load.
   u_wsp.wir1(KZ_WIR_SETUP);
   fork
-    u_wsp.scan(1'b0, KZ_SETUP_W, kz_scan_t'(second), data_out);
+    begin
+      u_wsp.scan(1'b0, KZ_SETUP_W, kz_scan_t'(second), data_out);
+      check(!u_wsp.scan_interrupted, "scan cut by rst_ni");
+      check(data_out[KZ_SETUP_W-1:0] == first, "capture before rst_ni lost the first setup");
+
+      // WIR and setup kept, so no WIR load here
+      wsp_probe(1'b0, "setup after rst_ni", KZ_SETUP_W, kz_scan_t'(second), '1);
+      u_wsp.read_setup(seen);
+      check(seen == second, $sformatf("setup 0x%0h after rst_ni, expected 0x%0h", seen, second));
+    end
     begin
       automatic int unsigned start = u_wsp.shift_count;
       wait (u_wsp.shift_count == start + 20);
       #(WrckPeriod / 3);
       expect_no_access = '1;
       reset_core();
+      released = clk_cycles;
+      wait_repair_load("rst_ni mid-shift", released, ready_edge);
     end
   join
-  check(!u_wsp.scan_interrupted, "scan cut by rst_ni");
-  check(data_out[KZ_SETUP_W-1:0] == first, "capture before rst_ni lost the first setup");
-
-  // WIR and setup kept, so no WIR load here
-  wsp_probe(1'b0, "setup after rst_ni", KZ_SETUP_W, kz_scan_t'(second), '1);
-  u_wsp.read_setup(seen);
-  check(seen == second, $sformatf("setup 0x%0h after rst_ni, expected 0x%0h", seen, second));
 
   // The run stopped and the clk_i side is cleared
   u_wsp.wir1(KZ_WIR_STATUS);
   u_wsp.idle(KZ_TB_STATUS_AGE);
   u_wsp.read_status(status);
-  check(!status.busy && status.ready && status.owned == '0,
+  check(!status.busy && status.ready && status.fuse.ready && status.owned == '0,
         $sformatf("status after rst_ni: %s", kz_status_str(status)));
   check(status.fail_mask == '0 && status.record_count == '0 && status.errors == '0,
         "clk_i state not cleared by rst_ni");
@@ -407,6 +414,8 @@ task automatic wsp_first_access();
   logic [KZ_DATA_W-1:0]    written;
   int unsigned             writes_before;
   int unsigned             address;
+  longint unsigned         released;
+  longint unsigned         ready_edge;
 
   // WRSTN, then a WIR capture on the third rising edge, the first one after
   // the reset has ended
@@ -457,11 +466,15 @@ task automatic wsp_first_access();
       ->u_sys.requests_changed;
     end
   join
+  released = clk_cycles;
   fork
     u_wsp.read_setup(seen);
     begin
-      while (lock[0] !== 1'b0) @(negedge clk_i);
+      wait_repair_load("system write held through rst_ni", released, ready_edge);
       expect_no_access[0] = 1'b0;
+
+      // Held for one more edge, which must carry the write
+      @(negedge clk_i);
       @(negedge clk_i);
       u_sys.requests[0] = '0;
       ->u_sys.requests_changed;
