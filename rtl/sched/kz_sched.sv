@@ -150,7 +150,6 @@ module kz_sched
   logic         [     KZ_CYCLE_W-1:0] run_cycles_d;
   logic                               serial_q;
   logic                               saturated_q;
-  logic                               ready_q;
   logic                               wbr_on_wrck_q;
 
   // ---------------------------------------------------------------------------
@@ -538,7 +537,6 @@ module kz_sched
       run_cycles_q      <= '0;
       serial_q          <= 1'b0;
       saturated_q       <= 1'b0;
-      ready_q           <= 1'b0;
       wbr_on_wrck_q     <= 1'b0;
     end else begin
       state_q           <= state_d;
@@ -566,7 +564,6 @@ module kz_sched
       run_cycles_q      <= run_cycles_d;
       serial_q          <= serial_mode;
       saturated_q       <= diag_status_i.saturated;
-      ready_q           <= ready_i;
       wbr_on_wrck_q     <= ~wbr_on_clk_i;
     end
   end
@@ -623,7 +620,7 @@ module kz_sched
     status_o.frozen          = diag_status_i.frozen;
     status_o.stopped         = diag_status_i.stopped;
     status_o.aborted         = aborted_q;
-    status_o.ready           = ready_q;
+    status_o.ready           = ready_i;
     status_o.wbr_on_wrck     = wbr_on_wrck_q;
     status_o.record_count    = diag_status_i.record_count;
     status_o.fail_mask       = diag_status_i.fail_mask;
