@@ -15,6 +15,7 @@ module tb_chain;
   localparam realtime         WrckPeriod       = 50.17;
   localparam longint unsigned DefaultTimeout   = 2_000_000;
   localparam int unsigned     ResetCycles      = 8;
+  localparam int unsigned     RepairLoadLimit  = 4_000;
   localparam int unsigned     Marker           = 64;
   localparam int unsigned     ExtestSwitch     = 10;   // WRCK cycles until the cells run on WRCK
   localparam int unsigned     ExtestAccessWait = 5;    // WRCK cycles from a ring update on
@@ -451,6 +452,14 @@ module tb_chain;
     join
     rst_ni = 1'b1;
     repeat (ResetCycles) @(posedge clk_i);
+
+    // Both instances release their memories once the power-up repair load
+    // of the blank OTP arrays has ended
+    repeat (RepairLoadLimit) begin
+      if (lock === '0) break;
+      @(posedge clk_i);
+    end
+    check(lock === '0, $sformatf("power-up load: lock_o 0x%0h", lock));
 
     case (test_name)
       "wsp_chain_bypass": wsp_chain_bypass();
