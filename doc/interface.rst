@@ -853,10 +853,10 @@ rows and no spare columns is therefore repairable only when no data bit
 failed. Row and column fields whose enable is 0 read 0, and so does every
 field of a spare index at or above Rs or Cs.
 
-The solution is final ``KZ_BIRA_VERDICT_LAT`` (8) cycles after the last read
+The solution is final ``KZ_BIRA_VERDICT_LAT`` (9) cycles after the last read
 of the run has passed the compare stage. A raw run stays busy for these
 cycles, so it reports done only with a final solution and its
-``run_cycles`` is 8 larger than for the same run without raw.
+``run_cycles`` is 9 larger than for the same run without raw.
 
 Solution
 --------

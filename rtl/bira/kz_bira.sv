@@ -27,31 +27,36 @@ module kz_bira
   // ---------------------------------------------------------------------------
   // Geometry
   // ---------------------------------------------------------------------------
-  localparam int unsigned WIDTH     = 32'(CFG.width);
-  localparam int unsigned ROWS      = 32'(CFG.spare_rows);
-  localparam int unsigned COLS      = 32'(CFG.spare_cols);
-  localparam int unsigned ROW_W     = 32'(CFG.depth_log2) - 32'(CFG.mux_log2);
-  localparam int unsigned BIT_W     = $clog2(WIDTH);
-  localparam int unsigned ROW_SLOTS = (ROWS > 0) ? ROWS : 1;
-  localparam int unsigned COL_SLOTS = (COLS > 0) ? COLS : 1;
-  localparam int unsigned SUBS      = kz_bira_subs(CFG.spare_rows, CFG.spare_cols);
-  localparam int unsigned STEP_W    = 3;
+  localparam int unsigned WIDTH       = 32'(CFG.width);
+  localparam int unsigned ROWS        = 32'(CFG.spare_rows);
+  localparam int unsigned COLS        = 32'(CFG.spare_cols);
+  localparam int unsigned ROW_W       = 32'(CFG.depth_log2) - 32'(CFG.mux_log2);
+  localparam int unsigned BIT_W       = $clog2(WIDTH);
+  localparam int unsigned ROW_SLOTS   = (ROWS > 0) ? ROWS : 1;
+  localparam int unsigned COL_SLOTS   = (COLS > 0) ? COLS : 1;
+  localparam int unsigned SUBS        = kz_bira_subs(CFG.spare_rows, CFG.spare_cols);
+  localparam int unsigned STEP_W      = 3;
+  localparam int unsigned GROUP_W     = 8;
+  localparam int unsigned GROUPS      = (WIDTH + GROUP_W - 1) / GROUP_W;
+  localparam int unsigned GROUP_IDX_W = $clog2(GROUP_W);
 
   localparam logic [KZ_TDATA_W-1:0] TEST_MASK = KZ_TDATA_W'((77'd1 << (WIDTH + COLS)) - 77'd1);
 
   // Held lines keep only the bits the memory has, so the unused upper flops
   // of the held and solution registers fold away in synthesis.
-  localparam logic [    KZ_ROW_W-1:0] ROW_ADDR_MASK = KZ_ROW_W'((32'd1 << ROW_W) - 32'd1);
+  localparam logic [KZ_ROW_W-1:0] ROW_ADDR_MASK = KZ_ROW_W'((32'd1 << ROW_W) - 32'd1);
   localparam logic [KZ_BIT_IDX_W-1:0] COL_BIT_MASK = KZ_BIT_IDX_W'((32'd1 << BIT_W) - 32'd1);
 
   localparam logic [KZ_SPARE_MAX-1:0] ROW_MASK = KZ_SPARE_MAX'((32'd1 << ROWS) - 32'd1);
   localparam logic [KZ_SPARE_MAX-1:0] COL_MASK = KZ_SPARE_MAX'((32'd1 << COLS) - 32'd1);
 
-  // Verdict steps after finish: four spare-row checks, select, assign
+  // Verdict steps after finish: four spare-row checks, select, assign. The
+  // checks start one cycle after finish, so the last fail of the run has left
+  // the two pre-decode stages before the records are read.
   localparam logic [STEP_W-1:0] STEP_IDLE       = 3'd0;
-  localparam logic [STEP_W-1:0] STEP_LAST_CHECK = 3'd3;
-  localparam logic [STEP_W-1:0] STEP_SELECT     = 3'd5;
-  localparam logic [STEP_W-1:0] STEP_ASSIGN     = 3'd6;
+  localparam logic [STEP_W-1:0] STEP_LAST_CHECK = 3'd4;
+  localparam logic [STEP_W-1:0] STEP_SELECT     = 3'd6;
+  localparam logic [STEP_W-1:0] STEP_ASSIGN     = 3'd7;
 
   `KZ_ASSERT_INIT(a_spares, ROWS <= KZ_SPARE_MAX && COLS <= KZ_SPARE_MAX)
   `KZ_ASSERT_INIT(a_subs, SUBS >= 1 && SUBS <= KZ_BIRA_SUB_MAX)
@@ -127,24 +132,26 @@ module kz_bira
   end
 
   // ---------------------------------------------------------------------------
-  // Pre-decode (S8 to S9)
+  // Pre-decode, first half (S8 to S9)
   // ---------------------------------------------------------------------------
-  // The popcount and the search for the lowest failing bits span up to 72
-  // bits, so they get a stage of their own ahead of the sub-analyzers.
-  logic                            take;
-  logic [    WIDTH-1:0]            data_fail;
-  logic [COL_SLOTS-1:0]            spare_fail;
-  logic [    WIDTH-1:0]            held_cols;
-  logic                            held_row_hit;
-  logic [    WIDTH-1:0]            search;
-  logic                            must;
-  logic [COL_SLOTS-1:0][BIT_W-1:0] found;
-  logic [COL_SLOTS-1:0]            found_valid;
-  logic [          2:0]            found_count;
+  // A single pass over up to 72 bits for the lowest failing bits misses the
+  // clock by far, so each group of 8 bits finds its own lowest bits here and
+  // the groups are merged in the next stage.
+  logic                                                      take;
+  logic [         WIDTH-1:0]                                 data_fail;
+  logic [     COL_SLOTS-1:0]                                 spare_fail;
+  logic [         WIDTH-1:0]                                 held_cols;
+  logic                                                      held_row_hit;
+  logic [         WIDTH-1:0]                                 search;
+  logic [GROUPS*GROUP_W-1:0]                                 search_wide;
+  logic                                                      must;
+  logic [        GROUPS-1:0][          2:0]                  group_count;
+  logic [        GROUPS-1:0][COL_SLOTS-1:0][GROUP_IDX_W-1:0] group_low;
 
-  assign take      = member_q && fail_i;
-  assign data_fail = syndrome_i[WIDTH-1:0];
-  assign must      = $countones(data_fail) > COLS;
+  assign take        = member_q && fail_i;
+  assign data_fail   = syndrome_i[WIDTH-1:0];
+  assign must        = $countones(data_fail) > COLS;
+  assign search_wide = (GROUPS * GROUP_W)'(search);
 
   if (COLS > 0) begin : g_spare_fail
     assign spare_fail = syndrome_i[WIDTH+:COL_SLOTS];
@@ -170,18 +177,85 @@ module kz_bira
   assign search = spare_run_q ? data_fail : (data_fail & ~held_cols);
 
   always_comb begin
+    group_count = '0;
+    group_low   = '0;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      for (int unsigned b = 0; b < GROUP_W; b++) begin
+        if (search_wide[g*GROUP_W+b] && group_count[g] != 3'(COLS)) begin
+          for (int unsigned k = 0; k < COL_SLOTS; k++) begin
+            if (3'(k) == group_count[g]) begin
+              group_low[g][k] = GROUP_IDX_W'(b);
+            end
+          end
+          group_count[g] = group_count[g] + 3'd1;
+        end
+      end
+    end
+  end
+
+  logic                                                      pre_main_q;
+  logic                                                      pre_sub_q;
+  logic                                                      pre_spare_q;
+  logic [         ROW_W-1:0]                                 pre_row_q;
+  logic [KZ_SPARE_IDX_W-1:0]                                 pre_index_q;
+  logic                                                      pre_must_q;
+  logic [     COL_SLOTS-1:0]                                 pre_cols_q;
+  logic [        GROUPS-1:0][          2:0]                  pre_count_q;
+  logic [        GROUPS-1:0][COL_SLOTS-1:0][GROUP_IDX_W-1:0] pre_low_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_main_q  <= 1'b0;
+      pre_sub_q   <= 1'b0;
+      pre_spare_q <= 1'b0;
+      pre_row_q   <= '0;
+      pre_index_q <= '0;
+      pre_must_q  <= 1'b0;
+      pre_cols_q  <= '0;
+      pre_count_q <= '0;
+      pre_low_q   <= '0;
+    end else begin
+      pre_main_q  <= take && !spare_run_q;
+      pre_sub_q   <= take && !spare_run_q && !held_row_hit && (search != '0);
+      pre_spare_q <= take && spare_run_q;
+      if (take) begin
+        pre_row_q   <= row_i[ROW_W-1:0];
+        pre_index_q <= row_i[KZ_SPARE_IDX_W-1:0];
+        pre_must_q  <= must;
+        pre_cols_q  <= spare_fail;
+        pre_count_q <= group_count;
+        pre_low_q   <= group_low;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pre-decode, second half (S9 to S10)
+  // ---------------------------------------------------------------------------
+  logic [   GROUPS-1:0][      2:0] group_base;
+  logic [COL_SLOTS-1:0][BIT_W-1:0] found;
+  logic [COL_SLOTS-1:0]            found_valid;
+  logic [          2:0]            total;
+
+  always_comb begin
+    total = '0;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      group_base[g] = total;
+      total = (4'(total) + 4'(pre_count_q[g]) > 4'(COLS)) ? 3'(COLS) : total + pre_count_q[g];
+    end
+  end
+
+  always_comb begin
     found       = '0;
     found_valid = '0;
-    found_count = '0;
-    for (int unsigned b = 0; b < WIDTH; b++) begin
-      if (search[b] && found_count != 3'(COLS)) begin
-        for (int unsigned k = 0; k < COL_SLOTS; k++) begin
-          if (3'(k) == found_count) begin
-            found[k]       = BIT_W'(b);
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      for (int unsigned k = 0; k < COL_SLOTS; k++) begin
+        for (int unsigned j = 0; j < COL_SLOTS; j++) begin
+          if (3'(j) < pre_count_q[g] && group_base[g] + 3'(j) == 3'(k)) begin
+            found[k]       = BIT_W'(g * GROUP_W + 32'(pre_low_q[g][j]));
             found_valid[k] = 1'b1;
           end
         end
-        found_count = found_count + 3'd1;
       end
     end
   end
@@ -199,8 +273,8 @@ module kz_bira
   logic [     COL_SLOTS-1:0][    BIT_W-1:0]            replay_bits;
   logic [     COL_SLOTS-1:0]                           replay_valid;
 
-  assign replay     = verdict_start || (step_q != STEP_IDLE && step_q <= STEP_LAST_CHECK);
-  assign replay_row = verdict_start ? '0 : step_q[KZ_SPARE_IDX_W-1:0];
+  assign replay     = (step_q != STEP_IDLE) && (step_q <= STEP_LAST_CHECK);
+  assign replay_row = KZ_SPARE_IDX_W'(step_q - 3'd1);
 
   always_comb begin
     replay_bits  = '0;
@@ -221,7 +295,7 @@ module kz_bira
   end
 
   // ---------------------------------------------------------------------------
-  // Decoded operation (S9)
+  // Decoded operation (S10)
   // ---------------------------------------------------------------------------
   logic                                 op_main_q;
   logic                                 op_sub_q;
@@ -247,9 +321,9 @@ module kz_bira
       op_valid_q <= '0;
       op_cols_q  <= '0;
     end else begin
-      op_main_q  <= take && !spare_run_q && !replay;
-      op_sub_q   <= take && !spare_run_q && !replay && !held_row_hit && (search != '0);
-      op_spare_q <= take && spare_run_q && !replay;
+      op_main_q  <= pre_main_q && !replay;
+      op_sub_q   <= pre_sub_q && !replay;
+      op_spare_q <= pre_spare_q && !replay;
       op_check_q <= replay;
       if (replay) begin
         op_index_q <= replay_row;
@@ -257,13 +331,13 @@ module kz_bira
         op_bits_q  <= replay_bits;
         op_valid_q <= replay_valid;
         op_cols_q  <= '0;
-      end else if (take) begin
-        op_index_q <= row_i[KZ_SPARE_IDX_W-1:0];
-        op_row_q   <= row_i[ROW_W-1:0];
-        op_must_q  <= must;
+      end else if (pre_main_q || pre_spare_q) begin
+        op_index_q <= pre_index_q;
+        op_row_q   <= pre_row_q;
+        op_must_q  <= pre_must_q;
         op_bits_q  <= found;
         op_valid_q <= found_valid;
-        op_cols_q  <= spare_fail;
+        op_cols_q  <= pre_cols_q;
       end
     end
   end
@@ -573,13 +647,18 @@ module kz_bira
   `KZ_ASSERT_KNOWN(a_intake_known, take, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_syndrome_range, fail_i && (syndrome_i & ~TEST_MASK) != '0, clk_i, rst_ni)
   for (genvar i = 0; i < KZ_SPARE_MAX; i++) begin : g_held
-    `KZ_ASSERT_NEVER(a_held_row_range, main_start && segment_i.row_en[i] && ROW_MASK[i]
-                     && (segment_i.row_addr[i] & ~ROW_ADDR_MASK) != '0, clk_i, rst_ni)
-    `KZ_ASSERT_NEVER(a_held_col_range, main_start && segment_i.col_en[i] && COL_MASK[i]
-                     && 32'(segment_i.col_bit[i]) >= WIDTH, clk_i, rst_ni)
+    `KZ_ASSERT_NEVER(a_held_row_range,
+                     main_start && segment_i.row_en[i] && ROW_MASK[i]
+                     && (segment_i.row_addr[i] & ~ROW_ADDR_MASK) != '0,
+                     clk_i, rst_ni)
+    `KZ_ASSERT_NEVER(
+        a_held_col_range,
+        main_start && segment_i.col_en[i] && COL_MASK[i] && 32'(segment_i.col_bit[i]) >= WIDTH,
+        clk_i, rst_ni)
   end
 
-  `KZ_ASSERT_NEVER(a_op_at_finish, verdict_start && (op_main_q || op_spare_q), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_op_at_check, replay && (op_main_q || op_spare_q || pre_main_q || pre_spare_q),
+                   clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_fail_at_finish, take && ctl_i.finish, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_start_in_verdict, ctl_i.start && step_q != STEP_IDLE, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_row_past_spares, (sol_o.repair.row_en & ~ROW_MASK) != '0, clk_i, rst_ni)

@@ -468,7 +468,7 @@ package kz_pkg;
   } kz_bira_ctl_t;
 
   // Cycles from finish to a final verdict
-  localparam int unsigned KZ_BIRA_VERDICT_LAT = 8;
+  localparam int unsigned KZ_BIRA_VERDICT_LAT = 9;
 
   typedef struct packed {
     kz_repair_t repair;
