@@ -44,8 +44,8 @@ module kz_bira
 
   // Held lines keep only the bits the memory has, so the unused upper flops
   // of the held and solution registers fold away in synthesis.
-  localparam logic [KZ_ROW_W-1:0] ROW_ADDR_MASK = KZ_ROW_W'((32'd1 << ROW_W) - 32'd1);
-  localparam logic [KZ_BIT_IDX_W-1:0] COL_BIT_MASK = KZ_BIT_IDX_W'((32'd1 << BIT_W) - 32'd1);
+  localparam logic [    KZ_ROW_W-1:0] ROW_ADDR_MASK = KZ_ROW_W'((32'd1 << ROW_W) - 32'd1);
+  localparam logic [KZ_BIT_IDX_W-1:0] COL_BIT_MASK  = KZ_BIT_IDX_W'((32'd1 << BIT_W) - 32'd1);
 
   localparam logic [KZ_SPARE_MAX-1:0] ROW_MASK = KZ_SPARE_MAX'((32'd1 << ROWS) - 32'd1);
   localparam logic [KZ_SPARE_MAX-1:0] COL_MASK = KZ_SPARE_MAX'((32'd1 << COLS) - 32'd1);
