@@ -351,8 +351,40 @@ module kz_bira
   logic [ROW_SLOTS-1:0][COL_SLOTS-1:0]            record_cols_d;
   logic [COL_SLOTS-1:0]                           main_cols_q;
   logic [COL_SLOTS-1:0]                           main_cols_d;
-  logic                                           known;
-  logic                                           placed;
+  logic [COL_SLOTS-1:0][BIT_W-1:0]                record_now_bits;
+  logic [COL_SLOTS-1:0]                           record_now_valid;
+  logic [COL_SLOTS-1:0]                           fresh;
+  logic [COL_SLOTS-1:0][2:0]                      fresh_rank;
+  logic [          2:0]                           record_count;
+  logic [          2:0]                           fresh_count;
+
+  // Records fill from slot 0 and the bits of one read differ, so every new
+  // bit finds its slot from its rank among the new bits in parallel.
+  always_comb begin
+    record_now_bits  = '0;
+    record_now_valid = '0;
+    for (int unsigned i = 0; i < ROW_SLOTS; i++) begin
+      if (32'(op_index_q) == i) begin
+        record_now_bits  = record_bits_q[i];
+        record_now_valid = record_valid_q[i];
+      end
+    end
+    fresh = '0;
+    for (int unsigned k = 0; k < COL_SLOTS; k++) begin
+      fresh[k] = op_valid_q[k];
+      for (int unsigned s = 0; s < COL_SLOTS; s++) begin
+        if (record_now_valid[s] && record_now_bits[s] == op_bits_q[k]) begin
+          fresh[k] = 1'b0;
+        end
+      end
+    end
+    fresh_rank = '0;
+    for (int unsigned k = 1; k < COL_SLOTS; k++) begin
+      fresh_rank[k] = fresh_rank[k-1] + 3'(fresh[k-1]);
+    end
+    record_count = 3'($countones(record_now_valid));
+    fresh_count  = 3'($countones(fresh));
+  end
 
   always_comb begin
     record_bits_d   = record_bits_q;
@@ -360,8 +392,6 @@ module kz_bira
     record_faulty_d = record_faulty_q;
     record_cols_d   = record_cols_q;
     main_cols_d     = main_cols_q;
-    known           = 1'b0;
-    placed          = 1'b0;
 
     if (spare_start) begin
       record_bits_d   = '0;
@@ -372,27 +402,15 @@ module kz_bira
       for (int unsigned i = 0; i < ROW_SLOTS; i++) begin
         if (ROW_MASK[i] && 32'(op_index_q) == i) begin
           record_cols_d[i] = record_cols_q[i] | op_cols_q;
-          if (op_must_q) begin
+          if (op_must_q || (4'(record_count) + 4'(fresh_count) > 4'(COLS))) begin
             record_faulty_d[i] = 1'b1;
-          end else begin
+          end
+          if (!op_must_q) begin
             for (int unsigned k = 0; k < COL_SLOTS; k++) begin
-              if (op_valid_q[k]) begin
-                known = 1'b0;
-                for (int unsigned s = 0; s < COL_SLOTS; s++) begin
-                  if (record_valid_d[i][s] && record_bits_d[i][s] == op_bits_q[k]) begin
-                    known = 1'b1;
-                  end
-                end
-                placed = known;
-                for (int unsigned s = 0; s < COL_SLOTS; s++) begin
-                  if (!placed && !record_valid_d[i][s]) begin
-                    record_bits_d[i][s]  = op_bits_q[k];
-                    record_valid_d[i][s] = 1'b1;
-                    placed               = 1'b1;
-                  end
-                end
-                if (!placed) begin
-                  record_faulty_d[i] = 1'b1;
+              for (int unsigned t = 0; t < COL_SLOTS; t++) begin
+                if (fresh[k] && record_count + fresh_rank[k] == 3'(t)) begin
+                  record_bits_d[i][t]  = op_bits_q[k];
+                  record_valid_d[i][t] = 1'b1;
                 end
               end
             end
