@@ -812,15 +812,16 @@ Rs     Cs     Faults  Repairable  Sub-analyzers  Rate
 
 The analyzer size grows with the number of sub-analyzers. A scratch Yosys
 run (generic synthesis mapped to the IHP SG13G2 slow library, outside the
-make targets) gave the cell counts below for two memories of the default
+make targets) gave the cell counts below for three memories of the default
 cluster. ``make synth`` gives the figure for the whole instance.
 
-======  ==============  ==============  =====  =====
-Memory  Spares (Rs/Cs)  Sub-analyzers   Flops  Cells
-======  ==============  ==============  =====  =====
-2       2 / 2           6               422    3,220
-3       4 / 4           29              2,537  34,430
-======  ==============  ==============  =====  =====
+======  ==============  =====  ==============  =====  ======
+Memory  Spares (Rs/Cs)  Width  Sub-analyzers   Flops  Cells
+======  ==============  =====  ==============  =====  ======
+2       2 / 2           16     6               426    3,128
+9       2 / 2           72     6               554    4,746
+3       4 / 4           72     29              2,640  33,186
+======  ==============  =====  ==============  =====  ======
 
 Spare usability
 ---------------
