@@ -148,10 +148,9 @@ module kz_bira
   logic [        GROUPS-1:0][          2:0]                  group_count;
   logic [        GROUPS-1:0][COL_SLOTS-1:0][GROUP_IDX_W-1:0] group_low;
 
-  assign take        = member_q && fail_i;
-  assign data_fail   = syndrome_i[WIDTH-1:0];
-  assign must        = $countones(data_fail) > COLS;
-  assign search_wide = (GROUPS * GROUP_W)'(search);
+  assign take      = member_q && fail_i;
+  assign data_fail = syndrome_i[WIDTH-1:0];
+  assign must      = $countones(data_fail) > COLS;
 
   if (COLS > 0) begin : g_spare_fail
     assign spare_fail = syndrome_i[WIDTH+:COL_SLOTS];
@@ -174,7 +173,8 @@ module kz_bira
 
   // A spare row keeps every failing data bit, a main row only those that no
   // held column repairs.
-  assign search = spare_run_q ? data_fail : (data_fail & ~held_cols);
+  assign search      = spare_run_q ? data_fail : (data_fail & ~held_cols);
+  assign search_wide = (GROUPS * GROUP_W)'(search);
 
   always_comb begin
     group_count = '0;
