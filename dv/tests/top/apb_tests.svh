@@ -1575,6 +1575,298 @@ task automatic apb_clear_errors();
 endtask
 
 // -----------------------------------------------------------------------------
+// Firmware repair flow
+// -----------------------------------------------------------------------------
+// verilog_format: off
+localparam int unsigned            ApbRepairWait = 64;       // clk_i cycles for the repair path
+localparam int unsigned            ApbLineMem    = 5;        // 512 x 32, mux 4, 2 and 2 spares
+localparam int unsigned            ApbCellMem    = 2;        // 4,096 x 16, mux 4, 2 and 2 spares
+localparam int unsigned            ApbLineRow    = 100;
+localparam int unsigned            ApbCellAddr   = 'h7A3;
+localparam int unsigned            ApbCellBit    = 9;
+localparam logic [KZ_NUM_MEMS-1:0] ApbRepairMask = 16'h1024; // memory 12 runs without faults
+// verilog_format: on
+
+kz_ref_bira_pkg::kz_bira_model apb_bira[KZ_NUM_MEMS];
+kz_repair_t                    apb_segments[KZ_NUM_MEMS];
+
+// Analyzer models follow the failing reads of the last march model run
+function automatic void apb_bira_predict(input kz_setup_t setup);
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    kz_ref_bira_pkg::kz_bira_read_t reads[$];
+    if (!setup.mem_mask[mem] || !setup.raw) continue;
+    kz_ref_bira_pkg::kz_bira_replay(MEM_CFG[mem], kz_fault_list[mem], march_model.accesses[mem],
+                                    reads);
+    apb_bira[mem].run(setup.spare_region, reads, 1'b1, apb_segments[mem]);
+  end
+endfunction
+
+// The four REPAIR[m] words of a solution
+function automatic apb_word_t apb_repair_word(input kz_bira_sol_t sol, input int unsigned index);
+  case (index)
+    0: begin
+      return apb_put("REPAIR_VALID", sol.valid) | apb_put("REPAIR_REPAIRABLE", sol.repairable) |
+          apb_put("REPAIR_SPARES_TESTED", sol.spares_tested) |
+          apb_put("REPAIR_ROW_EN", sol.repair.row_en) | apb_put("REPAIR_COL_EN", sol.repair.col_en);
+    end
+    1: begin
+      return apb_put("REPAIR_ROW_ADDR_LO", sol.repair.row_addr[0]) |
+          apb_put("REPAIR_ROW_ADDR_HI", sol.repair.row_addr[1]);
+    end
+    2: begin
+      return apb_put("REPAIR_ROW_ADDR_LO", sol.repair.row_addr[2]) |
+          apb_put("REPAIR_ROW_ADDR_HI", sol.repair.row_addr[3]);
+    end
+    default: begin
+      apb_word_t word;
+      word = '0;
+      for (int unsigned col = 0; col < KZ_SPARE_MAX; col++) begin
+        word |= apb_put($sformatf("REPAIR_COL_BIT%0d", col), sol.repair.col_bit[col]);
+      end
+      return word;
+    end
+  endcase
+endfunction
+
+// REPAIR[m] of every memory, SOFT_REPAIR and REPAIRABLE against the models
+task automatic apb_check_solutions(input string label);
+  /* verilator no_inline_task */
+  apb_word_t              word;
+  apb_word_t              status;
+  logic [KZ_NUM_MEMS-1:0] valid_mask;
+  logic [KZ_NUM_MEMS-1:0] repairable_mask;
+  bit                     all_repairable;
+
+  valid_mask      = '0;
+  repairable_mask = '0;
+  all_repairable  = 1'b1;
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    kz_bira_sol_t expected;
+    expected = apb_bira[mem].sol;
+    check(apb_bira[mem].exact, $sformatf("%s: analyzer model of mem %0d is not exact", label, mem));
+    for (int unsigned index = 0; index < apb_const("REPAIR_WORDS"); index++) begin
+      apb_load(label, apb_array("REPAIR", mem, index), word);
+      check(word == apb_repair_word(expected, index), $sformatf(
+            "%s: REPAIR[%0d] word %0d 0x%08h, expected 0x%08h (%s)", label, mem, index, word,
+            apb_repair_word(expected, index), kz_ref_bira_pkg::kz_bira_sol_str(expected)));
+    end
+    valid_mask[mem]      = expected.valid;
+    repairable_mask[mem] = expected.valid && expected.repairable;
+    if (expected.valid && !expected.repairable) all_repairable = 1'b0;
+  end
+
+  apb_load(label, apb_reg("SOFT_REPAIR"), word);
+  check(apb_get("SOFT_REPAIR_VALID", word) == valid_mask, $sformatf(
+        "%s: SOFT_REPAIR valid 0x%04h, expected 0x%04h", label,
+        apb_get("SOFT_REPAIR_VALID", word), valid_mask));
+  apb_load(label, apb_reg("REPAIRABLE"), word);
+  check(apb_get("REPAIRABLE", word) == repairable_mask, $sformatf(
+        "%s: REPAIRABLE 0x%04h, expected 0x%04h", label, apb_get("REPAIRABLE", word),
+        repairable_mask));
+  apb_read_status(label, status);
+  check(apb_flag("STATUS_REPAIRABLE", status) == (valid_mask != '0 && all_repairable), $sformatf(
+        "%s: STATUS.repairable %b with valid 0x%04h and repairable 0x%04h", label,
+        apb_flag("STATUS_REPAIRABLE", status), valid_mask, repairable_mask));
+endtask
+
+// Raw run over APB with the done interrupt, then the analyzer models
+task automatic apb_raw_run(input string label, input bit spare_region);
+  /* verilator no_inline_task */
+  kz_setup_t setup;
+  setup              = march_setup(ApbRepairMask, apb_const("ALG_MARCH_CMINUS"), 4'b0001, 1'b0);
+  setup.raw          = 1'b1;
+  setup.spare_region = spare_region;
+  apb_store(label, apb_reg("IRQ_STATUS"), '1);
+  apb_run(label, setup);
+  check(irq === 1'b1, $sformatf("%s: no done interrupt", label));
+  check(apb_seen_irq == apb_mask("IRQ_DONE"), $sformatf("%s: IRQ_STATUS 0x%08h", label,
+                                                        apb_seen_irq));
+  apb_bira_predict(setup);
+  apb_check_solutions(label);
+endtask
+
+function automatic void apb_check_segments(input string label);
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    check(mem_repair[mem] === apb_segments[mem], $sformatf(
+          "%s: mem %0d repair pins %s, expected %s", label, mem,
+          kz_ref_bira_pkg::kz_bira_repair_str(mem_repair[mem]),
+          kz_ref_bira_pkg::kz_bira_repair_str(apb_segments[mem])));
+  end
+endfunction
+
+// CTRL.soft_repair always completes on the bus. A refusal by the repair path
+// shows only as KZ_ERR_REPAIR_REFUSED afterwards.
+task automatic apb_soft_repair_cmd(input string label, input bit refused);
+  /* verilator no_inline_task */
+  apb_word_t word;
+  apb_store(label, apb_reg("IRQ_STATUS"), '1);
+  apb_store(label, apb_reg("CTRL"), apb_ctrl('0, 0, "SOFT_REPAIR"));
+  wait_clk(ApbRepairWait);
+  if (!refused) begin
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      if (apb_bira[mem].sol.valid) apb_segments[mem] = apb_bira[mem].sol.repair;
+    end
+  end
+  apb_load(label, apb_reg("ERRORS"), word);
+  check(KZ_ERR_W'(word) == (refused ? apb_err("REPAIR_REFUSED") : '0), $sformatf(
+        "%s: ERRORS 0x%08h after CTRL.soft_repair, refusal expected %b", label, word, refused));
+  apb_load(label, apb_reg("IRQ_STATUS"), word);
+  check(word == (refused ? apb_mask("IRQ_ERROR") : '0), $sformatf(
+        "%s: IRQ_STATUS 0x%08h after CTRL.soft_repair", label, word));
+  apb_check_segments(label);
+endtask
+
+task automatic apb_soft_repair();
+  /* verilator no_inline_task */
+  kz_fault_t faults[$];
+  kz_setup_t setup;
+
+  foreach (apb_bira[mem]) begin
+    apb_bira[mem]     = new(MEM_CFG[mem]);
+    apb_segments[mem] = '0;
+  end
+  apb_check_segments("blank OTP");
+
+  // Pins of the memories without faults must never move
+  fuse_static_pins = mem_repair;
+  fuse_static_mask = ~(KZ_NUM_MEMS'(1) << ApbLineMem | KZ_NUM_MEMS'(1) << ApbCellMem);
+
+  // Faults
+  kz_dead_row(int'(MEM_CFG[ApbLineMem].width) + int'(MEM_CFG[ApbLineMem].spare_cols),
+              int'(MEM_CFG[ApbLineMem].mux_log2), 1'b0, ApbLineRow, 1'b1, faults);
+  foreach (faults[i]) march_add_fault(ApbLineMem, faults[i]);
+  march_add_fault(ApbCellMem, kz_stuck_at(kz_cell(1'b0, ApbCellAddr, ApbCellBit), 1'b1));
+  apb_store("irq enable", apb_reg("IRQ_ENABLE"), apb_mask("IRQ_DONE") | apb_mask("IRQ_ERROR"));
+
+  // Refused with no valid solution
+  apb_soft_repair_cmd("no solution", 1'b1);
+  apb_clear("no solution clear");
+
+  // Refused while the spare rows are untested
+  apb_raw_run("main before spares", 1'b0);
+  check(apb_bira[ApbLineMem].sol.valid && !apb_bira[ApbLineMem].sol.spares_tested,
+        "main before spares: the model has spares_tested set");
+  apb_soft_repair_cmd("spares untested", 1'b1);
+  apb_clear("spares untested clear");
+
+  // Spare region, then the main array
+  apb_raw_run("spare region", 1'b1);
+  apb_raw_run("main array", 1'b0);
+  check(apb_bira[ApbLineMem].sol.repairable && apb_bira[ApbCellMem].sol.repairable,
+        "main array: the model finds the faults unrepairable");
+  check(apb_bira[ApbLineMem].sol.repair.row_en != '0, "main array: the model spends no spare row");
+
+  // Soft repair of the owned memories
+  apb_soft_repair_cmd("soft repair", 1'b0);
+  check(mem_repair[ApbLineMem] != '0 && mem_repair[ApbCellMem] != '0,
+        "soft repair: a faulty memory was left without repair");
+
+  // The repair hides every fault from a normal march, so the prediction is
+  // taken from the march model with its faults removed. The memory models
+  // keep them.
+  march_model.clear_faults();
+  setup = march_setup(ApbRepairMask, apb_const("ALG_MARCH_CMINUS"), 4'b0011, 1'b0);
+  apb_store("repaired", apb_reg("IRQ_STATUS"), '1);
+  apb_run("repaired", setup);
+  check(apb_flag("STATUS_GO", apb_status), "repaired: the repaired memories failed");
+  check(apb_seen_irq == apb_mask("IRQ_DONE"), $sformatf("repaired: IRQ_STATUS 0x%08h",
+                                                        apb_seen_irq));
+  apb_check_segments("repaired");
+
+  // Released memories work on the repaired lines
+  apb_release("repaired release");
+  fuse_functional_row("repaired release", ApbLineMem, ApbLineRow);
+  fuse_functional_row("repaired release", ApbCellMem, ApbCellAddr >> MEM_CFG[ApbCellMem].mux_log2);
+  apb_check_segments("repaired release");
+  fuse_static_mask = '0;
+endtask
+
+// -----------------------------------------------------------------------------
+// APB start in external test and ring test
+// -----------------------------------------------------------------------------
+// verilog_format: off
+localparam int unsigned ApbModeSwitch = 10;   // WRCK cycles until the cells run on WRCK
+localparam int unsigned ApbModeLeave  = 10;   // WRCK cycles until the cells are back on clk_i
+localparam int unsigned ApbRefuseWait = 64;   // clk_i cycles watched after a refused start
+// verilog_format: on
+
+task automatic apb_start_in_mode(input string label, input kz_wir_e code,
+                                 input kz_setup_t setup);
+  /* verilator no_inline_task */
+  apb_word_t              status_before;
+  apb_word_t              status_after;
+  apb_word_t              word;
+  logic [KZ_NUM_MEMS-1:0] lock_before;
+  int unsigned            reads_before[KZ_NUM_MEMS];
+  int unsigned            writes_before[KZ_NUM_MEMS];
+
+  // Enter the mode
+  kz_func_state.owned_known = 1'b0;
+  kz_func_state.run_mask    = '1;
+  kz_ref_external_test      = 1'b1;
+  u_wsp.wir1(code);
+  u_wsp.idle(ApbModeSwitch);
+  apb_read_status(label, status_before);
+  check(apb_flag("STATUS_WBR_ON_WRCK", status_before), $sformatf(
+        "%s: cells not on WRCK, STATUS 0x%08h", label, status_before));
+  lock_before = lock;
+  check(lock_before === '1, $sformatf("%s: lock_o 0x%04h in the mode", label, lock_before));
+
+  // Refused start
+  apb_store(label, apb_reg("IRQ_STATUS"), '1);
+  reads_before  = mem_reads;
+  writes_before = mem_writes;
+  apb_watch_pins();
+  expect_no_access = '1;
+  apb_write_setup(label, apb_run_setup(setup));
+  apb_store(label, apb_reg("CTRL"), apb_ctrl(setup.mem_mask, setup.alg, "START"), 1'b1);
+  wait_clk(ApbRefuseWait);
+  apb_pin_watch = 1'b0;
+
+  // Nothing but the error bit
+  apb_check_no_run(label, apb_err("START_NOT_READY"));
+  apb_read_status(label, status_after);
+  check(status_after == status_before, $sformatf(
+        "%s: STATUS 0x%08h, before the start 0x%08h", label, status_after, status_before));
+  check(lock === lock_before, $sformatf(
+        "%s: lock_o 0x%04h, before the start 0x%04h", label, lock, lock_before));
+  apb_load(label, apb_reg("IRQ_STATUS"), word);
+  check(word == apb_mask("IRQ_ERROR"), $sformatf("%s: IRQ_STATUS 0x%08h", label, word));
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    check(!apb_ce_seen[mem] && mem_reads[mem] == reads_before[mem] &&
+          mem_writes[mem] == writes_before[mem], $sformatf(
+          "%s: mem %0d accessed, CE seen %b, %0d reads and %0d writes", label, mem,
+          apb_ce_seen[mem], mem_reads[mem] - reads_before[mem],
+          mem_writes[mem] - writes_before[mem]));
+  end
+  expect_no_access = '0;
+  apb_clear(label);
+
+  // WS_BYPASS, then the mux returns to clk_i
+  u_wsp.wir1(KZ_WIR_BYPASS);
+  u_wsp.idle(ApbModeLeave);
+  kz_ref_external_test = 1'b0;
+  apb_settled('0);
+  apb_read_status(label, word);
+  check(!apb_flag("STATUS_WBR_ON_WRCK", word), $sformatf(
+        "%s: cells still on WRCK after WS_BYPASS, STATUS 0x%08h", label, word));
+  check(lock === '0, $sformatf("%s: lock_o 0x%04h after WS_BYPASS", label, lock));
+
+  // The same start is taken
+  apb_run({label, " bypass"}, setup);
+  check(apb_flag("STATUS_GO", apb_status), $sformatf("%s bypass: a fault-free run failed", label));
+  apb_release({label, " release"});
+endtask
+
+task automatic apb_start_extest();
+  /* verilator no_inline_task */
+  kz_setup_t setup;
+  setup = march_setup(16'h0104, apb_const("ALG_MARCH_CMINUS"), 4'b0001, 1'b0);
+  apb_start_in_mode("extest", KZ_WIR_EXTEST, setup);
+  apb_start_in_mode("ring", KZ_WIR_INTEST_RING, setup);
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 task automatic run_apb_test(input string name, output bit known);
@@ -1593,6 +1885,8 @@ task automatic run_apb_test(input string name, output bit known);
     "apb_release_wrong_port": apb_release_wrong_port();
     "apb_ucode_cross":        apb_ucode_cross();
     "apb_clear_errors":       apb_clear_errors();
+    "apb_soft_repair":        apb_soft_repair();
+    "apb_start_extest":       apb_start_extest();
     "session_budget":         session_budget();
     "session_records":        session_records();
     default:                  known = 1'b0;
