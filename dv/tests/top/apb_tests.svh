@@ -1760,6 +1760,9 @@ task automatic apb_soft_repair();
   apb_soft_repair_cmd("soft repair", 1'b0);
   check(mem_repair[ApbLineMem] != '0 && mem_repair[ApbCellMem] != '0,
         "soft repair: a faulty memory was left without repair");
+  $display("%t soft repair: mem %0d %s, mem %0d %s", $realtime, ApbLineMem,
+           kz_ref_bira_pkg::kz_bira_repair_str(mem_repair[ApbLineMem]), ApbCellMem,
+           kz_ref_bira_pkg::kz_bira_repair_str(mem_repair[ApbCellMem]));
 
   // The repair hides every fault from a normal march, so the prediction is
   // taken from the march model with its faults removed. The memory models
