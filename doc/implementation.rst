@@ -130,3 +130,32 @@ Note that the run has no wire parasitics, so wire delay is not included.
 Recovery and removal checks are switched off, because the reset nets are not
 buffered before placement. Hold and the fast corner are not checked by
 ``make synth``.
+
+Results
+=======
+
+The figures below were measured by ``make synth`` before the redundancy
+analyzer, the fuse path, the session planner, the APB3 slave and the WBR clock
+mux were added to the block. That run stopped on the three SDC lookups for the
+parts still missing (the WBR clock mux and both view crossings), after it had
+written every figure. ``make synth`` has not been completed on the block with
+those units, so no figures are given for it.
+
+=========================================  ====================
+Figure                                     Measured
+=========================================  ====================
+Cells as synthesized                       168,926
+Buffers among them, inserted by ABC        98,980
+Flops                                      22,509
+Latches                                    0
+Worst setup slack, slow corner             +1.198 ns
+Worst setup slack, clk_i register paths    +5.395 ns
+Worst setup slack, wrck_i paths            +3.197 ns
+Worst setup slack, crossings               +10.576 ns
+Worst setup slack before buffering         -99.181 ns
+Run time, two cores of a shared machine    978 s
+=========================================  ====================
+
+The worst path is the feedthrough from ``sys_req_i`` to ``mem_req_o``, which
+uses 0.50 ns of its 2.0 ns share. Before buffering, the worst path starts at
+the reset synchronizer, whose output drives several thousand loads.
