@@ -134,12 +134,16 @@ buffered before placement. Hold and the fast corner are not checked by
 Results
 =======
 
-The figures below were measured by ``make synth`` before the redundancy
-analyzer, the fuse path, the session planner, the APB3 slave and the WBR clock
-mux were added to the block. That run stopped on the three SDC lookups for the
-parts still missing (the WBR clock mux and both view crossings), after it had
-written every figure. ``make synth`` has not been completed on the block with
-those units, so no figures are given for it.
+On the complete block, with the redundancy analyzer, the fuse path, the
+session planner, the APB3 slave and the WBR clock mux, ``make synth``
+synthesized 505,507 cells, of which 274,745 are buffers inserted by ABC, and
+38,474 flops. Its slow-corner timing has not been completed, so no slack is
+given for the complete block.
+
+The figures below were measured by ``make synth`` before those units were
+added. That run stopped on the three SDC lookups for the parts still missing
+(the WBR clock mux and both view crossings), after it had written every
+figure.
 
 =========================================  ====================
 Figure                                     Measured
