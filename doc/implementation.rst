@@ -134,32 +134,42 @@ buffered before placement. Hold and the fast corner are not checked by
 Results
 =======
 
-On the complete block, with the redundancy analyzer, the fuse path, the
-session planner, the APB3 slave and the WBR clock mux, ``make synth``
-synthesized 505,507 cells, of which 274,745 are buffers inserted by ABC, and
-38,474 flops. Its slow-corner timing has not been completed, so no slack is
-given for the complete block.
-
-The figures below were measured by ``make synth`` before those units were
-added. That run stopped on the three SDC lookups for the parts still missing
-(the WBR clock mux and both view crossings), after it had written every
-figure.
+The figures below were measured by ``make synth`` on the complete block, with
+the redundancy analyzer, the fuse path, the session planner, the APB3 slave
+and the WBR clock mux. Every SDC lookup matched and every crossing path had
+an exception. The target fails because 353 endpoints miss 80 MHz at the slow
+corner.
 
 =========================================  ====================
 Figure                                     Measured
 =========================================  ====================
-Cells as synthesized                       168,926
-Buffers among them, inserted by ABC        98,980
-Flops                                      22,509
+Cells as synthesized                       505,507
+Buffers among them, inserted by ABC        274,745
+Flops                                      38,474
 Latches                                    0
-Worst setup slack, slow corner             +1.198 ns
-Worst setup slack, clk_i register paths    +5.395 ns
-Worst setup slack, wrck_i paths            +3.197 ns
-Worst setup slack, crossings               +10.576 ns
-Worst setup slack before buffering         -99.181 ns
-Run time, two cores of a shared machine    978 s
+Worst setup slack, slow corner             -18.464 ns
+Total negative setup slack                 -1,804.344 ns
+Failing endpoints                          353
+Worst setup slack, wrck_i paths            +4.155 ns
+Worst setup slack, feedthrough             +0.197 ns
+Worst setup slack, crossings               +6.263 ns
+Run time, two cores of a shared machine    2,791 s
 =========================================  ====================
 
-The worst path is the feedthrough from ``sys_req_i`` to ``mem_req_o``, which
-uses 0.50 ns of its 2.0 ns share. Before buffering, the worst path starts at
-the reset synchronizer, whose output drives several thousand loads.
+The failing paths are listed below. Levels count every gate between the
+launching and the capturing register, buffers included.
+
+=======================================================  ==========  ======  ==========
+Path                                                     Slack (ns)  Levels  Endpoints
+=======================================================  ==========  ======  ==========
+``kz_bira`` ``held_q`` to ``op_bits_q``, ``op_valid_q``  -18.464     268     61
+``kz_bira`` ``spare_run_q`` to the decoded operation     -7.504      178     180
+``kz_bira`` ``record_faulty_q`` to the spare selection   -0.961      135     111
+``kz_clk_mux`` ``on_clk0_o`` to ``pslverr_o``            -0.752      10      1
+=======================================================  ==========  ======  ==========
+
+The first two rows run through the search for the lowest failing bits in the
+pre-decode stage of ``kz_bira``, which walks the data bits one after the other
+with a running count. The last row starts at a flop clocked on the falling
+edge of ``clk_i`` and reaches the APB3 error response through the start
+check, so it has half a cycle.
