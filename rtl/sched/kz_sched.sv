@@ -235,7 +235,10 @@ module kz_sched
 
   always_comb begin
     logic not_ready;
-    not_ready = ~ready_i | ~wbr_on_clk_i | serial_mode;
+    // The mux reports on a falling clk_i edge, so its state is taken one
+    // cycle late to keep it off the APB response path. The WIR level already
+    // refuses every start before the mux leaves clk_i.
+    not_ready = ~ready_i | wbr_on_wrck_q | serial_mode;
     wsp_refuse = start_checks(wsp_setup_i.mem_mask, wsp_setup_i.alg, busy | fuse_busy_i, not_ready,
                               apb_owns);
     apb_refuse = start_checks(apb_setup_i.mem_mask, apb_setup_i.alg, busy | fuse_busy_i | wsp_run,

@@ -100,4 +100,12 @@ that fail, each with its reason.
 
 | Item | Reason |
 |---|---|
-| KNOWN_ISSUES |
+| Cell count of the default cluster | `make synth` maps the complete default cluster to 505,507 cells, of which 274,745 are buffers that ABC inserts, and 38,474 flops, far above the planned 70,000 cells. The redundancy analyzers take most of it: the three memories with 4 and 4 spares carry 29 sub-analyzers each, about 33,000 cells per memory. Sharing the common order prefixes among sub-analyzers, or a fail-store scheme, would cut this. Fewer orders would miss the 95% repair-rate target. |
+| 80 MHz at the slow corner for the complete block | SLACK_ITEM |
+| `make pnr` | Not built, so no layout, hold check at the fast corner, gate-level test or reset-from-X check of the netlist exists. |
+| `make coverage` and `make formal` | Not built. No line or branch coverage figure and no SymbiYosys proof exist. Ordering, ownership and credit invariants are held by concurrent assertions in simulation only. |
+| Repair register chain | The repair segments are loaded through one staging register per memory and a single parallel update, not through one serial chain. The repair pins still change only on the parallel update, so no memory in function sees shifted bits. |
+| BIRA rate against a physical allocator | The 95% target is met against an allocator that treats a faulty spare as unusable, as the specification does. Against an allocator that may use a faulty spare row whose failing bits the chosen columns cover, six pairs with three or four spare rows reach 93.7% to 94.9% (`make test`, `dv/unit/bira`). |
+| Status snapshot area | The status is still held three times (the `clk_i` snapshot, the WRCK holding register and the shared shift stage). Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. The other data registers now share the one shift stage. |
+| Test build optimization | The testbench C++ is built at -O1 because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). |
+| Verible formatting | Files were formatted with `verible-verilog-format`, and column alignment was restored by hand or kept in `verilog_format: off` regions, so `--verify` reports differences. |
