@@ -1872,6 +1872,42 @@ endtask
 // -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
+// Reads drive random PWDATA, and none of them may change a register
+task automatic apb_read_keeps();
+  /* verilator no_inline_task */
+  string     names[$];
+  apb_word_t first[$];
+  apb_word_t word;
+
+  names = '{"CTRL", "SETUP", "PAUSE", "STOP_COUNT", "IRQ_ENABLE"};
+  apb_store("keep", apb_reg("CTRL"), apb_ctrl(16'h0041, apb_const("ALG_MATS_PLUS"), ""));
+  apb_store("keep", apb_reg("SETUP"), apb_put("SETUP_BG_SET", 4'b0011) |
+                                      apb_put("SETUP_ORDER", 1));
+  apb_store("keep", apb_reg("PAUSE"), apb_put("PAUSE_CYCLES", 24'h00_0123));
+  apb_store("keep", apb_reg("STOP_COUNT"), apb_put("STOP_COUNT", 24'h00_0456));
+  apb_store("keep", apb_reg("IRQ_ENABLE"), 32'h0000_0001);
+
+  foreach (names[i]) begin
+    apb_load(names[i], apb_reg(names[i]), word);
+    first.push_back(word);
+  end
+
+  // Several reads of each register, then an idle gap
+  repeat (4) begin
+    foreach (names[i]) apb_load(names[i], apb_reg(names[i]), word);
+  end
+  apb_idle(16);
+
+  foreach (names[i]) begin
+    apb_load(names[i], apb_reg(names[i]), word);
+    check(word == first[i], $sformatf("%s reads 0x%08h after reads, written value read 0x%08h",
+                                      names[i], word, first[i]));
+  end
+  check(lock === '0, $sformatf("keep: lock_o 0x%04h after reads of CTRL", lock));
+  apb_read_status("keep", word);
+  check(!apb_flag("STATUS_BUSY", word), $sformatf("keep: STATUS 0x%08h", word));
+endtask
+
 task automatic run_apb_test(input string name, output bit known);
   /* verilator no_inline_task */
   known = 1'b1;
@@ -1890,6 +1926,7 @@ task automatic run_apb_test(input string name, output bit known);
     "apb_clear_errors":       apb_clear_errors();
     "apb_soft_repair":        apb_soft_repair();
     "apb_start_extest":       apb_start_extest();
+    "apb_read_keeps":         apb_read_keeps();
     "session_budget":         session_budget();
     "session_records":        session_records();
     default:                  known = 1'b0;

@@ -85,7 +85,7 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Sessions under a cap of 8 weights, all 16 memories, MATS+ | sum of the sessions' depths plus the stated gaps | 5 sessions, 194,596 cycles, 6 cycles between sessions | `make test`, `session_budget`, `march_session_gap` |
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + 1 cycles (specification) | 1,025 cycles | `make test`, `fuse_power_up_time` |
 | Mutants killed | 30 drawn over all units | MUTANTS_FIGURE | `make mutants` |
-| Synthesis of the default cluster | 80 MHz at the slow corner | SYNTH_FIGURE | `make synth` |
+| Synthesis of the default cluster, worst setup slack at the slow corner (`sg13g2_stdcell_slow_1p08V_125C`) | 80 MHz, slack at least 0 | SYNTH_FIGURE | `make synth` |
 | `bash .ci/run` on 8 cores | about 10 minutes | CI_FIGURE | `.ci/run` |
 
 The repair rate counts a faulty spare as unusable, as the analyzer does.
