@@ -136,40 +136,31 @@ Results
 
 The figures below were measured by ``make synth`` on the complete block, with
 the redundancy analyzer, the fuse path, the session planner, the APB3 slave
-and the WBR clock mux. Every SDC lookup matched and every crossing path had
-an exception. The target fails because 353 endpoints miss 80 MHz at the slow
-corner.
+and the WBR clock mux. Every SDC lookup matched, every crossing path had an
+exception and no endpoint failed 80 MHz at the slow corner.
 
 =========================================  ====================
 Figure                                     Measured
 =========================================  ====================
-Cells as synthesized                       505,507
-Buffers among them, inserted by ABC        274,745
-Flops                                      38,474
+Cells as synthesized                       498,144
+Buffers among them, inserted by ABC        271,554
+Flops                                      39,427
 Latches                                    0
-Worst setup slack, slow corner             -18.464 ns
-Total negative setup slack                 -1,804.344 ns
-Failing endpoints                          353
-Worst setup slack, wrck_i paths            +4.155 ns
-Worst setup slack, feedthrough             +0.197 ns
+Worst setup slack, slow corner             +0.445 ns
+Worst setup slack, clk_i paths             +3.455 ns
+Worst setup slack, wrck_i paths            +4.163 ns
+Worst setup slack, feedthrough             +0.445 ns
 Worst setup slack, crossings               +6.263 ns
-Run time, two cores of a shared machine    2,791 s
+Failing endpoints                          0
+Run time, four cores of a shared machine   3,109 s
 =========================================  ====================
 
-The failing paths are listed below. Levels count every gate between the
-launching and the capturing register, buffers included.
+An earlier run on the complete block failed by 18.464 ns (353 endpoints),
+almost all in the pre-decode of ``kz_bira``, which searched the failing bits
+one after the other with a running count. The search was split into a
+per-group stage and a merge stage, and the start checks of ``kz_sched`` now
+take the WBR clock mux state from a register instead of the mux output,
+which is launched on the falling edge of ``clk_i``.
 
-=======================================================  ==========  ======  ==========
-Path                                                     Slack (ns)  Levels  Endpoints
-=======================================================  ==========  ======  ==========
-``kz_bira`` ``held_q`` to ``op_bits_q``, ``op_valid_q``  -18.464     268     61
-``kz_bira`` ``spare_run_q`` to the decoded operation     -7.504      178     180
-``kz_bira`` ``record_faulty_q`` to the spare selection   -0.961      135     111
-``kz_clk_mux`` ``on_clk0_o`` to ``pslverr_o``            -0.752      10      1
-=======================================================  ==========  ======  ==========
-
-The first two rows run through the search for the lowest failing bits in the
-pre-decode stage of ``kz_bira``, which walks the data bits one after the other
-with a running count. The last row starts at a flop clocked on the falling
-edge of ``clk_i`` and reaches the APB3 error response through the start
-check, so it has half a cycle.
+The redundancy analyzers account for most of the cells. The three memories
+with 4 spare rows and 4 spare columns carry 29 sub-analyzers each.

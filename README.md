@@ -84,9 +84,9 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | BIRA repair rate on random fault maps that the exhaustive allocator repairs with the usable spares | at least 95% for every spare pair | 97.4% or more for all 25 pairs from 0 and 0 to 4 and 4 (lowest 97.4% at 3 and 3 and at 3 and 4), 1,000 repairable maps each | `make test`, `dv/unit/bira` |
 | Sessions under a cap of 8 weights, all 16 memories, MATS+ | sum of the sessions' depths plus the stated gaps | 5 sessions, 194,596 cycles, 6 cycles between sessions | `make test`, `session_budget`, `march_session_gap` |
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + 1 cycles (specification) | 1,025 cycles | `make test`, `fuse_power_up_time` |
-| Mutants killed | 30 drawn over all units | MUTANTS_FIGURE | `make mutants` |
-| Synthesis of the default cluster, worst setup slack at the slow corner (`sg13g2_stdcell_slow_1p08V_125C`) | 80 MHz, slack at least 0 | SYNTH_FIGURE | `make synth` |
-| `bash .ci/run` on 8 cores | about 10 minutes | CI_FIGURE | `.ci/run` |
+| Mutants killed | 30 drawn over all units, at most two waived | 28 of 30 killed. M029 and M030 are waived as equivalent (a widened part-select assigned to a narrower signal). M031 survived the clean-clone run and is killed by `apb_read_keeps`, written for it | `make mutants` |
+| Synthesis of the default cluster, worst setup slack at the slow corner (`sg13g2_stdcell_slow_1p08V_125C`) | 80 MHz, slack at least 0 | +0.445 ns worst (feedthrough), +3.455 ns on `clk_i` paths, 0 failing endpoints, 498,144 cells (271,554 of them ABC buffers) and 39,427 flops, before placement and without wire parasitics | `make synth` |
+| `bash .ci/run` on a clean clone, 8 cores, empty HOME | about 10 minutes | 46 minutes (lint, elab, 134 test runs, 30 mutants) | `.ci/run` |
 
 The repair rate counts a faulty spare as unusable, as the analyzer does.
 Counted against an allocator that may also use a faulty spare row whose
@@ -100,12 +100,13 @@ that fail, each with its reason.
 
 | Item | Reason |
 |---|---|
-| Cell count of the default cluster | `make synth` maps the complete default cluster to 505,507 cells, of which 274,745 are buffers that ABC inserts, and 38,474 flops, far above the planned 70,000 cells. The redundancy analyzers take most of it: the three memories with 4 and 4 spares carry 29 sub-analyzers each, about 33,000 cells per memory. Sharing the common order prefixes among sub-analyzers, or a fail-store scheme, would cut this. Fewer orders would miss the 95% repair-rate target. |
-| 80 MHz at the slow corner for the complete block | SLACK_ITEM |
+| Cell count of the default cluster | `make synth` maps the complete default cluster to 498,144 cells, of which 271,554 are buffers that ABC inserts, and 39,427 flops, far above the planned 70,000 cells. The redundancy analyzers take most of it: the three memories with 4 and 4 spares carry 29 sub-analyzers each, about 33,000 cells per memory. Sharing the common order prefixes among sub-analyzers, or a fail-store scheme, would cut this. Fewer orders would miss the 95% repair-rate target. |
+| Timing beyond `make synth` | `make synth` times the unplaced netlist at the slow corner only, without wire parasitics, hold or the fast corner. The first run on the complete block failed by 18.464 ns in the analyzer pre-decode, which was then split into two stages. |
 | `make pnr` | Not built, so no layout, hold check at the fast corner, gate-level test or reset-from-X check of the netlist exists. |
 | `make coverage` and `make formal` | Not built. No line or branch coverage figure and no SymbiYosys proof exist. Ordering, ownership and credit invariants are held by concurrent assertions in simulation only. |
 | Repair register chain | The repair segments are loaded through one staging register per memory and a single parallel update, not through one serial chain. The repair pins still change only on the parallel update, so no memory in function sees shifted bits. |
 | BIRA rate against a physical allocator | The 95% target is met against an allocator that treats a faulty spare as unusable, as the specification does. Against an allocator that may use a faulty spare row whose failing bits the chosen columns cover, six pairs with three or four spare rows reach 93.7% to 94.9% (`make test`, `dv/unit/bira`). |
 | Status snapshot area | The status is still held three times (the `clk_i` snapshot, the WRCK holding register and the shared shift stage). Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. The other data registers now share the one shift stage. |
+| CI run time | `.ci/run` took 46 minutes against the aim of about 10. Every mutant that names a top-level test rebuilds the top testbench (about 5 minutes each), and the top testbench itself takes about 5 minutes to build. |
 | Test build optimization | The testbench C++ is built at -O1 because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). |
 | Verible formatting | Files were formatted with `verible-verilog-format`, and column alignment was restored by hand or kept in `verilog_format: off` regions, so `--verify` reports differences. |
