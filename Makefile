@@ -127,7 +127,7 @@ synth: filelist-check
 # -----------------------------------------------------------------------------
 PNR_BUILD   = $(abspath $(BUILD))/pnr
 PNR_RESULTS = $(PNR_BUILD)/results/ihp-sg13g2/$(TOP)/base
-PNR_CORES  ?= 4
+PNR_CORES  ?= $(shell nproc)
 
 # The default cluster is too large to route here, so the layout takes
 # KZ_PNR_CFG through the same config.mk and SDC and runs from synthesis to

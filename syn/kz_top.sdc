@@ -62,45 +62,33 @@ proc required_ports {label pattern} {
 # -----------------------------------------------------------------------------
 # WBR clock
 # -----------------------------------------------------------------------------
-# The boundary cells run on the output of kz_clk_mux, which synthesis turns
-# into plain gates, sometimes inverting, followed by a buffer tree. Both
-# generated clocks are therefore placed on the pins that drive the clock pins
-# of the cells, where the clock has the sense of the RTL.
-proc wbr_clock_drivers {pattern} {
-  set drivers {}
-  foreach cell [get_cells -quiet $pattern] {
-    foreach pin [get_pins -of_objects $cell] {
-      if {![get_property $pin is_register_clock]} {
-        continue
-      }
-      foreach driver [get_pins -quiet -of_objects [get_nets -of_objects $pin] \
-                          -filter "direction == output"] {
-        if {[lsearch -exact $drivers $driver] < 0} {
-          lappend drivers $driver
-        }
+# The boundary cells run on the output of kz_clk_mux, which is clk_i during a
+# march and while idle, wrck_i in WS_EXTEST and WS_INTEST_RING, and never both
+# (the mux enables one clock only after the other has stopped). No generated
+# clock is defined on the mux: clock tree synthesis of this OpenROAD stops on
+# a generated clock at an internal combinational pin. Both clocks propagate
+# through the mux gates instead, so every cell is timed on clk_i and on
+# wrck_i, and the paths that mix the two at a cell are set apart below by the
+# data and output pins of the cell registers.
+proc wbr_register_pins {label pattern kind} {
+  set matched {}
+  foreach clock {clk_i wrck_i} {
+    foreach pin [all_registers $kind -clock [get_clocks $clock]] {
+      if {[string match $pattern [get_full_name $pin]] &&
+          [lsearch -exact $matched $pin] < 0} {
+        lappend matched $pin
       }
     }
   }
-  if {[llength $drivers] == 0} {
-    puts "Error: SDC WBR clock mux has no gate driving the boundary cells ($pattern)"
-    lappend ::sdc_unmatched "WBR clock mux"
+  if {[llength $matched] == 0} {
+    puts "Error: SDC $label matches no register pin ($pattern)"
+    lappend ::sdc_unmatched $label
   }
-  return $drivers
+  return $matched
 }
 
-set wbr_drivers [wbr_clock_drivers {*u_wbr?g_*}]
-set clk_group   {clk_i}
-set wrck_group  {wrck_i}
-
-if {[llength $wbr_drivers] > 0} {
-  create_generated_clock -name wbr_clk_i -source [get_ports clk_i] \
-      -master_clock clk_i -combinational $wbr_drivers
-  create_generated_clock -name wbr_wrck_i -source [get_ports wrck_i] \
-      -master_clock wrck_i -combinational -add $wbr_drivers
-  set_clock_groups -physically_exclusive -group {wbr_clk_i} -group {wbr_wrck_i}
-  lappend clk_group  wbr_clk_i
-  lappend wrck_group wbr_wrck_i
-}
+set wbr_inputs  [wbr_register_pins "WBR cell inputs"  {*u_wbr?g_*} -data_pins]
+set wbr_outputs [wbr_register_pins "WBR cell outputs" {*u_wbr?g_*} -output_pins]
 
 # -----------------------------------------------------------------------------
 # Clock relations
@@ -113,9 +101,9 @@ set_clock_uncertainty -hold  0.05 [all_clocks]
 # in the analysis, because a plain asynchronous group would also cancel the
 # max-delay exceptions on the crossings below. Every crossing path therefore
 # has an exception of its own, and hold is never checked across.
-set_clock_groups -asynchronous -allow_paths -group $clk_group -group $wrck_group
-set_false_path -hold -from [get_clocks $clk_group]  -to [get_clocks $wrck_group]
-set_false_path -hold -from [get_clocks $wrck_group] -to [get_clocks $clk_group]
+set_clock_groups -asynchronous -allow_paths -group {clk_i} -group {wrck_i}
+set_false_path -hold -from [get_clocks clk_i]  -to [get_clocks wrck_i]
+set_false_path -hold -from [get_clocks wrck_i] -to [get_clocks clk_i]
 
 # -----------------------------------------------------------------------------
 # Port budgets (ns)
@@ -203,17 +191,21 @@ set_false_path -from [get_clocks wrck_i] \
     -to [crossing_registers "wrck_i to clk_i synchronizers" {*sync*stage_q*} clk_i]
 
 # -----------------------------------------------------------------------------
-# WBR on WRCK
+# WBR cells between the two clocks
 # -----------------------------------------------------------------------------
-# The WBR runs on wrck_i only in WS_EXTEST and WS_INTEST_RING with no run
+# A data pin ends a path in a cell register and an output pin starts one, so
+# these pick the paths that a cell captures on clk_i from wrck_i logic and
+# the paths that a cell launches on clk_i into wrck_i logic. Both mix the two
+# mux states, which never hold at once: the WSP controls and the chain output
+# are gated by the mux state, so the WRCK side never meets the cells while
+# they run on clk_i.
+set_false_path -from [get_clocks wrck_i] -through $wbr_inputs  -to [get_clocks clk_i]
+set_false_path -from [get_clocks clk_i]  -through $wbr_outputs -to [get_clocks wrck_i]
+
+# The cells run on wrck_i only in WS_EXTEST and WS_INTEST_RING with no run
 # active. Every clk_i signal that meets the cells is then a level, the system
-# pins are static, and a ring access reaches the memory through a synchronized
-# pulse after the cells have settled, so these paths get the crossing limit.
-# The WSP controls and the chain output are gated by the mux state, so the
-# WRCK side never meets the cells while they run on clk_i.
-if {[llength $wbr_drivers] > 0} {
-  set_max_delay $crossing_max -from [get_clocks clk_i] -to [get_clocks wbr_wrck_i]
-  set_max_delay $crossing_max -from [get_clocks wbr_wrck_i] -to [get_clocks clk_i]
-  set_false_path -from [get_clocks wrck_i]    -to [get_clocks wbr_clk_i]
-  set_false_path -from [get_clocks wbr_clk_i] -to [get_clocks wrck_i]
-}
+# pins are static, and a ring access reaches the memory through a
+# synchronized pulse after the cells have settled, so these paths get the
+# crossing limit. Within the cells the false paths above take precedence.
+set_max_delay $crossing_max -from [get_clocks clk_i]  -through $wbr_inputs  -to [get_clocks wrck_i]
+set_max_delay $crossing_max -from [get_clocks wrck_i] -through $wbr_outputs -to [get_clocks clk_i]
