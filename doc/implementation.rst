@@ -41,18 +41,19 @@ Clock       Period (ns)  Source        Setup uncertainty    Hold uncertainty
 ==========  ===========  ============  ===================  ==================
 clk_i       12.5         ``clk_i``     0.30 ns              0.05 ns
 wrck_i      50.0         ``wrck_i``    0.30 ns              0.05 ns
-wbr_clk_i   12.5         WBR clock     0.30 ns              0.05 ns
-wbr_wrck_i  50.0         WBR clock     0.30 ns              0.05 ns
 ==========  ===========  ============  ===================  ==================
 
-The boundary cells run on the output of ``kz_clk_mux``. Synthesis turns the
-mux into ordinary gates, which may invert, followed by a buffer tree. The two
-WBR clocks are therefore generated on the pins that drive the clock pins of
-the cells, where the clock has the sense of the RTL. They are physically
-exclusive.
+The boundary cells run on the output of ``kz_clk_mux``, which is ``clk_i``
+during a march and while idle and ``wrck_i`` in WS_EXTEST and
+WS_INTEST_RING. The mux enables one clock only after the other has stopped,
+so the cells never see both. No generated clock is defined on the mux,
+because clock tree synthesis in this OpenROAD stops with a segmentation fault
+on a generated clock at an internal combinational pin. Both clocks propagate
+through the mux gates instead, every cell is timed against both, and the
+paths that mix the two at a cell are set apart by the data and output pins of
+the cell registers (section 4).
 
-``clk_i`` and ``wbr_clk_i`` form one asynchronous group, ``wrck_i`` and
-``wbr_wrck_i`` the other. The groups are declared with ``-allow_paths``,
+The two clocks form asynchronous groups declared with ``-allow_paths``,
 because a plain asynchronous group also cancels every max-delay exception
 between the clocks. Each path between the groups is then covered by one of
 the exceptions in section 4, and hold is not checked between them.
@@ -94,8 +95,8 @@ Synchronizer inputs       Into the first stage of ``kz_sync``             false 
 Reset inputs              From ``rst_ni`` and ``wrstn_i``                 false       Asynchronous assertion
 System to memory          ``sys_req_i`` to ``mem_req_o``                  2.0 ns      Combinational WBR mux
 Memory to system          ``mem_rdata_i`` to ``sys_rdata_o``              2.0 ns      Combinational WBR mux
-WBR on WRCK               clk_i to and from wbr_wrck_i                    12.5 ns     Levels and a synchronized access
-WSP to WBR on clk_i       wrck_i to and from wbr_clk_i                    false       Gated by the mux state
+WBR on WRCK               clk_i into a cell on wrck_i, and back           12.5 ns     Levels and a synchronized access
+WSP to WBR on clk_i       wrck_i into a cell on clk_i, and back           false       Gated by the mux state
 ========================  ==============================================  ==========  ==================================
 
 The four handshake exceptions cover every word that crosses (section 5). The
@@ -109,6 +110,12 @@ pins are static, and a ring access reaches the memory through a synchronized
 pulse after the cells have settled, so these paths get the crossing limit.
 The WSP controls and the chain output are gated by the mux state and never
 meet the cells while they run on ``clk_i``.
+
+A path into a cell is picked by the data pin of the cell register, which ends
+it, and a path out of a cell by the output pin, which starts it. The launch
+and capture clocks then tell the mux state. A path that a cell launches on one
+clock and another cell captures on the other matches both kinds, and the
+false path takes precedence over the crossing limit.
 
 The two feedthrough limits are the share of the ``clk_i`` cycle that the block
 may use between a system pin and a memory pin. Because the port delays count
