@@ -70,13 +70,15 @@ proc required_ports {label pattern} {
 # through the mux gates instead, so every cell is timed on clk_i and on
 # wrck_i, and the paths that mix the two at a cell are set apart below by the
 # data and output pins of the cell registers.
-proc wbr_register_pins {label pattern kind} {
+proc wbr_register_pins {label pattern kinds} {
   set matched {}
   foreach clock {clk_i wrck_i} {
-    foreach pin [all_registers $kind -clock [get_clocks $clock]] {
-      if {[string match $pattern [get_full_name $pin]] &&
-          [lsearch -exact $matched $pin] < 0} {
-        lappend matched $pin
+    foreach kind $kinds {
+      foreach pin [all_registers $kind -clock [get_clocks $clock]] {
+        if {[string match $pattern [get_full_name $pin]] &&
+            [lsearch -exact $matched $pin] < 0} {
+          lappend matched $pin
+        }
       }
     }
   }
@@ -87,8 +89,10 @@ proc wbr_register_pins {label pattern kind} {
   return $matched
 }
 
-set wbr_inputs  [wbr_register_pins "WBR cell inputs"  {*u_wbr?g_*} -data_pins]
-set wbr_outputs [wbr_register_pins "WBR cell outputs" {*u_wbr?g_*} -output_pins]
+# The reset pins count as inputs. Either reset clears the WRCK side of the
+# mux, so the cell reset is released with the cells on clk_i or on no clock.
+set wbr_inputs  [wbr_register_pins "WBR cell inputs"  {*u_wbr?g_*} {-data_pins -async_pins}]
+set wbr_outputs [wbr_register_pins "WBR cell outputs" {*u_wbr?g_*} {-output_pins}]
 
 # -----------------------------------------------------------------------------
 # Clock relations
@@ -193,7 +197,7 @@ set_false_path -from [get_clocks wrck_i] \
 # -----------------------------------------------------------------------------
 # WBR cells between the two clocks
 # -----------------------------------------------------------------------------
-# A data pin ends a path in a cell register and an output pin starts one, so
+# A data or reset pin ends a path in a cell register and an output pin starts one, so
 # these pick the paths that a cell captures on clk_i from wrck_i logic and
 # the paths that a cell launches on clk_i into wrck_i logic. Both mix the two
 # mux states, which never hold at once: the WSP controls and the chain output
