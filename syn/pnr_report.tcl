@@ -85,6 +85,19 @@ if {[llength $missing] == 0} {
     figure hold_wns_${corner}_ns  [format "%.3f" [worst_slack -corner $corner -min]]
     figure hold_tns_${corner}_ns  [format "%.3f" [total_negative_slack -corner $corner -min]]
   }
+  # Worst slack per clock, named after the capture clock of the path group
+  foreach corner {slow fast} {
+    foreach clock {clk_i wrck_i} {
+      foreach {kind delay} {setup max hold min} {
+        set paths [find_timing_paths -corner $corner -path_delay $delay \
+                       -path_group $clock -group_path_count 1]
+        if {[llength $paths] > 0} {
+          figure ${kind}_wns_${corner}_${clock}_ns \
+              [format "%.3f" [get_property [lindex $paths 0] slack]]
+        }
+      }
+    }
+  }
   figure clock_skew_setup_ns [format "%.3f" [expr {abs([worst_clock_skew -setup])}]]
   figure clock_skew_hold_ns  [format "%.3f" [expr {abs([worst_clock_skew -hold])}]]
 
@@ -153,6 +166,11 @@ set required {route_drc_violations antenna_net_violations antenna_pin_violations
   setup_wns_slow_ns setup_wns_fast_ns hold_wns_slow_ns hold_wns_fast_ns
   setup_tns_slow_ns setup_tns_fast_ns hold_tns_slow_ns hold_tns_fast_ns
   clock_skew_setup_ns clock_skew_hold_ns core_area_um2 utilization_pct cells}
+foreach corner {slow fast} {
+  foreach clock {clk_i wrck_i} {
+    lappend required setup_wns_${corner}_${clock}_ns hold_wns_${corner}_${clock}_ns
+  }
+}
 foreach name $required {
   if {![dict exists $figures $name]} {
     puts "pnr: $name is missing from the reports"
