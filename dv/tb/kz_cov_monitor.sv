@@ -265,6 +265,14 @@ module kz_cov_monitor
   bit                         reset_in_march;
   bit                         spurious_write;
 
+  // Scan that ended at this WRCK edge, and test accesses seen by then
+  kz_scan_t                   scan_bits;
+  int unsigned                scan_count;
+  logic [KZ_WIR_W-1:0]        scan_code;
+  longint unsigned            test_accesses;
+  longint unsigned            status_capture_accesses;
+  longint unsigned            scan_capture_accesses;
+
   // OTP image as read at power-up and programmed since
   logic [KZ_OTP_DATA_W-1:0]   otp_image[KZ_OTP_SLOTS*KZ_OTP_SLOT_WORDS];
   logic [KZ_OTP_SLOT_WORDS-1:0] slot_read[KZ_OTP_SLOTS];
@@ -285,6 +293,12 @@ module kz_cov_monitor
     spurious_write    = 1'b0;
     read_pending      = 1'b0;
     read_issued       = 1'b0;
+    scan_bits         = '0;
+    scan_count        = 0;
+    scan_code         = KZ_WIR_BYPASS;
+    test_accesses     = 0;
+    status_capture_accesses = 0;
+    scan_capture_accesses   = 0;
     clear_core_state();
   end
 
@@ -402,14 +416,19 @@ module kz_cov_monitor
   // ---------------------------------------------------------------------------
   // Wrapper serial port
   // ---------------------------------------------------------------------------
+  // A status counts as shifted during a march when the capture saw busy and
+  // the march still accessed a memory between the capture and the end of the
+  // shift
   function automatic void wsp_scan_end();
     kz_scan_t    bits;
     int unsigned count;
-    bits  = wsp.out_bits;
-    count = wsp.out_count;
-    case (wsp.scan_wir)
+    bits  = scan_bits;
+    count = scan_count;
+    case (scan_code)
       KZ_WIR_STATUS: begin
-        if (count >= 1 && bits[0] === 1'b1) corner_cov.sample(CORNER_STATUS_DURING_MARCH);
+        if (count >= 1 && bits[0] === 1'b1 && test_accesses != scan_capture_accesses) begin
+          corner_cov.sample(CORNER_STATUS_DURING_MARCH);
+        end
         if (count >= 16 && bits[15:10] == 6'd32 && !fill_known) begin
           fill_known = 1'b1;
           fill_seq   = next_seq + KZ_SEQ_W'(31);
@@ -477,13 +496,39 @@ module kz_cov_monitor
     endcase
   endfunction
 
+  function automatic void take_scan();
+    scan_bits             = wsp.out_bits;
+    scan_count            = wsp.out_count;
+    scan_code             = wsp.scan_wir;
+    scan_capture_accesses = status_capture_accesses;
+  endfunction
+
   always @(posedge wrck_i) begin
     kz_cov_wsp_event_t event_bits;
+
+    // The decoder clears its shifted bits on a capture, and the tester may
+    // capture at the very edge that ends the previous shift. The bits are
+    // therefore copied before the step.
+    if (wsp.shifting && shiftwr_i !== 1'b1) take_scan();
+    if (wrstn_i === 1'b1 && capturewr_i === 1'b1 && selectwir_i !== 1'b1 &&
+        wsp.wir == KZ_WIR_STATUS) begin
+      status_capture_accesses = test_accesses;
+    end
+
     event_bits = wsp.step(wrstn_i, selectwir_i, shiftwr_i, capturewr_i, updatewr_i, wsi_i, wso_i);
     if (wrstn_i !== 1'b1) wsp_setup = '0;
     if (event_bits.scan_end) wsp_scan_end();
     if (event_bits.wir_update) wir_cov.sample(int'(wsp.wir), run_active);
     if (event_bits.dr_update) wsp_dr_update();
+  end
+
+  // A test can end right after its last shift, before the edge that would
+  // report the end of that scan
+  final begin
+    if (wsp.shifting && !wsp.scan_select_wir) begin
+      take_scan();
+      wsp_scan_end();
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -645,8 +690,12 @@ module kz_cov_monitor
         corner_cov.sample(CORNER_FAULTY_SPARE_ROW);
       end
     end
-    if (test_access) since_test_access = 0;
-    else if (since_test_access < RunCeWindow) since_test_access++;
+    if (test_access) begin
+      test_accesses++;
+      since_test_access = 0;
+    end else if (since_test_access < RunCeWindow) begin
+      since_test_access++;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
