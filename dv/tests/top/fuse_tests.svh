@@ -917,6 +917,34 @@ task automatic fuse_slots_full();
   fuse_functional_row("full", 14, 'h4F);
 endtask
 
+// Slots 0 to 2 hold data, so the burn takes slot 3, and the next power-up
+// loads it with the fused row of memory 5 and the new row of memory 8
+task automatic fuse_last_slot();
+  /* verilator no_inline_task */
+  kz_status_t status;
+  kz_repair_t values[KZ_NUM_MEMS];
+  fuse_dead_word(5, 'h0C5);
+  fuse_dead_word(8, 'h04B);
+  fuse_no_repair(values);
+  values[5] = fuse_row_repair(0, 'h31);
+  fuse_preload_slot(0, values);
+  fuse_preload_word(KZ_OTP_SLOT_WORDS + 7, 32'h0000_0040);
+  fuse_preload_slot(2, values);
+  fuse_power_up("three slots used");
+  check(fuse_model.status.loaded && fuse_model.status.loaded_slot == 2,
+        "model did not load slot 2");
+
+  fuse_analyze("mem 8", 16'h0100);
+  fuse_program("last slot", status);
+  check(status.fuse.pgm_done && status.fuse.pgm_slot == 3, "burn did not commit slot 3");
+  fuse_release("release");
+  fuse_power_up("power-up");
+  check(fuse_model.status.loaded && fuse_model.status.loaded_slot == 3,
+        "model did not load slot 3");
+  fuse_check_otp_views("last slot", 3 * KZ_OTP_SLOT_WORDS, 8);
+  fuse_functional_faults("after power-up");
+endtask
+
 // A committed slot with a bad CRC is skipped for an older good one, and with
 // no good slot left the memories are released without repair
 task automatic fuse_bad_crc();
@@ -1204,6 +1232,7 @@ task automatic run_fuse_test(input string name, output bit known);
     "fuse_verify_mismatch":    fuse_verify_mismatch();
     "fuse_slots_full":         fuse_slots_full();
     "fuse_bad_crc":            fuse_bad_crc();
+    "fuse_last_slot":          fuse_last_slot();
     "fuse_hot_cold":           fuse_hot_cold();
     "fuse_soft_repair_other":  fuse_soft_repair_other();
     "fuse_pgm_traffic":        fuse_pgm_traffic();
