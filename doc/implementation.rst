@@ -749,3 +749,43 @@ Testbench build, two jobs       2,180 s                  760 s
 
 The reset check was also run on a copy of its testbench that never asserts
 ``rst_ni``, and it failed on unknown CE and WE at every memory, as it must.
+
+Coverage
+========
+
+Corner cases
+------------
+
+Each corner case of the requirements has one bin of the ``cg_corner``
+covergroup. ``kz_cov_monitor`` samples the first four in ``tb_top`` from the
+ports of the block and the fault lists of the memory models, and
+``kz_cov_chain`` samples the chain case in ``tb_chain``. Both covergroups
+carry the same bin names, so the merged data of ``make coverage`` holds one
+set. The bins, the condition that samples each and the top-level tests that
+hit it are listed below.
+
+=========================  =========================================  ==============================
+Bin                        Sampled when                               Tests
+=========================  =========================================  ==============================
+``status_during_march``    A KZ_STATUS capture shows ``busy``, and a  ``diag_status_during``,
+                           memory takes a test operation before the   ``cov_wir_all``
+                           shift of that capture ends
+``fifo_full_down_last``    The record that a KZ_STATUS capture shows  ``cov_fifo_full_down``,
+                           as the 32nd in the FIFO is drained, and    ``diag_fifo_full_down_last``
+                           it is the last operation of a down
+                           element at address 0 of the deepest
+                           memory of a main-array run
+``reset_mid_march``        ``rst_ni`` falls within 16 cycles of a     ``march_reset_mid``
+                           test operation of a run, and ``lock_o``
+                           returns to 0 with no write at any memory
+                           during the reset or while it stays locked
+``faulty_spare_row``       A spare-row read reaches a word on which   ``bira_spare_stuck``
+                           the memory model carries a fault
+``chain_bypass``           A data register update reaches one         ``wsp_chain_bypass``,
+                           instance while the other holds WS_BYPASS   ``extest_chain``
+=========================  =========================================  ==============================
+
+The hits were read from the coverage data files of these tests, run on
+``tb_top`` and ``tb_chain`` built with ``--coverage-user`` and otherwise the
+flags of ``dv/run_tests.sh``. ``make coverage`` has not been run on this
+tree.
