@@ -775,17 +775,17 @@ Bin                        Sampled when                               Tests
                            it is the last operation of a down
                            element at address 0 of the deepest
                            memory of a main-array run
-``reset_mid_march``        ``rst_ni`` falls within 16 cycles of a     ``march_reset_mid``
-                           test operation of a run, and ``lock_o``
-                           returns to 0 with no write at any memory
+``reset_mid_march``        ``rst_ni`` falls within 16 cycles of a     ``march_reset_mid``,
+                           test operation of a run, and ``lock_o``    ``bira_reset_mid``,
+                           returns to 0 with no write at any memory   ``apb_rst_mid_run``
                            during the reset or while it stays locked
-``faulty_spare_row``       A spare-row read reaches a word on which   ``bira_spare_stuck``
-                           the memory model carries a fault
+``faulty_spare_row``       A spare-row read reaches a word on which   ``bira_spare_stuck``,
+                           the memory model carries a fault           ``bira_spare_dead``
 ``chain_bypass``           A data register update reaches one         ``wsp_chain_bypass``,
                            instance while the other holds WS_BYPASS   ``extest_chain``
 =========================  =========================================  ==============================
 
-The hits were read from the coverage data files of these tests, run on
-``tb_top`` and ``tb_chain`` built with ``--coverage-user`` and otherwise the
-flags of ``dv/run_tests.sh``. ``make coverage`` has not been run on this
-tree.
+The hits were read from the coverage data files of every entry of
+``dv/tests/top.list`` and of the two chain tests, run on ``tb_top`` and
+``tb_chain`` built with ``--coverage-user`` and otherwise the flags of
+``dv/run_tests.sh``. ``make coverage`` has not been run on this tree.
