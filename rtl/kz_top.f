@@ -46,6 +46,8 @@ rtl/bira/kz_bira.sv
 rtl/bira/kz_bira_sub.sv
 rtl/bira/kz_bira_find.sv
 rtl/bira/kz_bira_lines.sv
+rtl/bira/kz_bira_spares.sv
+rtl/bira/kz_bira_select.sv
 rtl/fuse/kz_fuse.sv
 rtl/fuse/kz_fuse_chain.sv
 rtl/fuse/kz_fuse_load.sv

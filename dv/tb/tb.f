@@ -20,6 +20,7 @@ dv/tb/kz_cov_pkg.sv
 dv/tb/kz_cov_monitor.sv
 dv/tb/tb_top.sv
 dv/formal/kz_apb_props.sv
+dv/formal/kz_bira_spares_props.sv
 dv/formal/kz_bira_sub_props.sv
 dv/formal/kz_diag_props.sv
 dv/formal/kz_fuse_props.sv

@@ -12,6 +12,7 @@ dv/tb/kz_cov_pkg.sv
 dv/tb/kz_cov_chain.sv
 dv/tb/tb_chain.sv
 dv/formal/kz_apb_props.sv
+dv/formal/kz_bira_spares_props.sv
 dv/formal/kz_bira_sub_props.sv
 dv/formal/kz_diag_props.sv
 dv/formal/kz_fuse_props.sv

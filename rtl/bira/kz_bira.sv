@@ -32,7 +32,6 @@ module kz_bira
   localparam int unsigned COLS      = 32'(CFG.spare_cols);
   localparam int unsigned ROW_W     = 32'(CFG.depth_log2) - 32'(CFG.mux_log2);
   localparam int unsigned BIT_W     = $clog2(WIDTH);
-  localparam int unsigned ROW_SLOTS = (ROWS > 0) ? ROWS : 1;
   localparam int unsigned COL_SLOTS = (COLS > 0) ? COLS : 1;
   localparam int unsigned SUBS      = kz_bira_subs(CFG.spare_rows, CFG.spare_cols);
   localparam int unsigned ROW_LINES = kz_bira_row_lines(CFG.spare_rows, CFG.spare_cols);
@@ -217,42 +216,13 @@ module kz_bira
   );
 
   // ---------------------------------------------------------------------------
-  // Spare-row check words
-  // ---------------------------------------------------------------------------
-  logic [     ROW_SLOTS-1:0][COL_SLOTS-1:0][BIT_W-1:0] record_bits_q;
-  logic [     ROW_SLOTS-1:0][COL_SLOTS-1:0]            record_valid_q;
-  logic [     ROW_SLOTS-1:0]                           record_faulty_q;
-  logic [     ROW_SLOTS-1:0][COL_SLOTS-1:0]            record_cols_q;
-
-  logic                                                replay;
-  logic [KZ_SPARE_IDX_W-1:0]                           replay_row;
-  logic [     COL_SLOTS-1:0][    BIT_W-1:0]            replay_bits;
-  logic [     COL_SLOTS-1:0]                           replay_valid;
-
-  assign replay     = (step_q != STEP_IDLE) && (step_q <= STEP_LAST_CHECK);
-  assign replay_row = KZ_SPARE_IDX_W'(step_q - 3'd1);
-
-  always_comb begin
-    replay_bits  = '0;
-    replay_valid = '0;
-    for (int unsigned i = 0; i < ROW_SLOTS; i++) begin
-      if (32'(replay_row) == i) begin
-        replay_bits  = record_bits_q[i];
-        replay_valid = record_valid_q[i];
-      end
-    end
-    for (int unsigned k = 0; k < COL_SLOTS; k++) begin
-      for (int unsigned j = 0; j < KZ_SPARE_MAX; j++) begin
-        if (held_q.col_en[j] && held_q.col_bit[j] == KZ_BIT_IDX_W'(replay_bits[k])) begin
-          replay_valid[k] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Decoded operation (S10)
   // ---------------------------------------------------------------------------
+  logic                                 replay;
+  logic [KZ_SPARE_IDX_W-1:0]            replay_row;
+  logic [     COL_SLOTS-1:0][BIT_W-1:0] replay_bits;
+  logic [     COL_SLOTS-1:0]            replay_valid;
+
   logic                                 op_main_q;
   logic                                 op_sub_q;
   logic                                 op_spare_q;
@@ -263,6 +233,9 @@ module kz_bira
   logic [     COL_SLOTS-1:0][BIT_W-1:0] op_bits_q;
   logic [     COL_SLOTS-1:0]            op_valid_q;
   logic [     COL_SLOTS-1:0]            op_cols_q;
+
+  assign replay     = (step_q != STEP_IDLE) && (step_q <= STEP_LAST_CHECK);
+  assign replay_row = KZ_SPARE_IDX_W'(step_q - 3'd1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -299,104 +272,35 @@ module kz_bira
   end
 
   // ---------------------------------------------------------------------------
-  // Spare-row records and spare-column flags
+  // Spare-row records and spare usability
   // ---------------------------------------------------------------------------
-  logic [ROW_SLOTS-1:0][COL_SLOTS-1:0][BIT_W-1:0] record_bits_d;
-  logic [ROW_SLOTS-1:0][COL_SLOTS-1:0]            record_valid_d;
-  logic [ROW_SLOTS-1:0]                           record_faulty_d;
-  logic [ROW_SLOTS-1:0][COL_SLOTS-1:0]            record_cols_d;
-  logic [COL_SLOTS-1:0]                           main_cols_q;
-  logic [COL_SLOTS-1:0]                           main_cols_d;
-  logic [COL_SLOTS-1:0][    BIT_W-1:0]            record_now_bits;
-  logic [COL_SLOTS-1:0]                           record_now_valid;
-  logic [COL_SLOTS-1:0]                           fresh;
-  logic [COL_SLOTS-1:0][          2:0]            fresh_rank;
-  logic [          2:0]                           record_count;
-  logic [          2:0]                           fresh_count;
+  logic [KZ_SPARE_MAX-1:0] rows_sound;
+  logic [KZ_SPARE_MAX-1:0] cols_usable;
 
-  // Records fill from slot 0 and the bits of one read differ, so every new
-  // bit finds its slot from its rank among the new bits in parallel.
-  always_comb begin
-    record_now_bits  = '0;
-    record_now_valid = '0;
-    for (int unsigned i = 0; i < ROW_SLOTS; i++) begin
-      if (32'(op_index_q) == i) begin
-        record_now_bits  = record_bits_q[i];
-        record_now_valid = record_valid_q[i];
-      end
-    end
-    fresh = '0;
-    for (int unsigned k = 0; k < COL_SLOTS; k++) begin
-      fresh[k] = op_valid_q[k];
-      for (int unsigned s = 0; s < COL_SLOTS; s++) begin
-        if (record_now_valid[s] && record_now_bits[s] == op_bits_q[k]) begin
-          fresh[k] = 1'b0;
-        end
-      end
-    end
-    fresh_rank = '0;
-    for (int unsigned k = 1; k < COL_SLOTS; k++) begin
-      fresh_rank[k] = fresh_rank[k-1] + 3'(fresh[k-1]);
-    end
-    record_count = 3'($countones(record_now_valid));
-    fresh_count  = 3'($countones(fresh));
-  end
-
-  always_comb begin
-    record_bits_d   = record_bits_q;
-    record_valid_d  = record_valid_q;
-    record_faulty_d = record_faulty_q;
-    record_cols_d   = record_cols_q;
-    main_cols_d     = main_cols_q;
-
-    if (spare_start) begin
-      record_bits_d   = '0;
-      record_valid_d  = '0;
-      record_faulty_d = '0;
-      record_cols_d   = '0;
-    end else if (op_spare_q) begin
-      for (int unsigned i = 0; i < ROW_SLOTS; i++) begin
-        if (ROW_MASK[i] && 32'(op_index_q) == i) begin
-          record_cols_d[i] = record_cols_q[i] | op_cols_q;
-          if (op_must_q || (4'(record_count) + 4'(fresh_count) > 4'(COLS))) begin
-            record_faulty_d[i] = 1'b1;
-          end
-          if (!op_must_q) begin
-            for (int unsigned k = 0; k < COL_SLOTS; k++) begin
-              for (int unsigned t = 0; t < COL_SLOTS; t++) begin
-                if (fresh[k] && record_count + fresh_rank[k] == 3'(t)) begin
-                  record_bits_d[i][t]  = op_bits_q[k];
-                  record_valid_d[i][t] = 1'b1;
-                end
-              end
-            end
-          end
-        end
-      end
-    end
-
-    if (main_start) begin
-      main_cols_d = '0;
-    end else if (op_main_q && !op_must_q) begin
-      main_cols_d = main_cols_q | op_cols_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      record_bits_q   <= '0;
-      record_valid_q  <= '0;
-      record_faulty_q <= '0;
-      record_cols_q   <= '0;
-      main_cols_q     <= '0;
-    end else begin
-      record_bits_q   <= record_bits_d;
-      record_valid_q  <= record_valid_d;
-      record_faulty_q <= record_faulty_d;
-      record_cols_q   <= record_cols_d;
-      main_cols_q     <= main_cols_d;
-    end
-  end
+  kz_bira_spares #(
+      .ROWS (ROWS),
+      .COLS (COLS),
+      .BIT_W(BIT_W)
+  ) u_spares (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .main_start_i  (main_start),
+      .spare_start_i (spare_start),
+      .held_col_en_i (held_q.col_en),
+      .held_col_bit_i(held_q.col_bit),
+      .replay_row_i  (replay_row),
+      .replay_bits_o (replay_bits),
+      .replay_valid_o(replay_valid),
+      .op_main_i     (op_main_q),
+      .op_spare_i    (op_spare_q),
+      .op_index_i    (op_index_q),
+      .op_must_i     (op_must_q),
+      .op_bits_i     (op_bits_q),
+      .op_valid_i    (op_valid_q),
+      .op_cols_i     (op_cols_q),
+      .rows_sound_o  (rows_sound),
+      .cols_usable_o (cols_usable)
+  );
 
   // ---------------------------------------------------------------------------
   // Line tables (S10)
@@ -474,162 +378,38 @@ module kz_bira
   end
 
   // ---------------------------------------------------------------------------
-  // Spare usability
+  // Select and assign
   // ---------------------------------------------------------------------------
-  logic [KZ_SPARE_MAX-1:0] rows_sound;
-  logic [KZ_SPARE_MAX-1:0] cols_usable;
-
-  always_comb begin
-    rows_sound  = '0;
-    cols_usable = COL_MASK;
-    for (int unsigned i = 0; i < ROW_SLOTS; i++) begin
-      rows_sound[i] = ROW_MASK[i] && !record_faulty_q[i];
-    end
-    for (int unsigned j = 0; j < COL_SLOTS; j++) begin
-      if (main_cols_q[j]) begin
-        cols_usable[j] = 1'b0;
-      end
-      for (int unsigned i = 0; i < ROW_SLOTS; i++) begin
-        if (ROW_MASK[i] && !record_faulty_q[i] && record_cols_q[i][j]) begin
-          cols_usable[j] = 1'b0;
-        end
-      end
-    end
-    cols_usable = cols_usable & COL_MASK;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Select: the first sub-analyzer that fits
-  // ---------------------------------------------------------------------------
-  logic [        SUBS-1:0][KZ_SPARE_MAX-1:0] fit_rows;
-  logic [KZ_SPARE_MAX-1:0]                   free_cols;
-  logic [        SUBS-1:0]                   fit;
-  logic [        SUBS-1:0]                   first_fit;
-  logic                                      held_cols_ok;
-  logic [KZ_SPARE_MAX-1:0]                   pick_rows;
-  logic [   ROW_LINES-1:0]                   pick_row_mask;
-  logic [   COL_LINES-1:0]                   pick_col_mask;
-
-  assign held_cols_ok = (held_q.col_en & ~cols_usable) == '0;
-  assign free_cols    = cols_usable & ~held_q.col_en;
-
-  always_comb begin
-    for (int unsigned k = 0; k < SUBS; k++) begin
-      fit_rows[k] = rows_sound & sub_covered[k] & ~held_q.row_en;
-      fit[k] = !sub_failed[k] && held_cols_ok
-          && ((held_q.row_en & ~(rows_sound & sub_covered[k])) == '0)
-          && (sub_row_count[k] <= 3'($countones(fit_rows[k]))) &&
-          (sub_col_count[k] <= 3'($countones(free_cols)));
-    end
-  end
-
-  // One-hot pick, so that the masks pass through a single AND-OR
-  always_comb begin
-    first_fit     = fit & ~(fit - SUBS'(1));
-    pick_rows     = '0;
-    pick_row_mask = '0;
-    pick_col_mask = '0;
-    for (int unsigned k = 0; k < SUBS; k++) begin
-      if (first_fit[k]) begin
-        pick_rows     = pick_rows | fit_rows[k];
-        pick_row_mask = pick_row_mask | sub_rows[k];
-        pick_col_mask = pick_col_mask | sub_cols[k];
-      end
-    end
-  end
-
-  logic                    sel_fit_q;
-  logic [KZ_SPARE_MAX-1:0] sel_rows_q;
-  logic [KZ_SPARE_MAX-1:0] sel_cols_q;
-  logic [   ROW_LINES-1:0] sel_row_mask_q;
-  logic [   COL_LINES-1:0] sel_col_mask_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sel_fit_q      <= 1'b0;
-      sel_rows_q     <= '0;
-      sel_cols_q     <= '0;
-      sel_row_mask_q <= '0;
-      sel_col_mask_q <= '0;
-    end else if (step_q == STEP_SELECT) begin
-      sel_fit_q      <= fit != '0;
-      sel_rows_q     <= pick_rows;
-      sel_cols_q     <= free_cols;
-      sel_row_mask_q <= pick_row_mask;
-      sel_col_mask_q <= pick_col_mask;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // New lines in entry order
-  // ---------------------------------------------------------------------------
-  logic [ROW_SLOTS-1:0][ROW_W-1:0] sel_row_list;
-  logic [COL_SLOTS-1:0][BIT_W-1:0] sel_col_list;
-  logic [          2:0]            sel_row_count;
-  logic [          2:0]            sel_col_count;
-
-  always_comb begin
-    sel_row_list  = '0;
-    sel_col_list  = '0;
-    sel_row_count = '0;
-    sel_col_count = '0;
-    for (int unsigned e = 0; e < ROW_LINES; e++) begin
-      if (sel_row_mask_q[e]) begin
-        for (int unsigned t = 0; t < ROW_SLOTS; t++) begin
-          if (3'(t) == sel_row_count) begin
-            sel_row_list[t] = row_table[e];
-          end
-        end
-        sel_row_count = sel_row_count + 3'd1;
-      end
-    end
-    for (int unsigned e = 0; e < COL_LINES; e++) begin
-      if (sel_col_mask_q[e]) begin
-        for (int unsigned t = 0; t < COL_SLOTS; t++) begin
-          if (3'(t) == sel_col_count) begin
-            sel_col_list[t] = col_table[e];
-          end
-        end
-        sel_col_count = sel_col_count + 3'd1;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Assign: new lines to free usable spares in index order
-  // ---------------------------------------------------------------------------
+  logic       sel_fit;
   kz_repair_t repair;
-  logic [2:0] next_row;
-  logic [2:0] next_col;
 
-  always_comb begin
-    repair   = '0;
-    next_row = '0;
-    next_col = '0;
-    if (sel_fit_q) begin
-      repair = held_q;
-      for (int unsigned i = 0; i < KZ_SPARE_MAX; i++) begin
-        if (sel_rows_q[i] && next_row < sel_row_count) begin
-          repair.row_en[i] = 1'b1;
-          for (int unsigned t = 0; t < ROW_SLOTS; t++) begin
-            if (3'(t) == next_row) begin
-              repair.row_addr[i] = KZ_ROW_W'(sel_row_list[t]);
-            end
-          end
-          next_row = next_row + 3'd1;
-        end
-        if (sel_cols_q[i] && next_col < sel_col_count) begin
-          repair.col_en[i] = 1'b1;
-          for (int unsigned t = 0; t < COL_SLOTS; t++) begin
-            if (3'(t) == next_col) begin
-              repair.col_bit[i] = KZ_BIT_IDX_W'(sel_col_list[t]);
-            end
-          end
-          next_col = next_col + 3'd1;
-        end
-      end
-    end
-  end
+  kz_bira_select #(
+      .ROWS     (ROWS),
+      .COLS     (COLS),
+      .SUBS     (SUBS),
+      .ROW_W    (ROW_W),
+      .BIT_W    (BIT_W),
+      .ROW_LINES(ROW_LINES),
+      .COL_LINES(COL_LINES)
+  ) u_select (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .select_i     (step_q == STEP_SELECT),
+      .assign_i     (step_q == STEP_ASSIGN),
+      .held_i       (held_q),
+      .rows_sound_i (rows_sound),
+      .cols_usable_i(cols_usable),
+      .failed_i     (sub_failed),
+      .row_count_i  (sub_row_count),
+      .rows_i       (sub_rows),
+      .col_count_i  (sub_col_count),
+      .cols_i       (sub_cols),
+      .covered_i    (sub_covered),
+      .row_table_i  (row_table),
+      .col_table_i  (col_table),
+      .fit_o        (sel_fit),
+      .repair_o     (repair)
+  );
 
   // ---------------------------------------------------------------------------
   // Solution
@@ -654,7 +434,7 @@ module kz_bira
       end
       if (step_q == STEP_ASSIGN) begin
         repair_q     <= repair;
-        repairable_q <= sel_fit_q;
+        repairable_q <= sel_fit;
         if (verdict_spare_q) begin
           spares_tested_q <= verdict_complete_q;
         end else begin
@@ -672,10 +452,6 @@ module kz_bira
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  logic assign_step;
-
-  assign assign_step = (step_q == STEP_ASSIGN);
-
   `KZ_ASSERT_KNOWN(a_sol_known, sol_o, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(a_intake_known, take, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_syndrome_range, fail_i && (syndrome_i & ~TEST_MASK) != '0, clk_i, rst_ni)
@@ -696,30 +472,5 @@ module kz_bira
   `KZ_ASSERT_NEVER(a_start_in_verdict, ctl_i.start && step_q != STEP_IDLE, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_row_past_spares, (sol_o.repair.row_en & ~ROW_MASK) != '0, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_col_past_spares, (sol_o.repair.col_en & ~COL_MASK) != '0, clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_faulty_row_used,
-                   assign_step && sel_fit_q && ((repair.row_en & ~rows_sound) != '0), clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_faulty_col_used,
-                   assign_step && sel_fit_q && ((repair.col_en & ~cols_usable) != '0), clk_i,
-                   rst_ni)
-  `KZ_ASSERT_NEVER(
-      a_lines_left,
-      assign_step && sel_fit_q && (next_row != sel_row_count || next_col != sel_col_count), clk_i,
-      rst_ni)
-
-  for (genvar i = 0; i < KZ_SPARE_MAX; i++) begin : g_unique
-    for (genvar j = i + 1; j < KZ_SPARE_MAX; j++) begin : g_pair
-      `KZ_ASSERT_NEVER(a_row_twice,
-                       assign_step && repair.row_en[i] && repair.row_en[j]
-                       && repair.row_addr[i] == repair.row_addr[j],
-                       clk_i, rst_ni)
-      `KZ_ASSERT_NEVER(a_col_twice,
-                       assign_step && repair.col_en[i] && repair.col_en[j]
-                       && repair.col_bit[i] == repair.col_bit[j],
-                       clk_i, rst_ni)
-    end
-  end
-
-  `KZ_COVER(c_verdict_repairable, assign_step && sel_fit_q, clk_i, rst_ni)
-  `KZ_COVER(c_verdict_unrepairable, assign_step && !sel_fit_q, clk_i, rst_ni)
 
 endmodule

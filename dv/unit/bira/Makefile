@@ -12,6 +12,8 @@ RTL := $(ROOT)/rtl/pkg/kz_pkg.sv \
        $(ROOT)/rtl/bira/kz_bira_sub.sv \
        $(ROOT)/rtl/bira/kz_bira_find.sv \
        $(ROOT)/rtl/bira/kz_bira_lines.sv \
+       $(ROOT)/rtl/bira/kz_bira_spares.sv \
+       $(ROOT)/rtl/bira/kz_bira_select.sv \
        $(ROOT)/rtl/bira/kz_bira.sv
 
 TB  := $(ROOT)/dv/tb/kz_tb_pkg.sv \
@@ -20,7 +22,8 @@ TB  := $(ROOT)/dv/tb/kz_tb_pkg.sv \
        $(ROOT)/dv/unit/bira/kz_bira_maps_pkg.sv \
        $(ROOT)/dv/unit/bira/kz_bira_lane.sv \
        $(ROOT)/dv/unit/bira/kz_bira_tb.sv \
-       $(ROOT)/dv/formal/kz_bira_sub_props.sv
+       $(ROOT)/dv/formal/kz_bira_sub_props.sv \
+       $(ROOT)/dv/formal/kz_bira_spares_props.sv
 
 # Initialization code is compiled without optimization, because the 25
 # analyzers make it large and it runs once.

@@ -19,13 +19,16 @@ RTL := $(ROOT)/rtl/pkg/kz_pkg.sv \
        $(ROOT)/rtl/bira/kz_bira_sub.sv \
        $(ROOT)/rtl/bira/kz_bira_find.sv \
        $(ROOT)/rtl/bira/kz_bira_lines.sv \
+       $(ROOT)/rtl/bira/kz_bira_spares.sv \
+       $(ROOT)/rtl/bira/kz_bira_select.sv \
        $(ROOT)/rtl/bira/kz_bira.sv \
        $(ROOT)/rtl/slot/kz_slot.sv
 
 TB  := $(ROOT)/dv/unit/slot/kz_slot_sram.sv \
        $(ROOT)/dv/unit/slot/kz_slot_tb.sv \
        $(ROOT)/dv/formal/kz_slot_props.sv \
-       $(ROOT)/dv/formal/kz_bira_sub_props.sv
+       $(ROOT)/dv/formal/kz_bira_sub_props.sv \
+       $(ROOT)/dv/formal/kz_bira_spares_props.sv
 
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j 2 \
           -I$(ROOT)/rtl/common --top-module kz_slot_tb \
