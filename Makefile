@@ -50,6 +50,14 @@ test:
 	BUILD=$(BUILD) dv/run_tests.sh
 
 # -----------------------------------------------------------------------------
+# Analyzer repair rates at the geometry of memory 3
+# -----------------------------------------------------------------------------
+.PHONY: bira-rates
+
+bira-rates:
+	$(MAKE) -C dv/unit/bira rates BUILD=$(abspath $(BUILD))/bira_rates
+
+# -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
 COVERAGE_BUILD := $(BUILD)/coverage

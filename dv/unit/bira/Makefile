@@ -49,3 +49,24 @@ run: $(BUILD)/obj/Vkz_bira_tb
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Repair rates at the geometry of one memory of the default cluster
+# -----------------------------------------------------------------------------
+# Too long for make test, so the top-level bira-rates target runs it. The run
+# fails on a mismatch and on a pair below the rate target.
+RATE_MEMORY ?= 3
+
+.PHONY: rates
+
+$(BUILD)/rates/Vkz_bira_tb: $(RTL) $(TB)
+	mkdir -p $(BUILD)
+	verilator $(filter-out --Mdir $(BUILD)/obj,$(VFLAGS)) -GMEMORY=$(RATE_MEMORY) \
+	  --Mdir $(BUILD)/rates $(ROOT)/rtl/lint/kz_top.vlt $(RTL) $(TB) > $(BUILD)/rates_build.log 2>&1 \
+	  || (cat $(BUILD)/rates_build.log; exit 1)
+
+rates: $(BUILD)/rates/Vkz_bira_tb
+	status=0; $(BUILD)/rates/Vkz_bira_tb +verilator+seed+1 > $(BUILD)/rates.log 2>&1 || status=$$?; \
+	  cat $(BUILD)/rates.log; test $$status -eq 0
+	@grep -q 'rate target met for all' $(BUILD)/rates.log || \
+	  { echo "bira-rates: a spare pair is below the rate target"; exit 1; }

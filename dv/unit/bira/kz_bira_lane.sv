@@ -9,6 +9,7 @@ module kz_bira_lane
   import kz_ref_bira_pkg::*;
   import kz_bira_maps_pkg::*;
 #(
+  parameter kz_mem_cfg_t     BASE       = kz_mem(8, 16, 2, 1, 0, 0, 1, KZ_SCRAMBLE_NONE),
   parameter int unsigned     SPARE_ROWS = 2,
   parameter int unsigned     SPARE_COLS = 2,
   parameter int unsigned     TARGET     = 1000,
@@ -26,8 +27,9 @@ module kz_bira_lane
 );
 
   // verilog_format: off
-  localparam kz_mem_cfg_t CFG           = kz_mem(8, 16, 2, 1, SPARE_ROWS, SPARE_COLS, 1,
-                                                 KZ_SCRAMBLE_NONE);
+  localparam kz_mem_cfg_t CFG           = kz_mem(BASE.depth_log2, BASE.width, BASE.mux_log2,
+                                                 BASE.read_latency, SPARE_ROWS, SPARE_COLS,
+                                                 BASE.weight, BASE.scramble);
   localparam int unsigned Index         = (SPARE_ROWS * 5 + SPARE_COLS) % KZ_NUM_MEMS;
   localparam int unsigned MapLimit      = 40 * TARGET;
   localparam int unsigned CountMax      = 1 + (3 * (SPARE_ROWS + SPARE_COLS)) / 2;

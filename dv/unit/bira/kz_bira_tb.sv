@@ -2,10 +2,18 @@
 // kz_bira_tb.sv : kz_bira unit testbench and repair-rate run
 // =============================================================================
 
-module kz_bira_tb;
+module kz_bira_tb
   import kz_pkg::*;
+#(
+  // Memory of KZ_DEFAULT_CFG whose geometry the analyzers take, or -1 for
+  // 256 words of 16 bits with a mux of 4
+  parameter int MEMORY = -1
+);
 
   // verilog_format: off
+  localparam kz_mem_cfg_t     Base       = (MEMORY < 0)
+                                           ? kz_mem(8, 16, 2, 1, 0, 0, 1, KZ_SCRAMBLE_NONE)
+                                           : KZ_DEFAULT_CFG[(MEMORY < 0) ? 0 : MEMORY];
   localparam int unsigned     SpareMax   = KZ_SPARE_MAX;
   localparam int unsigned     Pairs      = (SpareMax + 1) * (SpareMax + 1);
   localparam int unsigned     Target     = 1000;
@@ -36,6 +44,7 @@ module kz_bira_tb;
     for (genvar cols = 0; cols <= SpareMax; cols++) begin : g_cols
       localparam int unsigned Index = rows * (SpareMax + 1) + cols;
       kz_bira_lane #(
+        .BASE      (Base),
         .SPARE_ROWS(rows),
         .SPARE_COLS(cols),
         .TARGET    (Target),
@@ -65,6 +74,7 @@ module kz_bira_tb;
     int unsigned total_passed;
     int unsigned total_failed;
     int unsigned short_pairs;
+    string       short_list;
 
     wait (done.and() == 1'b1);
     @(posedge clk);
@@ -72,6 +82,9 @@ module kz_bira_tb;
     total_passed = 0;
     total_failed = 0;
     short_pairs  = 0;
+    short_list   = "";
+    $display("bira: %0d words of %0d bits, mux %0d", 1 << Base.depth_log2, Base.width,
+             1 << Base.mux_log2);
     $display("bira: repair rate against the exhaustive allocator, target %0d%% of %0d maps",
              RatePct, Target);
     $display("bira: repairable counts maps with the usable spares the specification defines");
@@ -81,7 +94,12 @@ module kz_bira_tb;
     for (int unsigned i = 0; i < Pairs; i++) begin
       bit met;
       met = repairable[i] >= Target && repaired[i] * 100 >= repairable[i] * RatePct;
-      if (!met) short_pairs++;
+      if (!met) begin
+        short_pairs++;
+        short_list = {short_list, $sformatf(" %0d/%0d (%0.2f%%)", i / (SpareMax + 1),
+                                            i % (SpareMax + 1),
+                                            percent(repaired[i], repairable[i]))};
+      end
       $display("bira: %3d %3d %6d %11d %9d %7.2f %7s %9d %9d %7.2f", i / (SpareMax + 1),
                i % (SpareMax + 1), maps[i], repairable[i], repaired[i],
                percent(repaired[i], repairable[i]), met ? "met" : "MISSED", physical[i],
@@ -90,7 +108,10 @@ module kz_bira_tb;
       total_failed += failed[i];
     end
     if (short_pairs == 0) $display("bira: rate target met for all %0d spare pairs", Pairs);
-    else $display("bira: RATE TARGET MISSED for %0d of %0d spare pairs", short_pairs, Pairs);
+    else begin
+      $display("bira: RATE TARGET MISSED for %0d of %0d spare pairs", short_pairs, Pairs);
+      $display("bira: missed pairs (Rs/Cs):%s", short_list);
+    end
     $display("bira: %0d passed, %0d failed", total_passed, total_failed);
     if (total_failed != 0) $fatal(1, "bira: mismatches found");
     $finish;
