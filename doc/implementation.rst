@@ -251,6 +251,91 @@ come from a lowest-bit and a highest-bit encoder in the first pre-decode
 stage, and above that from the two-stage group search. The cells of every
 analyzer are given in the per-unit table below.
 
+Redundancy analyzer
+===================
+
+Modules
+-------
+
+Each analyzer is one ``kz_bira`` instance in its slot. The steps of the
+analysis sit in modules of their own below it, which synthesis flattens into
+``kz_bira``, so the per-unit cell table counts them with the analyzer. The
+modules are listed below.
+
+==================  ==========================================================
+Module              Content
+==================  ==========================================================
+``kz_bira``         Run state, held lines, pre-decode, decoded operation,
+                    verdict steps and solution register
+``kz_bira_find``    Failing bit positions of one read
+``kz_bira_spares``  Spare-row records, main-array column flags, spare-row
+                    check words and spare usability
+``kz_bira_lines``   Row and column tables
+``kz_bira_sub``     One sub-analyzer
+``kz_bira_select``  First fitting sub-analyzer, new lines in entry order and
+                    their assignment to the spares
+==================  ==========================================================
+
+The verdict steps are counted in ``kz_bira``. ``kz_bira_select`` registers
+its choice in the select step and gives the repair in the assign step, in
+which ``kz_bira`` loads it into the solution.
+
+``kz_bira_spares`` asserts that a record fills from slot 0, never holds a
+bit twice and stays empty for a spare row that the memory lacks.
+``kz_bira_select`` asserts that a repair uses no faulty spare row and no
+unusable spare column, assigns every new line and holds no row or data bit
+twice.
+
+Repair rate at the widest geometry
+----------------------------------
+
+``make bira-rates`` runs the analyzer unit testbench on the geometry of
+memory 3 of ``KZ_DEFAULT_CFG``, 1,024 words of 72 bits with a mux of 4, for
+every spare pair from 0 and 0 to 4 and 4. The map generator, its seeds, the
+exhaustive allocator and the target of 95% of 1,000 repairable maps are
+those of ``make test``. The run prints every miss and every pair below the
+target, and it fails on either of these or on a mismatch against the
+reference model. It is not part of ``make test`` or of the CI run, because
+it took 1,213 s on the shared machine with its build, of which the
+simulation took 863 s (696 s of processor time), and the CI time budget on
+two cores cannot hold it.
+
+The rates measured by ``make bira-rates`` are listed below.
+
+=====  =====  ==========  ========  =======
+Rs     Cs     Repairable  Repaired  Rate
+=====  =====  ==========  ========  =======
+0      0      1,000       1,000     100.0%
+0      1      1,000       1,000     100.0%
+0      2      1,000       1,000     100.0%
+0      3      1,000       1,000     100.0%
+0      4      1,000       1,000     100.0%
+1      0      1,000       1,000     100.0%
+1      1      1,000       993       99.3%
+1      2      1,000       981       98.1%
+1      3      1,000       989       98.9%
+1      4      1,000       993       99.3%
+2      0      1,000       1,000     100.0%
+2      1      1,000       999       99.9%
+2      2      1,000       993       99.3%
+2      3      1,000       984       98.4%
+2      4      1,000       985       98.5%
+3      0      1,000       1,000     100.0%
+3      1      1,000       999       99.9%
+3      2      1,000       990       99.0%
+3      3      1,000       985       98.5%
+3      4      1,000       980       98.0%
+4      0      1,000       1,000     100.0%
+4      1      1,000       999       99.9%
+4      2      1,000       987       98.7%
+4      3      1,000       983       98.3%
+4      4      1,000       960       96.0%
+=====  =====  ==========  ========  =======
+
+Every pair meets the target, and the lowest rate is 96.0% at 4 and 4. Against
+an allocator that may also use a faulty spare row whose failing bits the
+chosen columns cover, the lowest rate is 94.86%, also at 4 and 4.
+
 Repair chain
 ============
 
@@ -333,7 +418,9 @@ Proof results
 
 The proofs and their run times are listed below. The times were measured by
 ``taskset -c 0,1 make formal`` on two cores of a shared machine, where the
-whole target took 37 s. The depth is the induction length
+whole target took 37 s. The ``kz_bira_spares`` rows come from a later run
+of the same target with all 13 proofs, which took 62 s on the loaded
+machine. The depth is the induction length
 in clock cycles, or in global steps for the handshake.
 
 .. list-table::
@@ -424,6 +511,20 @@ in clock cycles, or in global steps for the handshake.
      - k-induction
      - 6
      - 2
+   * - ``kz_bira_spares``
+     - 2 spare rows and 2 spare columns, 4-bit positions
+     - A spare-row record fills from slot 0 and never holds a bit twice. A
+       spare row that was found faulty is sound again only after the start
+       of a spare-region run.
+     - k-induction
+     - 4
+     - 1
+   * - ``kz_bira_spares``
+     - 4 spare rows and 4 spare columns, 7-bit positions
+     - As above.
+     - k-induction
+     - 4
+     - 6
    * - ``kz_fuse``
      - 16 memories, ``KZ_DEFAULT_CFG``, repair chain
      - The OTP is never programmed while it is busy or before the power-up
@@ -466,6 +567,10 @@ simulation wherever the unit runs.
      - The limits stay at or below the spares and change only after a clear.
        A table entry is one-hot or zero, and the entries of the valid bits
        of one read are distinct.
+   * - ``kz_bira_spares``
+     - A decoded operation is never both a main-array and a spare-region
+       fail, and the valid bit positions of one spare-region fail are
+       distinct.
    * - ``kz_fuse``
      - The OTP raises busy in the cycle after a request and never without
        one. Busy may still be high when a reset ends.

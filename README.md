@@ -96,12 +96,13 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | March C- with 1,992 fails on three memories, drained through KZ_DIAG at the WRCK rate | no record lost, pause and resume cycles reported | 1,992 records in order, none lost or duplicated, 1,069,915 frozen cycles | `make test`, `diag_2000_fails` |
 | Fail records accepted on consecutive cycles | one per cycle | one per cycle, 32 in a row | `make test`, `dv/unit/diag` and `diag_back_to_back` |
 | BIRA repair rate on random fault maps that the exhaustive allocator repairs with the usable spares | at least 95% for every spare pair | 96.1% or more for all 25 pairs from 0 and 0 to 4 and 4 (lowest 96.1% at 4 and 4, then 97.4% at 3 and 3 and at 3 and 4), 1,000 repairable maps each | `make test`, `dv/unit/bira` |
+| BIRA repair rate as above, on the geometry of memory 3 (1,024 words of 72 bits, mux 4) | at least 95% for every spare pair | 96.0% or more for all 25 pairs (lowest 96.0% at 4 and 4, then 98.0% at 3 and 4), 1,000 repairable maps each, no pair missed | `make bira-rates` (not in CI) |
 | Analyzer cells, memories with 2 and 2 spares | at most 4,000 each | 2,579 to 3,957 (memory 9, 72 bits) | `make synth`, per-unit table |
 | Analyzer cells, memory 3 (1,024 x 72, 4 and 4 spares) | at most 12,000 | 13,582 (missed, see known issues) | `make synth`, per-unit table |
 | Sessions under a cap of 8 weights, all 16 memories, MATS+ | sum of the sessions' depths plus the stated gaps | 5 sessions, 194,596 cycles, 6 cycles between sessions | `make test`, `session_budget`, `march_session_gap` |
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`) | 80 MHz, slack at least 0 | +0.720 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 206,106 cells (42,868 of them ABC buffers), 35,012 flops, before placement and without wire parasitics | `make synth` |
-| Formal proofs | full proofs, none undecided | 11 of 11 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_slot, kz_handshake, kz_bira_sub, kz_fuse), 37 s held to 2 cores | `make formal` |
+| Formal proofs | full proofs, none undecided | 13 of 13 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 62 s held to 2 cores on a loaded machine | `make formal` |
 | Mutants | at least 36 rows, three on every unit, at most two waived | 38 rows, at least three on every unit. 37 killed, M035 by `wsp_status_run`, which it survived without; M041 waived as equivalent in simulation (an out-of-range index that Verilator folds back to the original bit). Clean-clone run of all rows before the last fixes, M035 and M041 run again alone | `make mutants` |
 | Gate-level tests on the synthesized netlist of `KZ_PNR_CFG` | pass | 5 of 5 pass (`march_cminus_all`, `diag_disjoint_16`, `apb_firmware_flow`, `fuse_blank_otp`, `fuse_power_up_time`), reset check from X passes (memories released after 1,678 cycles) | `make gls` |
 | `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | Not met. A clean-clone run with an empty HOME on the 8-core machine, with other builds running, took 1,127 s for lint, elab and test and 25 s for formal, and its mutant phase passed 45 minutes. The 2-core run was not made (see known issues) | `.ci/run` |
@@ -121,12 +122,13 @@ that fail, each with its reason.
 | `make pnr` not routed | The reduced cluster `KZ_PNR_CFG` synthesizes to 64,744 cells and 18,608 flops (`make pnr`), about twice the planned 20,000 to 30,000, because the units outside the slots take 40,804 cells whatever the memories are (`kz_diag` 16,210 with its 32 x 128-bit record FIFO in flops, `kz_wsp` 8,805). Two layout runs were started. The first was stopped after global placement when the reworked analyzer and repair chain landed, and the second stopped during placement and was not restarted in the time available. The best figures are from global placement: a 2,128 um die, 4,346,845 um2 core at 40% utilization. No routed setup or hold slack, clock skew, DRC or antenna count exists. |
 | Release sign-off | Because the layout is not routed, `make gls` and its reset check have run only on the synthesized netlist of `KZ_PNR_CFG`, and no hold check at the fast corner exists. |
 | Analyzer cells at 4 and 4 spares | `make synth` counts 13,582 cells for memory 3 and 12,782 for memory 12 against the 12,000 budget (memory 7 is 11,899). A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
-| BIRA margin at 4 and 4 | The 4 and 4 pair repairs 96.1% of the maps, close to the 95% target. The rates are measured on the unit bench geometry (256 words, 16 bits) only. |
+| BIRA margin at 4 and 4 | The 4 and 4 pair repairs 96.1% of the maps on the unit bench geometry (256 words, 16 bits) and 96.0% on the geometry of memory 3 (1,024 words, 72 bits), close to the 95% target. The other memories of the default cluster are not measured. |
+| BIRA rates of memory 3 outside CI | `make bira-rates` measures the rates on the geometry of memory 3 in a run of its own, because it took 1,213 s on the shared machine with its build (863 s of simulation, 696 s of processor time) and the CI run has no room for it on two cores. It is not part of `make test` or `.ci/run`. |
 | BIRA rate against a physical allocator | Against an allocator that may use a faulty spare row whose failing bits the chosen columns cover, six pairs with three or four spare rows reach 91.96% to 94.87% (`make test`, `dv/unit/bira`). The specification counts a faulty spare as unusable. |
 | Soft repair loads the chain in parallel | Power-up loads and burns shift the repair chain, but a soft repair captures the new values into the shift stages of the chain in one cycle and then updates the locked memories. A shift of the whole chain would hold the repair pins back by 554 cycles, while the specification lets them change in the second cycle after the request. |
 | `make coverage` not measured | The target builds every bench with coverage, runs the tests of `make test` and prints the per-unit line, branch and toggle table and the functional bins, but no complete run has been made: the instrumented top-level testbench took 37 to 44 minutes to build on the loaded machine. No block coverage figure or functional-bin result exists, and `make coverage` is not part of `.ci/run`. The unit benches alone gave 100% line coverage for kz_wsp, kz_seq, kz_bus, kz_agen, kz_wbr, kz_collar and kz_diag. The tests `cov_wir_all`, `cov_march_matrix`, `cov_sessions`, `cov_verdicts` and `cov_fifo_full_down` were written for the functional bins. |
 | Coverage data in the source tree | Under `make coverage` a unit bench writes its `coverage.dat` into its own source folder before the runner moves it, and the serial-port bench keeps only the data of its last clock ratio. |
-| Formal proof limits | Each harness applies reset only at the start, the handshake proofs treat synchronizer flops as ideal, and two planner checks (`a_plan_late`, `a_session_empty`) run in simulation only. The `rtl/wsp` wrappers around `kz_handshake` and the full `kz_bira`, `kz_collar` and `kz_agen` are covered by simulation only. |
+| Formal proof limits | Each harness applies reset only at the start, the handshake proofs treat synchronizer flops as ideal, and two planner checks (`a_plan_late`, `a_session_empty`) run in simulation only. The `rtl/wsp` wrappers around `kz_handshake`, `kz_bira` apart from `kz_bira_sub` and `kz_bira_spares`, and `kz_collar` and `kz_agen` are covered by simulation only. |
 | Status snapshot area | `kz_wsp` holds the 649-bit status three times (the `clk_i` snapshot, the WRCK holding register and the shift stage), 3,110 flops in all. Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. |
 | Status age margin | At a `clk_i` to WRCK ratio of 2 the status capture age is bounded by 7.5 WRCK cycles against the 8 allowed, and a synchronizer that resolves late adds about 1.5 more. At 80 and 20 MHz the bound holds with margin. |
 | Counter saturation at top level | No top-level test saturates a 24-bit fail counter, because one run on the default cluster gives a memory at most about 11.4 million fails. Saturation is checked in the diagnosis unit bench. |
