@@ -743,8 +743,8 @@ Flow
 
 ``make pnr`` runs the stock flow from synthesis through detailed routing and
 the final report in ``$(BUILD)/pnr``, which must lie outside the repository.
-It uses the configuration and SDC of ``make synth`` and 4 cores
-(``PNR_CORES``). The settings that differ from the platform defaults are
+It uses the configuration and SDC of ``make synth`` and every core that
+``nproc`` reports, or ``PNR_CORES`` when it is given. The settings that differ from the platform defaults are
 listed below.
 
 =======================  ===================  ==========================================
@@ -756,7 +756,7 @@ Setting                  Value                Reason
 ``IO_PLACER_V``          Metal2, Metal4       9,303 pins on the core edge
 ``REMOVE_ABC_BUFFERS``   1                    Floorplan repair on wire loads is too slow
 ``CORNERS``              slow, fast           Setup and hold at both corners
-``HOLD_SLACK_MARGIN``    0.2 ns               Hold margin of the repair
+``HOLD_SLACK_MARGIN``    0.05 ns              Hold buffers left for the port paths
 =======================  ===================  ==========================================
 
 The buffers that ABC inserts are removed at the floorplan, because the
