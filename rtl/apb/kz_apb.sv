@@ -282,6 +282,9 @@ module kz_apb
   logic                                     ctrl_write;
   logic                                     command_write;
   logic                                     refused;
+  logic                                     request_ctrl;
+  logic                                     request_command;
+  logic                                     request_ucode;
 
   assign access = psel_i && penable_i && req_valid_q;
   assign write = access && req_write_q;
@@ -316,11 +319,17 @@ module kz_apb
     err_set_o[KZ_ERR_CMD_REFUSED] = ctrl_write && command_multi;
   end
 
-  // The scheduler judges the registered request whether or not it is in its
-  // access phase, so PSEL and PENABLE only gate the result.
+  // The error is judged from the registered request alone, and PSEL and
+  // PENABLE only gate the result. Taking the access-phase write strobes here
+  // would put the decode between PSEL and PSLVERR, a port-to-port path that
+  // has only 2.2 ns of the cycle.
+  assign request_ctrl    = req_write_q && (req_reg_q == REG_CTRL);
+  assign request_command = request_ctrl && (command_bits != '0) && !command_multi;
+  assign request_ucode   = req_write_q && (req_reg_q == REG_UCODE);
+
   assign refused = (req_reg_q == REG_NONE) || (req_write_q && read_only) ||
-                   (ctrl_write && command_multi) || (command_write && cmd_refused_i) ||
-                   (ucode_we_o && ucode_refused_i);
+                   (request_ctrl && command_multi) || (request_command && cmd_refused_i) ||
+                   (request_ucode && ucode_refused_i);
 
   assign pready_o = 1'b1;
   assign pslverr_o = psel_i && penable_i && (!req_valid_q || refused);
