@@ -50,7 +50,7 @@ export SYNTH_KEEP_MODULES = $(KZ_TOP_UNITS) $(KZ_SLOT_UNITS)
 # Corners
 # -----------------------------------------------------------------------------
 export CORNERS           = slow fast
-export HOLD_SLACK_MARGIN = 0.2
+export HOLD_SLACK_MARGIN = 0.05
 
 # -----------------------------------------------------------------------------
 # Floorplan
