@@ -68,7 +68,7 @@ coverage:
 # Mutants
 # -----------------------------------------------------------------------------
 mutants:
-	python3 dv/mutants/run.py $(IDS)
+	python3 dv/mutants/run.py --build $(BUILD) $(IDS)
 
 # -----------------------------------------------------------------------------
 # Formal proofs

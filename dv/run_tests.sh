@@ -26,6 +26,10 @@ TB_JOBS=${TB_JOBS:-$JOBS}
 CHAIN_JOBS=${CHAIN_JOBS:-2}
 FIRST_FAIL=${FIRST_FAIL:-0}
 
+# Further Verilator options for the top-level testbench, such as the
+# +define+KZ_PNR_CLUSTER of a mutant run
+read -ra TB_OPTIONS <<<"${TB_OPTIONS:-}"
+
 # COVERAGE=1 builds every bench with Verilator coverage and leaves one data
 # file per entry in $BUILD/coverage (make coverage)
 COVERAGE=${COVERAGE:-0}
@@ -52,8 +56,36 @@ record() {
   return 0
 }
 
+# CPU seconds (user and system) of the finished children of this shell, in
+# milliseconds. The times builtin must run in this shell, not in a command
+# substitution, whose own children are none.
+cpu_now() {
+  local file=$BUILD/results/.times_$BASHPID
+  local user
+  local system
+  local value
+  times >"$file"
+  { read -r _ && read -r user system; } <"$file"
+  rm -f "$file"
+  CPU_MS=0
+  for value in "$user" "$system"; do
+    CPU_MS=$((CPU_MS + 60000 * ${value%%m*}))
+    value=${value#*m}
+    value=${value%s}
+    CPU_MS=$((CPU_MS + 10#${value/./}))
+  done
+}
+
+# One line per build or run in $BUILD/results/cpu.tsv: name, wall and CPU
+log_cpu() {
+  printf '%s\t%d\t%d\n' "$1" "$2" "$(((${3} + 500) / 1000))" >>"$BUILD/results/cpu.tsv"
+}
+
 run_unit() {
   local name=$1
+  local dir=${name%%.*}
+  local settings=()
+  [[ $name == *.rows* ]] && settings=(ROWS="${name##*.rows}")
   local log=$BUILD/unit/$name.log
   local verdict=PASS
   local reason=""
@@ -64,6 +96,8 @@ run_unit() {
   fi
 
   local start=$SECONDS
+  cpu_now
+  local cpu_start=$CPU_MS
 
   # The bench is built on its own first, so that a build error is told
   # apart from a failing test. The build has no time limit of its own,
@@ -72,15 +106,23 @@ run_unit() {
   local bench=$BUILD/unit/$name/obj/Vkz_${name}_tb
   local makefiles=()
   ((COVERAGE)) && makefiles=(-f Makefile -f "$ROOT/dv/cov/unit.mk")
+
+  # A part of a split bench builds from its folder under its own name
+  [[ $name != "$dir" ]] && bench=$BUILD/unit/$name/obj/Vkz_${dir}_tb
   local status=0
-  if make -C "dv/unit/$name" "${makefiles[@]}" -n BUILD="$BUILD/unit/$name" "$bench" \
-    >/dev/null 2>&1; then
-    make -C "dv/unit/$name" "${makefiles[@]}" BUILD="$BUILD/unit/$name" "$bench" >"$log" 2>&1
+  if make -C "dv/unit/$dir" "${makefiles[@]}" -n BUILD="$BUILD/unit/$name" "${settings[@]}" \
+    "$bench" >/dev/null 2>&1; then
+    make -C "dv/unit/$dir" "${makefiles[@]}" BUILD="$BUILD/unit/$name" "${settings[@]}" "$bench" \
+      >"$log" 2>&1
     status=$?
   fi
+  cpu_now
+  log_cpu "build unit/$name" "$((SECONDS - start))" "$((CPU_MS - cpu_start))"
+  local cpu_built=$CPU_MS
+  local built=$SECONDS
   if ((status == 0)); then
-    timeout "$UNIT_TIMEOUT" make -C "dv/unit/$name" "${makefiles[@]}" BUILD="$BUILD/unit/$name" \
-      >>"$log" 2>&1
+    timeout "$UNIT_TIMEOUT" make -C "dv/unit/$dir" "${makefiles[@]}" BUILD="$BUILD/unit/$name" \
+      "${settings[@]}" >>"$log" 2>&1
     status=$?
   elif ((status != 124)); then
     status=125
@@ -102,6 +144,8 @@ run_unit() {
   elif ! grep -qE ': [1-9][0-9]* passed, 0 failed' "$log"; then
     verdict=FAIL reason="no passing summary line"
   fi
+  cpu_now
+  log_cpu "run unit/$name" "$((SECONDS - built))" "$((CPU_MS - cpu_built))"
   record "$BUILD/results/unit_$name" "$verdict" "$((SECONDS - start))" "$reason"
 }
 
@@ -146,10 +190,12 @@ run_top() {
   elif ! grep -q 'TEST PASSED' "$log"; then
     verdict=FAIL reason="no TEST PASSED line"
   fi
+  cpu_now
+  log_cpu "run $tag" "$((SECONDS - start))" "$CPU_MS"
   record "$BUILD/results/top_$tag" "$verdict" "$((SECONDS - start))" "$reason"
 }
 
-export -f killed_mark record run_unit run_top
+export -f killed_mark record cpu_now log_cpu run_unit run_top
 
 # -----------------------------------------------------------------------------
 # Entries
@@ -158,13 +204,19 @@ units=()
 top_lines=()
 setup_errors=()
 
+# The analyzer bench runs as five entries, one for each number of spare rows,
+# because it is the longest to build and run. They go first.
+UNIT_PARTS=(bira.rows4 bira.rows3 bira.rows2 bira.rows1 bira.rows0)
+
 for dir in dv/unit/*/; do
   [[ -d $dir ]] || continue
   name=$(basename "$dir")
-  if [[ -f $dir/Makefile ]]; then
-    units+=("$name")
-  else
+  if [[ ! -f $dir/Makefile ]]; then
     setup_errors+=("unit/$name has no Makefile")
+  elif [[ " ${UNIT_PARTS[*]} " == *" $name."* ]]; then
+    units=("${UNIT_PARTS[@]}" "${units[@]}")
+  else
+    units+=("$name")
   fi
 done
 
@@ -189,7 +241,8 @@ if (($# > 0)); then
     found=0
     if [[ $entry == unit/* ]]; then
       for name in "${units[@]}"; do
-        [[ unit/$name == "$entry" ]] && selected_units+=("$name") && found=1
+        [[ unit/$name == "$entry" || unit/${name%%.*} == "$entry" ]] &&
+          selected_units+=("$name") && found=1
       done
     else
       for line in "${top_lines[@]}"; do
@@ -255,22 +308,31 @@ build_tb() {
   local dir=$3
   local jobs=$4
   local start=$SECONDS
+  cpu_now
+  local cpu_start=$CPU_MS
   mkdir -p "$dir"
-  verilator "${TB_FLAGS[@]}" -j "$jobs" -f "$filelist" --top-module "$top" -Mdir "$dir" \
-    -o "V$top" >"$dir/build.log" 2>&1
+  local options=()
+  [[ $top == tb_top ]] && options=("${TB_OPTIONS[@]}")
+  verilator "${TB_FLAGS[@]}" "${options[@]}" -j "$jobs" -f "$filelist" --top-module "$top" \
+    -Mdir "$dir" -o "V$top" >"$dir/build.log" 2>&1
   local status=$?
-  echo "build: $top in $((SECONDS - start)) s, exit $status"
+  cpu_now
+  log_cpu "build $top" "$((SECONDS - start))" "$((CPU_MS - cpu_start))"
+  echo "build: $top in $((SECONDS - start)) s, $(((CPU_MS - cpu_start) / 1000)) s CPU, exit $status"
   return $status
 }
 
 # Long tests first in a regression, short tests first in a mutant run, which
-# wants its first kill soon
-LONG_TESTS="march_session_gap fuse_blank_otp session_budget fuse_model_selftest
-  fuse_power_up_time bira_spare_dead fuse_tester_flow march_backgrounds bira_accumulate
-  diag_2000_fails bira_reset_mid bira_main_spare_main bira_fail_every_read march_session_16
-  extest_intest_ring bira_spare_stuck bira_dead_line march_transparency march_refused
-  march_fault_disturb apb_firmware_flow bira_tester_flow extest_wrstn_stopped extest_mid_run
-  bira_abort march_ucode apb_fail_run"
+# wants its first kill soon. The list is ordered by the CPU seconds of each
+# test in make test.
+LONG_TESTS="diag_2000_fails diag_status_during march_backgrounds session_budget fuse_tester_flow
+  march_raw_all march_session_16 march_session_gap bira_spare_dead bira_accumulate
+  march_transparency extest_intest_ring bira_fail_every_read march_fault_disturb
+  extest_wrstn_stopped cov_sessions bira_reset_mid diag_grant_near_full march_refused
+  apb_firmware_flow bira_main_spare_main apb_soft_repair march_cminus_all march_ucode
+  diag_status_once_after apb_release_wrong_port diag_disjoint_16 cov_verdicts march_fault_stuck
+  march_byte_all extest_mid_run bira_dead_line diag_tester_polls_busy diag_gonogo_65k
+  bira_spare_stuck"
 
 run_lines() {
   local jobs=$1
@@ -417,6 +479,11 @@ summary="test: $passed passed, $failed failed"
 ((known_failed > 0)) && summary="$summary, $known_failed known"
 ((skipped > 0)) && summary="$summary, $skipped skipped"
 echo "$summary"
+if [[ -f $BUILD/results/cpu.tsv ]]; then
+  awk -F '\t' '{ cpu[$1 ~ /^build/ ? "builds" : "runs"] += $3 }
+    END { printf "test: %d s CPU in builds, %d s CPU in runs\n", cpu["builds"], cpu["runs"] }' \
+    "$BUILD/results/cpu.tsv"
+fi
 
 # A mutant run must tell a failing test (1) from a build error (2) and from
 # a wall-clock time-out (3), because only the first is a kill

@@ -11,7 +11,7 @@ import shutil
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -19,8 +19,20 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
 JOBS_PER_ROW = 2
 TIMEOUT = 3600
 
+# Rows on the top-level testbench build it on the reduced cluster, which
+# compiles in a third of the CPU time of the default one. A row that needs
+# the default cluster says so in a comment line that starts with
+# "# M<nn> runs on the default cluster".
+MUTANT_CLUSTER = "pnr"
+DEFAULT_CLUSTER = re.compile(r"^#\s*(M\d+) runs on the default cluster\b")
+
+# The DFG optimizer numbers the temporaries it adds across the whole model,
+# so a fault shifts the names in the class header and every C++ file misses
+# the compiler cache. Without it most rows recompile a handful of files.
+CLUSTER_OPTIONS = {"default": "-fno-dfg", "pnr": "+define+KZ_PNR_CLUSTER -fno-dfg"}
+
 # Results that make the run fail, because the row or its test must be fixed
-TABLE_PROBLEMS = ("not applied", "no test", "build error", "timeout")
+TABLE_PROBLEMS = ("not applied", "no test", "build error", "timeout", "reference failed")
 
 # A survivor passes only when the table argues it, in a comment line that
 # starts with "# M<nn> is waived", and no more than MAX_WAIVED rows may be
@@ -39,10 +51,14 @@ def read_table(table):
     problems = []
     seen = set()
     waived = set()
+    default_cluster = set()
     for number, text in enumerate(table.read_text().splitlines(), start=1):
         match = WAIVER.match(text)
         if match:
             waived.add(match.group(1))
+        match = DEFAULT_CLUSTER.match(text)
+        if match:
+            default_cluster.add(match.group(1))
         if text.startswith("#") or not text.strip():
             continue
         fields = text.split("\t")
@@ -52,7 +68,9 @@ def read_table(table):
             problems.append(f"{table.name}:{number}: malformed row")
             continue
         seen.add(fields[0])
-        rows.append(dict(zip(COLUMNS, fields)))
+        row = dict(zip(COLUMNS, fields))
+        row["cluster"] = "default" if fields[0] in default_cluster else MUTANT_CLUSTER
+        rows.append(row)
     if len(waived) > MAX_WAIVED:
         problems.append(f"{table.name}: {len(waived)} rows waived, at most {MAX_WAIVED} may be")
     return rows, problems, waived
@@ -66,7 +84,8 @@ def test_exists(tree, tests):
                  if line.strip() and not line.startswith("#")]
     for test in tests.split(","):
         if test.startswith("unit/"):
-            if not (tree / "dv" / test / "Makefile").exists():
+            # unit/bira.rows2 is one part of the split unit/bira bench
+            if not (tree / "dv" / test.split(".")[0] / "Makefile").exists():
                 return False
         elif test.split()[0] not in names:
             return False
@@ -109,37 +128,132 @@ def apply(tree, row):
     return True
 
 
+CPU_LINE = re.compile(r"^test: (\d+) s CPU in builds, (\d+) s CPU in runs", re.MULTILINE)
+
+
+def run_tree(tree, tests, log, environment):
+    """Run tests in a copy and return the exit code of dv/run_tests.sh and its CPU seconds."""
+    try:
+        test = subprocess.run(["dv/run_tests.sh"] + tests, cwd=tree, env=environment,
+                              capture_output=True, text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return None, 0
+    details = [path.read_text(errors="replace")
+               for path in sorted((tree / "build").glob("*/*.log"))]
+    log.write_text("\n".join([test.stdout + test.stderr] + details))
+    cpu = CPU_LINE.search(test.stdout)
+    return test.returncode, int(cpu.group(1)) + int(cpu.group(2)) if cpu else 0
+
+
 def run_mutant(row, work, environment):
     tree = work / row["id"]
-    log = work / f"{row['id']}.log"
     start = time.monotonic()
     copy_tree(tree)
+    cpu = 0
 
     if not apply(tree, row):
         result = "not applied"
     elif not test_exists(tree, row["test"]):
         result = "no test"
     else:
-        try:
-            # A row may name several tests, and any failing one kills it
-            test = subprocess.run(["dv/run_tests.sh"] + row["test"].split(","), cwd=tree,
-                                  env=environment, capture_output=True, text=True,
-                                  timeout=TIMEOUT)
-            details = [path.read_text(errors="replace")
-                       for path in sorted((tree / "build").glob("*/*.log"))]
-            log.write_text("\n".join([test.stdout + test.stderr] + details))
-            result = OUTCOME.get(test.returncode, "build error")
-        except subprocess.TimeoutExpired:
-            # Only the testbench cycle watchdog counts as a kill
-            result = "timeout"
+        # A row may name several tests, and any failing one kills it. Only
+        # the testbench cycle watchdog counts as a kill, never a wall-clock
+        # time-out.
+        code, cpu = run_tree(tree, row["test"].split(","), work / f"{row['id']}.log",
+                             dict(environment, TB_OPTIONS=CLUSTER_OPTIONS[row["cluster"]]))
+        result = "timeout" if code is None else OUTCOME.get(code, "build error")
 
     shutil.rmtree(tree, ignore_errors=True)
-    return result, round(time.monotonic() - start)
+    return result, round(time.monotonic() - start), cpu
+
+
+def run_reference(cluster, tests, work, environment):
+    """Run the top-level tests of the rows on an unmutated copy.
+
+    A row on the reduced cluster is killed only by a test that passes there
+    without its fault, which make test does not show. The run also fills the
+    compiler cache that the rows of this cluster rebuild from.
+    """
+    tree = work / f"reference_{cluster}"
+    start = time.monotonic()
+    copy_tree(tree)
+    code, cpu = run_tree(tree, sorted(tests), work / f"reference_{cluster}.log",
+                         dict(environment, TB_OPTIONS=CLUSTER_OPTIONS[cluster], FIRST_FAIL="0"))
+    shutil.rmtree(tree, ignore_errors=True)
+    return code == 0, round(time.monotonic() - start), cpu
 
 
 def top_level(row):
     """True for a row that needs the top-level testbench."""
     return any(not test.startswith("unit/") for test in row["test"].split(","))
+
+
+def costs(table):
+    """CPU seconds of each build and run of make test, by entry name."""
+    cost = {}
+    if table.exists():
+        for line in table.read_text().splitlines():
+            fields = line.split("\t")
+            if len(fields) == 3 and fields[2].isdigit():
+                cost[fields[0]] = int(fields[2])
+    return cost
+
+
+def row_cost(row, cost):
+    """CPU seconds of the benches and tests a row names, unit/bira counting all its parts."""
+    total = 0
+    for test in row["test"].split(","):
+        if test.startswith("unit/"):
+            for name, seconds in cost.items():
+                entry = name.split(" ")[-1]
+                if entry == test or entry.startswith(test + "."):
+                    total += seconds
+        else:
+            total += cost.get(f"run {test}_s1", 0)
+    return total
+
+
+def schedule(rows, work, environment, parallel):
+    """Run the rows, each top-level row after the reference run of its cluster.
+
+    The reference runs start first, and the unit-bench rows fill the other
+    slots until a reference has passed. Its top-level rows then go ahead of
+    the unit-bench rows that are left, because they take longest.
+    """
+    references = {}
+    for row in rows:
+        if top_level(row):
+            tests = references.setdefault(row["cluster"], set())
+            tests.update(test for test in row["test"].split(",") if not test.startswith("unit/"))
+    waiting = {cluster: [index for index, row in enumerate(rows)
+                         if top_level(row) and row["cluster"] == cluster]
+               for cluster in references}
+    units = [index for index, row in enumerate(rows) if not top_level(row)]
+    ready = []
+    outcomes = {}
+
+    with ThreadPoolExecutor(max_workers=parallel) as pool:
+        running = {pool.submit(run_reference, cluster, tests, work, environment): cluster
+                   for cluster, tests in references.items()}
+        while running or ready or units:
+            while len(running) < parallel and (ready or units):
+                index = ready.pop(0) if ready else units.pop(0)
+                running[pool.submit(run_mutant, rows[index], work, environment)] = index
+            done, _ = wait(running, return_when=FIRST_COMPLETED)
+            for future in done:
+                task = running.pop(future)
+                if isinstance(task, int):
+                    outcomes[task] = future.result()
+                    continue
+                passed, seconds, cpu = future.result()
+                print(f"mutants: reference run on the {task} cluster "
+                      f"{'passed' if passed else 'FAILED'} in {seconds} s, {cpu} s CPU, "
+                      f"see {work / f'reference_{task}.log'}", flush=True)
+                if passed:
+                    ready.extend(waiting[task])
+                else:
+                    outcomes.update((index, ("reference failed", 0, 0)) for index in waiting[task])
+    return [outcomes[index] for index in range(len(rows))]
 
 
 # -----------------------------------------------------------------------------
@@ -148,7 +262,8 @@ def top_level(row):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants" / "mutants.tsv")
-    parser.add_argument("--work", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--build", type=Path, default=ROOT / "build",
+                        help="build folder of make test, whose compiler cache and times are used")
     parser.add_argument("--parallel", type=int, help="rows at a time, half the cores by default")
     parser.add_argument("ids", nargs="*", help="rows to run, all by default")
     args = parser.parse_args()
@@ -169,31 +284,36 @@ def main():
         print("mutants: the table holds no row")
         return
 
-    args.work.mkdir(parents=True, exist_ok=True)
+    build = args.build if args.build.is_absolute() else ROOT / args.build
+    work = build / "mutants"
+    work.mkdir(parents=True, exist_ok=True)
     cores = len(os.sched_getaffinity(0))
     parallel = args.parallel or max(2, cores // JOBS_PER_ROW)
 
-    # Every copy compiles through one cache, so a row recompiles only the
-    # C++ files its fault changes. Paths under the tree are hashed relative
-    # to the build folder, which is the same in every copy.
-    environment = dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(ROOT / "build" / "ccache"),
-                       CCACHE_BASEDIR=str(ROOT), CCACHE_NOHASHDIR="1",
-                       JOBS=str(JOBS_PER_ROW), TB_JOBS=str(JOBS_PER_ROW), CHAIN_JOBS="1",
-                       UNIT_JOBS="1", BUILD="build", FIRST_FAIL="1")
+    # Every copy compiles through the cache of make test, so a row recompiles
+    # only the C++ files its fault changes. Each copy hashes its paths
+    # relative to its own root, so the copies and the tree share entries.
+    environment = dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(build / "ccache"),
+                       CCACHE_NOHASHDIR="1", JOBS=str(JOBS_PER_ROW), TB_JOBS=str(JOBS_PER_ROW),
+                       CHAIN_JOBS="1", UNIT_JOBS="1", BUILD="build", FIRST_FAIL="1")
+    environment.pop("CCACHE_BASEDIR", None)
 
-    # Rows on the top-level testbench take longest, so they start first
-    order = sorted(range(len(rows)), key=lambda index: not top_level(rows[index]))
-    with ThreadPoolExecutor(max_workers=parallel) as pool:
-        outcomes = dict(zip(order, pool.map(
-            lambda index: run_mutant(rows[index], args.work, environment), order)))
+    # Longest rows first, as far as the times of make test tell
+    cost = costs(build / "results" / "cpu.tsv")
+    order = sorted(range(len(rows)), key=lambda index: -row_cost(rows[index], cost))
+    outcomes = schedule([rows[index] for index in order], work, environment, parallel)
+    outcomes = dict(zip(order, outcomes))
     results = [outcomes[index][0] for index in range(len(rows))]
 
-    print(f"{'id':<6} {'unit':<8} {'where':<34} {'time':>6}  {'result':<12} test")
+    print(f"{'id':<6} {'unit':<8} {'where':<34} {'cluster':<8} {'time':>6} {'CPU':>6}  "
+          f"{'result':<16} test")
     for index, row in enumerate(rows):
         where = f"{row['file']}:{row['line']}"
-        result, seconds = outcomes[index]
-        print(f"{row['id']:<6} {row['unit']:<8} {where:<34} {seconds:>4} s  {result:<12} "
-              f"{row['test']}")
+        cluster = row["cluster"] if top_level(row) else "-"
+        result, seconds, cpu = outcomes[index]
+        print(f"{row['id']:<6} {row['unit']:<8} {where:<34} {cluster:<8} {seconds:>4} s "
+              f"{cpu:>4} s  {result:<16} {row['test']}")
+    print(f"mutants: {sum(outcome[2] for outcome in outcomes.values())} s CPU in the rows")
 
     killed = sum(result.startswith("killed") for result in results)
     survived = results.count("survived")

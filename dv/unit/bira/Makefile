@@ -22,10 +22,14 @@ TB  := $(ROOT)/dv/tb/kz_tb_pkg.sv \
        $(ROOT)/dv/unit/bira/kz_bira_tb.sv \
        $(ROOT)/dv/formal/kz_bira_sub_props.sv
 
+# ROWS limits the bench to the pairs with that many spare rows, so that the
+# pairs can be built and run side by side
+ROWS ?= -1
+
 # Initialization code is compiled without optimization, because the 25
 # analyzers make it large and it runs once.
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j 2 --timescale 1ns/1ps \
-          -I$(ROOT)/rtl/common --top-module kz_bira_tb \
+          -I$(ROOT)/rtl/common --top-module kz_bira_tb -GROWS=$(ROWS) \
           -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
           --Mdir $(BUILD)/obj
 
@@ -41,8 +45,10 @@ $(BUILD)/obj/Vkz_bira_tb: $(RTL) $(TB)
 	verilator $(VFLAGS) $(ROOT)/rtl/lint/kz_top.vlt $(RTL) $(TB) > $(BUILD)/build.log 2>&1 \
 	  || (cat $(BUILD)/build.log; exit 1)
 
+SIM := $(BUILD)/obj/Vkz_bira_tb
+
 run: $(BUILD)/obj/Vkz_bira_tb
-	$(BUILD)/obj/Vkz_bira_tb +verilator+seed+1
+	$(SIM) +verilator+seed+1
 
 clean:
 	rm -rf $(BUILD)

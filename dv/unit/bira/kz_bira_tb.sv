@@ -2,12 +2,21 @@
 // kz_bira_tb.sv : kz_bira unit testbench and repair-rate run
 // =============================================================================
 
-module kz_bira_tb;
+module kz_bira_tb
   import kz_pkg::*;
+#(
+  // Spare rows of the pairs that are built and run, or -1 for every pair
+  parameter int ROWS = -1
+);
 
   // verilog_format: off
   localparam int unsigned     SpareMax   = KZ_SPARE_MAX;
   localparam int unsigned     Pairs      = (SpareMax + 1) * (SpareMax + 1);
+  localparam int unsigned     RowsFirst  = (ROWS < 0) ? 0 : ROWS;
+  localparam int unsigned     RowsLast   = (ROWS < 0) ? SpareMax : ROWS;
+  localparam int unsigned     PairFirst  = RowsFirst * (SpareMax + 1);
+  localparam int unsigned     PairLast   = (RowsLast + 1) * (SpareMax + 1) - 1;
+  localparam int unsigned     PairsRun   = PairLast - PairFirst + 1;
   localparam int unsigned     Target     = 1000;
   localparam int unsigned     RatePct    = 95;
   localparam longint unsigned Seed       = 64'h4B5A_B1A0;
@@ -32,7 +41,7 @@ module kz_bira_tb;
   // ---------------------------------------------------------------------------
   // One analyzer per spare pair
   // ---------------------------------------------------------------------------
-  for (genvar rows = 0; rows <= SpareMax; rows++) begin : g_rows
+  for (genvar rows = RowsFirst; rows <= RowsLast; rows++) begin : g_rows
     for (genvar cols = 0; cols <= SpareMax; cols++) begin : g_cols
       localparam int unsigned Index = rows * (SpareMax + 1) + cols;
       kz_bira_lane #(
@@ -66,7 +75,7 @@ module kz_bira_tb;
     int unsigned total_failed;
     int unsigned short_pairs;
 
-    wait (done.and() == 1'b1);
+    for (int unsigned i = PairFirst; i <= PairLast; i++) wait (done[i] == 1'b1);
     @(posedge clk);
 
     total_passed = 0;
@@ -78,7 +87,7 @@ module kz_bira_tb;
     $display("bira: physical counts maps where a faulty spare is used if its fails are covered");
     $display("bira: %3s %3s %6s %11s %9s %7s %7s %9s %9s %7s", "Rs", "Cs", "maps", "repairable",
              "repaired", "rate", "result", "physical", "repaired", "rate");
-    for (int unsigned i = 0; i < Pairs; i++) begin
+    for (int unsigned i = PairFirst; i <= PairLast; i++) begin
       bit met;
       met = repairable[i] >= Target && repaired[i] * 100 >= repairable[i] * RatePct;
       if (!met) short_pairs++;
@@ -89,8 +98,8 @@ module kz_bira_tb;
       total_passed += passed[i];
       total_failed += failed[i];
     end
-    if (short_pairs == 0) $display("bira: rate target met for all %0d spare pairs", Pairs);
-    else $display("bira: RATE TARGET MISSED for %0d of %0d spare pairs", short_pairs, Pairs);
+    if (short_pairs == 0) $display("bira: rate target met for all %0d spare pairs", PairsRun);
+    else $display("bira: RATE TARGET MISSED for %0d of %0d spare pairs", short_pairs, PairsRun);
     $display("bira: %0d passed, %0d failed", total_passed, total_failed);
     if (total_failed != 0) $fatal(1, "bira: mismatches found");
     $finish;
