@@ -749,3 +749,75 @@ Testbench build, two jobs       2,180 s                  760 s
 
 The reset check was also run on a copy of its testbench that never asserts
 ``rst_ni``, and it failed on unknown CE and WE at every memory, as it must.
+
+Regression run time
+===================
+
+``bash .ci/run`` runs ``make lint`` and ``make elab`` alongside ``make test``,
+then ``make formal`` and ``make mutants``, and prints the wall and CPU seconds
+of each phase. CI allows 120 minutes for the run, and the run must finish in
+under 100 minutes on 2 cores and should finish in 30 minutes on 8.
+
+``make test`` builds the unit benches, the chain testbench and the top-level
+testbench side by side, and the tests of each testbench start as soon as it
+is built. The top-level tests start longest first, in the order of their CPU
+seconds in ``make test``. The analyzer bench runs as five entries,
+``unit/bira.rows0`` to ``unit/bira.rows4``, one for each number of spare rows
+(``ROWS`` in ``dv/unit/bira/Makefile``). Every build and run is logged with
+its wall and CPU seconds in ``$(BUILD)/results/cpu.tsv``.
+
+``make mutants`` builds the top-level testbench of its rows on ``KZ_PNR_CFG``,
+which takes a third of the CPU time of the default cluster. A reference
+run on an unmutated copy first builds it and runs every top-level test that
+a row names, and each of these tests must pass. The rows then rebuild from
+the compiler cache that the reference run has filled. Their builds leave out
+the DFG optimizer of Verilator (``-fno-dfg``), because it numbers the
+temporaries it adds across the whole model, so a fault renamed them in the
+class header and every C++ file missed the cache. Without it, M020 and M035
+recompile three and four files. A fault that changes the variables of the
+model still recompiles all of it, which is why M039 names ``unit/seq``. The
+unit benches are compiled in two groups of files each (the Verilator default
+for two jobs), so a row on a unit bench recompiles most of its bench. Rows
+run longest first, and the rows on the top-level testbench start as soon as
+the reference run has passed.
+
+The CPU seconds below were measured on 2 cores (``taskset -c 6,7``) of the
+8-core machine while other builds were running. The test phase was measured
+by ``make test`` without coverage, and the earlier tree is the one before the
+analyzer bench was split.
+
+========================================  ==============  ==============
+Build or run                              Earlier tree    Current tree
+========================================  ==============  ==============
+``make lint``                             22 s            22 s
+``make elab``                             26 s            26 s
+Top-level testbench build                 1,716 s         1,716 s
+Chain testbench build                     383 s           383 s
+Unit bench builds                         531 s           652 s
+Unit bench runs                           104 s           61 s
+Top-level and chain tests (140)           1,760 s         1,760 s
+``make formal``                           21 s            21 s
+Mutant reference build, cold cache        None            416 s
+Mutant rows (38), warm reference run      Not measured    1,595 s
+========================================  ==============  ==============
+
+The wall time on 2 cores is estimated from these figures by a
+processor-sharing model of the run. Every build and run is a task with its
+CPU seconds and its own parallelism (two jobs for a unit bench build, the
+job count for the top-level testbench), the tasks start as the scripts start
+them, and the cores are shared evenly among the running tasks. The
+coverage-instrumented testbench (line and user coverage) ran two tests 1.7
+and 2.4 times slower than the plain one, so the test runs are counted twice
+and the builds 1.1 times.
+
+===========================  ==============  ==============
+Phase                        2 cores         8 cores
+===========================  ==============  ==============
+``make test`` with coverage  3,370 s         850 s
+``make formal``              21 s            21 s
+``make mutants``             1,000 s         290 s
+Total                        4,390 s         1,160 s
+===========================  ==============  ==============
+
+The coverage report phase and the package installation are not included,
+and the total has not been measured end to end.

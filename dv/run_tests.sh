@@ -107,7 +107,7 @@ run_unit() {
   local makefiles=()
   ((COVERAGE)) && makefiles=(-f Makefile -f "$ROOT/dv/cov/unit.mk")
 
-  # A part of a split bench builds from its folder under its own name
+  # A part of a split bench keeps the binary name of its folder
   [[ $name != "$dir" ]] && bench=$BUILD/unit/$name/obj/Vkz_${dir}_tb
   local status=0
   if make -C "dv/unit/$dir" "${makefiles[@]}" -n BUILD="$BUILD/unit/$name" "${settings[@]}" \

@@ -102,9 +102,9 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`) | 80 MHz, slack at least 0 | +0.720 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 206,106 cells (42,868 of them ABC buffers), 35,012 flops, before placement and without wire parasitics | `make synth` |
 | Formal proofs | full proofs, none undecided | 11 of 11 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_slot, kz_handshake, kz_bira_sub, kz_fuse), 37 s held to 2 cores | `make formal` |
-| Mutants | at least 36 rows, three on every unit, at most two waived | 38 rows, at least three on every unit. 37 killed, M035 by `wsp_status_run`, which it survived without; M041 waived as equivalent in simulation (an out-of-range index that Verilator folds back to the original bit). Clean-clone run of all rows before the last fixes, M035 and M041 run again alone | `make mutants` |
+| Mutants | at least 36 rows, three on every unit, at most two waived | 38 rows, at least three on every unit. 37 killed, M035 by `wsp_status_run`, which it survived without; M041 waived as equivalent in simulation (an out-of-range index that Verilator folds back to the original bit). One run of all rows on the current tree, with the rows on the top-level testbench built on `KZ_PNR_CFG`, 825 s and 1,611 s CPU held to 2 cores of the shared machine | `make mutants` |
 | Gate-level tests on the synthesized netlist of `KZ_PNR_CFG` | pass | 5 of 5 pass (`march_cminus_all`, `diag_disjoint_16`, `apb_firmware_flow`, `fuse_blank_otp`, `fuse_power_up_time`), reset check from X passes (memories released after 1,678 cycles) | `make gls` |
-| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | Not met. A clean-clone run with an empty HOME on the 8-core machine, with other builds running, took 1,127 s for lint, elab and test and 25 s for formal, and its mutant phase passed 45 minutes. The 2-core run was not made (see known issues) | `.ci/run` |
+| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | Not measured end to end. Estimated from the CPU seconds of every build and run at 73 minutes on 2 cores and 19 minutes on 8, with the test runs counted twice for coverage and without the coverage report phase (see the regression run time section of `doc/implementation.rst`) | `make test`, `make mutants`, `.ci/run` |
 
 The repair rate counts a faulty spare as unusable, as the analyzer does.
 Counted against an allocator that may also use a faulty spare row whose
@@ -131,6 +131,6 @@ that fail, each with its reason.
 | Status age margin | At a `clk_i` to WRCK ratio of 2 the status capture age is bounded by 7.5 WRCK cycles against the 8 allowed, and a synchronizer that resolves late adds about 1.5 more. At 80 and 20 MHz the bound holds with margin. |
 | Counter saturation at top level | No top-level test saturates a 24-bit fail counter, because one run on the default cluster gives a memory at most about 11.4 million fails. Saturation is checked in the diagnosis unit bench. |
 | Mutant draw filter | `draw.py` leaves out every fault that raises the upper bound of a part-select, because it reads the text only and cannot tell whether the target is narrower. |
-| CI run time | `.ci/run` is not measured end to end on the final tree. The clean-clone run before the last fixes spent 19 minutes in lint, elab and test on 8 cores and passed 45 minutes in the mutant phase, because M040 (a reset synchronizer that never releases) ran into the wall-clock limit. The testbench now bounds its power-up wait in cycles, so that row is killed in seconds (557 s with its rebuild). Thirteen rows rebuild the top-level testbench, about 4 to 9 minutes each through the shared compiler cache, so the aim of 30 minutes on 8 cores is missed and a 2-core machine may exceed CI's 120 minutes. |
+| CI run time | `.ci/run` has not been run end to end on the final tree, on 2 or on 8 cores. Its time is estimated from CPU seconds measured on 2 cores of the shared machine, and the slowdown of the coverage-instrumented tests (1.7 to 2.4 times) was measured on two tests only. |
 | Test build optimization | The testbench C++ is built at -O1 because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). The construct has not been found. |
 | Verible formatting | Files were formatted with `verible-verilog-format`, and column alignment was restored by hand or kept in `verilog_format: off` regions, so `--verify` reports differences. |
