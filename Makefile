@@ -76,7 +76,7 @@ coverage:
 # Mutants
 # -----------------------------------------------------------------------------
 mutants:
-	python3 dv/mutants/run.py $(IDS)
+	python3 dv/mutants/run.py --build $(BUILD) $(IDS)
 
 # -----------------------------------------------------------------------------
 # Formal proofs
