@@ -26,13 +26,15 @@ TB_JOBS=${TB_JOBS:-$JOBS}
 CHAIN_JOBS=${CHAIN_JOBS:-2}
 FIRST_FAIL=${FIRST_FAIL:-0}
 
-# COVERAGE=1 builds every bench with Verilator coverage and leaves one data
-# file per entry in $BUILD/coverage (make coverage)
+# COVERAGE=1 builds every bench with Verilator line and user coverage and
+# leaves one data file per entry in $BUILD/coverage. COVERAGE_TOGGLE=1 adds
+# toggle coverage (make coverage-toggle).
 COVERAGE=${COVERAGE:-0}
+COVERAGE_TOGGLE=${COVERAGE_TOGGLE:-0}
 COVERAGE_DIR=$BUILD/coverage
 
 export ROOT BUILD TB_BIN CHAIN_BIN CHAIN_TESTS DEFAULT_SEED UNIT_TIMEOUT TEST_TIMEOUT FIRST_FAIL
-export COVERAGE COVERAGE_DIR
+export COVERAGE COVERAGE_TOGGLE COVERAGE_DIR
 
 # -----------------------------------------------------------------------------
 # One entry
@@ -69,6 +71,10 @@ run_unit() {
   # apart from a failing test. The build has no time limit of its own,
   # because a busy machine can stretch it well past the run limit.
   mkdir -p "$BUILD/unit/$name"
+  if ((COVERAGE)); then
+    rm -rf "$BUILD/unit/$name/coverage" "dv/unit/$name/coverage.dat"
+    mkdir -p "$BUILD/unit/$name/coverage"
+  fi
   local bench=$BUILD/unit/$name/obj/Vkz_${name}_tb
   local makefiles=()
   ((COVERAGE)) && makefiles=(-f Makefile -f "$ROOT/dv/cov/unit.mk")
@@ -86,9 +92,17 @@ run_unit() {
     status=125
   fi
 
-  # A unit bench writes its coverage data into its own folder
-  if ((COVERAGE)) && [[ -f dv/unit/$name/coverage.dat ]]; then
-    mv "dv/unit/$name/coverage.dat" "$COVERAGE_DIR/unit_$name.dat"
+  # Coverage data of every run of the bench, merged into one file
+  if ((COVERAGE)); then
+    [[ -f dv/unit/$name/coverage.dat ]] && mv "dv/unit/$name/coverage.dat" "$BUILD/unit/$name/coverage/"
+    local parts=()
+    local part
+    for part in "$BUILD/unit/$name"/coverage/*.dat; do
+      [[ -s $part ]] && parts+=("$part")
+    done
+    if ((${#parts[@]} > 0)); then
+      verilator_coverage --write "$COVERAGE_DIR/unit_$name.dat" "${parts[@]}" >>"$log" 2>&1
+    fi
   fi
 
   if ((status == 124)); then
@@ -239,7 +253,8 @@ fi
 TB_FLAGS=(--binary --timing --assert -Wno-fatal -Wno-IMPURE --x-assign unique --x-initial unique
   --output-groups 0 --output-split 5000 --output-split-cfuncs 5000
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -CFLAGS "-I$ROOT/sw")
-((COVERAGE)) && TB_FLAGS+=(--coverage-line --coverage-toggle --coverage-user "$ROOT/dv/cov/kz_cov.vlt")
+((COVERAGE)) && TB_FLAGS+=(--coverage-line --coverage-user "$ROOT/dv/cov/kz_cov.vlt")
+((COVERAGE && COVERAGE_TOGGLE)) && TB_FLAGS+=(--coverage-toggle)
 
 # Compiler cache, shared with the mutant copies under $BUILD/mutants
 if [[ -z ${OBJCACHE+set} ]] && command -v ccache >/dev/null; then
