@@ -10,7 +10,8 @@ FILELIST := rtl/kz_top.f
 WAIVERS  := rtl/lint/kz_top.vlt
 BUILD    := build
 
-.PHONY: lint elab test coverage mutants formal synth pnr gls filelist-check clean
+.PHONY: lint elab test coverage coverage-report coverage-toggle mutants formal synth pnr gls \
+        filelist-check clean
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -47,21 +48,30 @@ elab: filelist-check
 # Tests
 # -----------------------------------------------------------------------------
 test:
-	BUILD=$(BUILD) dv/run_tests.sh
+	BUILD=$(BUILD) COVERAGE=1 dv/run_tests.sh
 
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
-COVERAGE_BUILD := $(BUILD)/coverage
-
-# The entries of make test, built with coverage in a folder of their own. The
-# table is printed even when a test fails, and either failure fails the target.
-# A unit bench gets an hour here, because the instrumented analyzer bench did
-# not finish compiling within the 20 minutes of make test on a loaded machine.
+# make test leaves the line and user coverage of every entry in
+# $(BUILD)/coverage, and coverage-report merges and gates what it finds there.
+# The table is printed even when a test fails, and either failure fails the
+# target.
 coverage:
 	@status=0; \
-	BUILD=$(COVERAGE_BUILD) COVERAGE=1 UNIT_TIMEOUT=$${UNIT_TIMEOUT:-3600} dv/run_tests.sh || status=$$?; \
-	python3 dv/cov/report.py $(COVERAGE_BUILD) || status=1; \
+	$(MAKE) --no-print-directory test BUILD=$(BUILD) || status=$$?; \
+	python3 dv/cov/report.py $(BUILD) || status=1; \
+	exit $$status
+
+coverage-report:
+	python3 dv/cov/report.py $(BUILD)
+
+# Toggle coverage in a build of its own, reported and not gated. The
+# instrumented top-level testbench takes well over half an hour to build.
+coverage-toggle:
+	@status=0; \
+	BUILD=$(BUILD)/toggle COVERAGE=1 COVERAGE_TOGGLE=1 dv/run_tests.sh || status=$$?; \
+	python3 dv/cov/report.py --toggle $(BUILD)/toggle || status=1; \
 	exit $$status
 
 # -----------------------------------------------------------------------------
