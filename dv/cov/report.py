@@ -312,10 +312,13 @@ def main():
         merge(files, merged)
         lines, arms, toggles, covers, bins = tally(read_points(merged), root, args.toggle,
                                                    exclusions)
-    except (DataError, OSError) as error:
+    except (DataError, OSError, KeyError, ValueError) as error:
         for problem in problems:
             print(f"coverage: {problem}")
-        print(f"coverage: {error}")
+        if isinstance(error, KeyError):
+            print(f"coverage: a code point of the merged data lacks the field {error}")
+        else:
+            print(f"coverage: {error}")
         print("coverage: FAILED")
         return 1
 
