@@ -483,6 +483,195 @@ The crossings are proved on ``kz_handshake``, which carries the command,
 microcode, status, view and record words of the serial port. The wrappers
 around it in ``rtl/wsp`` are covered by simulation only.
 
+Coverage
+========
+
+Every bench of ``make test`` (the unit benches, ``tb_top`` and ``tb_chain``)
+is built by Verilator with line and user coverage
+(``--coverage-line --coverage-user``) and with assertions on. Each entry
+leaves one data file in ``$(BUILD)/coverage``, named after its result file
+(``unit_seq.dat``, ``top_march_cminus_all_s1.dat``). A unit bench that runs
+more than once, once per clock ratio, is merged into its one file.
+``make coverage-report`` merges the files of the last ``make test`` in the
+same ``BUILD`` with ``verilator_coverage``, prints the tables below and
+writes the missed lines and branch arms of every file to
+``$(BUILD)/coverage/misses.txt``. ``make coverage`` runs ``make test`` and
+then the report. In CI the coverage phase follows the test phase and reads
+only the data that it left. The mutant runs call ``dv/run_tests.sh``
+without ``COVERAGE=1`` and build without coverage.
+
+Toggle coverage is not part of the gating build, because with it the
+top-level testbench took 37 to 44 minutes to build. ``make coverage-toggle``
+builds every bench with ``--coverage-toggle`` added in
+``$(BUILD)/toggle``, runs the same entries and prints a toggle column that
+is not gated. It is not run in CI.
+
+Code points
+-----------
+
+Verilator writes one point per piece of code with the number of times it
+ran. A line of the data file holds the key and the count of one point. The
+key gives the file (``f``), line (``l``), column (``n``), type (``t``),
+comment (``o``), hierarchy (``h``) and the source lines that the point
+stands for (``S``, for example ``105-107`` or ``117,119,126-131``). The points
+that ``--coverage-line`` and ``--coverage-user`` produce are listed below, as
+read from the data files of this version (5.052).
+
+======================================  ==========  =====================  ======================================
+Code                                    Type        Comment                Points
+======================================  ==========  =====================  ======================================
+Straight-line statements of a process   line        ``block``              One per block
+``if`` with or without ``else``         branch      ``if``, ``else``       Two, the ``else`` also when none is
+                                                                           written
+``if`` ... ``else if`` ... ``else``     line        ``elsif``, ``if``,     One per arm, ``elsif`` for every
+                                                    ``else``               condition but the last, ``else`` at
+                                                                           the line of the last condition
+``case`` item, ``default`` included     line        ``case``               One per item
+Conditional operator ``?:``             branch      ``cond_then``,         Two
+                                                    ``cond_else``
+``KZ_COVER`` property                   user        Property name          One
+Covergroup bin, cross bins included     covergroup  None                   One, ``h`` holds group, point and bin
+======================================  ==========  =====================  ======================================
+
+The type field therefore does not separate lines from branches. The arms of
+an ``else if`` chain and of a ``case`` are line points, while a lone ``if``
+and a conditional operator give branch points, and an ``else if`` chain
+without a final ``else`` ends in a pair of branch points. A continuous
+assignment gives no point of its own, only its conditional operators do.
+``dv/cov/report.py`` ignores the type of code points and derives both
+figures as follows.
+
+- A line is a source line named in the ``S`` field of a line or branch
+  point. It is hit when at least one point that names it has a count above
+  zero. An unwritten ``else`` names no line.
+- A branch is a line or branch point whose comment is not ``block``. A lone
+  ``if`` therefore counts two branches, a chain of n conditions n + 1, a
+  ``case`` one per item and a conditional operator two.
+- The points of every instance and every bench are folded onto their file,
+  line, column and comment, so that a point is hit when any instance in any
+  bench hit it. Code in a generate branch that no instance builds gives no
+  point and is not counted.
+
+An assertion gives no point, and neither does its action block. Each unit
+owns the files of its folder under ``rtl``, except that ``kz_agen`` also
+owns ``kz_pattern``, ``kz_wbr`` owns the boundary cells and
+``kz_clk_mux``, ``kz_collar`` owns ``kz_slot``, and ``kz_top`` owns the
+rest of ``rtl/common`` and ``rtl/pkg``.
+
+Targets
+-------
+
+The report fails unless each of the following holds, or the shortfall is
+listed in ``dv/cov/known_misses.txt`` with its figure and reason.
+
+- Every unit and the whole block reach 90% of their lines and 90% of their
+  branches.
+- Every ``KZ_COVER`` point is hit.
+- Every bin of ``kz_cov_monitor`` and ``kz_cov_chain`` is hit, crosses
+  included.
+
+It also fails when an entry of ``make test`` left no data file, when a
+testbench was not built, when a line of a data file cannot be read or holds
+an unknown type or comment, and when a point lies inside an exclusion,
+which happens when a bench was built without ``dv/cov/kz_cov.vlt`` or an
+excluded range has moved.
+
+Exclusions
+----------
+
+``dv/cov/kz_cov.vlt`` is read by every instrumented build. It switches
+line coverage off for the testbench files, which leaves their covergroups
+in place, and excludes the RTL lines listed below. The reason of each
+exclusion is the comment above it, and the report prints every exclusion
+with the first line of its range. A generate branch that the default
+cluster does not build needs no exclusion, because it gives no point.
+
+==================  =========  ========================================  ========================================
+File                Lines      Code                                      Reason
+==================  =========  ========================================  ========================================
+``kz_fuse.sv``      410        ``default`` arm of the controller state   The state holds 12 of 16 encodings
+``kz_fuse.sv``      498-571    Assertion bookkeeping of the OTP program  Left out of synthesis, read only by
+                               path (```ifndef SYNTHESIS``)              assertions
+``kz_fuse_otp.sv``  56         ``default`` arm of the request state      Encoding 3 is never assigned
+``kz_fuse_rec.sv``  127        ``default`` arm of the record phase       Taken only by a next word after
+                                                                         ``PH_END``, which ``a_next_past_end``
+                                                                         forbids
+==================  =========  ========================================  ========================================
+
+Coverage results
+----------------
+
+The figures below were measured by ``make coverage`` on the default
+cluster, over the 8 unit benches and the 140 top-level and chain tests of
+``make test``, all of which passed. Lines and branches are given as hit and
+total after the exclusions above. The cover column counts the ``KZ_COVER``
+points of the unit.
+
+==========  ========================  ====================  ======
+Unit        Lines                     Branches              Cover
+==========  ========================  ====================  ======
+kz_wsp      154 of 154 (100%)         84 of 84 (100%)       None
+kz_apb      169 of 169 (100%)         75 of 75 (100%)       None
+kz_sched    260 of 262 (99.2%)        75 of 76 (98.7%)      2 of 2
+kz_seq      284 of 284 (100%)         105 of 106 (99.1%)    None
+kz_bus      51 of 51 (100%)           10 of 10 (100%)       None
+kz_agen     49 of 49 (100%)           23 of 23 (100%)       None
+kz_wbr      73 of 73 (100%)           20 of 20 (100%)       None
+kz_collar   63 of 63 (100%)           22 of 22 (100%)       None
+kz_diag     195 of 195 (100%)         71 of 71 (100%)       None
+kz_bira     446 of 446 (100%)         164 of 164 (100%)     2 of 2
+kz_fuse     320 of 320 (100%)         151 of 151 (100%)     4 of 4
+kz_top      37 of 37 (100%)           18 of 18 (100%)       None
+Block       2,101 of 2,103 (99.9%)    818 of 820 (99.8%)    8 of 8
+==========  ========================  ====================  ======
+
+Two lines and two branches are missed, in two places that a test can
+reach. In ``kz_sched`` (lines 364 and 365) no test aborts a run while the
+scheduler is in ``SCHED_PLAN``. In ``kz_seq`` (line 451) no write
+instruction selects all lanes (``arg[1:0]`` equal to 3).
+
+The functional bins of ``kz_cov_monitor`` and ``kz_cov_chain`` were hit
+as given below. The 19 missed bins are listed in
+``dv/cov/known_misses.txt``.
+
+===================  ===========  =========================================
+Covergroup           Bins hit     Missed bins
+===================  ===========  =========================================
+``cg_apb``           62 of 62     None
+``cg_corner``        5 of 5       None
+``cg_error``         10 of 14     ``no_end``, ``saturated``, ``otp_crc``,
+                                  ``otp_none``
+``cg_march``         105 of 105   None
+``cg_memory``        48 of 48     None
+``cg_otp_burn``      3 of 4       ``slot[3]``
+``cg_otp_load``      8 of 8       None
+``cg_otp_request``   4 of 5       ``used[3]``
+``cg_sessions``      3 of 16      Every count except 3, 4 and 16
+``cg_verdict``       17 of 17     None
+``cg_wir``           38 of 38     None
+Total                303 of 322
+===================  ===========  =========================================
+
+The cost of the coverage build is given below in CPU seconds. The
+instrumented column was measured by ``make coverage`` and the
+uninstrumented one by ``dv/run_tests.sh`` without ``COVERAGE=1``, on the
+same tree and the same shared 8-core machine, with other builds running.
+Both ran with ``JOBS=2``, ``TB_JOBS=2``, ``CHAIN_JOBS=1`` and
+``UNIT_JOBS=1`` and started from an empty compiler cache. The runs are
+the total less the builds, so they include the unit bench runs and, for
+the instrumented column, the report of about 7 s.
+
+==============================  ==============  ================
+Step                            Instrumented    Uninstrumented
+==============================  ==============  ================
+``tb_top`` build                753 s           628 s
+``tb_chain`` build              481 s           367 s
+Unit bench builds               555 s           493 s
+Runs                            3,090 s         1,942 s
+Total CPU time                  4,878 s         3,431 s
+Wall time                       2,130 s         1,323 s
+==============================  ==============  ================
+
 Cells per unit
 ==============
 
