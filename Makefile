@@ -10,13 +10,14 @@ FILELIST := rtl/kz_top.f
 WAIVERS  := rtl/lint/kz_top.vlt
 BUILD    := build
 
-.PHONY: lint elab test coverage coverage-report coverage-toggle mutants formal synth pnr gls \
+.PHONY: lint format format-check format-tool elab test coverage coverage-report coverage-toggle \
+        mutants formal synth pnr gls bira-rates \
         filelist-check clean
 
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: filelist-check
+lint: filelist-check format-check
 	verilator --lint-only -Wall --quiet $(WAIVERS) -f $(FILELIST) --top-module $(TOP)
 	slang -Werror --quiet -f $(FILELIST) --top $(TOP)
 	@echo "lint: clean"
@@ -30,6 +31,33 @@ filelist-check:
 	for file in $$missing; do echo "filelist: $$file is not in $(FILELIST)"; done; \
 	for file in $$absent; do echo "filelist: $$file is listed but does not exist"; done; \
 	test -z "$$missing$$absent"
+
+# -----------------------------------------------------------------------------
+# Source format
+# -----------------------------------------------------------------------------
+VERIBLE_FORMAT := verible-verilog-format
+FORMAT_FLAGS   := rtl/lint/verible.flags
+FORMAT_FILES    = $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \) | LC_ALL=C sort)
+FORMAT          = $(VERIBLE_FORMAT) --flagfile=$(FORMAT_FLAGS) --failsafe_success=false --inplace
+
+# Verible exits 0 on a file it cannot parse unless failsafe_success is off.
+# The second pass of make format checks that the result is stable.
+format: format-tool
+	@$(FORMAT) $(FORMAT_FILES)
+	@$(FORMAT) --verify $(FORMAT_FILES) || \
+	  { echo "format: a second pass would change the files above"; exit 1; }
+	@echo "format: $(words $(FORMAT_FILES)) files formatted with $(FORMAT_FLAGS)"
+
+format-check: format-tool
+	@$(FORMAT) --verify $(FORMAT_FILES) || \
+	  { echo "format: the files above differ from $(FORMAT_FLAGS), run make format"; exit 1; }
+	@echo "format: $(words $(FORMAT_FILES)) files match $(FORMAT_FLAGS)"
+
+format-tool:
+	@command -v $(VERIBLE_FORMAT) >/dev/null || \
+	  { echo "format: $(VERIBLE_FORMAT) is not on PATH"; exit 1; }
+	@test -s $(FORMAT_FLAGS) || { echo "format: $(FORMAT_FLAGS) is missing"; exit 1; }
+	@test -n "$(FORMAT_FILES)" || { echo "format: no .sv or .svh file under rtl or dv"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Elaboration

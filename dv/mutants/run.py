@@ -10,6 +10,7 @@ import re
 import shutil
 import subprocess
 import sys
+import tempfile
 import time
 from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
@@ -107,25 +108,53 @@ def copy_tree(destination):
             shutil.copy2(source, target)
 
 
+def loose(text):
+    """Pattern for text in which every run of whitespace matches any run."""
+    parts = re.split(r"(\s+)", text)
+    return re.compile("".join(r"\s+" if part.isspace() else re.escape(part)
+                              for part in parts if part))
+
+
+def place(lines, row):
+    """Line index where the row applies and the rule that chose it, or None."""
+    old = loose(row["old"])
+    whole = loose(row["old"].strip())
+    index = int(row["line"]) - 1
+
+    # Edits above a drawn line move it. The row then follows its text where
+    # that text occurs once in the file, or else once as a whole line, or
+    # else as the whole line nearest the drawn one. Text is compared with
+    # runs of whitespace collapsed, so that a realigned line still matches.
+    bodies = [text.rstrip("\r\n") for text in lines]
+    if index < len(bodies) and old.search(bodies[index]):
+        return index, "drawn line"
+    places = [number for number, text in enumerate(bodies) if old.search(text)]
+    if len(places) == 1:
+        return places[0], "only occurrence"
+    places = [number for number in places if whole.fullmatch(bodies[number].strip())]
+    if len(places) == 1:
+        return places[0], "only whole line"
+    distances = sorted((abs(number - index), number) for number in places)
+    if len(distances) > 1 and distances[0][0] < distances[1][0]:
+        return distances[0][1], f"nearest of {len(places)} whole lines"
+    return None
+
+
 def apply(tree, row):
     path = tree / row["file"]
     if not path.exists():
-        return False
+        return None
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-
-    # Edits above a drawn line move it. The row then follows its text, but
-    # only where that text occurs once in the file, or once as a whole line.
-    if index >= len(lines) or row["old"] not in lines[index]:
-        places = [number for number, text in enumerate(lines) if row["old"] in text]
-        if len(places) != 1:
-            places = [number for number in places if lines[number].strip() == row["old"].strip()]
-        if len(places) != 1:
-            return False
-        index = places[0]
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    found = place(lines, row)
+    if found is None:
+        return None
+    index, _ = found
+    text = lines[index]
+    body = text.rstrip("\r\n")
+    match = loose(row["old"]).search(body)
+    lines[index] = body[:match.start()] + row["new"] + body[match.end():] + text[len(body):]
     path.write_text("".join(lines))
-    return True
+    return index + 1
 
 
 CPU_LINE = re.compile(r"^test: (\d+) s CPU in builds, (\d+) s CPU in runs", re.MULTILINE)
@@ -151,7 +180,7 @@ def run_mutant(row, work, environment):
     copy_tree(tree)
     cpu = 0
 
-    if not apply(tree, row):
+    if apply(tree, row) is None:
         result = "not applied"
     elif not test_exists(tree, row["test"]):
         result = "no test"
@@ -181,6 +210,40 @@ def run_reference(cluster, tests, work, environment):
                          dict(environment, TB_OPTIONS=CLUSTER_OPTIONS[cluster], FIRST_FAIL="0"))
     shutil.rmtree(tree, ignore_errors=True)
     return code == 0, round(time.monotonic() - start), cpu
+
+
+def check(rows):
+    """Apply every row to a scratch copy of its file, without building."""
+    problems = 0
+    print(f"{'id':<6} {'where':<34} {'applied':>7}  result")
+    for row in rows:
+        source = ROOT / row["file"]
+        with tempfile.TemporaryDirectory() as scratch:
+            tree = Path(scratch)
+            target = tree / row["file"]
+            if source.is_file():
+                target.parent.mkdir(parents=True, exist_ok=True)
+                shutil.copy2(source, target)
+            found = place(source.read_text().splitlines(), row) if source.is_file() else None
+            line = apply(tree, row)
+            if line is None:
+                result = "not applied"
+            else:
+                before = source.read_text().splitlines()
+                after = target.read_text().splitlines()
+                changed = [number for number, (old, new) in enumerate(zip(before, after), start=1)
+                           if old != new]
+                if len(before) != len(after) or changed != [line]:
+                    result = "changed " + (", ".join(map(str, changed)) or "nothing")
+                elif not test_exists(ROOT, row["test"]):
+                    result = "no test"
+                else:
+                    result = "ok, " + found[1]
+        problems += not result.startswith("ok")
+        where = f"{row['file']}:{row['line']}"
+        print(f"{row['id']:<6} {where:<34} {line or '-':>7}  {result}")
+    print(f"mutants: {len(rows) - problems} of {len(rows)} rows apply once, {problems} do not")
+    return problems == 0
 
 
 def top_level(row):
@@ -265,6 +328,8 @@ def main():
     parser.add_argument("--build", type=Path, default=ROOT / "build",
                         help="build folder of make test, whose compiler cache and times are used")
     parser.add_argument("--parallel", type=int, help="rows at a time, half the cores by default")
+    parser.add_argument("--check", action="store_true",
+                        help="apply every row to a scratch copy of its file, without building")
     parser.add_argument("ids", nargs="*", help="rows to run, all by default")
     args = parser.parse_args()
 
@@ -283,6 +348,8 @@ def main():
     if not rows:
         print("mutants: the table holds no row")
         return
+    if args.check:
+        sys.exit(0 if check(rows) else 1)
 
     build = args.build if args.build.is_absolute() else ROOT / args.build
     work = build / "mutants"
