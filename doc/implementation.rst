@@ -784,6 +784,42 @@ Total CPU time                  4,878 s         3,431 s
 Wall time                       2,130 s         1,323 s
 ==============================  ==============  ================
 
+Corner cases
+------------
+
+Each corner case of the requirements has one bin of the ``cg_corner``
+covergroup. ``kz_cov_monitor`` samples the first four in ``tb_top`` from the
+ports of the block and the fault lists of the memory models, and
+``kz_cov_chain`` samples the chain case in ``tb_chain``. Both covergroups
+carry the same bin names, so the merged data of ``make coverage`` holds one
+set. The bins, the condition that samples each and the top-level tests that
+hit it are listed below.
+
+=========================  =========================================  =======================
+Bin                        Sampled when                               Tests
+=========================  =========================================  ==============================
+``status_during_march``    A KZ_STATUS capture shows ``busy``, and a  ``diag_status_during``,
+                           memory takes a test operation before the   ``cov_wir_all``
+                           shift of that capture ends
+``fifo_full_down_last``    The record that a KZ_STATUS capture shows  ``cov_fifo_full_down``,
+                           as the 32nd in the FIFO is drained, and    ``diag_fifo_full_down_last``
+                           it is the last operation of a down
+                           element at address 0 of the deepest
+                           memory of a main-array run
+``reset_mid_march``        ``rst_ni`` falls within 16 cycles of a     ``march_reset_mid``,
+                           test operation of a run, and ``lock_o``    ``bira_reset_mid``,
+                           returns to 0 with no write at any memory   ``apb_rst_mid_run``
+                           during the reset or while it stays locked
+``faulty_spare_row``       A spare-row read reaches a word on which   ``bira_spare_stuck``,
+                           the memory model carries a fault           ``bira_spare_dead``
+``chain_bypass``           A data register update reaches one         ``wsp_chain_bypass``,
+                           instance while the other holds WS_BYPASS   ``extest_chain``
+=========================  =========================================  ==============================
+
+The hits were read from the coverage data files of every entry of
+``dv/tests/top.list`` and of the two chain tests, run on ``tb_top`` and
+``tb_chain`` built with ``--coverage-user`` and otherwise the flags of
+``dv/run_tests.sh``. ``make coverage`` has not been run on this tree.
 Cells per unit
 ==============
 
@@ -1051,46 +1087,6 @@ Testbench build, two jobs       2,180 s                  760 s
 The reset check was also run on a copy of its testbench that never asserts
 ``rst_ni``, and it failed on unknown CE and WE at every memory, as it must.
 
-Coverage
-=
-
-Corner cases
-------------
-
-Each corner case of the requirements has one bin of the ``cg_corner``
-covergroup. ``kz_cov_monitor`` samples the first four in ``tb_top`` from the
-ports of the block and the fault lists of the memory models, and
-``kz_cov_chain`` samples the chain case in ``tb_chain``. Both covergroups
-carry the same bin names, so the merged data of ``make coverage`` holds one
-set. The bins, the condition that samples each and the top-level tests that
-hit it are listed below.
-
-=========================  =========================================  ==============================
-Bin                        Sampled when                               Tests
-=========================  =========================================  ==============================
-``status_during_march``    A KZ_STATUS capture shows ``busy``, and a  ``diag_status_during``,
-                           memory takes a test operation before the   ``cov_wir_all``
-                           shift of that capture ends
-``fifo_full_down_last``    The record that a KZ_STATUS capture shows  ``cov_fifo_full_down``,
-                           as the 32nd in the FIFO is drained, and    ``diag_fifo_full_down_last``
-                           it is the last operation of a down
-                           element at address 0 of the deepest
-                           memory of a main-array run
-``reset_mid_march``        ``rst_ni`` falls within 16 cycles of a     ``march_reset_mid``,
-                           test operation of a run, and ``lock_o``    ``bira_reset_mid``,
-                           returns to 0 with no write at any memory   ``apb_rst_mid_run``
-                           during the reset or while it stays locked
-``faulty_spare_row``       A spare-row read reaches a word on which   ``bira_spare_stuck``,
-                           the memory model carries a fault           ``bira_spare_dead``
-``chain_bypass``           A data register update reaches one         ``wsp_chain_bypass``,
-                           instance while the other holds WS_BYPASS   ``extest_chain``
-=========================  =========================================  ==============================
-
-The hits were read from the coverage data files of every entry of
-``dv/tests/top.list`` and of the two chain tests, run on ``tb_top`` and
-``tb_chain`` built with ``--coverage-user`` and otherwise the flags of
-``dv/run_tests.sh``. ``make coverage`` has not been run on this tree.
-=======
 Regression run time
 ===================
 
@@ -1162,3 +1158,62 @@ Total                        4,390 s         1,160 s
 
 The coverage report phase and the package installation are not included,
 and the total has not been measured end to end.
+Source format
+=============
+
+Every ``.sv`` and ``.svh`` file under ``rtl`` and ``dv`` is laid out by
+``verible-verilog-format`` with the settings of ``rtl/lint/verible.flags``.
+``make format`` rewrites the files in place and then formats them a second
+time in verify mode, so it fails if the result is not stable. ``make lint``
+runs the same verify pass before Verilator and slang and fails with the name
+of every file that differs. A missing ``verible-verilog-format``, a missing
+flags file or a file that Verible cannot parse also fails both targets.
+Verible reports a parse error as success unless ``--failsafe_success=false``
+is given, so the Makefile always passes it.
+
+Lines are limited to 100 columns, and port lists, parameter lists and
+instance connections are indented by four spaces. Verible builds its own
+columns where they match the team's layout and keeps the spacing as written
+elsewhere, as listed below. Assignments are aligned by hand across groups
+that Verible would split, and declarations keep the packed range next to
+the type, which Verible's columns cannot produce.
+
+======================================  ==========
+Construct                               Alignment
+======================================  ==========
+Port declarations                       align
+Named port and parameter connections    align
+Module parameters                       align
+Case items                              align
+Struct members and enum values          align
+Assignments                             preserve
+Net, variable and class member lists    preserve
+======================================  ==========
+
+Verible never aligns ``localparam`` values, typedefs or coverpoint bins, and
+it breaks a few constructs. Those lines are kept in
+``// verilog_format: off`` regions, each with its reason on the ``off``
+line. The regions in the tree are counted below.
+
+===================================================  =====
+Region                                               Count
+===================================================  =====
+Aligned ``localparam`` tables                        68
+Case statements on a concatenation or a call         11
+Covergroups with aligned bins                        2
+Scramble and cluster tables of ``kz_pkg``            2
+Typedefs, microcode table, ``bind``, ``KZ_ASSERT``   4
+===================================================  =====
+
+Verible puts each argument of a long call on a line of its own and breaks
+long expressions at a call, which leaves some checks in the testbench hard
+to read. Such lines are kept as Verible writes them.
+
+Each row of the mutant table holds the old text of its line.
+``dv/mutants/run.py`` compares that text with runs of whitespace collapsed,
+so a realigned line still matches. A row whose line has moved is applied
+where its text occurs once, or else where it is the whole line once, or
+else at the whole line nearest the drawn line number.
+``python3 dv/mutants/run.py --check`` applies every row to a scratch copy of
+its file without building and fails unless each row changes exactly one line
+and names an existing test.

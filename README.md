@@ -135,4 +135,4 @@ that fail, each with its reason.
 | Mutant draw filter | `draw.py` leaves out every fault that raises the upper bound of a part-select, because it reads the text only and cannot tell whether the target is narrower. |
 | CI run time | `.ci/run` has not been run end to end on the final tree, on 2 or on 8 cores. Its time is estimated from CPU seconds measured on 2 cores of the shared machine, and the slowdown of the coverage-instrumented tests (1.7 to 2.4 times) was measured on two tests only. |
 | Test build optimization | The testbench C++ is built at -O1 because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). The construct has not been found. |
-| Verible formatting | Files were formatted with `verible-verilog-format`, and column alignment was restored by hand or kept in `verilog_format: off` regions, so `--verify` reports differences. |
+| Verible formatting | `make lint` checks the layout against `rtl/lint/verible.flags`, but Verible cannot align `localparam` values, typedefs or coverpoint bins and splits a case on a concatenation, so 87 regions stay in `verilog_format: off`. It also puts every argument of a long call in the testbench on a line of its own. The layout was made with the Verible build of this machine (version `head`), and another Verible version may format some lines differently and fail `make lint`. |
