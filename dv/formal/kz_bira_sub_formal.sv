@@ -12,17 +12,17 @@ module kz_bira_sub_formal
     localparam int unsigned                       COL_LINES = 4,
     localparam int unsigned                       COL_SLOTS = (COLS > 0) ? COLS : 1
 ) (
-    input logic                                clk_i,
-    input logic                                clear_i,
-    input logic [          2:0]                row_limit_i,
-    input logic [          2:0]                col_limit_i,
-    input logic                                fail_i,
-    input logic                                check_i,
-    input logic [KZ_SPARE_IDX_W-1:0]           check_row_i,
-    input logic                                must_i,
-    input logic [ROW_LINES-1:0]                row_entry_i,
-    input logic [COL_SLOTS-1:0][COL_LINES-1:0] bit_entry_i,
-    input logic [COL_SLOTS-1:0]                bit_valid_i
+    input logic                                     clk_i,
+    input logic                                     clear_i,
+    input logic [               2:0]                row_limit_i,
+    input logic [               2:0]                col_limit_i,
+    input logic                                     fail_i,
+    input logic                                     check_i,
+    input logic [KZ_SPARE_IDX_W-1:0]                check_row_i,
+    input logic                                     must_i,
+    input logic [     ROW_LINES-1:0]                row_entry_i,
+    input logic [     COL_SLOTS-1:0][COL_LINES-1:0] bit_entry_i,
+    input logic [     COL_SLOTS-1:0]                bit_valid_i
 );
 
   logic rst_ni = 1'b0;

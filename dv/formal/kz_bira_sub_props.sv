@@ -48,16 +48,17 @@ module kz_bira_sub_props
   // ---------------------------------------------------------------------------
   `KZ_ASSUME(e_row_limit, row_limit_i <= 3'(ROWS), clk_i, rst_ni)
   `KZ_ASSUME(e_col_limit, col_limit_i <= 3'(COLS), clk_i, rst_ni)
-  `KZ_ASSUME(e_limits_still, clear_q || ((row_limit_i == $past(row_limit_i)) &&
-             (col_limit_i == $past(col_limit_i))), clk_i, rst_ni)
+  `KZ_ASSUME(e_limits_still, clear_q || ((row_limit_i == $past(row_limit_i)
+             ) && (col_limit_i == $past(col_limit_i))), clk_i, rst_ni)
   `KZ_ASSUME(e_row_entry, $countones(row_entry_i) <= 1, clk_i, rst_ni)
 
   for (genvar k = 0; k < COL_SLOTS; k++) begin : g_bit
     `KZ_ASSUME(e_bit_entry, $countones(bit_entry_i[k]) <= 1, clk_i, rst_ni)
 
     for (genvar l = k + 1; l < COL_SLOTS; l++) begin : g_other
-      `KZ_ASSUME(e_bits_distinct, !(bit_valid_i[k] && bit_valid_i[l]) ||
-                 ((bit_entry_i[k] & bit_entry_i[l]) == '0), clk_i, rst_ni)
+      `KZ_ASSUME(e_bits_distinct,
+                 !(bit_valid_i[k] && bit_valid_i[l]) || ((bit_entry_i[k] & bit_entry_i[l]) == '0),
+                 clk_i, rst_ni)
     end
   end
 

@@ -54,7 +54,7 @@ module kz_diag_props
     input logic [$clog2(KZ_FIFO_DEPTH)-1:0] rd_ptr
 );
 
-  // verilog_format: off
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned FIFO_PTR_W  = $clog2(KZ_FIFO_DEPTH);
   localparam int unsigned LEVEL_W     = KZ_FIFO_CNT_W + 1;
   localparam int unsigned TRACK_W     = KZ_PENDING_CNT_W + 1;

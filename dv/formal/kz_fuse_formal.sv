@@ -5,16 +5,16 @@
 module kz_fuse_formal
   import kz_pkg::*;
 (
-    input logic clk_i,
-    input logic [KZ_OTP_DATA_W-1:0] otp_rdata_i,
-    input logic otp_busy_i,
-    input logic soft_repair_i,
-    input logic fuse_pgm_i,
-    input logic view_sel_valid_i,
-    input kz_view_sel_t view_sel_i,
-    input logic run_busy_i,
-    input logic [KZ_NUM_MEMS-1:0] owned_i,
-    input kz_bira_sol_t [KZ_NUM_MEMS-1:0] bira_sol_i
+    input logic                             clk_i,
+    input logic         [KZ_OTP_DATA_W-1:0] otp_rdata_i,
+    input logic                             otp_busy_i,
+    input logic                             soft_repair_i,
+    input logic                             fuse_pgm_i,
+    input logic                             view_sel_valid_i,
+    input kz_view_sel_t                     view_sel_i,
+    input logic                             run_busy_i,
+    input logic         [  KZ_NUM_MEMS-1:0] owned_i,
+    input kz_bira_sol_t [  KZ_NUM_MEMS-1:0] bira_sol_i
 );
 
   logic rst_ni = 1'b0;

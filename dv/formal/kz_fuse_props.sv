@@ -127,7 +127,7 @@ module kz_fuse_props
 
 endmodule
 
-// verilog_format: off
+// verilog_format: off  Verible does not align the ports of a bind statement
 bind kz_fuse kz_fuse_props u_props (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),

@@ -60,7 +60,6 @@ module kz_handshake_props #(
   logic [5:0] ring_edges;
   logic       ring_ok;
 
-  // verilog_format: off
   assign outstanding = sends_q - takes_q;
   assign ring        = {request_q, request_stages, taken_q, acknowledge_q, acknowledge_stages};
   assign ring_edges  = ring[6:1] ^ ring[5:0];
@@ -68,7 +67,6 @@ module kz_handshake_props #(
                        ((outstanding == 2'd1) == (request_q != taken_q));
   // A word taken at the last edge may already be followed by a new send
   assign taken_word  = (outstanding == '0) ? sent_q : sent_prev_q;
-  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Source side

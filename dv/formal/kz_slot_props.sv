@@ -22,7 +22,7 @@ module kz_slot_props
     input kz_mem_req_t mem_req_o
 );
 
-  // verilog_format: off
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned SETTLE    = KZ_MEM_CYCLE - KZ_BUS_STAGES;  // testing_i to the pins
   localparam int unsigned WIDTH     = 32'(CFG.width);
   localparam int unsigned ADDR_BITS = 32'(CFG.depth_log2);

@@ -9,17 +9,21 @@ module kz_reset_tb;
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
   localparam realtime     ClkPeriod     = 12.5;
   localparam realtime     WrckPeriod    = 50.17;
   localparam int unsigned ResetCycles   = 8;
   localparam int unsigned LoadLimit     = 200_000;
   localparam int unsigned SettleCycles  = 16;
   localparam int unsigned OtpBusyCycles = 3;
+  // verilog_format: on
 
   `include "kz_reset_ports.svh"
 
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned NumMems    = $bits(lock_o);
   localparam int unsigned MemReqBits = $bits(mem_req_o) / NumMems;
+  // verilog_format: on
 
   int unsigned        errors;
   int unsigned        cycles;

@@ -5,15 +5,15 @@
 module kz_apb_bfm
   import kz_pkg::*;
 (
-  input  logic                     clk_i,
-  output logic                     psel_o,
-  output logic                     penable_o,
-  output logic                     pwrite_o,
-  output logic [KZ_APB_ADDR_W-1:0] paddr_o,
-  output logic [31:0]              pwdata_o,
-  input  logic [31:0]              prdata_i,
-  input  logic                     pready_i,
-  input  logic                     pslverr_i
+    input  logic                     clk_i,
+    output logic                     psel_o,
+    output logic                     penable_o,
+    output logic                     pwrite_o,
+    output logic [KZ_APB_ADDR_W-1:0] paddr_o,
+    output logic [             31:0] pwdata_o,
+    input  logic [             31:0] prdata_i,
+    input  logic                     pready_i,
+    input  logic                     pslverr_i
 );
 
   typedef logic [KZ_APB_ADDR_W-1:0] addr_t;
@@ -123,8 +123,11 @@ module kz_apb_bfm
   else error("PENABLE without PSEL");
 
   a_setup_before_access :
-  assert property (@(posedge clk_i) disable iff (!checks_on)
-                   psel_o && penable_o |-> $past(psel_o) && !$past(penable_o))
+  assert property (@(posedge clk_i) disable iff (!checks_on) psel_o && penable_o |-> $past(
+      psel_o
+  ) && !$past(
+      penable_o
+  ))
   else error("access phase without a setup phase");
 
   a_access_follows_setup :
@@ -133,13 +136,18 @@ module kz_apb_bfm
   else error("setup phase not followed by an access phase");
 
   a_stable_control :
-  assert property (@(posedge clk_i) disable iff (!checks_on)
-                   psel_o && penable_o |-> $stable(paddr_o) && $stable(pwrite_o))
+  assert property (@(posedge clk_i) disable iff (!checks_on) psel_o && penable_o |-> $stable(
+      paddr_o
+  ) && $stable(
+      pwrite_o
+  ))
   else error("PADDR or PWRITE changed in the access phase");
 
   a_stable_wdata :
   assert property (@(posedge clk_i) disable iff (!checks_on)
-                   psel_o && penable_o && pwrite_o |-> $stable(pwdata_o))
+                   psel_o && penable_o && pwrite_o |-> $stable(
+      pwdata_o
+  ))
   else error("PWDATA changed in the access phase");
 
   // Zero wait states, so every access phase is the only one of its transfer
@@ -149,14 +157,17 @@ module kz_apb_bfm
   else error($sformatf("PREADY=%b in the access phase", pready_i));
 
   a_response_known :
-  assert property (@(posedge clk_i) disable iff (!checks_on)
-                   psel_o && penable_o |-> !$isunknown(pslverr_i))
+  assert property (@(posedge clk_i) disable iff (!checks_on) psel_o && penable_o |-> !$isunknown(
+      pslverr_i
+  ))
   else error("PSLVERR unknown in the access phase");
 
   a_rdata_known :
   assert property (@(posedge clk_i) disable iff (!checks_on)
                    psel_o && penable_o && !pwrite_o && pslverr_i === 1'b0 |->
-                   !$isunknown(prdata_i))
+                   !$isunknown(
+      prdata_i
+  ))
   else error($sformatf("PRDATA 0x%08h has unknown bits", prdata_i));
 
   a_ready_known :

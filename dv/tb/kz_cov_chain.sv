@@ -8,19 +8,20 @@ module kz_cov_chain
 #(
     parameter int unsigned NUM_INSTANCES = 2
 ) (
-    input logic                     wrck_i,
-    input logic                     wrstn_i,
-    input logic                     selectwir_i,
-    input logic                     shiftwr_i,
-    input logic                     capturewr_i,
-    input logic                     updatewr_i,
-    input logic [NUM_INSTANCES:0]   wsi_chain_i
+    input logic                   wrck_i,
+    input logic                   wrstn_i,
+    input logic                   selectwir_i,
+    input logic                   shiftwr_i,
+    input logic                   capturewr_i,
+    input logic                   updatewr_i,
+    input logic [NUM_INSTANCES:0] wsi_chain_i
 );
 
   // Same encoding and bin names as in kz_cov_monitor, so that the merged
   // data holds one set of corner bins
   localparam int unsigned CornerChainBypass = 4;
 
+  // verilog_format: off  Verible does not align coverpoint bins
   covergroup cg_corner with function sample (int unsigned corner);
     cp_corner: coverpoint corner {
       bins status_during_march = {0};
@@ -30,6 +31,7 @@ module kz_cov_chain
       bins chain_bypass        = {CornerChainBypass};
     }
   endgroup
+  // verilog_format: on
 
   cg_corner          corner_cov = new();
   kz_cov_wsp_decoder wsp[NUM_INSTANCES];

@@ -9,31 +9,31 @@ module kz_cov_monitor
 #(
     parameter kz_cluster_cfg_t MEM_CFG = KZ_DEFAULT_CFG
 ) (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input logic                                   wrck_i,
-    input logic                                   wrstn_i,
-    input logic                                   selectwir_i,
-    input logic                                   shiftwr_i,
-    input logic                                   capturewr_i,
-    input logic                                   updatewr_i,
-    input logic                                   wsi_i,
-    input logic                                   wso_i,
-    input logic                                   psel_i,
-    input logic                                   penable_i,
-    input logic                                   pwrite_i,
-    input logic        [KZ_APB_ADDR_W-1:0]        paddr_i,
-    input logic        [31:0]                     pwdata_i,
-    input logic        [31:0]                     prdata_i,
-    input logic                                   pslverr_i,
-    input logic                                   otp_rd_i,
-    input logic                                   otp_pgm_i,
-    input logic        [KZ_OTP_ADDR_W-1:0]        otp_addr_i,
-    input logic        [KZ_OTP_DATA_W-1:0]        otp_wdata_i,
-    input logic        [KZ_OTP_DATA_W-1:0]        otp_rdata_i,
-    input logic                                   otp_busy_i,
-    input logic        [KZ_NUM_MEMS-1:0]          lock_i,
-    input kz_mem_req_t [KZ_NUM_MEMS-1:0]          mem_req_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            wrck_i,
+    input logic                            wrstn_i,
+    input logic                            selectwir_i,
+    input logic                            shiftwr_i,
+    input logic                            capturewr_i,
+    input logic                            updatewr_i,
+    input logic                            wsi_i,
+    input logic                            wso_i,
+    input logic                            psel_i,
+    input logic                            penable_i,
+    input logic                            pwrite_i,
+    input logic        [KZ_APB_ADDR_W-1:0] paddr_i,
+    input logic        [             31:0] pwdata_i,
+    input logic        [             31:0] prdata_i,
+    input logic                            pslverr_i,
+    input logic                            otp_rd_i,
+    input logic                            otp_pgm_i,
+    input logic        [KZ_OTP_ADDR_W-1:0] otp_addr_i,
+    input logic        [KZ_OTP_DATA_W-1:0] otp_wdata_i,
+    input logic        [KZ_OTP_DATA_W-1:0] otp_rdata_i,
+    input logic                            otp_busy_i,
+    input logic        [  KZ_NUM_MEMS-1:0] lock_i,
+    input kz_mem_req_t [  KZ_NUM_MEMS-1:0] mem_req_i
 );
 
   // ---------------------------------------------------------------------------
@@ -54,28 +54,31 @@ module kz_cov_monitor
     SLOT_UNCOMMITTED
   } slot_state_e;
 
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned RegUnmapped  = 19;
   localparam int unsigned SlotsFull    = KZ_OTP_SLOTS;
   localparam int unsigned RunCeWindow  = 16;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Covergroups
   // ---------------------------------------------------------------------------
   // alg_dir is 2 * alg + down. Retention has only elements of direction any,
   // which run up, so it has no down bin.
+  // verilog_format: off  Verible does not align coverpoint bins
   covergroup cg_march with function sample (int unsigned alg_dir, bit order, int unsigned bg);
     cp_alg_dir: coverpoint alg_dir {
-      bins ram_up        = {0};
-      bins ram_down      = {1};
-      bins march_c_up    = {2};
-      bins march_c_down  = {3};
-      bins mats_up       = {4};
-      bins mats_down     = {5};
-      bins raw_up        = {6};
-      bins raw_down      = {7};
-      bins byte_mask_up  = {8};
+      bins ram_up         = {0};
+      bins ram_down       = {1};
+      bins march_c_up     = {2};
+      bins march_c_down   = {3};
+      bins mats_up        = {4};
+      bins mats_down      = {5};
+      bins raw_up         = {6};
+      bins raw_down       = {7};
+      bins byte_mask_up   = {8};
       bins byte_mask_down = {9};
-      bins retention_up  = {10};
+      bins retention_up   = {10};
     }
     cp_order: coverpoint order {
       bins fast_column = {0};
@@ -225,6 +228,7 @@ module kz_cov_monitor
       bins chain_bypass        = {CORNER_CHAIN_BYPASS};
     }
   endgroup
+  // verilog_format: on
 
   cg_march       march_cov    = new();
   cg_memory      memory_cov   = new();
@@ -322,6 +326,7 @@ module kz_cov_monitor
     if (alg == 0) return kz_insn_t'(ucode[addr]);
 
     // Direction and operation count of every element
+    // verilog_format: off  Verible splits a case expression in braces or parentheses
     case ({alg[2:0], addr[2:0]})
       {3'd1, 3'd0}, {3'd2, 3'd0}, {3'd3, 3'd0}, {3'd4, 3'd0}, {3'd5, 3'd0}, {3'd1, 3'd5},
           {3'd3, 3'd5}, {3'd5, 3'd4}:
@@ -337,6 +342,7 @@ module kz_cov_monitor
       {3'd1, 3'd6}, {3'd2, 3'd3}, {3'd3, 3'd6}, {3'd4, 3'd3}, {3'd5, 3'd5}: insn.kind = KZ_INSN_LOOP;
       default:                      insn.kind = KZ_INSN_END;
     endcase
+    // verilog_format: on
     return insn;
   endfunction
 
@@ -398,6 +404,7 @@ module kz_cov_monitor
   endfunction
 
   function automatic int unsigned spare_pair(input int unsigned mem);
+    // verilog_format: off  Verible splits a case expression in braces or parentheses
     case ({MEM_CFG[mem].spare_rows, MEM_CFG[mem].spare_cols})
       {3'd0, 3'd0}: return 0;
       {3'd2, 3'd2}: return 1;
@@ -405,6 +412,7 @@ module kz_cov_monitor
       {3'd2, 3'd0}: return 3;
       default:      return 4;
     endcase
+    // verilog_format: on
   endfunction
 
   function automatic void status_seen(input bit busy, input bit done,
@@ -492,7 +500,7 @@ module kz_cov_monitor
       KZ_WIR_FUSE_PGM: begin
         if (bits[0]) request_cov.sample(slots_used());
       end
-      default: ;
+      default:      ;
     endcase
   endfunction
 
@@ -567,15 +575,15 @@ module kz_cov_monitor
           apb_setup.stop_mode    = kz_stop_e'(pwdata_i[9:8]);
           apb_setup.budget       = pwdata_i[21:16];
         end
-        3:  apb_setup.pause_cycles = pwdata_i[23:0];
-        14: apb_setup.stop_count = pwdata_i[23:0];
-        17: ucode[paddr_i[6:2]] = pwdata_i;
+        3:       apb_setup.pause_cycles = pwdata_i[23:0];
+        14:      apb_setup.stop_count = pwdata_i[23:0];
+        17:      ucode[paddr_i[6:2]] = pwdata_i;
         default: ;
       endcase
     end else begin
       case (reg_index)
-        4: status_seen(prdata_i[0], prdata_i[1], int'(prdata_i[24:20]));
-        5: sample_errors(prdata_i[15:0]);
+        4:       status_seen(prdata_i[0], prdata_i[1], int'(prdata_i[24:20]));
+        5:       sample_errors(prdata_i[15:0]);
         18: begin
           if (paddr_i[3:2] == 2'd0 && prdata_i[0]) begin
             verdict_cov.sample(spare_pair(int'(paddr_i[7:4])), prdata_i[1]);
@@ -686,7 +694,9 @@ module kz_cov_monitor
         run_tested[mem] = 1'b1;
         memory_cov.sample(mem, MEM_CFG[mem], mem_req_i[mem].raw);
       end
-      if (mem_req_i[mem].spare_row && !mem_req_i[mem].we && spare_fault_at(mem, mem_req_i[mem].addr)) begin
+      if (mem_req_i[mem].spare_row && !mem_req_i[mem].we && spare_fault_at(
+              mem, mem_req_i[mem].addr
+          )) begin
         corner_cov.sample(CORNER_FAULTY_SPARE_ROW);
       end
     end

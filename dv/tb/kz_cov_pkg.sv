@@ -61,9 +61,9 @@ package kz_cov_pkg;
       out_count = 0;
     endfunction
 
-    function kz_cov_wsp_event_t step(input logic wrstn, input logic selectwir,
-                                     input logic shiftwr, input logic capturewr,
-                                     input logic updatewr, input logic wsi, input logic wso);
+    function kz_cov_wsp_event_t step(input logic wrstn, input logic selectwir, input logic shiftwr,
+                                     input logic capturewr, input logic updatewr, input logic wsi,
+                                     input logic wso);
       kz_cov_wsp_event_t event_bits;
       int unsigned       length;
       event_bits = '0;

@@ -28,7 +28,7 @@ module kz_func_monitor
 
   // The power-up repair load then keeps every memory locked until the OTP
   // has been read, which depends on the OTP timing of the test.
-  localparam int unsigned LoadCycles    = 20_000;
+  localparam int unsigned LoadCycles = 20_000;
 
   int unsigned since_reset;
   int unsigned reported;

@@ -5,17 +5,17 @@
 module kz_otp_model
   import kz_pkg::*;
 #(
-  parameter int unsigned WORDS = 1 << KZ_OTP_ADDR_W
+    parameter int unsigned WORDS = 1 << KZ_OTP_ADDR_W
 ) (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  logic                     rd_i,
-  input  logic                     pgm_i,
-  input  logic [KZ_OTP_ADDR_W-1:0] addr_i,
-  input  logic [KZ_OTP_DATA_W-1:0] wdata_i,
-  output logic [KZ_OTP_DATA_W-1:0] rdata_o,
-  output logic                     busy_o,
-  output int unsigned              error_count_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            rd_i,
+    input  logic                            pgm_i,
+    input  logic        [KZ_OTP_ADDR_W-1:0] addr_i,
+    input  logic        [KZ_OTP_DATA_W-1:0] wdata_i,
+    output logic        [KZ_OTP_DATA_W-1:0] rdata_o,
+    output logic                            busy_o,
+    output int unsigned                     error_count_o
 );
 
 
@@ -147,8 +147,9 @@ module kz_otp_model
       return;
     end
     if (burn && (cells[addr] & ~wdata_i) != '0) begin
-      error($sformatf("program of word %0d with 0x%08h would clear bits of 0x%08h", addr, wdata_i,
-                      cells[addr]));
+      error($sformatf(
+            "program of word %0d with 0x%08h would clear bits of 0x%08h", addr, wdata_i, cells[addr]
+            ));
     end
     entry.cycle = cycle;
     entry.burn  = burn;
@@ -177,8 +178,11 @@ module kz_otp_model
       if (rd_i === 1'b1 && pgm_i === 1'b1) begin
         error("read and program in one cycle");
       end else if (busy_o || busy_before) begin
-        error($sformatf("%s of word %0d with busy high in this or the previous cycle",
-                        pgm_i ? "program" : "read", addr_i));
+        error($sformatf(
+              "%s of word %0d with busy high in this or the previous cycle",
+              pgm_i ? "program" : "read",
+              addr_i
+              ));
       end else begin
         accept(pgm_i === 1'b1);
         read_data = word_t'({$urandom()});

@@ -59,8 +59,15 @@ package kz_ref_bira_pkg;
   endfunction
 
   function automatic string kz_bira_sol_str(input kz_bira_sol_t sol);
-    return $sformatf("valid=%0b repairable=%0b tested=%0b %s", sol.valid, sol.repairable,
-                     sol.spares_tested, kz_bira_repair_str(sol.repair));
+    return $sformatf(
+        "valid=%0b repairable=%0b tested=%0b %s",
+        sol.valid,
+        sol.repairable,
+        sol.spares_tested,
+        kz_bira_repair_str(
+            sol.repair
+        )
+    );
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -153,9 +160,16 @@ package kz_ref_bira_pkg;
       kz_ref_word_t  rdata;
       kz_ref_word_t  known;
       kz_bira_read_t read;
-      rdata = memory.access(accesses[i].we, accesses[i].spare_row, accesses[i].raw,
-                            int'(accesses[i].addr), accesses[i].wdata, accesses[i].wmask,
-                            longint'(i), known);
+      rdata = memory.access(
+          accesses[i].we,
+          accesses[i].spare_row,
+          accesses[i].raw,
+          int'(accesses[i].addr),
+          accesses[i].wdata,
+          accesses[i].wmask,
+          longint'(i),
+          known
+      );
       if (accesses[i].we || !accesses[i].raw) continue;
       read.row      = kz_bira_row(cfg, int'(accesses[i].addr));
       read.syndrome = (rdata ^ accesses[i].wdata) & accesses[i].wmask;
@@ -279,8 +293,8 @@ package kz_ref_bira_pkg;
             return $sformatf("column repair on missing spare column %0d", j);
           end
           if (position >= geom.width) begin
-            return $sformatf("column repair %0d to bit %0d beyond %0d bits", j, position,
-                             geom.width);
+            return
+                $sformatf("column repair %0d to bit %0d beyond %0d bits", j, position, geom.width);
           end
           if (bit_used.exists(position)) return $sformatf("bit %0d repaired twice", position);
           bit_used[position]            = 1'b1;
@@ -381,8 +395,9 @@ package kz_ref_bira_pkg;
         end
         if (!usable) continue;
         for (int unsigned j = 0; j < map.geom.spare_rows; j++) begin
-          bit fits = specified ? !map.spare_row_broken(j) :
-              (map.spare_row_bits[j] & col_bits) == '0;
+          bit fits = specified ? !map.spare_row_broken(
+              j
+          ) : (map.spare_row_bits[j] & col_bits) == '0;
           for (int unsigned b = 0; b < map.geom.width; b++) begin
             if (map.spare_row_bits[j][b] && !bit_in(b)) fits = 1'b0;
           end
@@ -482,6 +497,7 @@ package kz_ref_bira_pkg;
   // Allocation orders of the sub-analyzers, sub-analyzer 0 first, copied from
   // the specification and not from the package table.
   function automatic string kz_bira_orders(input int unsigned rows, input int unsigned cols);
+    // verilog_format: off  Verible splits a case expression in braces or parentheses
     case ({3'(rows), 3'(cols)})
       6'o00: return "-";
       6'o01: return "C";
@@ -516,6 +532,7 @@ package kz_ref_bira_pkg;
                      "CRCCCRRR RRRCRCCC RRCCCRRC CRRRCCCR CCCRCRRR RCRCCRRC"};
       default: return "";
     endcase
+    // verilog_format: on
   endfunction
 
   // Line table entries of a pair, rows then columns, copied from the
@@ -523,6 +540,7 @@ package kz_ref_bira_pkg;
   function automatic void kz_bira_lines(input int unsigned rows, input int unsigned cols,
                                         output int unsigned row_lines,
                                         output int unsigned col_lines);
+    // verilog_format: off  Verible splits a case expression in braces or parentheses
     case ({3'(rows), 3'(cols)})
       6'o11: {row_lines, col_lines} = {32'd2, 32'd2};
       6'o12: {row_lines, col_lines} = {32'd3, 32'd4};
@@ -545,6 +563,7 @@ package kz_ref_bira_pkg;
         col_lines = cols;
       end
     endcase
+    // verilog_format: on
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -9,6 +9,7 @@ package kz_ref_fuse_pkg;
   // ---------------------------------------------------------------------------
   // OTP layout
   // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned KZ_REF_FUSE_WORDS       = KZ_OTP_SLOTS * KZ_OTP_SLOT_WORDS;
   localparam int unsigned KZ_REF_FUSE_COMMIT_AT   = KZ_OTP_SLOT_WORDS - 1;
   localparam logic [31:0] KZ_REF_FUSE_COMMIT      = 32'hA55A_C33C;
@@ -18,6 +19,7 @@ package kz_ref_fuse_pkg;
   localparam int unsigned KZ_REF_FUSE_COL_LSB     = 68;
   localparam int unsigned KZ_REF_FUSE_COL_W       = 7;
   localparam int unsigned KZ_REF_FUSE_IDLE_GAP    = 3;    // cycles per word beyond busy
+  // verilog_format: on
 
   typedef logic [KZ_OTP_DATA_W-1:0] kz_ref_otp_word_t;
 
@@ -39,7 +41,8 @@ package kz_ref_fuse_pkg;
   // ---------------------------------------------------------------------------
   // CRC-16/CCITT-FALSE
   // ---------------------------------------------------------------------------
-  function automatic logic [15:0] kz_ref_fuse_crc_step(input logic [15:0] crc, input logic data_bit);
+  function automatic logic [15:0] kz_ref_fuse_crc_step(input logic [15:0] crc,
+                                                       input logic data_bit);
     logic feedback;
     feedback = crc[15] ^ data_bit;
     crc      = {crc[14:0], 1'b0};
@@ -87,16 +90,33 @@ package kz_ref_fuse_pkg;
   endfunction
 
   function automatic string kz_ref_fuse_solution_str(input kz_bira_sol_t solution);
-    return $sformatf("valid=%b repairable=%b tested=%b %s", solution.valid, solution.repairable,
-                     solution.spares_tested, kz_ref_fuse_repair_str(solution.repair));
+    return $sformatf(
+        "valid=%b repairable=%b tested=%b %s",
+        solution.valid,
+        solution.repairable,
+        solution.spares_tested,
+        kz_ref_fuse_repair_str(
+            solution.repair
+        )
+    );
   endfunction
 
   function automatic string kz_ref_fuse_status_str(input kz_fuse_status_t status);
-    return $sformatf({"ready=%b loading=%b pgm_busy=%b pgm_done=%b pgm_fail=%b loaded=%b ",
-                      "loaded_slot=%0d pgm_slot=%0d reserved=%0h"},
-                     status.ready, status.loading, status.pgm_busy, status.pgm_done,
-                     status.pgm_fail, status.loaded, status.loaded_slot, status.pgm_slot,
-                     status.reserved);
+    return $sformatf(
+        {
+          "ready=%b loading=%b pgm_busy=%b pgm_done=%b pgm_fail=%b loaded=%b ",
+          "loaded_slot=%0d pgm_slot=%0d reserved=%0h"
+        },
+        status.ready,
+        status.loading,
+        status.pgm_busy,
+        status.pgm_done,
+        status.pgm_fail,
+        status.loaded,
+        status.loaded_slot,
+        status.pgm_slot,
+        status.reserved
+    );
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -214,8 +234,8 @@ package kz_ref_fuse_pkg;
       words.delete();
       entries = 0;
       foreach (values[m]) if (values[m].row_en != '0 || values[m].col_en != '0) entries++;
-      words.push_back({11'd0, 5'(entries), 8'(KZ_REF_FUSE_ENTRY_WORDS * entries + 2),
-                       KZ_REF_FUSE_FORMAT});
+      words.push_back(
+          {11'd0, 5'(entries), 8'(KZ_REF_FUSE_ENTRY_WORDS * entries + 2), KZ_REF_FUSE_FORMAT});
       foreach (values[m]) begin
         if (values[m].row_en != '0 || values[m].col_en != '0) begin
           entry_words(m, reduce(m, values[m]), words);
@@ -298,7 +318,7 @@ package kz_ref_fuse_pkg;
       for (int slot = KZ_OTP_SLOTS - 1; slot >= 0; slot--) begin
         for (int i = 0; i < KZ_OTP_SLOT_WORDS; i++) begin
           ops.push_back('{burn: 1'b0, addr: slot * KZ_OTP_SLOT_WORDS + i,
-                          data: image[slot*KZ_OTP_SLOT_WORDS+i]});
+                        data: image[slot*KZ_OTP_SLOT_WORDS+i]});
         end
         found[slot]     = read_slot(slot, values);
         available[slot] = found[slot] == KZ_REF_SLOT_BLANK;
@@ -426,7 +446,7 @@ package kz_ref_fuse_pkg;
 
     // stuck lists, per OTP word, the bits that never program
     function void burn(logic [KZ_NUM_MEMS-1:0] owned, kz_ref_otp_word_t stuck[],
-                          bit run_busy = 1'b0);
+                       bit run_busy = 1'b0);
       kz_repair_t  merged[KZ_NUM_MEMS];
       int          code;
       int          slot;
@@ -445,7 +465,8 @@ package kz_ref_fuse_pkg;
         return;
       end
 
-      foreach (merged[m]) merged[m] = solution[m].valid ? reduce(m, solution[m].repair) : segment[m];
+      foreach (merged[m])
+      merged[m] = solution[m].valid ? reduce(m, solution[m].repair) : segment[m];
       build_record(merged, record);
       available[slot] = 1'b0;
       status.pgm_slot = 3'(slot);
@@ -467,10 +488,11 @@ package kz_ref_fuse_pkg;
         end
       end
       if (!mismatch) begin
-        ops.push_back('{burn: 1'b1, addr: base + KZ_REF_FUSE_COMMIT_AT, data: KZ_REF_FUSE_COMMIT});
+        ops.push_back('{burn: 1'b1, addr: base + KZ_REF_FUSE_COMMIT_AT, data: KZ_REF_FUSE_COMMIT
+                      });
         image[base+KZ_REF_FUSE_COMMIT_AT] |= KZ_REF_FUSE_COMMIT & ~stuck[base+KZ_REF_FUSE_COMMIT_AT];
         ops.push_back('{burn: 1'b0, addr: base + KZ_REF_FUSE_COMMIT_AT,
-                        data: image[base+KZ_REF_FUSE_COMMIT_AT]});
+                      data: image[base+KZ_REF_FUSE_COMMIT_AT]});
         mismatch = image[base+KZ_REF_FUSE_COMMIT_AT] != KZ_REF_FUSE_COMMIT;
       end
 

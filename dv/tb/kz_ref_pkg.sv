@@ -267,9 +267,11 @@ package kz_ref_pkg;
   // The budget field is placed in KZ_SETUP bits 83:78, above pause_cycles. It
   // is reached by position, so that the model also builds with a setup type
   // that ends at pause_cycles, where the field then reads 0.
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned KZ_REF_BUDGET_LSB  = 78;
   localparam int unsigned KZ_REF_BUDGET_W    = 6;
   localparam int unsigned KZ_REF_SESSION_GAP = 5;    // cycles without issue
+  // verilog_format: on
 
   typedef logic [127:0] kz_ref_setup_bits_t;
 
@@ -906,8 +908,14 @@ package kz_ref_pkg;
       if (index >= expected[mem].size()) begin
         errors++;
         broken[mem] = 1'b1;
-        return $sformatf("op monitor: mem %0d access %0d is extra (%s 0x%0h spare_row=%b)", mem,
-                         index, action, req.addr, req.spare_row);
+        return $sformatf(
+            "op monitor: mem %0d access %0d is extra (%s 0x%0h spare_row=%b)",
+            mem,
+            index,
+            action,
+            req.addr,
+            req.spare_row
+        );
       end
 
       want      = expected[mem][index];
@@ -919,11 +927,27 @@ package kz_ref_pkg;
       end
       errors++;
       broken[mem] = 1'b1;
-      return $sformatf({"op monitor: mem %0d access %0d seen %s addr=0x%0h spare_row=%b raw=%b ",
-                        "wdata=0x%0h wmask=0x%0h, expected we=%b addr=0x%0h spare_row=%b ",
-                        "raw=%b wdata=0x%0h wmask=0x%0h"}, mem, index, action, req.addr,
-                       req.spare_row, req.raw, req.wdata, req.wmask, want.we, want.addr,
-                       want.spare_row, want.raw, want.wdata, want.wmask);
+      return $sformatf(
+          {
+            "op monitor: mem %0d access %0d seen %s addr=0x%0h spare_row=%b raw=%b ",
+            "wdata=0x%0h wmask=0x%0h, expected we=%b addr=0x%0h spare_row=%b ",
+            "raw=%b wdata=0x%0h wmask=0x%0h"
+          },
+          mem,
+          index,
+          action,
+          req.addr,
+          req.spare_row,
+          req.raw,
+          req.wdata,
+          req.wmask,
+          want.we,
+          want.addr,
+          want.spare_row,
+          want.raw,
+          want.wdata,
+          want.wmask
+      );
     endfunction
 
     // Ends the check and lists the memories that missed accesses

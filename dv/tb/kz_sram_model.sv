@@ -6,23 +6,24 @@ module kz_sram_model
   import kz_pkg::*;
   import kz_tb_pkg::*;
 #(
-  parameter kz_mem_cfg_t CFG   = KZ_DEFAULT_CFG[0],
-  parameter int unsigned INDEX = 0
+    parameter kz_mem_cfg_t CFG   = KZ_DEFAULT_CFG[0],
+    parameter int unsigned INDEX = 0
 ) (
-  input  logic                  clk_i,
-  input  kz_mem_req_t           req_i,
-  input  kz_repair_t            repair_i,
-  input  logic                  no_access_i,
-  output logic [KZ_TDATA_W-1:0] rdata_o,
-  output int unsigned           write_count_o,
-  output int unsigned           read_count_o,
-  output int unsigned           error_count_o
+    input  logic                         clk_i,
+    input  kz_mem_req_t                  req_i,
+    input  kz_repair_t                   repair_i,
+    input  logic                         no_access_i,
+    output logic        [KZ_TDATA_W-1:0] rdata_o,
+    output int unsigned                  write_count_o,
+    output int unsigned                  read_count_o,
+    output int unsigned                  error_count_o
 );
 
 
   // ---------------------------------------------------------------------------
   // Geometry
   // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
   localparam int Depth      = 1 << CFG.depth_log2;
   localparam int MuxLog2    = int'(CFG.mux_log2);
   localparam int Mux        = 1 << MuxLog2;
@@ -32,6 +33,7 @@ module kz_sram_model
   localparam int TestWidth  = Width + SpareCols;
   localparam int SpareWords = KZ_SPARE_MAX * Mux;
   localparam int Latency    = int'(CFG.read_latency);
+  // verilog_format: on
 
   typedef logic [KZ_TDATA_W-1:0] word_t;
 
@@ -40,8 +42,8 @@ module kz_sram_model
 
   // Where one access lands
   typedef struct {
-    bit          spare;
-    int          index;
+    bit spare;
+    int index;
   } place_t;
 
   // ---------------------------------------------------------------------------
@@ -124,8 +126,9 @@ module kz_sram_model
     word_t value;
     value = load(place);
     foreach (kz_fault_list[INDEX][f]) begin
-      if (kz_fault_list[INDEX][f].kind == KZ_FAULT_STUCK_AT &&
-          same_place(cell_place(kz_fault_list[INDEX][f].site), place)) begin
+      if (kz_fault_list[INDEX][f].kind == KZ_FAULT_STUCK_AT && same_place(
+              cell_place(kz_fault_list[INDEX][f].site), place
+          )) begin
         value[kz_fault_list[INDEX][f].site.bit_idx] = kz_fault_list[INDEX][f].value;
       end
     end
@@ -166,8 +169,9 @@ module kz_sram_model
 
     // Transition faults
     foreach (kz_fault_list[INDEX][f]) begin
-      if (kz_fault_list[INDEX][f].kind == KZ_FAULT_TRANSITION &&
-          same_place(cell_place(kz_fault_list[INDEX][f].site), place)) begin
+      if (kz_fault_list[INDEX][f].kind == KZ_FAULT_TRANSITION && same_place(
+              cell_place(kz_fault_list[INDEX][f].site), place
+          )) begin
         int bit_idx = int'(kz_fault_list[INDEX][f].site.bit_idx);
         if (old_value[bit_idx] != new_value[bit_idx] &&
             new_value[bit_idx] == kz_fault_list[INDEX][f].rising) begin
@@ -181,17 +185,18 @@ module kz_sram_model
 
     // Write times for retention
     foreach (kz_fault_list[INDEX][f]) begin
-      if (kz_fault_list[INDEX][f].kind == KZ_FAULT_RETENTION &&
-          same_place(cell_place(kz_fault_list[INDEX][f].site), place) &&
-          mask[kz_fault_list[INDEX][f].site.bit_idx]) begin
+      if (kz_fault_list[INDEX][f].kind == KZ_FAULT_RETENTION && same_place(
+              cell_place(kz_fault_list[INDEX][f].site), place
+          ) && mask[kz_fault_list[INDEX][f].site.bit_idx]) begin
         kz_fault_list[INDEX][f].last_write = longint'(cycle);
       end
     end
 
     // Coupling from aggressors in this word
     foreach (kz_fault_list[INDEX][f]) begin
-      if (kz_fault_list[INDEX][f].kind == KZ_FAULT_COUPLING &&
-          same_place(cell_place(kz_fault_list[INDEX][f].other), place)) begin
+      if (kz_fault_list[INDEX][f].kind == KZ_FAULT_COUPLING && same_place(
+              cell_place(kz_fault_list[INDEX][f].other), place
+          )) begin
         int bit_idx = int'(kz_fault_list[INDEX][f].other.bit_idx);
         if (old_value[bit_idx] != new_value[bit_idx] &&
             new_value[bit_idx] == kz_fault_list[INDEX][f].rising) begin
@@ -214,8 +219,9 @@ module kz_sram_model
     value     = load(place);
     disturbed = value;
     foreach (kz_fault_list[INDEX][f]) begin
-      if (kz_fault_list[INDEX][f].kind == KZ_FAULT_READ_DISTURB &&
-          same_place(cell_place(kz_fault_list[INDEX][f].site), place)) begin
+      if (kz_fault_list[INDEX][f].kind == KZ_FAULT_READ_DISTURB && same_place(
+              cell_place(kz_fault_list[INDEX][f].site), place
+          )) begin
         disturbed[kz_fault_list[INDEX][f].site.bit_idx] =
             ~value[kz_fault_list[INDEX][f].site.bit_idx];
       end
@@ -329,11 +335,18 @@ module kz_sram_model
 
     if (req_i.ce === 1'b1) begin
       if (no_access_i) begin
-        error($sformatf("%s of 0x%0h while no access is expected", req_i.we ? "write" : "read",
-                        req_i.addr));
+        error($sformatf(
+              "%s of 0x%0h while no access is expected", req_i.we ? "write" : "read", req_i.addr));
       end
-      if ($isunknown(req_i.we) || $isunknown(req_i.addr) || $isunknown(req_i.spare_row) ||
-          $isunknown(req_i.raw)) begin
+      if ($isunknown(
+              req_i.we
+          ) || $isunknown(
+              req_i.addr
+          ) || $isunknown(
+              req_i.spare_row
+          ) || $isunknown(
+              req_i.raw
+          )) begin
         error("unknown control or address with CE high");
       end else begin
         decay();

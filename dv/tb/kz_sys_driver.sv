@@ -6,13 +6,13 @@ module kz_sys_driver
   import kz_pkg::*;
   import kz_tb_pkg::*;
 #(
-  parameter kz_cluster_cfg_t MEM_CFG = KZ_DEFAULT_CFG
+    parameter kz_cluster_cfg_t MEM_CFG = KZ_DEFAULT_CFG
 ) (
-  input  logic                                   clk_i,
-  output kz_sys_req_t [KZ_NUM_MEMS-1:0]          req_o,
-  input  logic [KZ_NUM_MEMS-1:0][KZ_DATA_W-1:0]  rdata_i,
-  input  logic [KZ_NUM_MEMS-1:0]                 lock_i,
-  output int unsigned                            error_count_o
+    input  logic                                         clk_i,
+    output kz_sys_req_t [KZ_NUM_MEMS-1:0]                req_o,
+    input  logic        [KZ_NUM_MEMS-1:0][KZ_DATA_W-1:0] rdata_i,
+    input  logic        [KZ_NUM_MEMS-1:0]                lock_i,
+    output int unsigned                                  error_count_o
 );
 
 

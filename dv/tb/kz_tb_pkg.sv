@@ -10,12 +10,14 @@ package kz_tb_pkg;
   // Scan vectors
   // ---------------------------------------------------------------------------
   // Long enough for the status register of four chained instances
-  localparam int unsigned KZ_TB_SCAN_MAX    = 4096;
+  localparam int unsigned KZ_TB_SCAN_MAX = 4096;
 
   // WSP rules the tester keeps
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned KZ_TB_COMMAND_GAP = 4;
   localparam int unsigned KZ_TB_DIAG_GAP    = 8;
   localparam int unsigned KZ_TB_STATUS_AGE  = 8;
+  // verilog_format: on
 
   typedef logic [KZ_TB_SCAN_MAX-1:0] kz_scan_t;
 
@@ -131,8 +133,8 @@ package kz_tb_pkg;
   // A dead word line: every word of one row (main or spare) stuck over the
   // given test width, spare-column bits included.
   function automatic void kz_dead_row(input int unsigned test_width, input int unsigned mux_log2,
-                                      input logic spare, input int unsigned row,
-                                      input logic value, ref kz_fault_t faults[$]);
+                                      input logic spare, input int unsigned row, input logic value,
+                                      ref kz_fault_t faults[$]);
     for (int unsigned column = 0; column < (1 << mux_log2); column++) begin
       for (int unsigned position = 0; position < test_width; position++) begin
         faults.push_back(kz_stuck_at(kz_cell(spare, (row << mux_log2) | column, position), value));
@@ -168,10 +170,9 @@ package kz_tb_pkg;
     return z ^ (z >> 31);
   endfunction
 
-  function automatic logic [KZ_TDATA_W-1:0] kz_random_word(input longint unsigned seed,
-                                                           input int unsigned mem,
-                                                           input logic spare,
-                                                           input int unsigned index);
+  function automatic logic [KZ_TDATA_W-1:0] kz_random_word(
+      input longint unsigned seed, input int unsigned mem, input logic spare,
+      input int unsigned index);
     logic [63:0] key;
     logic [63:0] low;
     logic [63:0] high;
@@ -185,18 +186,41 @@ package kz_tb_pkg;
   // Printing
   // ---------------------------------------------------------------------------
   function automatic string kz_record_str(input kz_record_t rec);
-    return $sformatf("seq=%0d mem=%0d session=%0d bg=%0d elem=%0d op=%0d uop=%04b addr=0x%0h syn=0x%0h",
-                     rec.seq, rec.mem, rec.session, rec.bg, rec.elem, rec.op_idx, rec.uop,
-                     rec.addr, rec.syndrome);
+    return $sformatf(
+        "seq=%0d mem=%0d session=%0d bg=%0d elem=%0d op=%0d uop=%04b addr=0x%0h syn=0x%0h",
+        rec.seq,
+        rec.mem,
+        rec.session,
+        rec.bg,
+        rec.elem,
+        rec.op_idx,
+        rec.uop,
+        rec.addr,
+        rec.syndrome
+    );
   endfunction
 
   function automatic string kz_status_str(input kz_status_t status);
-    return $sformatf({"busy=%0b done=%0b go=%0b ready=%0b aborted=%0b stopped=%0b ",
-                      "frozen=%0b records=%0d fail_mask=0x%04h owned=0x%04h errors=0x%04h ",
-                      "run_cycles=%0d snapshot=%0d"},
-                     status.busy, status.done, status.go, status.ready, status.aborted,
-                     status.stopped, status.frozen, status.record_count, status.fail_mask,
-                     status.owned, status.errors, status.run_cycles, status.snapshot);
+    return $sformatf(
+        {
+          "busy=%0b done=%0b go=%0b ready=%0b aborted=%0b stopped=%0b ",
+          "frozen=%0b records=%0d fail_mask=0x%04h owned=0x%04h errors=0x%04h ",
+          "run_cycles=%0d snapshot=%0d"
+        },
+        status.busy,
+        status.done,
+        status.go,
+        status.ready,
+        status.aborted,
+        status.stopped,
+        status.frozen,
+        status.record_count,
+        status.fail_mask,
+        status.owned,
+        status.errors,
+        status.run_cycles,
+        status.snapshot
+    );
   endfunction
 
 endpackage

@@ -6,16 +6,16 @@ module kz_wsp_bfm
   import kz_pkg::*;
   import kz_tb_pkg::*;
 #(
-  parameter int unsigned NUM_INSTANCES = 1
+    parameter int unsigned NUM_INSTANCES = 1
 ) (
-  input  logic wrck_i,
-  output logic wrstn_o,
-  output logic selectwir_o,
-  output logic shiftwr_o,
-  output logic capturewr_o,
-  output logic updatewr_o,
-  output logic wsi_o,
-  input  logic wso_i
+    input  logic wrck_i,
+    output logic wrstn_o,
+    output logic selectwir_o,
+    output logic shiftwr_o,
+    output logic capturewr_o,
+    output logic updatewr_o,
+    output logic wsi_o,
+    input  logic wso_i
 );
 
 
@@ -133,8 +133,8 @@ module kz_wsp_bfm
   // Scan engine
   // ---------------------------------------------------------------------------
   task automatic scan_engine(input bit select_wir, input int unsigned length,
-                             input kz_scan_t data_in, output kz_scan_t data_out,
-                             input bit capture, input bit update);
+                             input kz_scan_t data_in, output kz_scan_t data_out, input bit capture,
+                             input bit update);
     data_out         = '0;
     scan_interrupted = 1'b0;
     if (length > KZ_TB_SCAN_MAX) begin
@@ -306,8 +306,7 @@ module kz_wsp_bfm
   // Chain access
   // ---------------------------------------------------------------------------
   task automatic scan(input bit select_wir, input int unsigned length, input kz_scan_t data_in,
-                      output kz_scan_t data_out, input bit capture = 1'b1,
-                      input bit update = 1'b1);
+                      output kz_scan_t data_out, input bit capture = 1'b1, input bit update = 1'b1);
     request_select     = 1'b0;
     request_select_wir = select_wir;
     request_wir_load   = 1'b0;

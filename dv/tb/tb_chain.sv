@@ -10,6 +10,7 @@ module tb_chain;
   // ---------------------------------------------------------------------------
   // Harness settings
   // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned     NumInstances     = 2;
   localparam realtime         ClkPeriod        = 12.5;
   localparam realtime         WrckPeriod       = 50.17;
@@ -19,6 +20,7 @@ module tb_chain;
   localparam int unsigned     Marker           = 64;
   localparam int unsigned     ExtestSwitch     = 10;   // WRCK cycles until the cells run on WRCK
   localparam int unsigned     ExtestAccessWait = 5;    // WRCK cycles from a ring update on
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Signals
@@ -91,79 +93,79 @@ module tb_chain;
   // ---------------------------------------------------------------------------
   for (genvar i = 0; i < NumInstances; i++) begin : g_inst
     kz_top #(
-      .MEM_CFG     (KZ_DEFAULT_CFG),
-      .POWER_BUDGET(KZ_DEFAULT_BUDGET)
+        .MEM_CFG     (KZ_DEFAULT_CFG),
+        .POWER_BUDGET(KZ_DEFAULT_BUDGET)
     ) u_dut (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .wrck_i      (wrck_i),
-      .wrstn_i     (wrstn),
-      .selectwir_i (selectwir),
-      .shiftwr_i   (shiftwr),
-      .capturewr_i (capturewr),
-      .updatewr_i  (updatewr),
-      .wsi_i       (wsi_chain[i]),
-      .wso_o       (wsi_chain[i+1]),
-      .psel_i      (1'b0),
-      .penable_i   (1'b0),
-      .pwrite_i    (1'b0),
-      .paddr_i     ('0),
-      .pwdata_i    ('0),
-      .prdata_o    (prdata[i]),
-      .pready_o    (pready[i]),
-      .pslverr_o   (pslverr[i]),
-      .irq_o       (irq[i]),
-      .otp_rd_o    (otp_rd[i]),
-      .otp_pgm_o   (otp_pgm[i]),
-      .otp_addr_o  (otp_addr[i]),
-      .otp_wdata_o (otp_wdata[i]),
-      .otp_rdata_i (otp_rdata[i]),
-      .otp_busy_i  (otp_busy[i]),
-      .sys_req_i   ('0),
-      .sys_rdata_o (sys_rdata[i]),
-      .lock_o      (lock[i]),
-      .mem_req_o   (mem_req[i]),
-      .mem_rdata_i ('0),
-      .mem_repair_o(mem_repair[i])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .wrck_i      (wrck_i),
+        .wrstn_i     (wrstn),
+        .selectwir_i (selectwir),
+        .shiftwr_i   (shiftwr),
+        .capturewr_i (capturewr),
+        .updatewr_i  (updatewr),
+        .wsi_i       (wsi_chain[i]),
+        .wso_o       (wsi_chain[i+1]),
+        .psel_i      (1'b0),
+        .penable_i   (1'b0),
+        .pwrite_i    (1'b0),
+        .paddr_i     ('0),
+        .pwdata_i    ('0),
+        .prdata_o    (prdata[i]),
+        .pready_o    (pready[i]),
+        .pslverr_o   (pslverr[i]),
+        .irq_o       (irq[i]),
+        .otp_rd_o    (otp_rd[i]),
+        .otp_pgm_o   (otp_pgm[i]),
+        .otp_addr_o  (otp_addr[i]),
+        .otp_wdata_o (otp_wdata[i]),
+        .otp_rdata_i (otp_rdata[i]),
+        .otp_busy_i  (otp_busy[i]),
+        .sys_req_i   ('0),
+        .sys_rdata_o (sys_rdata[i]),
+        .lock_o      (lock[i]),
+        .mem_req_o   (mem_req[i]),
+        .mem_rdata_i ('0),
+        .mem_repair_o(mem_repair[i])
     );
 
     // Blank OTP array, so power-up repair loads nothing
     kz_otp_model u_otp (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .rd_i         (otp_rd[i]),
-      .pgm_i        (otp_pgm[i]),
-      .addr_i       (otp_addr[i]),
-      .wdata_i      (otp_wdata[i]),
-      .rdata_o      (otp_rdata[i]),
-      .busy_o       (otp_busy[i]),
-      .error_count_o(otp_errors[i])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .rd_i         (otp_rd[i]),
+        .pgm_i        (otp_pgm[i]),
+        .addr_i       (otp_addr[i]),
+        .wdata_i      (otp_wdata[i]),
+        .rdata_o      (otp_rdata[i]),
+        .busy_o       (otp_busy[i]),
+        .error_count_o(otp_errors[i])
     );
   end
 
   kz_wsp_bfm #(
-    .NUM_INSTANCES(NumInstances)
+      .NUM_INSTANCES(NumInstances)
   ) u_wsp (
-    .wrck_i     (wrck_i),
-    .wrstn_o    (wrstn),
-    .selectwir_o(selectwir),
-    .shiftwr_o  (shiftwr),
-    .capturewr_o(capturewr),
-    .updatewr_o (updatewr),
-    .wsi_o      (wsi_chain[0]),
-    .wso_i      (wsi_chain[NumInstances])
+      .wrck_i     (wrck_i),
+      .wrstn_o    (wrstn),
+      .selectwir_o(selectwir),
+      .shiftwr_o  (shiftwr),
+      .capturewr_o(capturewr),
+      .updatewr_o (updatewr),
+      .wsi_o      (wsi_chain[0]),
+      .wso_i      (wsi_chain[NumInstances])
   );
 
   kz_cov_chain #(
-    .NUM_INSTANCES(NumInstances)
+      .NUM_INSTANCES(NumInstances)
   ) u_cov_chain (
-    .wrck_i     (wrck_i),
-    .wrstn_i    (wrstn),
-    .selectwir_i(selectwir),
-    .shiftwr_i  (shiftwr),
-    .capturewr_i(capturewr),
-    .updatewr_i (updatewr),
-    .wsi_chain_i(wsi_chain)
+      .wrck_i     (wrck_i),
+      .wrstn_i    (wrstn),
+      .selectwir_i(selectwir),
+      .shiftwr_i  (shiftwr),
+      .capturewr_i(capturewr),
+      .updatewr_i (updatewr),
+      .wsi_chain_i(wsi_chain)
   );
 
   // ---------------------------------------------------------------------------
@@ -190,16 +192,20 @@ module tb_chain;
     u_wsp.scan(select_wir, length + Marker, data_in, data_out, 1'b1, 1'b0);
     seen = -1;
     for (int offset = 0; offset + Marker / 2 <= int'(length + Marker); offset++) begin
-      if (((data_out >> offset) & ones(length + Marker - offset)) ==
-          (data_in & ones(length + Marker - offset))) begin
+      if (((data_out >> offset) & ones(
+              length + Marker - offset
+          )) == (data_in & ones(
+              length + Marker - offset
+          ))) begin
         seen = offset;
         break;
       end
     end
     check(seen == int'(length), $sformatf("%s: length %0d, expected %0d", label, seen, length));
-    check((data_out & ones(length)) === (expected & ones(length)),
-          $sformatf("%s: capture 0x%0h, expected 0x%0h", label, data_out & ones(length),
-                    expected & ones(length)));
+    check(
+        (data_out & ones(length)) === (expected & ones(length)), $sformatf(
+        "%s: capture 0x%0h, expected 0x%0h", label, data_out & ones(length), expected & ones(length)
+        ));
   endtask
 
   function automatic kz_setup_t random_setup();
@@ -219,8 +225,7 @@ module tb_chain;
     foreach (setup[i]) setup[i] = random_setup();
 
     // Chain WIR captures 0001 per instance
-    probe(1'b1, "chain WIR", NumInstances * KZ_WIR_W,
-          kz_scan_t'({KZ_WIR_CAPTURE, KZ_WIR_CAPTURE}));
+    probe(1'b1, "chain WIR", NumInstances * KZ_WIR_W, kz_scan_t'({KZ_WIR_CAPTURE, KZ_WIR_CAPTURE}));
 
     // Instance 1 in KZ_SETUP, instance 0 in WS_BYPASS
     u_wsp.wir('{KZ_WIR_BYPASS, KZ_WIR_SETUP});
@@ -287,14 +292,25 @@ module tb_chain;
       rdata     = KZ_DATA_W'(outputs & kz_ref_pkg::kz_ref_low_bits(KZ_DEFAULT_CFG[mem].width));
       check(mem_req[dut_index][mem] === inputs, $sformatf(
             "%s: instance %0d mem %0d pins addr=0x%0h wdata=0x%0h, cells addr=0x%0h wdata=0x%0h",
-            label, dut_index, mem, mem_req[dut_index][mem].addr, mem_req[dut_index][mem].wdata,
-            inputs.addr, inputs.wdata));
+            label,
+            dut_index,
+            mem,
+            mem_req[dut_index][mem].addr,
+            mem_req[dut_index][mem].wdata,
+            inputs.addr,
+            inputs.wdata
+            ));
       check(sys_rdata[dut_index][mem] === rdata, $sformatf(
-            "%s: instance %0d mem %0d sys_rdata_o 0x%0h, output cells 0x%0h", label, dut_index,
-            mem, sys_rdata[dut_index][mem], rdata));
+            "%s: instance %0d mem %0d sys_rdata_o 0x%0h, output cells 0x%0h",
+            label,
+            dut_index,
+            mem,
+            sys_rdata[dut_index][mem],
+            rdata
+            ));
     end
-    check(lock[dut_index] === '1, $sformatf("%s: instance %0d lock_o 0x%04h", label, dut_index,
-                                           lock[dut_index]));
+    check(lock[dut_index] === '1, $sformatf(
+          "%s: instance %0d lock_o 0x%04h", label, dut_index, lock[dut_index]));
   endfunction
 
   // Cells of a request per memory, each with CE set where mask has its bit
@@ -361,8 +377,13 @@ module tb_chain;
       kz_ref_pkg::kz_ref_wbr_get(data_out >> low, offset, KZ_DEFAULT_CFG[mem], seen_inputs,
                                  seen_outputs);
       check(seen_inputs === '0 && seen_outputs === outputs, $sformatf(
-            "%s: mem %0d captured inputs 0x%0h outputs 0x%0h, expected 0 and 0x%0h", label, mem,
-            seen_inputs, seen_outputs, outputs));
+            "%s: mem %0d captured inputs 0x%0h outputs 0x%0h, expected 0 and 0x%0h",
+            label,
+            mem,
+            seen_inputs,
+            seen_outputs,
+            outputs
+            ));
     end
   endtask
 
@@ -387,7 +408,7 @@ module tb_chain;
       mask    = KZ_NUM_MEMS'($urandom());
       data_in = ring_cells(mask, round[0]);
       if (tested == 0) data_in = data_in << 1;
-      earlier  = ce_cycles;
+      earlier = ce_cycles;
 
       // Shifting makes no access, the update exactly one per set CE cell
       u_wsp.scan(1'b0, length + 1, data_in, data_out, 1'b0, 1'b0);
@@ -397,8 +418,13 @@ module tb_chain;
       u_wsp.idle(ExtestAccessWait);
       for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
         check(ce_cycles[tested][mem] - earlier[tested][mem] == int'(mask[mem]), $sformatf(
-              "%s round %0d: mem %0d CE for %0d cycles, expected %0d", label, round, mem,
-              ce_cycles[tested][mem] - earlier[tested][mem], mask[mem]));
+              "%s round %0d: mem %0d CE for %0d cycles, expected %0d",
+              label,
+              round,
+              mem,
+              ce_cycles[tested][mem] - earlier[tested][mem],
+              mask[mem]
+              ));
         check(ce_cycles[1-tested][mem] == earlier[1-tested][mem], $sformatf(
               "%s: bypassed instance mem %0d saw CE", label, mem));
       end

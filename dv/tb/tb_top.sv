@@ -11,6 +11,7 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Harness settings
   // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
 `ifdef KZ_PNR_CLUSTER
   localparam kz_cluster_cfg_t MEM_CFG          = KZ_PNR_CFG;
 `else
@@ -20,6 +21,7 @@ module tb_top;
   localparam realtime         WrckPeriod       = 50.17;
   localparam longint unsigned DefaultTimeout   = 20_000_000;
   localparam int unsigned     ResetCycles      = 8;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Signals
@@ -149,40 +151,40 @@ module tb_top;
   // Design under test
   // ---------------------------------------------------------------------------
   kz_top #(
-    .MEM_CFG     (MEM_CFG),
-    .POWER_BUDGET(KZ_DEFAULT_BUDGET)
+      .MEM_CFG     (MEM_CFG),
+      .POWER_BUDGET(KZ_DEFAULT_BUDGET)
   ) u_dut (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .wrck_i      (wrck_i),
-    .wrstn_i     (wrstn),
-    .selectwir_i (selectwir),
-    .shiftwr_i   (shiftwr),
-    .capturewr_i (capturewr),
-    .updatewr_i  (updatewr),
-    .wsi_i       (wsi),
-    .wso_o       (wso),
-    .psel_i      (psel),
-    .penable_i   (penable),
-    .pwrite_i    (pwrite),
-    .paddr_i     (paddr),
-    .pwdata_i    (pwdata),
-    .prdata_o    (prdata),
-    .pready_o    (pready),
-    .pslverr_o   (pslverr),
-    .irq_o       (irq),
-    .otp_rd_o    (otp_rd),
-    .otp_pgm_o   (otp_pgm),
-    .otp_addr_o  (otp_addr),
-    .otp_wdata_o (otp_wdata),
-    .otp_rdata_i (otp_rdata),
-    .otp_busy_i  (otp_busy),
-    .sys_req_i   (sys_req),
-    .sys_rdata_o (sys_rdata),
-    .lock_o      (lock),
-    .mem_req_o   (mem_req),
-    .mem_rdata_i (mem_rdata),
-    .mem_repair_o(mem_repair)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wrck_i      (wrck_i),
+      .wrstn_i     (wrstn),
+      .selectwir_i (selectwir),
+      .shiftwr_i   (shiftwr),
+      .capturewr_i (capturewr),
+      .updatewr_i  (updatewr),
+      .wsi_i       (wsi),
+      .wso_o       (wso),
+      .psel_i      (psel),
+      .penable_i   (penable),
+      .pwrite_i    (pwrite),
+      .paddr_i     (paddr),
+      .pwdata_i    (pwdata),
+      .prdata_o    (prdata),
+      .pready_o    (pready),
+      .pslverr_o   (pslverr),
+      .irq_o       (irq),
+      .otp_rd_o    (otp_rd),
+      .otp_pgm_o   (otp_pgm),
+      .otp_addr_o  (otp_addr),
+      .otp_wdata_o (otp_wdata),
+      .otp_rdata_i (otp_rdata),
+      .otp_busy_i  (otp_busy),
+      .sys_req_i   (sys_req),
+      .sys_rdata_o (sys_rdata),
+      .lock_o      (lock),
+      .mem_req_o   (mem_req),
+      .mem_rdata_i (mem_rdata),
+      .mem_repair_o(mem_repair)
   );
 
   // ---------------------------------------------------------------------------
@@ -190,17 +192,17 @@ module tb_top;
   // ---------------------------------------------------------------------------
   for (genvar i = 0; i < KZ_NUM_MEMS; i++) begin : g_mem
     kz_sram_model #(
-      .CFG  (MEM_CFG[i]),
-      .INDEX(i)
+        .CFG  (MEM_CFG[i]),
+        .INDEX(i)
     ) u_mem (
-      .clk_i        (clk_i),
-      .req_i        (mem_req[i]),
-      .repair_i     (mem_repair[i]),
-      .no_access_i  (expect_no_access[i]),
-      .rdata_o      (mem_rdata[i]),
-      .write_count_o(mem_writes[i]),
-      .read_count_o (mem_reads[i]),
-      .error_count_o(mem_errors[i])
+        .clk_i        (clk_i),
+        .req_i        (mem_req[i]),
+        .repair_i     (mem_repair[i]),
+        .no_access_i  (expect_no_access[i]),
+        .rdata_o      (mem_rdata[i]),
+        .write_count_o(mem_writes[i]),
+        .read_count_o (mem_reads[i]),
+        .error_count_o(mem_errors[i])
     );
   end
 
@@ -232,38 +234,38 @@ module tb_top;
   // Bus-functional models
   // ---------------------------------------------------------------------------
   kz_wsp_bfm #(
-    .NUM_INSTANCES(1)
+      .NUM_INSTANCES(1)
   ) u_wsp (
-    .wrck_i     (wrck_i),
-    .wrstn_o    (wrstn),
-    .selectwir_o(selectwir),
-    .shiftwr_o  (shiftwr),
-    .capturewr_o(capturewr),
-    .updatewr_o (updatewr),
-    .wsi_o      (wsi),
-    .wso_i      (wso)
+      .wrck_i     (wrck_i),
+      .wrstn_o    (wrstn),
+      .selectwir_o(selectwir),
+      .shiftwr_o  (shiftwr),
+      .capturewr_o(capturewr),
+      .updatewr_o (updatewr),
+      .wsi_o      (wsi),
+      .wso_i      (wso)
   );
 
   kz_sys_driver #(
-    .MEM_CFG(MEM_CFG)
+      .MEM_CFG(MEM_CFG)
   ) u_sys (
-    .clk_i        (clk_i),
-    .req_o        (sys_req),
-    .rdata_i      (sys_rdata),
-    .lock_i       (lock),
-    .error_count_o(sys_errors)
+      .clk_i        (clk_i),
+      .req_o        (sys_req),
+      .rdata_i      (sys_rdata),
+      .lock_i       (lock),
+      .error_count_o(sys_errors)
   );
 
   kz_apb_bfm u_apb (
-    .clk_i    (clk_i),
-    .psel_o   (psel),
-    .penable_o(penable),
-    .pwrite_o (pwrite),
-    .paddr_o  (paddr),
-    .pwdata_o (pwdata),
-    .prdata_i (prdata),
-    .pready_i (pready),
-    .pslverr_i(pslverr)
+      .clk_i    (clk_i),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .paddr_o  (paddr),
+      .pwdata_o (pwdata),
+      .prdata_i (prdata),
+      .pready_i (pready),
+      .pslverr_i(pslverr)
   );
 
   // APB3 master, single transfers
@@ -281,15 +283,15 @@ module tb_top;
   // OTP array
   // ---------------------------------------------------------------------------
   kz_otp_model u_otp (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .rd_i         (otp_rd),
-    .pgm_i        (otp_pgm),
-    .addr_i       (otp_addr),
-    .wdata_i      (otp_wdata),
-    .rdata_o      (otp_rdata),
-    .busy_o       (otp_busy),
-    .error_count_o(otp_errors)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_i         (otp_rd),
+      .pgm_i        (otp_pgm),
+      .addr_i       (otp_addr),
+      .wdata_i      (otp_wdata),
+      .rdata_o      (otp_rdata),
+      .busy_o       (otp_busy),
+      .error_count_o(otp_errors)
   );
 
   // ---------------------------------------------------------------------------
@@ -299,8 +301,9 @@ module tb_top;
   always @(posedge clk_i) begin
     if (monitors_on) begin
       if (!psel && (prdata !== '0 || pready !== 1'b1 || pslverr !== 1'b0 || $isunknown(irq))) begin
-        error($sformatf("APB outputs prdata=0x%0h pready=%b pslverr=%b irq=%b", prdata, pready,
-                        pslverr, irq));
+        error($sformatf(
+              "APB outputs prdata=0x%0h pready=%b pslverr=%b irq=%b", prdata, pready, pslverr, irq
+              ));
       end
       if ($isunknown(mem_repair)) error("mem_repair_o unknown");
       if ($isunknown(lock)) error("lock_o unknown");
@@ -308,50 +311,50 @@ module tb_top;
   end
 
   kz_op_monitor u_op_monitor (
-    .clk_i    (clk_i),
-    .mem_req_i(mem_req)
+      .clk_i    (clk_i),
+      .mem_req_i(mem_req)
   );
 
   kz_func_monitor #(
-    .MEM_CFG(MEM_CFG)
+      .MEM_CFG(MEM_CFG)
   ) u_func_monitor (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .sys_req_i  (sys_req),
-    .sys_rdata_i(sys_rdata),
-    .lock_i     (lock),
-    .mem_req_i  (mem_req),
-    .mem_rdata_i(mem_rdata)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .sys_req_i  (sys_req),
+      .sys_rdata_i(sys_rdata),
+      .lock_i     (lock),
+      .mem_req_i  (mem_req),
+      .mem_rdata_i(mem_rdata)
   );
 
   kz_cov_monitor #(
-    .MEM_CFG(MEM_CFG)
+      .MEM_CFG(MEM_CFG)
   ) u_cov_monitor (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .wrck_i     (wrck_i),
-    .wrstn_i    (wrstn),
-    .selectwir_i(selectwir),
-    .shiftwr_i  (shiftwr),
-    .capturewr_i(capturewr),
-    .updatewr_i (updatewr),
-    .wsi_i      (wsi),
-    .wso_i      (wso),
-    .psel_i     (psel),
-    .penable_i  (penable),
-    .pwrite_i   (pwrite),
-    .paddr_i    (paddr),
-    .pwdata_i   (pwdata),
-    .prdata_i   (prdata),
-    .pslverr_i  (pslverr),
-    .otp_rd_i   (otp_rd),
-    .otp_pgm_i  (otp_pgm),
-    .otp_addr_i (otp_addr),
-    .otp_wdata_i(otp_wdata),
-    .otp_rdata_i(otp_rdata),
-    .otp_busy_i (otp_busy),
-    .lock_i     (lock),
-    .mem_req_i  (mem_req)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .wrck_i     (wrck_i),
+      .wrstn_i    (wrstn),
+      .selectwir_i(selectwir),
+      .shiftwr_i  (shiftwr),
+      .capturewr_i(capturewr),
+      .updatewr_i (updatewr),
+      .wsi_i      (wsi),
+      .wso_i      (wso),
+      .psel_i     (psel),
+      .penable_i  (penable),
+      .pwrite_i   (pwrite),
+      .paddr_i    (paddr),
+      .pwdata_i   (pwdata),
+      .prdata_i   (prdata),
+      .pslverr_i  (pslverr),
+      .otp_rd_i   (otp_rd),
+      .otp_pgm_i  (otp_pgm),
+      .otp_addr_i (otp_addr),
+      .otp_wdata_i(otp_wdata),
+      .otp_rdata_i(otp_rdata),
+      .otp_busy_i (otp_busy),
+      .lock_i     (lock),
+      .mem_req_i  (mem_req)
   );
 
   // Reset locks every memory and holds CE and WE low. The check runs in its
@@ -359,7 +362,7 @@ module tb_top;
   event reset_sample;
 
   always @(posedge clk_i or negedge rst_ni) begin
-    if (monitors_on && rst_ni === 1'b0) ->reset_sample;
+    if (monitors_on && rst_ni === 1'b0)->reset_sample;
   end
 
   always begin
@@ -367,8 +370,13 @@ module tb_top;
     #0.1;
     for (int i = 0; i < KZ_NUM_MEMS; i++) begin
       if (lock[i] !== 1'b1 || mem_req[i].ce !== 1'b0 || mem_req[i].we !== 1'b0) begin
-        error($sformatf("mem %0d not locked in reset (lock=%b ce=%b we=%b)", i, lock[i],
-                        mem_req[i].ce, mem_req[i].we));
+        error($sformatf(
+              "mem %0d not locked in reset (lock=%b ce=%b we=%b)",
+              i,
+              lock[i],
+              mem_req[i].ce,
+              mem_req[i].we
+              ));
       end
     end
   end
@@ -390,8 +398,10 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Power-up repair load
   // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned     ResetEndEdge    = 2;        // rising clk_i edges that end rst_ni
   localparam longint unsigned RepairLoadLimit = 200_000;
+  // verilog_format: on
 
   // Earliest edge after the release of rst_ni at which ready can rise
   function automatic longint unsigned repair_ready_edge();
@@ -412,14 +422,14 @@ module tb_top;
       ready_edge = clk_cycles - released;
       if (lock === '0) break;
       if (reports < 4 && lock !== '1) begin
-        error($sformatf("%s: lock_o 0x%04h at edge %0d of the repair load", label, lock,
-                        ready_edge));
+        error($sformatf("%s: lock_o 0x%04h at edge %0d of the repair load", label, lock, ready_edge
+              ));
         reports++;
       end
       for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
         if (reports < 4 && (mem_req[mem].ce !== 1'b0 || mem_req[mem].we !== 1'b0)) begin
-          error($sformatf("%s: mem %0d accessed at edge %0d of the repair load", label, mem,
-                          ready_edge));
+          error($sformatf(
+                "%s: mem %0d accessed at edge %0d of the repair load", label, mem, ready_edge));
           reports++;
         end
       end
@@ -432,7 +442,10 @@ module tb_top;
     end
     check(ready_edge >= repair_ready_edge(), $sformatf(
           "%s: memories released at edge %0d after rst_ni, the load ends at edge %0d or later",
-          label, ready_edge, repair_ready_edge()));
+          label,
+          ready_edge,
+          repair_ready_edge()
+          ));
     $display("%t %s: memories released at edge %0d after rst_ni", $realtime, label, ready_edge);
   endtask
 

@@ -44,7 +44,7 @@ module kz_apb
   // ---------------------------------------------------------------------------
   // Register decode
   // ---------------------------------------------------------------------------
-  // verilog_format: off
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned WORD_W            = KZ_APB_ADDR_W - 2;
   localparam int unsigned INDEX_W           = 6;
   localparam int unsigned BG_SET_W          = $bits(kz_bg_set_e);
@@ -91,7 +91,7 @@ module kz_apb
   } apb_setup_t;
 
   // Word offsets of the three arrays
-  // verilog_format: off
+  // verilog_format: off  Verible does not align localparam values
   localparam logic [WORD_W-1:0] FAIL_COUNT_WORD = KZ_REG_FAIL_COUNT[KZ_APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] UCODE_WORD      = KZ_REG_UCODE[KZ_APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] REPAIR_WORD     = KZ_REG_REPAIR[KZ_APB_ADDR_W-1:2];

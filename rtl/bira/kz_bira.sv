@@ -27,6 +27,7 @@ module kz_bira
   // ---------------------------------------------------------------------------
   // Geometry
   // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned WIDTH     = 32'(CFG.width);
   localparam int unsigned ROWS      = 32'(CFG.spare_rows);
   localparam int unsigned COLS      = 32'(CFG.spare_cols);
@@ -37,6 +38,7 @@ module kz_bira
   localparam int unsigned ROW_LINES = kz_bira_row_lines(CFG.spare_rows, CFG.spare_cols);
   localparam int unsigned COL_LINES = kz_bira_col_lines(CFG.spare_rows, CFG.spare_cols);
   localparam int unsigned STEP_W    = 3;
+  // verilog_format: on
 
   localparam logic [KZ_TDATA_W-1:0] TEST_MASK = KZ_TDATA_W'((77'd1 << (WIDTH + COLS)) - 77'd1);
 

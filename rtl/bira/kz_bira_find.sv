@@ -24,9 +24,11 @@ module kz_bira_find
 
   `include "kz_assert.svh"
 
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned GROUP_W     = 8;
   localparam int unsigned GROUPS      = (WIDTH + GROUP_W - 1) / GROUP_W;
   localparam int unsigned GROUP_IDX_W = $clog2(GROUP_W);
+  // verilog_format: on
 
   `KZ_ASSERT_INIT(a_cols, COLS <= KZ_SPARE_MAX)
 

@@ -32,7 +32,7 @@ module kz_bus
     output logic [ KZ_TDATA_W-1:0] syndrome_o
 );
 
-  // verilog_format: off
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned SYN_GROUPS     = 4;
   localparam int unsigned SYN_GROUP_SIZE = KZ_NUM_MEMS / SYN_GROUPS;
   localparam int unsigned LAST           = KZ_BUS_STAGES - 1;

@@ -42,7 +42,7 @@ module kz_diag_intake
     output logic    [      KZ_CYCLE_W-1:0]                 pause_cycles_o
 );
 
-  // verilog_format: off
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned           RING_W      = $bits(kz_ctx_t);
   localparam int unsigned           RING_PTR_W  = $clog2(KZ_FAIL_LAT);
   localparam int unsigned           PREFIX_W    = $clog2(KZ_NUM_MEMS) + 1;

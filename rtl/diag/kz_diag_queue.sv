@@ -33,7 +33,7 @@ module kz_diag_queue
     output logic [KZ_PENDING_CNT_W-1:0] pending_count_o
 );
 
-  // verilog_format: off
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned ENTRY_W = $bits(kz_ctx_t) + KZ_NUM_MEMS;
   localparam int unsigned PTR_W   = $clog2(KZ_PENDING_DEPTH);
   // verilog_format: on

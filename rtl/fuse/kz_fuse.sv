@@ -56,7 +56,7 @@ module kz_fuse
     ST_FINISH     = 4'd11
   } state_e;
 
-  // verilog_format: off
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned COUNT_W     = KZ_OTP_ADDR_W + 1;
   localparam int unsigned SCAN_WORDS  = KZ_OTP_SLOTS * KZ_OTP_SLOT_WORDS;
   localparam int unsigned CHAIN_BITS  = kz_chain_width(MEM_CFG);
@@ -588,16 +588,17 @@ module kz_fuse
   `KZ_ASSERT(a_pgm_after_idle, otp_pgm_o |-> !$past(otp_busy_i) && !read_wait_q, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_pgm_outside_slot, otp_pgm_o && request_slot != pgm_slot_q, clk_i, rst_ni)
   // The record words are the programmed run from word 0 up
+  // verilog_format: off  Verible joins the arguments of this macro call into one long line
   `KZ_ASSERT(a_commit_after_verify,
              otp_pgm_o && request_word == KZ_SLOT_WORD_W'(COMMIT_WORD)
              |-> !new_slot && programmed_q[0] && !programmed_q[COMMIT_WORD]
                  && ((programmed_q + 1'b1) & programmed_q) == '0
                  && (confirmed_q & programmed_q) == programmed_q,
              clk_i, rst_ni)
+  // verilog_format: on
 
   // Chain
-  `KZ_ASSERT_NEVER(a_capture_while_busy, chain_capture && (loading || soft_update_q), clk_i,
-                   rst_ni)
+  `KZ_ASSERT_NEVER(a_capture_while_busy, chain_capture && (loading || soft_update_q), clk_i, rst_ni)
   `KZ_ASSERT(a_load_shifts, state_q == ST_LOAD_END |-> shifts_seen_q == (SHIFT_W + 1)'(CHAIN_BITS),
              clk_i, rst_ni)
   `KZ_ASSERT(a_gather_shifts, state_q == ST_PREP |-> shifts_seen_q == (SHIFT_W + 1)'(CHAIN_BITS),
@@ -609,8 +610,7 @@ module kz_fuse
     `KZ_ASSERT(a_segment_locked,
                (segment_o[m] != $past(segment_o[m])) |-> ($past(locked[m]) || $past(loading)),
                clk_i, rst_ni)
-    `KZ_ASSERT(a_function_steady, ready_q && !owned_i[m] |=> $stable(segment_o[m]), clk_i,
-               rst_ni)
+    `KZ_ASSERT(a_function_steady, ready_q && !owned_i[m] |=> $stable(segment_o[m]), clk_i, rst_ni)
   end
 
   `KZ_COVER(c_burn_done, state_q == ST_FINISH && pgm_ok_q, clk_i, rst_ni)

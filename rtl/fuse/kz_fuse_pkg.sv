@@ -6,7 +6,7 @@ package kz_fuse_pkg;
 
   import kz_pkg::*;
 
-  // verilog_format: off
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned KZ_SEG_MAX   = $bits(kz_repair_t);
   localparam int unsigned KZ_SEG_POS_W = $clog2(KZ_SEG_MAX);
   // verilog_format: on
@@ -21,8 +21,8 @@ package kz_fuse_pkg;
   endfunction
 
   function automatic int unsigned kz_seg_width(input kz_mem_cfg_t cfg);
-    return int'(cfg.spare_rows) * (1 + kz_seg_row_bits(cfg))
-         + int'(cfg.spare_cols) * (1 + KZ_BIT_IDX_W);
+    return int'(cfg.spare_rows) * (1 + kz_seg_row_bits(cfg)) +
+        int'(cfg.spare_cols) * (1 + KZ_BIT_IDX_W);
   endfunction
 
   // Chain bits between the serial output and the first bit of memory mem

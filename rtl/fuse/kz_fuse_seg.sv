@@ -26,7 +26,7 @@ module kz_fuse_seg
     output logic       pending_o
 );
 
-  // verilog_format: off
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned Width = kz_seg_width(CFG);
   localparam kz_seg_map_t Map   = kz_seg_map(CFG);
   // verilog_format: on

@@ -7,6 +7,7 @@ package kz_pkg;
   // ---------------------------------------------------------------------------
   // Instance limits
   // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned KZ_NUM_MEMS      = 16;
   localparam int unsigned KZ_MEM_IDX_W     = 4;
   localparam int unsigned KZ_ADDR_W        = 14;   // 16,384 words
@@ -21,10 +22,12 @@ package kz_pkg;
   localparam int unsigned KZ_LOG2_W        = 4;    // holds log2 of a depth, 0..14
   localparam int unsigned KZ_WEIGHT_W      = 4;
   localparam int unsigned KZ_LANE_W        = 8;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Sequencer and microcode
   // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned KZ_UCODE_DEPTH   = 32;
   localparam int unsigned KZ_UCODE_ADDR_W  = 5;
   localparam int unsigned KZ_UCODE_W       = 32;
@@ -35,10 +38,12 @@ package kz_pkg;
   localparam int unsigned KZ_PAUSE_W       = 24;
   localparam int unsigned KZ_SESSION_W     = 4;
   localparam int unsigned KZ_BUDGET_W      = 6;    // run-time session power cap
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Diagnosis
   // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned KZ_PENDING_DEPTH = 16;   // Q, pending-op queue and fail buffers
   localparam int unsigned KZ_PENDING_CNT_W = 5;
   localparam int unsigned KZ_FIFO_DEPTH    = 32;
@@ -46,16 +51,19 @@ package kz_pkg;
   localparam int unsigned KZ_COUNT_W       = 24;   // fail counters and stop-on-nth count
   localparam int unsigned KZ_SEQ_W         = 16;   // record sequence number
   localparam int unsigned KZ_CYCLE_W       = 32;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Pipeline timing, in clk_i cycles after the sequencer issue register (S0)
   // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned KZ_BUS_STAGES    = 2;    // forward and return stage count
   localparam int unsigned KZ_AGEN_CYCLE    = 3;    // kz_agen output register valid
   localparam int unsigned KZ_MEM_CYCLE     = 4;    // WBR input cells drive the memory pins
   localparam int unsigned KZ_CMP_CYCLE     = 8;    // collar syndrome register valid
   localparam int unsigned KZ_FAIL_LAT      = 10;   // fail vector at the kz_diag inputs
   localparam int unsigned KZ_GRANT_LAT     = 5;    // grant register to syndrome at kz_diag
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Memory configuration
@@ -83,6 +91,7 @@ package kz_pkg;
 
   typedef kz_mem_cfg_t [KZ_NUM_MEMS-1:0] kz_cluster_cfg_t;
 
+  // verilog_format: off  Verible does not keep the columns of the scramble tables
   localparam kz_scramble_t KZ_SCRAMBLE_NONE = '{
     row_perm: {4'd13, 4'd12, 4'd11, 4'd10, 4'd9, 4'd8, 4'd7,
                4'd6,  4'd5,  4'd4,  4'd3,  4'd2, 4'd1, 4'd0},
@@ -108,12 +117,12 @@ package kz_pkg;
     col_perm: {2'd3, 2'd2, 2'd1, 2'd0},
     col_inv:  4'h1
   };
+  // verilog_format: on
 
-  function automatic kz_mem_cfg_t kz_mem(input int unsigned depth_log2, input int unsigned width,
-                                         input int unsigned mux_log2, input int unsigned latency,
-                                         input int unsigned spare_rows,
-                                         input int unsigned spare_cols, input int unsigned weight,
-                                         input kz_scramble_t scramble);
+  function automatic kz_mem_cfg_t kz_mem(
+      input int unsigned depth_log2, input int unsigned width, input int unsigned mux_log2,
+      input int unsigned latency, input int unsigned spare_rows, input int unsigned spare_cols,
+      input int unsigned weight, input kz_scramble_t scramble);
     kz_mem_cfg_t cfg;
     cfg.depth_log2   = KZ_LOG2_W'(depth_log2);
     cfg.width        = 7'(width);
@@ -126,6 +135,7 @@ package kz_pkg;
     return cfg;
   endfunction
 
+  // verilog_format: off  Verible does not keep the columns of the cluster tables
   // Representative radar cluster, memory 0 first
   //                                 log2 width mux lat Rs Cs wt scramble
   localparam kz_cluster_cfg_t KZ_DEFAULT_CFG = '{
@@ -169,6 +179,7 @@ package kz_pkg;
     1:  kz_mem(8, 8, 2, 2, 1, 1, 4, KZ_SCRAMBLE_FOLD),
     0:  kz_mem(6, 8, 0, 1, 0, 0, 1, KZ_SCRAMBLE_NONE)
   };
+  // verilog_format: on
 
   localparam int unsigned KZ_DEFAULT_BUDGET = 40;
 
@@ -188,6 +199,7 @@ package kz_pkg;
     logic [2:0] arg;    // write: {value, lanes}; read: {even, odd, 1'b1}
   } kz_uop_t;
 
+  // verilog_format: off  Verible does not align localparam values
   localparam kz_uop_t KZ_UOP_NONE = 4'h0;
   localparam kz_uop_t KZ_UOP_R0   = 4'b0001;
   localparam kz_uop_t KZ_UOP_R1   = 4'b0111;
@@ -199,6 +211,7 @@ package kz_pkg;
   localparam kz_uop_t KZ_UOP_W1E  = 4'b1101;
   localparam kz_uop_t KZ_UOP_W0O  = 4'b1010;
   localparam kz_uop_t KZ_UOP_W1O  = 4'b1110;
+  // verilog_format: on
 
   typedef enum logic [1:0] {
     KZ_INSN_ELEM  = 2'd0,
@@ -215,11 +228,11 @@ package kz_pkg;
 
   // Element: ops[0] runs first. Loop: ops[0][KZ_UCODE_ADDR_W-1:0] is the label.
   typedef struct packed {
-    kz_insn_kind_e                   kind;
-    kz_dir_e                         dir;
-    logic [2:0]                      count;
-    logic                            reserved;
-    kz_uop_t [KZ_OPS_PER_ELEM-1:0]   ops;
+    kz_insn_kind_e                 kind;
+    kz_dir_e                       dir;
+    logic [2:0]                    count;
+    logic                          reserved;
+    kz_uop_t [KZ_OPS_PER_ELEM-1:0] ops;
   } kz_insn_t;
 
   // ---------------------------------------------------------------------------
@@ -336,20 +349,20 @@ package kz_pkg;
   // Sticky errors
   // ---------------------------------------------------------------------------
   typedef enum int unsigned {
-    KZ_ERR_START_BUSY     = 0,
-    KZ_ERR_START_MASK     = 1,
-    KZ_ERR_START_ALG      = 2,
+    KZ_ERR_START_BUSY      = 0,
+    KZ_ERR_START_MASK      = 1,
+    KZ_ERR_START_ALG       = 2,
     KZ_ERR_START_NOT_READY = 3,
-    KZ_ERR_UCODE_BUSY     = 4,
-    KZ_ERR_NO_END         = 5,
-    KZ_ERR_SERIAL_ABORT   = 6,
-    KZ_ERR_SATURATED      = 7,
-    KZ_ERR_FUSE_REFUSED   = 8,
-    KZ_ERR_FUSE_VERIFY    = 9,
-    KZ_ERR_OTP_CRC        = 10,
-    KZ_ERR_OTP_NONE       = 11,
-    KZ_ERR_REPAIR_REFUSED = 12,
-    KZ_ERR_CMD_REFUSED    = 13
+    KZ_ERR_UCODE_BUSY      = 4,
+    KZ_ERR_NO_END          = 5,
+    KZ_ERR_SERIAL_ABORT    = 6,
+    KZ_ERR_SATURATED       = 7,
+    KZ_ERR_FUSE_REFUSED    = 8,
+    KZ_ERR_FUSE_VERIFY     = 9,
+    KZ_ERR_OTP_CRC         = 10,
+    KZ_ERR_OTP_NONE        = 11,
+    KZ_ERR_REPAIR_REFUSED  = 12,
+    KZ_ERR_CMD_REFUSED     = 13
   } kz_err_e;
 
   localparam int unsigned KZ_ERR_W = 16;
@@ -359,14 +372,14 @@ package kz_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [3:0] reserved;
-    logic [2:0] pgm_slot;      // slot written by the last FUSE_PGM
-    logic [2:0] loaded_slot;   // slot loaded at power-up
-    logic       loaded;        // a repair record was loaded at power-up
-    logic       pgm_fail;      // the last FUSE_PGM ended without a commit
-    logic       pgm_done;      // the last FUSE_PGM committed its slot
-    logic       pgm_busy;      // FUSE_PGM in progress
-    logic       loading;       // power-up load in progress
-    logic       ready;         // power-up load finished
+    logic [2:0] pgm_slot;     // slot written by the last FUSE_PGM
+    logic [2:0] loaded_slot;  // slot loaded at power-up
+    logic       loaded;       // a repair record was loaded at power-up
+    logic       pgm_fail;     // the last FUSE_PGM ended without a commit
+    logic       pgm_done;     // the last FUSE_PGM committed its slot
+    logic       pgm_busy;     // FUSE_PGM in progress
+    logic       loading;      // power-up load in progress
+    logic       ready;        // power-up load finished
   } kz_fuse_status_t;
 
   // ---------------------------------------------------------------------------
@@ -376,7 +389,7 @@ package kz_pkg;
     logic [KZ_NUM_MEMS-1:0][KZ_COUNT_W-1:0] fail_count;
     kz_fuse_status_t                        fuse;
     logic [6:0]                             reserved;
-    logic [KZ_SESSION_W:0]                  session_count;  // up to 16
+    logic [KZ_SESSION_W:0]                  session_count;    // up to 16
     logic [KZ_SESSION_W-1:0]                session;
     logic [KZ_CYCLE_W-1:0]                  run_cycles;
     logic [KZ_CYCLE_W-1:0]                  pause_cycles;
@@ -444,9 +457,11 @@ package kz_pkg;
     logic                       write;
   } kz_ucode_dr_t;
 
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned KZ_UCODE_DR_W = $bits(kz_ucode_dr_t);
   localparam int unsigned KZ_RUN_DR_W   = 3;
   localparam int unsigned KZ_DIAG_DR_W  = KZ_RECORD_W + 1;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Memory ports
@@ -509,12 +524,15 @@ package kz_pkg;
   // in allocation order (R row, C column). Pairs up to 2 and 2 and pairs with
   // a single spare of one kind carry every order, the others the subset that
   // reached the repair-rate target in the scratch study.
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned KZ_BIRA_SUB_MAX = 17;
   localparam int unsigned KZ_BIRA_ORDER_W = 2 * KZ_SPARE_MAX;
   localparam int unsigned KZ_BIRA_TEXT_W  = 8 * 272;
+  // verilog_format: on
 
   function automatic logic [KZ_BIRA_TEXT_W-1:0] kz_bira_order_text(input logic [2:0] rows,
-                                                                  input logic [2:0] cols);
+                                                                   input logic [2:0] cols);
+    // verilog_format: off  Verible splits a case expression in braces or parentheses
     unique case ({rows, cols})
       6'o00: return "";
       6'o01: return "C";
@@ -574,12 +592,12 @@ package kz_pkg;
                 "CCCRCRRR RCRCCRRC"});
       default: return "";
     endcase
+    // verilog_format: on
   endfunction
 
   // Letter p of word index sits in bit p, set for a row
-  function automatic logic [KZ_BIRA_ORDER_W-1:0] kz_bira_order(input logic [2:0] rows,
-                                                              input logic [2:0] cols,
-                                                              input int unsigned index);
+  function automatic logic [KZ_BIRA_ORDER_W-1:0] kz_bira_order(
+      input logic [2:0] rows, input logic [2:0] cols, input int unsigned index);
     logic [KZ_BIRA_TEXT_W-1:0]  text;
     logic [KZ_BIRA_ORDER_W-1:0] order;
     logic [7:0]                 letter;
@@ -622,6 +640,7 @@ package kz_pkg;
   // more entries than spares, because its one allocator never frees a line.
 
   function automatic int unsigned kz_bira_row_lines(input logic [2:0] rows, input logic [2:0] cols);
+    // verilog_format: off  Verible splits a case expression in braces or parentheses
     unique case ({rows, cols})
       6'o11:   return 2;
       6'o12:   return 3;
@@ -641,9 +660,11 @@ package kz_pkg;
       6'o44:   return 10;
       default: return (rows > 0) ? 32'(rows) : 1;
     endcase
+    // verilog_format: on
   endfunction
 
   function automatic int unsigned kz_bira_col_lines(input logic [2:0] rows, input logic [2:0] cols);
+    // verilog_format: off  Verible splits a case expression in braces or parentheses
     unique case ({rows, cols})
       6'o11:   return 2;
       6'o12:   return 4;
@@ -663,6 +684,7 @@ package kz_pkg;
       6'o44:   return 8;
       default: return (cols > 0) ? 32'(cols) : 1;
     endcase
+    // verilog_format: on
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -691,16 +713,19 @@ package kz_pkg;
   // ---------------------------------------------------------------------------
   // OTP array
   // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned KZ_OTP_ADDR_W     = 8;
   localparam int unsigned KZ_OTP_DATA_W     = 32;
   localparam int unsigned KZ_OTP_SLOTS      = 4;
   localparam int unsigned KZ_OTP_SLOT_WORDS = 64;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Repair record
   // ---------------------------------------------------------------------------
   // The commit word mixes ones and zeros so that a program cut short never
   // reads back as committed.
+  // verilog_format: off  Verible does not align localparam values
   localparam logic [KZ_OTP_DATA_W-1:0] KZ_OTP_COMMIT    = 32'hA55A_C33C;
   localparam logic [7:0]               KZ_REC_FORMAT    = 8'h01;
   localparam logic [15:0]              KZ_CRC_INIT      = 16'hFFFF;
@@ -709,11 +734,12 @@ package kz_pkg;
   localparam int unsigned              KZ_REC_MAX_WORDS = KZ_ENTRY_WORDS * KZ_NUM_MEMS + 2;
   localparam int unsigned              KZ_SLOT_IDX_W    = 2;
   localparam int unsigned              KZ_SLOT_WORD_W   = 6;
+  // verilog_format: on
 
   typedef struct packed {
     logic [10:0] reserved;
     logic [4:0]  entries;
-    logic [7:0]  length;   // words, header and CRC included
+    logic [7:0]  length;    // words, header and CRC included
     logic [7:0]  format;
   } kz_otp_header_t;
 
@@ -764,6 +790,7 @@ package kz_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned KZ_APB_ADDR_W = 12;
 
+  // verilog_format: off  Verible does not align localparam values
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_ID            = 12'h000;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_CTRL          = 12'h004;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_SETUP         = 12'h008;
@@ -783,9 +810,11 @@ package kz_pkg;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_FAIL_COUNT    = 12'h100;  // 16 words
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_UCODE         = 12'h200;  // 32 words
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_REPAIR        = 12'h300;  // 4 words per memory
+  // verilog_format: on
 
   localparam logic [31:0] KZ_ID_VALUE = 32'h4B5A_0100;  // KZ, version 1.0
 
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned KZ_APB_DATA_W      = 32;
   localparam int unsigned KZ_REPAIR_WORDS    = 4;
 
@@ -808,6 +837,7 @@ package kz_pkg;
   localparam int unsigned KZ_IRQ_W     = 2;
   localparam int unsigned KZ_IRQ_DONE  = 0;
   localparam int unsigned KZ_IRQ_ERROR = 1;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Geometry helpers
@@ -822,7 +852,7 @@ package kz_pkg;
 
   // log2 of the visited depth D_i of one memory
   function automatic logic [KZ_LOG2_W-1:0] kz_visit_log2(input kz_mem_cfg_t cfg,
-                                                        input logic spare_region);
+                                                         input logic spare_region);
     if (spare_region) begin
       return kz_ceil_log2(cfg.spare_rows) + KZ_LOG2_W'(cfg.mux_log2);
     end
@@ -832,11 +862,9 @@ package kz_pkg;
   // Logical word address of step k. A down element visits D_i - 1 - k, and
   // fast-row order puts the low index bits into the row field. In a
   // spare-region run the row field holds the spare index.
-  function automatic logic [KZ_ADDR_W-1:0] kz_logical_addr(input kz_mem_cfg_t cfg,
-                                                          input logic spare_region,
-                                                          input kz_order_e order,
-                                                          input logic down,
-                                                          input logic [KZ_STEP_W-1:0] step);
+  function automatic logic [KZ_ADDR_W-1:0] kz_logical_addr(
+      input kz_mem_cfg_t cfg, input logic spare_region, input kz_order_e order, input logic down,
+      input logic [KZ_STEP_W-1:0] step);
     logic [KZ_LOG2_W-1:0] index_bits;
     logic [KZ_LOG2_W-1:0] row_bits;
     logic [KZ_ADDR_W-1:0] index_mask;

@@ -31,7 +31,7 @@ module kz_sched_plan
   // ---------------------------------------------------------------------------
   // Sixteen weights of at most 15 sum to 240, so sums and the cap fit in
   // eight bits. A larger POWER_BUDGET acts as 255.
-  // verilog_format: off
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned      SUM_W      = 8;
   localparam int unsigned      LEVELS     = $clog2(KZ_NUM_MEMS);
   localparam int unsigned      CAP_MAX    = (1 << SUM_W) - 1;

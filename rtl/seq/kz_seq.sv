@@ -35,7 +35,7 @@ module kz_seq
   // ---------------------------------------------------------------------------
   // Local constants and types
   // ---------------------------------------------------------------------------
-  // verilog_format: off
+  // verilog_format: off  Verible does not align localparam values
   localparam logic [KZ_ALG_W-1:0]  ALG_RAM     = '0;
   localparam logic [KZ_LOG2_W-1:0] LOG2_MAX    = KZ_LOG2_W'(KZ_STEP_W);
   localparam int unsigned          PC_W        = KZ_UCODE_ADDR_W + 1;
@@ -92,11 +92,9 @@ module kz_seq
   logic [     KZ_STEP_W:0] depth;
   logic [   KZ_STEP_W-1:0] step_max;
 
-  // verilog_format: off
   assign depth_log2 = (depth_log2_i > LOG2_MAX) ? LOG2_MAX : depth_log2_i;
   assign depth      = (KZ_STEP_W + 1)'(1) << depth_log2;
   assign step_max   = KZ_STEP_W'(depth - (KZ_STEP_W + 1)'(1));
-  // verilog_format: on
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,7 +194,6 @@ module kz_seq
   logic                             finish;
   logic                             start;
 
-  // verilog_format: off
   assign start          = start_i && !run_q;
   assign stopping       = run_q && (stop_i || abort_i);
   assign live           = run_q && !stopping;
@@ -217,7 +214,6 @@ module kz_seq
   assign finish_prog    = waiting && slot_valid_q && !slot_pause_due &&
                           (slot_kind_q != SLOT_ELEM);
   assign finish         = stopping || finish_prog;
-  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Walker

@@ -15,7 +15,7 @@ module kz_seq_rom
   // ---------------------------------------------------------------------------
   // Algorithm numbers
   // ---------------------------------------------------------------------------
-  // verilog_format: off
+  // verilog_format: off  Verible does not align localparam values
   localparam logic [KZ_ALG_W-1:0] ALG_MARCH_C   = 4'd1;
   localparam logic [KZ_ALG_W-1:0] ALG_MATS_PLUS = 4'd2;
   localparam logic [KZ_ALG_W-1:0] ALG_MARCH_RAW = 4'd3;
@@ -63,7 +63,7 @@ module kz_seq_rom
   // ---------------------------------------------------------------------------
   // Unlisted entries and algorithms 6 to 15 read as END, so a stray number
   // ends the run at once instead of running off the table.
-  // verilog_format: off
+  // verilog_format: off  Verible does not align the arguments of the microcode table
   always_comb begin
     unique case (alg_i)
       ALG_MARCH_C: begin

@@ -5,24 +5,24 @@
 module kz_agen
   import kz_pkg::*;
 #(
-  parameter kz_mem_cfg_t CFG = KZ_DEFAULT_CFG[0]
+    parameter kz_mem_cfg_t CFG = KZ_DEFAULT_CFG[0]
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input kz_op_t    op_i,
-  input kz_order_e order_i,
-  input logic      spare_region_i,
-  input logic      raw_i,
-  input logic      testing_i,
+    input kz_op_t    op_i,
+    input kz_order_e order_i,
+    input logic      spare_region_i,
+    input logic      raw_i,
+    input logic      testing_i,
 
-  // Memory request and expected-data descriptor (S3)
-  output kz_mem_req_t       req_o,
-  output logic              read_o,
-  output logic        [1:0] pol_o,
-  output kz_bg_e            bg_o,
-  output logic              row_o,
-  output logic              col_o
+    // Memory request and expected-data descriptor (S3)
+    output kz_mem_req_t       req_o,
+    output logic              read_o,
+    output logic        [1:0] pol_o,
+    output kz_bg_e            bg_o,
+    output logic              row_o,
+    output logic              col_o
 );
 
   `include "kz_assert.svh"
@@ -30,6 +30,7 @@ module kz_agen
   // ---------------------------------------------------------------------------
   // Geometry
   // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned TEST_W     = 32'(CFG.width) + 32'(CFG.spare_cols);
   localparam int unsigned MUX_LOG2   = 32'(CFG.mux_log2);
   localparam int unsigned MAIN_LOG2  = 32'(CFG.depth_log2);
@@ -39,13 +40,16 @@ module kz_agen
 
   localparam logic [KZ_STEP_W-1:0] MAIN_MASK  = KZ_STEP_W'((32'd1 << MAIN_LOG2) - 32'd1);
   localparam logic [KZ_STEP_W-1:0] SPARE_MASK = KZ_STEP_W'((32'd1 << SPARE_LOG2) - 32'd1);
+  // verilog_format: on
 
   localparam logic [KZ_SPARE_MAX-1:0] SPARE_ROWS = KZ_SPARE_MAX'((32'd1 << CFG.spare_rows) - 32'd1);
 
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned ROW_SOURCE = 32'(CFG.scramble.row_perm[0]);
   localparam int unsigned COL_SOURCE = 32'(CFG.scramble.col_perm[0]);
   localparam logic ROW_INVERT        = CFG.scramble.row_inv[0];
   localparam logic COL_INVERT        = CFG.scramble.col_inv[0];
+  // verilog_format: on
 
   `KZ_ASSERT_INIT(a_depth_range, MAIN_LOG2 >= MUX_LOG2 + 1 && MAIN_LOG2 <= KZ_ADDR_W)
   `KZ_ASSERT_INIT(a_test_width, TEST_W <= KZ_TDATA_W)
@@ -90,13 +94,13 @@ module kz_agen
   logic                  odd_lanes;
 
   kz_pattern #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_pattern (
-    .bg_i  (op_i.bg),
-    .pol_i (op_i.pol),
-    .row_i (row_bit),
-    .col_i (col_bit),
-    .data_o(data)
+      .bg_i  (op_i.bg),
+      .pol_i (op_i.pol),
+      .row_i (row_bit),
+      .col_i (col_bit),
+      .data_o(data)
   );
 
   assign even_lanes = op_i.write && (op_i.lanes != KZ_LANES_ODD);

@@ -5,39 +5,40 @@
 module kz_collar
   import kz_pkg::*;
 #(
-  parameter kz_mem_cfg_t CFG = KZ_DEFAULT_CFG[0]
+    parameter kz_mem_cfg_t CFG = KZ_DEFAULT_CFG[0]
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input logic record_en_i,
-  input logic flush_i,
-  input logic grant_i,
+    input logic record_en_i,
+    input logic flush_i,
+    input logic grant_i,
 
-  // Expected-data descriptor from kz_agen (S3)
-  input logic         read_i,
-  input logic         raw_i,
-  input logic   [1:0] pol_i,
-  input kz_bg_e       bg_i,
-  input logic         row_i,
-  input logic         col_i,
+    // Expected-data descriptor from kz_agen (S3)
+    input logic         read_i,
+    input logic         raw_i,
+    input logic   [1:0] pol_i,
+    input kz_bg_e       bg_i,
+    input logic         row_i,
+    input logic         col_i,
 
-  // Row field of the pin address (S3)
-  input logic [KZ_ROW_W-1:0] row_addr_i,
+    // Row field of the pin address (S3)
+    input logic [KZ_ROW_W-1:0] row_addr_i,
 
-  // Output cells, S6 for latency 1 and S7 for latency 2
-  input logic [KZ_TDATA_W-1:0] rdata_i,
+    // Output cells, S6 for latency 1 and S7 for latency 2
+    input logic [KZ_TDATA_W-1:0] rdata_i,
 
-  output logic                  fail_o,
-  output logic [KZ_TDATA_W-1:0] syndrome_o,
+    output logic                  fail_o,
+    output logic [KZ_TDATA_W-1:0] syndrome_o,
 
-  // Every failing read for the analyzer (S8)
-  output logic [KZ_TDATA_W-1:0] cmp_syndrome_o,
-  output logic [  KZ_ROW_W-1:0] cmp_row_o
+    // Every failing read for the analyzer (S8)
+    output logic [KZ_TDATA_W-1:0] cmp_syndrome_o,
+    output logic [  KZ_ROW_W-1:0] cmp_row_o
 );
 
   `include "kz_assert.svh"
 
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned MAX_LATENCY   = 2;
   localparam int unsigned LATENCY       = 32'(CFG.read_latency);
   localparam int unsigned WIDTH         = 32'(CFG.width);
@@ -49,6 +50,7 @@ module kz_collar
 
   localparam logic [KZ_TDATA_W-1:0] WIDTH_MASK = KZ_TDATA_W'((77'd1 << WIDTH) - 77'd1);
   localparam logic [KZ_TDATA_W-1:0] TEST_MASK  = KZ_TDATA_W'((77'd1 << TEST_W) - 77'd1);
+  // verilog_format: on
 
   `KZ_ASSERT_INIT(a_latency, LATENCY >= 1 && LATENCY <= MAX_LATENCY)
   `KZ_ASSERT_INIT(a_depth_pow2, KZ_PENDING_DEPTH == (1 << PTR_W))
@@ -134,13 +136,13 @@ module kz_collar
   logic                  fail_q;
 
   kz_pattern #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_pattern (
-    .bg_i  (compare.bg),
-    .pol_i (compare.pol),
-    .row_i (compare.row),
-    .col_i (compare.col),
-    .data_o(expected)
+      .bg_i  (compare.bg),
+      .pol_i (compare.pol),
+      .row_i (compare.row),
+      .col_i (compare.col),
+      .data_o(expected)
   );
 
   assign syndrome = (read_data ^ expected) & (compare.raw ? TEST_MASK : WIDTH_MASK);
@@ -195,15 +197,15 @@ module kz_collar
   assign pop  = grant_i && !flush_i;
 
   kz_ram_1r1w #(
-    .WIDTH(TEST_W),
-    .DEPTH(KZ_PENDING_DEPTH)
+      .WIDTH(TEST_W),
+      .DEPTH(KZ_PENDING_DEPTH)
   ) u_buffer (
-    .clk_i  (clk_i),
-    .we_i   (push),
-    .waddr_i(write_ptr_q),
-    .wdata_i(syndrome[TEST_W-1:0]),
-    .raddr_i(read_ptr_q),
-    .rdata_o(head)
+      .clk_i  (clk_i),
+      .we_i   (push),
+      .waddr_i(write_ptr_q),
+      .wdata_i(syndrome[TEST_W-1:0]),
+      .raddr_i(read_ptr_q),
+      .rdata_o(head)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -5,19 +5,21 @@
 module kz_pattern
   import kz_pkg::*;
 #(
-  parameter kz_mem_cfg_t CFG = KZ_DEFAULT_CFG[0]
+    parameter kz_mem_cfg_t CFG = KZ_DEFAULT_CFG[0]
 ) (
-  input  kz_bg_e                  bg_i,
-  input  logic   [           1:0] pol_i,
-  input  logic                    row_i,
-  input  logic                    col_i,
-  output logic   [KZ_TDATA_W-1:0] data_o
+    input  kz_bg_e                  bg_i,
+    input  logic   [           1:0] pol_i,
+    input  logic                    row_i,
+    input  logic                    col_i,
+    output logic   [KZ_TDATA_W-1:0] data_o
 );
 
   `include "kz_assert.svh"
 
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned TEST_W    = 32'(CFG.width) + 32'(CFG.spare_cols);
   localparam int unsigned LANE_LOG2 = $clog2(KZ_LANE_W);
+  // verilog_format: on
 
   `KZ_ASSERT_INIT(a_test_width, TEST_W <= KZ_TDATA_W)
 

@@ -5,58 +5,60 @@
 module kz_slot
   import kz_pkg::*;
 #(
-  parameter kz_mem_cfg_t CFG   = KZ_DEFAULT_CFG[0],
-  parameter int unsigned INDEX = 0
+    parameter kz_mem_cfg_t CFG   = KZ_DEFAULT_CFG[0],
+    parameter int unsigned INDEX = 0
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Broadcast bus
-  input  kz_op_t                       op_i,
-  // Session membership arrives as testing_i, so the session fields are unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  kz_run_cfg_t                  run_cfg_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                         flush_i,
-  input  logic                         grant_i,
-  output logic                         fail_o,
-  output logic        [KZ_TDATA_W-1:0] syndrome_o,
+    // Broadcast bus
+    input  kz_op_t                       op_i,
+    // Session membership arrives as testing_i, so the session fields are unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kz_run_cfg_t                  run_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         flush_i,
+    input  logic                         grant_i,
+    output logic                         fail_o,
+    output logic        [KZ_TDATA_W-1:0] syndrome_o,
 
-  // Ownership
-  input logic ready_i,
-  input logic owned_i,
-  input logic testing_i,
+    // Ownership
+    input logic ready_i,
+    input logic owned_i,
+    input logic testing_i,
 
-  // System side
-  input  kz_sys_req_t                 sys_req_i,
-  output logic        [KZ_DATA_W-1:0] sys_rdata_o,
-  output logic                        lock_o,
+    // System side
+    input  kz_sys_req_t                 sys_req_i,
+    output logic        [KZ_DATA_W-1:0] sys_rdata_o,
+    output logic                        lock_o,
 
-  // Memory pins
-  output kz_mem_req_t                  mem_req_o,
-  input  logic        [KZ_TDATA_W-1:0] mem_rdata_i,
+    // Memory pins
+    output kz_mem_req_t                  mem_req_o,
+    input  logic        [KZ_TDATA_W-1:0] mem_rdata_i,
 
-  // Redundancy analysis
-  input  kz_bira_ctl_t bira_ctl_i,
-  input  kz_repair_t   segment_i,
-  output kz_bira_sol_t bira_sol_o,
+    // Redundancy analysis
+    input  kz_bira_ctl_t bira_ctl_i,
+    input  kz_repair_t   segment_i,
+    output kz_bira_sol_t bira_sol_o,
 
-  // Boundary register
-  input  logic wbr_clk_i,
-  input  logic wbr_serial_i,
-  input  logic wbr_ring_i,
-  input  logic wbr_access_i,
-  input  logic wbr_si_i,
-  output logic wbr_so_o,
-  input  logic wbr_shift_i,
-  input  logic wbr_capture_in_i,
-  input  logic wbr_capture_out_i
+    // Boundary register
+    input  logic wbr_clk_i,
+    input  logic wbr_serial_i,
+    input  logic wbr_ring_i,
+    input  logic wbr_access_i,
+    input  logic wbr_si_i,
+    output logic wbr_so_o,
+    input  logic wbr_shift_i,
+    input  logic wbr_capture_in_i,
+    input  logic wbr_capture_out_i
 );
 
   `include "kz_assert.svh"
 
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned          APPLY_DELAY = KZ_MEM_CYCLE - KZ_BUS_STAGES;
   localparam logic [KZ_DATA_W-1:0] WIDTH_MASK  = KZ_DATA_W'((73'd1 << CFG.width) - 73'd1);
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Mode levels
@@ -99,21 +101,21 @@ module kz_slot
   logic              col;
 
   kz_agen #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_agen (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .op_i          (op_i),
-    .order_i       (run_cfg_i.order),
-    .spare_region_i(run_cfg_i.spare_region),
-    .raw_i         (run_cfg_i.raw),
-    .testing_i     (testing_i),
-    .req_o         (test_req),
-    .read_o        (read),
-    .pol_o         (pol),
-    .bg_o          (bg),
-    .row_o         (row),
-    .col_o         (col)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .op_i          (op_i),
+      .order_i       (run_cfg_i.order),
+      .spare_region_i(run_cfg_i.spare_region),
+      .raw_i         (run_cfg_i.raw),
+      .testing_i     (testing_i),
+      .req_o         (test_req),
+      .read_o        (read),
+      .pol_o         (pol),
+      .bg_o          (bg),
+      .row_o         (row),
+      .col_o         (col)
   );
 
   // ---------------------------------------------------------------------------
@@ -122,27 +124,27 @@ module kz_slot
   logic [KZ_TDATA_W-1:0] test_rdata;
 
   kz_wbr #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_wbr (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .wbr_clk_i    (wbr_clk_i),
-    .functional_i (functional),
-    .apply_i      (apply),
-    .extest_i     (extest),
-    .access_i     (access),
-    .parallel_i   (parallel),
-    .shift_i      (wbr_shift_i),
-    .capture_in_i (wbr_capture_in_i),
-    .capture_out_i(wbr_capture_out_i),
-    .si_i         (wbr_si_i),
-    .so_o         (wbr_so_o),
-    .sys_req_i    (sys_req_i),
-    .sys_rdata_o  (sys_rdata_o),
-    .test_req_i   (test_req),
-    .test_rdata_o (test_rdata),
-    .mem_req_o    (mem_req_o),
-    .mem_rdata_i  (mem_rdata_i)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .wbr_clk_i    (wbr_clk_i),
+      .functional_i (functional),
+      .apply_i      (apply),
+      .extest_i     (extest),
+      .access_i     (access),
+      .parallel_i   (parallel),
+      .shift_i      (wbr_shift_i),
+      .capture_in_i (wbr_capture_in_i),
+      .capture_out_i(wbr_capture_out_i),
+      .si_i         (wbr_si_i),
+      .so_o         (wbr_so_o),
+      .sys_req_i    (sys_req_i),
+      .sys_rdata_o  (sys_rdata_o),
+      .test_req_i   (test_req),
+      .test_rdata_o (test_rdata),
+      .mem_req_o    (mem_req_o),
+      .mem_rdata_i  (mem_rdata_i)
   );
 
   // ---------------------------------------------------------------------------
@@ -157,52 +159,52 @@ module kz_slot
   assign test_row = KZ_ROW_W'(test_req.addr >> CFG.mux_log2);
 
   kz_collar #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_collar (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .record_en_i   (run_cfg_i.record_en),
-    .flush_i       (flush_i),
-    .grant_i       (grant_i),
-    .read_i        (read),
-    .raw_i         (test_req.raw),
-    .pol_i         (pol),
-    .bg_i          (bg),
-    .row_i         (row),
-    .col_i         (col),
-    .row_addr_i    (test_row),
-    .rdata_i       (test_rdata),
-    .fail_o        (fail_o),
-    .syndrome_o    (syndrome_o),
-    .cmp_syndrome_o(cmp_syndrome),
-    .cmp_row_o     (cmp_row)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .record_en_i   (run_cfg_i.record_en),
+      .flush_i       (flush_i),
+      .grant_i       (grant_i),
+      .read_i        (read),
+      .raw_i         (test_req.raw),
+      .pol_i         (pol),
+      .bg_i          (bg),
+      .row_i         (row),
+      .col_i         (col),
+      .row_addr_i    (test_row),
+      .rdata_i       (test_rdata),
+      .fail_o        (fail_o),
+      .syndrome_o    (syndrome_o),
+      .cmp_syndrome_o(cmp_syndrome),
+      .cmp_row_o     (cmp_row)
   );
 
   // ---------------------------------------------------------------------------
   // Redundancy analysis (S9 and later)
   // ---------------------------------------------------------------------------
   kz_bira #(
-    .CFG  (CFG),
-    .INDEX(INDEX)
+      .CFG  (CFG),
+      .INDEX(INDEX)
   ) u_bira (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .ctl_i     (bira_ctl_i),
-    .segment_i (segment_i),
-    .fail_i    (fail_o),
-    .syndrome_i(cmp_syndrome),
-    .row_i     (cmp_row),
-    .sol_o     (bira_sol_o)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .ctl_i     (bira_ctl_i),
+      .segment_i (segment_i),
+      .fail_i    (fail_o),
+      .syndrome_i(cmp_syndrome),
+      .row_i     (cmp_row),
+      .sol_o     (bira_sol_o)
   );
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `KZ_ASSERT_NEVER(a_testing_unowned, testing_i && !owned_i, clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_locked_access, !functional && !apply && !access && mem_req_o.ce, clk_i,
-                   rst_ni)
+  `KZ_ASSERT_NEVER(a_locked_access, !functional && !apply && !access && mem_req_o.ce, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_serial_apply, wbr_serial_i && apply, clk_i, rst_ni)
-  `KZ_ASSERT(a_functional_rdata, !functional || (sys_rdata_o == (mem_rdata_i[KZ_DATA_W-1:0]
-             & WIDTH_MASK)), clk_i, rst_ni)
+  `KZ_ASSERT(a_functional_rdata,
+             !functional || (sys_rdata_o == (mem_rdata_i[KZ_DATA_W-1:0] & WIDTH_MASK)), clk_i,
+             rst_ni)
 
 endmodule

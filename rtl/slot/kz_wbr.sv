@@ -5,37 +5,37 @@
 module kz_wbr
   import kz_pkg::*;
 #(
-  parameter kz_mem_cfg_t CFG = KZ_DEFAULT_CFG[0]
+    parameter kz_mem_cfg_t CFG = KZ_DEFAULT_CFG[0]
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic wbr_clk_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic wbr_clk_i,
 
-  // Mode levels on clk_i
-  input logic functional_i,
-  input logic apply_i,
-  input logic extest_i,
-  input logic access_i,
+    // Mode levels on clk_i
+    input logic functional_i,
+    input logic apply_i,
+    input logic extest_i,
+    input logic access_i,
 
-  // Cell controls
-  input  logic parallel_i,
-  input  logic shift_i,
-  input  logic capture_in_i,
-  input  logic capture_out_i,
-  input  logic si_i,
-  output logic so_o,
+    // Cell controls
+    input  logic parallel_i,
+    input  logic shift_i,
+    input  logic capture_in_i,
+    input  logic capture_out_i,
+    input  logic si_i,
+    output logic so_o,
 
-  // System side
-  input  kz_sys_req_t                 sys_req_i,
-  output logic        [KZ_DATA_W-1:0] sys_rdata_o,
+    // System side
+    input  kz_sys_req_t                 sys_req_i,
+    output logic        [KZ_DATA_W-1:0] sys_rdata_o,
 
-  // Test side
-  input  kz_mem_req_t                  test_req_i,
-  output logic        [KZ_TDATA_W-1:0] test_rdata_o,
+    // Test side
+    input  kz_mem_req_t                  test_req_i,
+    output logic        [KZ_TDATA_W-1:0] test_rdata_o,
 
-  // Memory pins
-  output kz_mem_req_t                  mem_req_o,
-  input  logic        [KZ_TDATA_W-1:0] mem_rdata_i
+    // Memory pins
+    output kz_mem_req_t                  mem_req_o,
+    input  logic        [KZ_TDATA_W-1:0] mem_rdata_i
 );
 
   `include "kz_assert.svh"
@@ -43,6 +43,7 @@ module kz_wbr
   // ---------------------------------------------------------------------------
   // Cell positions
   // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned WIDTH        = 32'(CFG.width);
   localparam int unsigned TEST_W       = 32'(CFG.width) + 32'(CFG.spare_cols);
   localparam int unsigned ADDR_BITS    = 32'(CFG.depth_log2);
@@ -56,6 +57,7 @@ module kz_wbr
   localparam int unsigned NUM_IN       = IN_RAW + 1;
   localparam int unsigned NUM_OUT      = TEST_W;
   localparam int unsigned LENGTH       = NUM_IN + NUM_OUT;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Input terminals
@@ -106,30 +108,30 @@ module kz_wbr
 
   for (genvar i = 0; i < NUM_IN; i++) begin : g_in
     kz_wbr_in_cell u_cell (
-      .clk_i           (wbr_clk_i),
-      .rst_ni          (rst_ni),
-      .parallel_shift_i(parallel_i),
-      .serial_shift_i  (shift_i),
-      .capture_i       (capture_in_i),
-      .test_mode_i     (!functional_i),
-      .cfi_i           (in_cfi[i]),
-      .parallel_i      (in_parallel[i]),
-      .cti_i           (chain[i+1]),
-      .cfo_o           (in_cfo[i]),
-      .cto_o           (chain[i])
+        .clk_i           (wbr_clk_i),
+        .rst_ni          (rst_ni),
+        .parallel_shift_i(parallel_i),
+        .serial_shift_i  (shift_i),
+        .capture_i       (capture_in_i),
+        .test_mode_i     (!functional_i),
+        .cfi_i           (in_cfi[i]),
+        .parallel_i      (in_parallel[i]),
+        .cti_i           (chain[i+1]),
+        .cfo_o           (in_cfo[i]),
+        .cto_o           (chain[i])
     );
   end
 
   for (genvar b = 0; b < NUM_OUT; b++) begin : g_out
     kz_wbr_out_cell u_cell (
-      .clk_i           (wbr_clk_i),
-      .rst_ni          (rst_ni),
-      .parallel_shift_i(parallel_i),
-      .serial_shift_i  (shift_i),
-      .capture_i       (capture_out_i),
-      .cfi_i           (mem_rdata_i[b]),
-      .cti_i           (chain[NUM_IN+b+1]),
-      .cto_o           (chain[NUM_IN+b])
+        .clk_i           (wbr_clk_i),
+        .rst_ni          (rst_ni),
+        .parallel_shift_i(parallel_i),
+        .serial_shift_i  (shift_i),
+        .capture_i       (capture_out_i),
+        .cfi_i           (mem_rdata_i[b]),
+        .cti_i           (chain[NUM_IN+b+1]),
+        .cto_o           (chain[NUM_IN+b])
     );
 
     assign out_q[b] = chain[NUM_IN+b];

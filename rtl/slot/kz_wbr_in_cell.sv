@@ -3,21 +3,21 @@
 // =============================================================================
 
 module kz_wbr_in_cell (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Cell controls
-  input logic parallel_shift_i,
-  input logic serial_shift_i,
-  input logic capture_i,
-  input logic test_mode_i,
+    // Cell controls
+    input logic parallel_shift_i,
+    input logic serial_shift_i,
+    input logic capture_i,
+    input logic test_mode_i,
 
-  // Terminals
-  input  logic cfi_i,
-  input  logic parallel_i,
-  input  logic cti_i,
-  output logic cfo_o,
-  output logic cto_o
+    // Terminals
+    input  logic cfi_i,
+    input  logic parallel_i,
+    input  logic cti_i,
+    output logic cfo_o,
+    output logic cto_o
 );
 
   `include "kz_assert.svh"

@@ -3,18 +3,18 @@
 // =============================================================================
 
 module kz_wbr_out_cell (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Cell controls
-  input logic parallel_shift_i,
-  input logic serial_shift_i,
-  input logic capture_i,
+    // Cell controls
+    input logic parallel_shift_i,
+    input logic serial_shift_i,
+    input logic capture_i,
 
-  // Terminals
-  input  logic cfi_i,
-  input  logic cti_i,
-  output logic cto_o
+    // Terminals
+    input  logic cfi_i,
+    input  logic cti_i,
+    output logic cto_o
 );
 
   `include "kz_assert.svh"

@@ -5,6 +5,7 @@
 // -----------------------------------------------------------------------------
 // Settings
 // -----------------------------------------------------------------------------
+// verilog_format: off  Verible does not align localparam values
 localparam int unsigned     ApbGapMax       = 3;       // random idle cycles between transfers
 localparam int unsigned     ApbPollGap      = 16;      // clk_i cycles between STATUS polls
 localparam longint unsigned ApbPollLimit    = 1_000_000;
@@ -17,19 +18,36 @@ localparam int unsigned     ApbRaceOffsets  = 12;
 localparam int unsigned     ApbRaceRounds   = 4;
 localparam int unsigned     ApbMatsAlg      = 2;
 localparam int unsigned     ApbTightBudget  = 8;
+// verilog_format: on
 
 // -----------------------------------------------------------------------------
 // Register header through DPI-C
 // -----------------------------------------------------------------------------
 import "DPI-C" function int kz_dpi_header_present();
-import "DPI-C" function int kz_dpi_register(input string name, output int offset);
-import "DPI-C" function int kz_dpi_array(input string name, input int index, input int word,
-                                         output int offset);
-import "DPI-C" function int kz_dpi_constant(input string name, output int value);
-import "DPI-C" function int kz_dpi_field(input string name, output int shift, output int mask);
+import "DPI-C" function int kz_dpi_register(
+  input  string name,
+  output int    offset
+);
+import "DPI-C" function int kz_dpi_array(
+  input  string name,
+  input  int    index,
+  input  int    word,
+  output int    offset
+);
+import "DPI-C" function int kz_dpi_constant(
+  input  string name,
+  output int    value
+);
+import "DPI-C" function int kz_dpi_field(
+  input  string name,
+  output int    shift,
+  output int    mask
+);
 
+// verilog_format: off  Verible does not align typedefs
 typedef logic [KZ_APB_ADDR_W-1:0] apb_addr_t;
 typedef logic [31:0]              apb_word_t;
+// verilog_format: on
 
 // A name missing from the header fails the test and points at an unmapped word
 localparam apb_addr_t ApbNowhere = 12'hFFC;
@@ -115,8 +133,8 @@ task automatic apb_store(input string label, input apb_addr_t addr, input apb_wo
   apb_word_t unused;
   logic      slverr;
   apb_transfer(1'b1, addr, data, unused, slverr);
-  check(slverr === refused, $sformatf("%s: write 0x%08h to 0x%03h PSLVERR=%b, expected %b", label,
-                                      data, addr, slverr, refused));
+  check(slverr === refused, $sformatf(
+        "%s: write 0x%08h to 0x%03h PSLVERR=%b, expected %b", label, data, addr, slverr, refused));
 endtask
 
 task automatic apb_load(input string label, input apb_addr_t addr, output apb_word_t data);
@@ -228,8 +246,8 @@ task automatic apb_wait_done(input string label);
     apb_read_status(label, apb_status);
     if (!apb_flag("STATUS_BUSY", apb_status) && apb_flag("STATUS_DONE", apb_status)) break;
     if (clk_cycles - start > ApbPollLimit) begin
-      error($sformatf("%s: run not done after %0d cycles, STATUS 0x%08h", label, ApbPollLimit,
-                      apb_status));
+      error($sformatf(
+            "%s: run not done after %0d cycles, STATUS 0x%08h", label, ApbPollLimit, apb_status));
       break;
     end
     apb_idle(ApbPollGap);
@@ -243,9 +261,8 @@ task automatic apb_write_setup(input string label, input kz_setup_t setup);
   /* verilator no_inline_task */
   apb_word_t word;
   word = apb_put("SETUP_BG_SET", setup.bg_set) | apb_put("SETUP_ORDER", setup.order) |
-      apb_put("SETUP_RAW", setup.raw) | apb_put("SETUP_SPARE_REGION", setup.spare_region) |
-      apb_put("SETUP_STOP_MODE", setup.stop_mode) |
-      apb_put("SETUP_BUDGET", kz_ref_setup_budget(setup));
+      apb_put("SETUP_RAW", setup.raw) | apb_put("SETUP_SPARE_REGION", setup.spare_region) | apb_put(
+      "SETUP_STOP_MODE", setup.stop_mode) | apb_put("SETUP_BUDGET", kz_ref_setup_budget(setup));
   apb_store(label, apb_reg("SETUP"), word);
   apb_store(label, apb_reg("PAUSE"), apb_put("PAUSE_CYCLES", setup.pause_cycles));
   apb_store(label, apb_reg("STOP_COUNT"), apb_put("STOP_COUNT", setup.stop_count));
@@ -257,8 +274,7 @@ function automatic kz_setup_t apb_run_setup(input kz_setup_t setup);
   return setup;
 endfunction
 
-task automatic apb_start(input string label, input kz_setup_t setup,
-                         input bit prefix_only = 1'b0);
+task automatic apb_start(input string label, input kz_setup_t setup, input bit prefix_only = 1'b0);
   /* verilator no_inline_task */
   setup = apb_run_setup(setup);
   march_model.run(setup);
@@ -288,52 +304,84 @@ function automatic void apb_check_run(input string label);
   check(apb_flag("STATUS_GO", apb_status) == march_model.go, $sformatf(
         "%s: go %b, expected %b", label, apb_flag("STATUS_GO", apb_status), march_model.go));
   check(apb_flag("STATUS_ABORTED", apb_status) == march_model.aborted, $sformatf(
-        "%s: aborted %b, expected %b", label, apb_flag("STATUS_ABORTED", apb_status),
-        march_model.aborted));
+        "%s: aborted %b, expected %b",
+        label,
+        apb_flag(
+            "STATUS_ABORTED", apb_status
+        ),
+        march_model.aborted
+        ));
   check(apb_flag("STATUS_STOPPED", apb_status) == march_model.stopped, $sformatf(
-        "%s: stopped %b, expected %b", label, apb_flag("STATUS_STOPPED", apb_status),
-        march_model.stopped));
-  check(!apb_flag("STATUS_RECORDS_WAITING", apb_status) &&
-        apb_get("STATUS_RECORD_COUNT", apb_status) == 0, $sformatf(
-        "%s: an APB run wrote records, STATUS 0x%08h", label, apb_status));
+        "%s: stopped %b, expected %b",
+        label,
+        apb_flag(
+            "STATUS_STOPPED", apb_status
+        ),
+        march_model.stopped
+        ));
+  check(!apb_flag("STATUS_RECORDS_WAITING", apb_status) && apb_get("STATUS_RECORD_COUNT", apb_status
+        ) == 0, $sformatf("%s: an APB run wrote records, STATUS 0x%08h", label, apb_status));
   check(apb_get("STATUS_SESSION_COUNT", apb_status) == march_model.sessions.size(), $sformatf(
-        "%s: session_count %0d, expected %0d", label, apb_get("STATUS_SESSION_COUNT", apb_status),
-        march_model.sessions.size()));
+        "%s: session_count %0d, expected %0d",
+        label,
+        apb_get(
+            "STATUS_SESSION_COUNT", apb_status
+        ),
+        march_model.sessions.size()
+        ));
   if (!march_model.stopped && !march_model.aborted) begin
     check(apb_get("STATUS_SESSION", apb_status) == march_model.sessions.size() - 1, $sformatf(
-          "%s: session %0d at the end, expected %0d", label, apb_get("STATUS_SESSION", apb_status),
-          march_model.sessions.size() - 1));
+          "%s: session %0d at the end, expected %0d",
+          label,
+          apb_get(
+              "STATUS_SESSION", apb_status
+          ),
+          march_model.sessions.size() - 1
+          ));
   end
   check(apb_seen_fail_mask == march_model.fail_mask, $sformatf(
-        "%s: FAIL_MASK 0x%04h, expected 0x%04h", label, apb_seen_fail_mask,
-        march_model.fail_mask));
+        "%s: FAIL_MASK 0x%04h, expected 0x%04h", label, apb_seen_fail_mask, march_model.fail_mask));
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     check(apb_seen_fail_count[mem] == march_model.fail_count[mem], $sformatf(
-          "%s: FAIL_COUNT[%0d] %0d, expected %0d", label, mem, apb_seen_fail_count[mem],
-          march_model.fail_count[mem]));
+          "%s: FAIL_COUNT[%0d] %0d, expected %0d",
+          label,
+          mem,
+          apb_seen_fail_count[mem],
+          march_model.fail_count[mem]
+          ));
   end
-  check(apb_seen_errors == (apb_errors | march_model.errors), $sformatf(
-        "%s: ERRORS 0x%04h, expected 0x%04h", label, apb_seen_errors,
-        apb_errors | march_model.errors));
+  check(
+      apb_seen_errors == (apb_errors | march_model.errors), $sformatf(
+      "%s: ERRORS 0x%04h, expected 0x%04h", label, apb_seen_errors, apb_errors | march_model.errors
+      ));
   check(apb_seen_owned == apb_owned && apb_seen_owner_apb == apb_owner_apb, $sformatf(
-        "%s: OWNED 0x%04h apb=%b, expected 0x%04h apb=%b", label, apb_seen_owned,
-        apb_seen_owner_apb, apb_owned, apb_owner_apb));
-  check(lock === apb_owned, $sformatf("%s: lock_o 0x%04h, expected 0x%04h", label, lock,
-                                      apb_owned));
+        "%s: OWNED 0x%04h apb=%b, expected 0x%04h apb=%b",
+        label,
+        apb_seen_owned,
+        apb_seen_owner_apb,
+        apb_owned,
+        apb_owner_apb
+        ));
+  check(lock === apb_owned, $sformatf("%s: lock_o 0x%04h, expected 0x%04h", label, lock, apb_owned
+        ));
   check(apb_seen_frozen_cycles == 0, $sformatf(
         "%s: FROZEN_CYCLES %0d without records", label, apb_seen_frozen_cycles));
   if (!march_model.aborted) begin
-    check(apb_seen_pause_cycles == march_model.pause_total, $sformatf(
-          "%s: PAUSE_CYCLES %0d, expected %0d", label, apb_seen_pause_cycles,
-          march_model.pause_total));
-    check(apb_seen_run_cycles >= march_model.issue_cycles + march_model.session_gaps(),
-          $sformatf("%s: RUN_CYCLES %0d below %0d issue cycles", label, apb_seen_run_cycles,
-                    march_model.issue_cycles + march_model.session_gaps()));
+    check(
+        apb_seen_pause_cycles == march_model.pause_total, $sformatf(
+        "%s: PAUSE_CYCLES %0d, expected %0d", label, apb_seen_pause_cycles, march_model.pause_total
+        ));
+    check(apb_seen_run_cycles >= march_model.issue_cycles + march_model.session_gaps(), $sformatf(
+          "%s: RUN_CYCLES %0d below %0d issue cycles",
+          label,
+          apb_seen_run_cycles,
+          march_model.issue_cycles + march_model.session_gaps()
+          ));
   end
   if (march_model.go) begin
     limit = march_model.run_limit();
-    check(apb_seen_run_cycles <= limit, $sformatf("%s: RUN_CYCLES %0d above %0d", label,
-                                                  apb_seen_run_cycles, limit));
+    check(apb_seen_run_cycles <= limit, $sformatf(
+          "%s: RUN_CYCLES %0d above %0d", label, apb_seen_run_cycles, limit));
   end
   check(march_model.unknown_reads == 0, $sformatf("%s: model read unknown contents", label));
 endfunction
@@ -344,8 +392,8 @@ task automatic apb_run(input string label, input kz_setup_t setup);
   apb_finish(label, setup);
   apb_check_run(label);
   $display("%t %s: RUN_CYCLES=%0d FAIL_MASK=0x%04h sessions=%0d go=%b", $realtime, label,
-           apb_seen_run_cycles, apb_seen_fail_mask, march_model.sessions.size(),
-           apb_flag("STATUS_GO", apb_status));
+           apb_seen_run_cycles, apb_seen_fail_mask, march_model.sessions.size(), apb_flag(
+           "STATUS_GO", apb_status));
 endtask
 
 task automatic apb_release(input string label);
@@ -384,8 +432,8 @@ task automatic apb_functional(input string label, input logic [KZ_NUM_MEMS-1:0] 
     data &= (KZ_DATA_W'(1) << MEM_CFG[mem].width) - KZ_DATA_W'(1);
     u_sys.sys_write(mem, addr, data);
     u_sys.sys_read(mem, addr, seen);
-    check(seen === data, $sformatf("%s: mem %0d word 0x%0h read 0x%0h after writing 0x%0h", label,
-                                   mem, addr, seen, data));
+    check(seen === data, $sformatf(
+          "%s: mem %0d word 0x%0h read 0x%0h after writing 0x%0h", label, mem, addr, seen, data));
   end
 endtask
 
@@ -482,8 +530,14 @@ task automatic apb_regs_header();
           "kz_regs.h: FAIL_COUNT[%0d] at 0x%03h", mem, apb_array("FAIL_COUNT", mem)));
     for (int unsigned word_index = 0; word_index < 4; word_index++) begin
       check(apb_array("REPAIR", mem, word_index) == apb_addr_t'('h300 + 16 * mem + 4 * word_index),
-            $sformatf("kz_regs.h: REPAIR[%0d] word %0d at 0x%03h", mem, word_index,
-                      apb_array("REPAIR", mem, word_index)));
+            $sformatf(
+            "kz_regs.h: REPAIR[%0d] word %0d at 0x%03h",
+            mem,
+            word_index,
+            apb_array(
+                "REPAIR", mem, word_index
+            )
+            ));
     end
   end
   for (int unsigned entry = 0; entry < KZ_UCODE_DEPTH; entry++) begin
@@ -555,23 +609,35 @@ task automatic apb_regs_header();
   check(apb_const("NUM_MEMS") == KZ_NUM_MEMS, "kz_regs.h: KZ_NUM_MEMS");
   check(apb_const("UCODE_DEPTH") == KZ_UCODE_DEPTH, "kz_regs.h: KZ_UCODE_DEPTH");
   check(apb_const("FAIL_COUNT_MAX") == KZ_REF_COUNT_MAX, "kz_regs.h: KZ_FAIL_COUNT_MAX");
-  check(apb_const("ALG_MARCH_CMINUS") == 1 && apb_const("ALG_MATS_PLUS") == 2 &&
-        apb_const("ALG_MARCH_RAW") == 3 && apb_const("ALG_BYTE_MASK") == 4 &&
-        apb_const("ALG_RETENTION") == 5 && apb_const("ALG_RAM") == 0 &&
-        apb_const("NUM_ALGS") == KZ_NUM_ALGS, "kz_regs.h: algorithm numbers");
-  check(apb_const("BG_SOLID") == 1 && apb_const("BG_CHECKER") == 2 && apb_const("BG_ROW") == 4 &&
-        apb_const("BG_COLUMN") == 8, "kz_regs.h: background bits");
-  check(apb_const("STOP_NONE") == 0 && apb_const("STOP_FIRST") == 1 &&
-        apb_const("STOP_NTH") == 2, "kz_regs.h: stop modes");
+  check(apb_const("ALG_MARCH_CMINUS") == 1 && apb_const("ALG_MATS_PLUS") == 2 && apb_const(
+        "ALG_MARCH_RAW") == 3 && apb_const("ALG_BYTE_MASK") == 4 && apb_const("ALG_RETENTION"
+        ) == 5 && apb_const("ALG_RAM") == 0 && apb_const("NUM_ALGS") == KZ_NUM_ALGS,
+        "kz_regs.h: algorithm numbers");
+  check(apb_const("BG_SOLID") == 1 && apb_const("BG_CHECKER") == 2 && apb_const("BG_ROW"
+        ) == 4 && apb_const("BG_COLUMN") == 8, "kz_regs.h: background bits");
+  check(apb_const("STOP_NONE") == 0 && apb_const("STOP_FIRST") == 1 && apb_const("STOP_NTH") == 2,
+        "kz_regs.h: stop modes");
   check(apb_const("ORDER_FAST_COLUMN") == 0 && apb_const("ORDER_FAST_ROW") == 1,
         "kz_regs.h: address orders");
 
   // Reset values through the bus
   apb_load("ID", apb_reg("ID"), word);
   check(word == apb_const("ID_VALUE"), $sformatf("ID 0x%08h", word));
-  reset_zero = '{"CTRL", "SETUP", "PAUSE", "ERRORS", "FAIL_MASK", "REPAIRABLE", "IRQ_STATUS",
-                 "IRQ_ENABLE", "FROZEN_CYCLES", "PAUSE_CYCLES", "RUN_CYCLES", "STOP_COUNT",
-                 "OWNED"};
+  reset_zero = '{
+      "CTRL",
+      "SETUP",
+      "PAUSE",
+      "ERRORS",
+      "FAIL_MASK",
+      "REPAIRABLE",
+      "IRQ_STATUS",
+      "IRQ_ENABLE",
+      "FROZEN_CYCLES",
+      "PAUSE_CYCLES",
+      "RUN_CYCLES",
+      "STOP_COUNT",
+      "OWNED"
+  };
   foreach (reset_zero[i]) begin
     apb_load(reset_zero[i], apb_reg(reset_zero[i]), word);
     check(word == '0, $sformatf("%s reads 0x%08h after reset", reset_zero[i], word));
@@ -580,8 +646,8 @@ task automatic apb_regs_header();
   apb_load("SOFT_REPAIR", apb_reg("SOFT_REPAIR"), word);
   check(word == 32'h0001_0000, $sformatf("SOFT_REPAIR reads 0x%08h after reset", word));
   apb_read_status("STATUS", word);
-  check(word == apb_reset_status(), $sformatf("STATUS 0x%08h after reset, expected 0x%08h", word,
-                                              apb_reset_status()));
+  check(word == apb_reset_status(), $sformatf(
+        "STATUS 0x%08h after reset, expected 0x%08h", word, apb_reset_status()));
   check(irq === 1'b0, "irq_o high after reset");
 
   // Read-write registers keep their fields and drop reserved bits
@@ -602,8 +668,8 @@ task automatic apb_regs_header();
   check(word == apb_mask("PAUSE_CYCLES"), $sformatf("PAUSE reads 0x%08h", word));
   apb_store("STOP_COUNT", apb_reg("STOP_COUNT"), 32'hA5_5A5A5);
   apb_load("STOP_COUNT", apb_reg("STOP_COUNT"), word);
-  check(word == (32'hA5_5A5A5 & apb_mask("STOP_COUNT")), $sformatf("STOP_COUNT reads 0x%08h",
-                                                                   word));
+  check(word == (32'hA5_5A5A5 & apb_mask("STOP_COUNT")), $sformatf("STOP_COUNT reads 0x%08h", word
+        ));
   apb_store("IRQ_ENABLE", apb_reg("IRQ_ENABLE"), '1);
   apb_load("IRQ_ENABLE", apb_reg("IRQ_ENABLE"), word);
   check(word == (apb_mask("IRQ_DONE") | apb_mask("IRQ_ERROR")), $sformatf(
@@ -647,12 +713,14 @@ endfunction
 
 // Word addresses of the map, each region as likely as the others
 function automatic apb_addr_t apb_random_mapped();
+  // verilog_format: off  Verible splits a case expression in braces or parentheses
   case ($urandom_range(3))
     0:       return apb_addr_t'(4 * $urandom_range(15));
     1:       return apb_addr_t'('h100 + 4 * $urandom_range(KZ_NUM_MEMS - 1));
     2:       return apb_addr_t'('h200 + 4 * $urandom_range(KZ_UCODE_DEPTH - 1));
     default: return apb_addr_t'('h300 + 4 * $urandom_range(4 * KZ_NUM_MEMS - 1));
   endcase
+  // verilog_format: on
 endfunction
 
 // Read-only words take no write, unmapped words take nothing
@@ -666,9 +734,35 @@ task automatic apb_pslverr();
   apb_addr_t   fixed[$];
   int unsigned counts[4];
 
-  fixed = '{12'h040, 12'h044, 12'h0FC, 12'h140, 12'h1FC, 12'h280, 12'h2FC, 12'h400, 12'h800,
-            12'hFFC, 12'h001, 12'h006, 12'h013, 12'h102, 12'h303, 12'h000, 12'h010, 12'h014,
-            12'h018, 12'h01C, 12'h028, 12'h02C, 12'h030, 12'h034, 12'h03C, 12'h13C, 12'h3FC};
+  fixed = '{
+      12'h040,
+      12'h044,
+      12'h0FC,
+      12'h140,
+      12'h1FC,
+      12'h280,
+      12'h2FC,
+      12'h400,
+      12'h800,
+      12'hFFC,
+      12'h001,
+      12'h006,
+      12'h013,
+      12'h102,
+      12'h303,
+      12'h000,
+      12'h010,
+      12'h014,
+      12'h018,
+      12'h01C,
+      12'h028,
+      12'h02C,
+      12'h030,
+      12'h034,
+      12'h03C,
+      12'h13C,
+      12'h3FC
+  };
   foreach (counts[i]) counts[i] = 0;
 
   for (int unsigned probe = 0; probe < fixed.size() + ApbRandomProbes; probe++) begin
@@ -685,21 +779,24 @@ task automatic apb_pslverr();
             "read of unmapped 0x%03h: PSLVERR=%b PRDATA=0x%08h", addr, slverr, word));
     end else begin
       check(slverr === 1'b0, $sformatf("read of 0x%03h: PSLVERR=%b", addr, slverr));
-      if (kind == APB_WRITE_ONLY) check(word == '0, $sformatf("UCODE 0x%03h reads 0x%08h", addr,
-                                                             word));
+      if (kind == APB_WRITE_ONLY)
+        check(word == '0, $sformatf("UCODE 0x%03h reads 0x%08h", addr, word));
     end
 
     // Write, only where it cannot start or change anything
     if (kind == APB_UNMAPPED || kind == APB_READ_ONLY) begin
       previous = word;
       apb_transfer(1'b1, addr, $urandom(), word, slverr);
-      check(slverr === 1'b1, $sformatf("write to %s 0x%03h: PSLVERR=%b",
-                                       (kind == APB_UNMAPPED) ? "unmapped" : "read-only", addr,
-                                       slverr));
+      check(slverr === 1'b1, $sformatf(
+            "write to %s 0x%03h: PSLVERR=%b",
+            (kind == APB_UNMAPPED) ? "unmapped" : "read-only",
+            addr,
+            slverr
+            ));
       if (kind == APB_READ_ONLY && addr != 12'h010) begin
         apb_transfer(1'b0, addr, '0, word, slverr);
-        check(word == previous, $sformatf("read-only 0x%03h changed from 0x%08h to 0x%08h", addr,
-                                        previous, word));
+        check(word == previous, $sformatf(
+              "read-only 0x%03h changed from 0x%08h to 0x%08h", addr, previous, word));
       end
     end
   end
@@ -715,8 +812,8 @@ task automatic apb_pslverr();
   check(lock === '0, $sformatf("lock_o 0x%04h after refused transfers", lock));
 
   // CTRL with two command bits is refused, stores mask and algorithm only
-  apb_store("two commands", apb_reg("CTRL"), apb_ctrl(16'h0001, ApbMatsAlg, "START") |
-            apb_mask("CTRL_CLEAR"), 1'b1);
+  apb_store("two commands", apb_reg("CTRL"), apb_ctrl(16'h0001, ApbMatsAlg, "START") | apb_mask(
+            "CTRL_CLEAR"), 1'b1);
   wait_clk(4);
   apb_load("two commands", apb_reg("ERRORS"), word);
   check(word == apb_err("CMD_REFUSED"), $sformatf("two commands: ERRORS 0x%08h", word));
@@ -781,8 +878,8 @@ task automatic apb_firmware_flow();
   apb_store("irq mask", apb_reg("IRQ_ENABLE"), '0);
   apb_run("masked irq", march_setup(16'h0001, apb_const("ALG_MATS_PLUS"), 4'b0001, 1'b0));
   check(irq === 1'b0, "masked irq: irq_o high");
-  check(apb_seen_irq == apb_mask("IRQ_DONE"), $sformatf("masked irq: IRQ_STATUS 0x%08h",
-                                                        apb_seen_irq));
+  check(apb_seen_irq == apb_mask("IRQ_DONE"), $sformatf(
+        "masked irq: IRQ_STATUS 0x%08h", apb_seen_irq));
   apb_store("irq enable late", apb_reg("IRQ_ENABLE"), apb_mask("IRQ_DONE"));
   wait_clk(2);
   check(irq === 1'b1, "irq_o low after enabling a pending event");
@@ -811,8 +908,8 @@ task automatic apb_fail_run();
   setup       = march_setup(16'h4164, apb_const("ALG_MARCH_CMINUS"), 4'b0011, 1'b0);
   setup.order = KZ_ORDER_FAST_ROW;
   apb_run("fails", setup);
-  check(march_model.fail_mask == 16'h4124, $sformatf("fails: the model predicts 0x%04h",
-                                                      march_model.fail_mask));
+  check(march_model.fail_mask == 16'h4124, $sformatf(
+        "fails: the model predicts 0x%04h", march_model.fail_mask));
   check(!apb_flag("STATUS_GO", apb_status), "fails: go with faults");
   check(irq === 1'b1, "fails: no done interrupt");
 
@@ -822,8 +919,11 @@ task automatic apb_fail_run();
         $sformatf("fails: KZ_STATUS disagrees with APB: %s", kz_status_str(status)));
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     check(status.fail_count[mem] == KZ_COUNT_W'(apb_seen_fail_count[mem]), $sformatf(
-          "fails: KZ_STATUS fail_count[%0d] %0d, APB %0d", mem, status.fail_count[mem],
-          apb_seen_fail_count[mem]));
+          "fails: KZ_STATUS fail_count[%0d] %0d, APB %0d",
+          mem,
+          status.fail_count[mem],
+          apb_seen_fail_count[mem]
+          ));
   end
   check(status.record_count == 0, "fails: an APB run wrote records");
 
@@ -871,13 +971,22 @@ task automatic apb_check_sessions(input string label);
     first.push_back(session_first);
     last.push_back(session_last);
     check(session_last - session_first + 1 == march_model.session_cycles[s], $sformatf(
-          "%s: session %0d spans %0d cycles at the pins, expected %0d", label, s,
-          session_last - session_first + 1, march_model.session_cycles[s]));
+          "%s: session %0d spans %0d cycles at the pins, expected %0d",
+          label,
+          s,
+          session_last - session_first + 1,
+          march_model.session_cycles[s]
+          ));
   end
   for (int s = 1; s < first.size(); s++) begin
     check(first[s] - last[s-1] == KZ_REF_SESSION_GAP + 1, $sformatf(
-          "%s: session %0d starts %0d cycles after session %0d ends, expected %0d", label, s,
-          first[s] - last[s-1], s - 1, KZ_REF_SESSION_GAP + 1));
+          "%s: session %0d starts %0d cycles after session %0d ends, expected %0d",
+          label,
+          s,
+          first[s] - last[s-1],
+          s - 1,
+          KZ_REF_SESSION_GAP + 1
+          ));
   end
 endtask
 
@@ -899,10 +1008,11 @@ task automatic session_budget();
   setup = kz_ref_with_budget(march_setup('1, apb_const("ALG_MATS_PLUS"), 4'b0001, 1'b0),
                              ApbTightBudget);
   march_model.run(setup);
-  check(march_model.sessions.size() == 5 && march_model.sessions[0] == 16'h0007 &&
+  check(
+      march_model.sessions.size() == 5 && march_model.sessions[0] == 16'h0007 &&
         march_model.sessions[1] == 16'h0038 && march_model.sessions[2] == 16'h01C0 &&
         march_model.sessions[3] == 16'h0E00 && march_model.sessions[4] == 16'hF000,
-        "model: the budget 8 plan differs from the specification");
+      "model: the budget 8 plan differs from the specification");
 
   // All memories under budget 8, polled for the session in progress
   apb_watch_pins();
@@ -911,11 +1021,13 @@ task automatic session_budget();
   do begin
     apb_read_status("budget 8", word);
     check(apb_get("STATUS_SESSION", word) >= sessions, $sformatf(
-          "budget 8: session went back from %0d to %0d", sessions,
-          apb_get("STATUS_SESSION", word)));
+          "budget 8: session went back from %0d to %0d", sessions, apb_get("STATUS_SESSION", word)
+          ));
     sessions = apb_get("STATUS_SESSION", word);
     apb_idle(200);
-  end while (apb_flag("STATUS_BUSY", word));
+  end while (apb_flag(
+      "STATUS_BUSY", word
+  ));
   apb_finish("budget 8", setup);
   apb_pin_watch = 1'b0;
   apb_check_run("budget 8");
@@ -923,8 +1035,12 @@ task automatic session_budget();
   expected = march_model.issue_cycles + march_model.session_gaps() + overhead;
   check(apb_seen_run_cycles == expected, $sformatf(
         "budget 8: RUN_CYCLES %0d, expected %0d (issue %0d, gaps %0d, fixed %0d)",
-        apb_seen_run_cycles, expected, march_model.issue_cycles, march_model.session_gaps(),
-        overhead));
+        apb_seen_run_cycles,
+        expected,
+        march_model.issue_cycles,
+        march_model.session_gaps(),
+        overhead
+        ));
   $display("%t budget 8: RUN_CYCLES=%0d, issue %0d, gaps %0d, fixed %0d", $realtime,
            apb_seen_run_cycles, march_model.issue_cycles, march_model.session_gaps(), overhead);
   apb_release("budget 8 release");
@@ -959,14 +1075,19 @@ task automatic session_records();
   march_add_fault(15, kz_stuck_at(kz_cell(1'b0, 'h101, 11), 1'b1));
   setup = kz_ref_with_budget(march_setup(16'h8511, 1, 4'b0011), 3);
   march_run("records", setup, status);
-  check(march_model.sessions.size() >= 3, $sformatf("records: the model plans %0d sessions",
-                                                    march_model.sessions.size()));
+  check(march_model.sessions.size() >= 3, $sformatf(
+        "records: the model plans %0d sessions", march_model.sessions.size()));
   foreach (march_model.records[i]) sessions_seen[march_model.records[i].session] = 1'b1;
   check(sessions_seen.num() >= 3, "records: fewer than three sessions carry records");
-  check(status.session_count == march_model.sessions.size() &&
-        status.session == march_model.sessions.size() - 1, $sformatf(
-        "records: session %0d of %0d, expected %0d", status.session, status.session_count,
-        march_model.sessions.size()));
+  check(
+      status.session_count == march_model.sessions.size() &&
+        status.session == march_model.sessions.size() - 1,
+      $sformatf(
+      "records: session %0d of %0d, expected %0d",
+      status.session,
+      status.session_count,
+      march_model.sessions.size()
+      ));
 
   // Stop two fails into session 1, so the stop point names its session
   first_session = 0;
@@ -1065,12 +1186,14 @@ task automatic apb_wsp_same_cycle();
       check(slverr === 1'b1, $sformatf("race %0d: refused APB start without PSLVERR", offset));
       check(predicted >= apb_lock_rise[0], $sformatf(
             "race %0d: the APB start came %0d cycles ahead of the WSP start and lost",
-            offset, apb_lock_rise[0] - predicted));
+            offset,
+            apb_lock_rise[0] - predicted
+            ));
       if (predicted == apb_lock_rise[0]) begin
         same_cycle++;
         check(errors_seen == apb_err("START_BUSY"), $sformatf(
-              "race %0d: same cycle, ERRORS 0x%04h, expected START_BUSY only", offset,
-              errors_seen));
+              "race %0d: same cycle, ERRORS 0x%04h, expected START_BUSY only", offset, errors_seen
+              ));
       end else begin
         check((errors_seen & apb_err("START_BUSY")) != '0, $sformatf(
               "race %0d: late APB start, ERRORS 0x%04h", offset, errors_seen));
@@ -1080,8 +1203,11 @@ task automatic apb_wsp_same_cycle();
       apb_wins++;
       check(slverr === 1'b0, $sformatf("race %0d: accepted APB start with PSLVERR", offset));
       check(apb_lock_rise[8] == predicted, $sformatf(
-            "race %0d: APB start locked after %0d cycles, alone it took %0d", offset,
-            apb_lock_rise[8] - apb_edge, apb_latency));
+            "race %0d: APB start locked after %0d cycles, alone it took %0d",
+            offset,
+            apb_lock_rise[8] - apb_edge,
+            apb_latency
+            ));
       check((errors_seen & apb_err("START_BUSY")) != '0, $sformatf(
             "race %0d: late WSP start, ERRORS 0x%04h", offset, errors_seen));
       apb_race_cleanup(1'b0, 1'b1);
@@ -1119,6 +1245,7 @@ task automatic apb_traffic();
   while (apb_traffic_on) begin
     entry.write = 1'b0;
     entry.wdata = '0;
+    // verilog_format: off  Verible splits a case expression in braces or parentheses
     case ($urandom_range(3))
       0: entry.addr = apb_reg("ID");
       1: entry.addr = apb_reg("STATUS");
@@ -1129,6 +1256,7 @@ task automatic apb_traffic();
         entry.wdata = apb_word_t'($urandom_range(1, 3));
       end
     endcase
+    // verilog_format: on
     apb_transfer(entry.write, entry.addr, entry.wdata, entry.rdata, entry.slverr);
     entry.cycle = u_apb.last_access_cycle;
     apb_traffic_log.push_back(entry);
@@ -1150,21 +1278,31 @@ function automatic void apb_check_traffic(input string label, input longint unsi
     if (entry.cycle >= first && entry.cycle <= last) begin
       refused++;
       check(entry.slverr === 1'b1 && entry.rdata == '0, $sformatf(
-            "%s: access in reset cycle %0d to 0x%03h PSLVERR=%b PRDATA=0x%08h", label,
-            entry.cycle - first, entry.addr, entry.slverr, entry.rdata));
+            "%s: access in reset cycle %0d to 0x%03h PSLVERR=%b PRDATA=0x%08h",
+            label,
+            entry.cycle - first,
+            entry.addr,
+            entry.slverr,
+            entry.rdata
+            ));
     end else begin
       taken++;
-      check(entry.slverr === 1'b0, $sformatf("%s: access at cycle %0d to 0x%03h PSLVERR=%b",
-                                             label, entry.cycle, entry.addr, entry.slverr));
+      check(entry.slverr === 1'b0, $sformatf(
+            "%s: access at cycle %0d to 0x%03h PSLVERR=%b",
+            label,
+            entry.cycle,
+            entry.addr,
+            entry.slverr
+            ));
       if (!entry.write && entry.addr == apb_reg("ID")) begin
-        check(entry.rdata == apb_const("ID_VALUE"), $sformatf("%s: ID read 0x%08h", label,
-                                                              entry.rdata));
+        check(entry.rdata == apb_const("ID_VALUE"), $sformatf(
+              "%s: ID read 0x%08h", label, entry.rdata));
       end
       if (entry.write && entry.cycle > last) irq_enable = entry.wdata;
     end
   end
-  check(refused > 0 && taken > 0, $sformatf("%s: %0d refused and %0d taken transfers", label,
-                                            refused, taken));
+  check(refused > 0 && taken > 0, $sformatf(
+        "%s: %0d refused and %0d taken transfers", label, refused, taken));
 endfunction
 
 // Asserts rst_ni on a falling edge and returns the clk_i count of its
@@ -1213,17 +1351,19 @@ task automatic apb_rst_mid_run();
       apb_settled('0);
 
       // The last edge that refuses is the third after the release
-      apb_check_traffic("reset traffic", asserted, released + ApbRefusedEdges- 1, irq_enable);
+      apb_check_traffic("reset traffic", asserted, released + ApbRefusedEdges - 1, irq_enable);
       apb_load("reset", apb_reg("IRQ_ENABLE"), word);
-      check(word == irq_enable, $sformatf("reset: IRQ_ENABLE 0x%08h, expected 0x%08h", word,
-                                          irq_enable));
+      check(word == irq_enable, $sformatf(
+            "reset: IRQ_ENABLE 0x%08h, expected 0x%08h", word, irq_enable));
 
       // Repair load still running
       apb_readout("reset, loading");
       check(apb_status == (apb_reset_status() & ~apb_mask("STATUS_READY")), $sformatf(
             "reset, loading: STATUS 0x%08h", apb_status));
-      check(apb_seen_errors == '0 && apb_seen_owned == '0 && apb_seen_fail_mask == '0 &&
-            apb_seen_run_cycles == 0, "reset, loading: run state survived rst_ni");
+      check(
+          apb_seen_errors == '0 && apb_seen_owned == '0 && apb_seen_fail_mask == '0 &&
+            apb_seen_run_cycles == 0,
+          "reset, loading: run state survived rst_ni");
     end
   join
 
@@ -1236,17 +1376,25 @@ task automatic apb_rst_mid_run();
     for (int attempt = 0; attempt < 64 && !apb_flag("STATUS_READY", word); attempt++) begin
       apb_read_status("reset, released", word);
     end
-    error($sformatf({"reset: lock_o low from edge %0d after rst_ni, but STATUS.ready reads 0 ",
-                     "in the read ending at edge %0d and 1 first in the read ending at edge %0d"},
-                    ready_edge, first_low, u_apb.last_access_cycle - released + 1));
+    error($sformatf(
+          {
+            "reset: lock_o low from edge %0d after rst_ni, but STATUS.ready reads 0 ",
+            "in the read ending at edge %0d and 1 first in the read ending at edge %0d"
+          },
+          ready_edge,
+          first_low,
+          u_apb.last_access_cycle - released + 1
+          ));
   end
   u_apb.set_gap(0, ApbGapMax);
 
   // Load done
   apb_readout("reset");
   check(apb_status == apb_reset_status(), $sformatf("reset: STATUS 0x%08h", apb_status));
-  check(apb_seen_errors == '0 && apb_seen_owned == '0 && apb_seen_fail_mask == '0 &&
-        apb_seen_run_cycles == 0, "reset: run state survived rst_ni");
+  check(
+      apb_seen_errors == '0 && apb_seen_owned == '0 && apb_seen_fail_mask == '0 &&
+        apb_seen_run_cycles == 0,
+      "reset: run state survived rst_ni");
   check(lock === '0, $sformatf("reset: lock_o 0x%04h", lock));
 
   // Memories carry functional traffic and the core takes a new run
@@ -1264,8 +1412,8 @@ task automatic apb_check_no_run(input string label, input logic [KZ_ERR_W-1:0] e
   /* verilator no_inline_task */
   apb_word_t word;
   apb_load(label, apb_reg("ERRORS"), word);
-  check(KZ_ERR_W'(word) == errors, $sformatf("%s: ERRORS 0x%08h, expected 0x%04h", label, word,
-                                             errors));
+  check(KZ_ERR_W'(word) == errors, $sformatf(
+        "%s: ERRORS 0x%08h, expected 0x%04h", label, word, errors));
   apb_load(label, apb_reg("OWNED"), word);
   check(word == '0, $sformatf("%s: OWNED 0x%08h", label, word));
 endtask
@@ -1292,9 +1440,11 @@ task automatic apb_first_access();
   // Gap 0: the BFM drives setup on the first falling edge after the call
   apb_reset_core(asserted, released);
   apb_transfer(1'b0, apb_reg("ID"), '0, data, slverr);
-  check(u_apb.last_access_cycle == released + ApbRefusedEdges- 1, $sformatf(
-        "first access: access phase on edge %0d, expected %0d", u_apb.last_access_cycle - released +
-        1, ApbRefusedEdges));
+  check(u_apb.last_access_cycle == released + ApbRefusedEdges - 1, $sformatf(
+        "first access: access phase on edge %0d, expected %0d",
+        u_apb.last_access_cycle - released + 1,
+        ApbRefusedEdges
+        ));
   check(slverr === 1'b1 && data == '0, $sformatf(
         "first access: ID read on the third edge PSLVERR=%b PRDATA=0x%08h", slverr, data));
   wait_repair_load("first access, ID on the third edge", released, ready_edge);
@@ -1311,8 +1461,10 @@ task automatic apb_first_access();
   apb_reset_core(asserted, released);
   apb_transfer(1'b0, apb_reg("ID"), '0, data, slverr);
   check(u_apb.last_access_cycle == released + ApbRefusedEdges, $sformatf(
-        "first access: access phase on edge %0d, expected %0d", u_apb.last_access_cycle - released +
-        1, ApbRefusedEdges+ 1));
+        "first access: access phase on edge %0d, expected %0d",
+        u_apb.last_access_cycle - released + 1,
+        ApbRefusedEdges + 1
+        ));
   check(slverr === 1'b0 && data == apb_const("ID_VALUE"), $sformatf(
         "first access: ID read on the fourth edge PSLVERR=%b PRDATA=0x%08h", slverr, data));
   wait_repair_load("first access, ID on the fourth edge", released, ready_edge);
@@ -1322,7 +1474,9 @@ task automatic apb_first_access();
   apb_transfer(1'b1, apb_reg("CTRL"), apb_ctrl(setup.mem_mask, setup.alg, "START"), data, slverr);
   check(u_apb.last_access_cycle == released + ApbRefusedEdges, $sformatf(
         "first access: start access phase on edge %0d, expected %0d",
-        u_apb.last_access_cycle - released + 1, ApbRefusedEdges+ 1));
+        u_apb.last_access_cycle - released + 1,
+        ApbRefusedEdges + 1
+        ));
   check(slverr === 1'b1 && data == '0, $sformatf(
         "first access: start during the repair load PSLVERR=%b PRDATA=0x%08h", slverr, data));
   u_apb.set_gap(0, 0);
@@ -1338,8 +1492,8 @@ task automatic apb_first_access();
   kz_func_state.owned_known = 1'b0;
   kz_func_state.run_mask    = setup.mem_mask;
   apb_transfer(1'b1, apb_reg("CTRL"), apb_ctrl(setup.mem_mask, setup.alg, "START"), data, slverr);
-  check(slverr === 1'b0, $sformatf("first access: first start after the repair load PSLVERR=%b",
-                                   slverr));
+  check(slverr === 1'b0, $sformatf(
+        "first access: first start after the repair load PSLVERR=%b", slverr));
   u_apb.set_gap(0, ApbGapMax);
   apb_errors = loading;
   apb_finish("first access", setup);
@@ -1403,8 +1557,8 @@ task automatic apb_release_wrong_port();
   check(word == (apb_put("OWNED_MEMS", 16'h0003) | apb_mask("OWNED_APB")), $sformatf(
         "apb owner: OWNED 0x%08h", word));
   apb_load("apb owner", apb_reg("ERRORS"), word);
-  check(word == apb_errors, $sformatf("apb owner: ERRORS 0x%08h, expected 0x%04h", word,
-                                      apb_errors));
+  check(word == apb_errors, $sformatf("apb owner: ERRORS 0x%08h, expected 0x%04h", word, apb_errors
+        ));
 
   // A WSP start is refused while the APB run owns memories
   u_wsp.write_setup(march_setup(16'h0010, 2));
@@ -1532,8 +1686,8 @@ task automatic apb_clear_errors();
   check(irq === 1'b1, "refused starts: no error interrupt");
   u_wsp.idle(KZ_TB_STATUS_AGE + 2);
   u_wsp.read_status(status);
-  check(status.errors == KZ_ERR_W'(word), $sformatf("KZ_STATUS errors 0x%04h, APB 0x%04h",
-                                                    status.errors, word));
+  check(status.errors == KZ_ERR_W'(word), $sformatf(
+        "KZ_STATUS errors 0x%04h, APB 0x%04h", status.errors, word));
 
   // Cleared from the WSP, seen over APB
   u_wsp.run_cmd(KZ_CMD_CLEAR);
@@ -1577,7 +1731,7 @@ endtask
 // -----------------------------------------------------------------------------
 // Firmware repair flow
 // -----------------------------------------------------------------------------
-// verilog_format: off
+// verilog_format: off  Verible does not align localparam values
 localparam int unsigned            ApbRepairWait = 64;       // clk_i cycles for the repair path
 localparam int unsigned            ApbLineMem    = 5;        // 512 x 32, mux 4, 2 and 2 spares
 localparam int unsigned            ApbCellMem    = 2;        // 4,096 x 16, mux 4, 2 and 2 spares
@@ -1647,8 +1801,18 @@ task automatic apb_check_solutions(input string label);
     for (int unsigned index = 0; index < apb_const("REPAIR_WORDS"); index++) begin
       apb_load(label, apb_array("REPAIR", mem, index), word);
       check(word == apb_repair_word(expected, index), $sformatf(
-            "%s: REPAIR[%0d] word %0d 0x%08h, expected 0x%08h (%s)", label, mem, index, word,
-            apb_repair_word(expected, index), kz_ref_bira_pkg::kz_bira_sol_str(expected)));
+            "%s: REPAIR[%0d] word %0d 0x%08h, expected 0x%08h (%s)",
+            label,
+            mem,
+            index,
+            word,
+            apb_repair_word(
+                expected, index
+            ),
+            kz_ref_bira_pkg::kz_bira_sol_str(
+                expected
+            )
+            ));
     end
     valid_mask[mem]      = expected.valid;
     repairable_mask[mem] = expected.valid && expected.repairable;
@@ -1657,16 +1821,28 @@ task automatic apb_check_solutions(input string label);
 
   apb_load(label, apb_reg("SOFT_REPAIR"), word);
   check(apb_get("SOFT_REPAIR_VALID", word) == valid_mask, $sformatf(
-        "%s: SOFT_REPAIR valid 0x%04h, expected 0x%04h", label,
-        apb_get("SOFT_REPAIR_VALID", word), valid_mask));
+        "%s: SOFT_REPAIR valid 0x%04h, expected 0x%04h",
+        label,
+        apb_get(
+            "SOFT_REPAIR_VALID", word
+        ),
+        valid_mask
+        ));
   apb_load(label, apb_reg("REPAIRABLE"), word);
-  check(apb_get("REPAIRABLE", word) == repairable_mask, $sformatf(
-        "%s: REPAIRABLE 0x%04h, expected 0x%04h", label, apb_get("REPAIRABLE", word),
-        repairable_mask));
+  check(
+      apb_get("REPAIRABLE", word) == repairable_mask, $sformatf(
+      "%s: REPAIRABLE 0x%04h, expected 0x%04h", label, apb_get("REPAIRABLE", word), repairable_mask
+      ));
   apb_read_status(label, status);
   check(apb_flag("STATUS_REPAIRABLE", status) == (valid_mask != '0 && all_repairable), $sformatf(
-        "%s: STATUS.repairable %b with valid 0x%04h and repairable 0x%04h", label,
-        apb_flag("STATUS_REPAIRABLE", status), valid_mask, repairable_mask));
+        "%s: STATUS.repairable %b with valid 0x%04h and repairable 0x%04h",
+        label,
+        apb_flag(
+            "STATUS_REPAIRABLE", status
+        ),
+        valid_mask,
+        repairable_mask
+        ));
 endtask
 
 // Raw run over APB with the done interrupt, then the analyzer models
@@ -1679,8 +1855,8 @@ task automatic apb_raw_run(input string label, input bit spare_region);
   apb_store(label, apb_reg("IRQ_STATUS"), '1);
   apb_run(label, setup);
   check(irq === 1'b1, $sformatf("%s: no done interrupt", label));
-  check(apb_seen_irq == apb_mask("IRQ_DONE"), $sformatf("%s: IRQ_STATUS 0x%08h", label,
-                                                        apb_seen_irq));
+  check(apb_seen_irq == apb_mask("IRQ_DONE"), $sformatf("%s: IRQ_STATUS 0x%08h", label, apb_seen_irq
+        ));
   apb_bira_predict(setup);
   apb_check_solutions(label);
 endtask
@@ -1688,9 +1864,16 @@ endtask
 function automatic void apb_check_segments(input string label);
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     check(mem_repair[mem] === apb_segments[mem], $sformatf(
-          "%s: mem %0d repair pins %s, expected %s", label, mem,
-          kz_ref_bira_pkg::kz_bira_repair_str(mem_repair[mem]),
-          kz_ref_bira_pkg::kz_bira_repair_str(apb_segments[mem])));
+          "%s: mem %0d repair pins %s, expected %s",
+          label,
+          mem,
+          kz_ref_bira_pkg::kz_bira_repair_str(
+              mem_repair[mem]
+          ),
+          kz_ref_bira_pkg::kz_bira_repair_str(
+              apb_segments[mem]
+          )
+          ));
   end
 endfunction
 
@@ -1772,8 +1955,8 @@ task automatic apb_soft_repair();
   apb_store("repaired", apb_reg("IRQ_STATUS"), '1);
   apb_run("repaired", setup);
   check(apb_flag("STATUS_GO", apb_status), "repaired: the repaired memories failed");
-  check(apb_seen_irq == apb_mask("IRQ_DONE"), $sformatf("repaired: IRQ_STATUS 0x%08h",
-                                                        apb_seen_irq));
+  check(apb_seen_irq == apb_mask("IRQ_DONE"), $sformatf("repaired: IRQ_STATUS 0x%08h", apb_seen_irq
+        ));
   apb_check_segments("repaired");
 
   // Released memories work on the repaired lines
@@ -1787,14 +1970,13 @@ endtask
 // -----------------------------------------------------------------------------
 // APB start in external test and ring test
 // -----------------------------------------------------------------------------
-// verilog_format: off
+// verilog_format: off  Verible does not align localparam values
 localparam int unsigned ApbModeSwitch = 10;   // WRCK cycles until the cells run on WRCK
 localparam int unsigned ApbModeLeave  = 10;   // WRCK cycles until the cells are back on clk_i
 localparam int unsigned ApbRefuseWait = 64;   // clk_i cycles watched after a refused start
 // verilog_format: on
 
-task automatic apb_start_in_mode(input string label, input kz_wir_e code,
-                                 input kz_setup_t setup);
+task automatic apb_start_in_mode(input string label, input kz_wir_e code, input kz_setup_t setup);
   /* verilator no_inline_task */
   apb_word_t              status_before;
   apb_word_t              status_after;
@@ -1836,11 +2018,17 @@ task automatic apb_start_in_mode(input string label, input kz_wir_e code,
   apb_load(label, apb_reg("IRQ_STATUS"), word);
   check(word == apb_mask("IRQ_ERROR"), $sformatf("%s: IRQ_STATUS 0x%08h", label, word));
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-    check(!apb_ce_seen[mem] && mem_reads[mem] == reads_before[mem] &&
-          mem_writes[mem] == writes_before[mem], $sformatf(
-          "%s: mem %0d accessed, CE seen %b, %0d reads and %0d writes", label, mem,
-          apb_ce_seen[mem], mem_reads[mem] - reads_before[mem],
-          mem_writes[mem] - writes_before[mem]));
+    check(
+        !apb_ce_seen[mem] && mem_reads[mem] == reads_before[mem] &&
+          mem_writes[mem] == writes_before[mem],
+        $sformatf(
+        "%s: mem %0d accessed, CE seen %b, %0d reads and %0d writes",
+        label,
+        mem,
+        apb_ce_seen[mem],
+        mem_reads[mem] - reads_before[mem],
+        mem_writes[mem] - writes_before[mem]
+        ));
   end
   expect_no_access = '0;
   apb_clear(label);
@@ -1881,8 +2069,7 @@ task automatic apb_read_keeps();
 
   names = '{"CTRL", "SETUP", "PAUSE", "STOP_COUNT", "IRQ_ENABLE"};
   apb_store("keep", apb_reg("CTRL"), apb_ctrl(16'h0041, apb_const("ALG_MATS_PLUS"), ""));
-  apb_store("keep", apb_reg("SETUP"), apb_put("SETUP_BG_SET", 4'b0011) |
-                                      apb_put("SETUP_ORDER", 1));
+  apb_store("keep", apb_reg("SETUP"), apb_put("SETUP_BG_SET", 4'b0011) | apb_put("SETUP_ORDER", 1));
   apb_store("keep", apb_reg("PAUSE"), apb_put("PAUSE_CYCLES", 24'h00_0123));
   apb_store("keep", apb_reg("STOP_COUNT"), apb_put("STOP_COUNT", 24'h00_0456));
   apb_store("keep", apb_reg("IRQ_ENABLE"), 32'h0000_0001);
@@ -1900,8 +2087,8 @@ task automatic apb_read_keeps();
 
   foreach (names[i]) begin
     apb_load(names[i], apb_reg(names[i]), word);
-    check(word == first[i], $sformatf("%s reads 0x%08h after reads, written value read 0x%08h",
-                                      names[i], word, first[i]));
+    check(word == first[i], $sformatf(
+          "%s reads 0x%08h after reads, written value read 0x%08h", names[i], word, first[i]));
   end
   check(lock === '0, $sformatf("keep: lock_o 0x%04h after reads of CTRL", lock));
   apb_read_status("keep", word);

@@ -7,7 +7,7 @@ import kz_ref_bira_pkg::*;
 // -----------------------------------------------------------------------------
 // Settings
 // -----------------------------------------------------------------------------
-// verilog_format: off
+// verilog_format: off  Verible does not align localparam values
 localparam int unsigned            BiraViewWait   = 12;        // WRCK cycles, update to capture
 localparam int unsigned            BiraViewTries  = 4;
 localparam int unsigned            BiraAbortWait  = 400;       // WRCK cycles into the march
@@ -23,7 +23,7 @@ localparam logic [KZ_NUM_MEMS-1:0] BiraShortMask  = 16'hDF7D;  // memories 1, 7 
 // verilog_format: on
 
 kz_bira_model bira_models[KZ_NUM_MEMS];
-kz_repair_t   bira_segments[KZ_NUM_MEMS];
+kz_repair_t bira_segments[KZ_NUM_MEMS];
 
 // -----------------------------------------------------------------------------
 // Model helpers
@@ -50,8 +50,8 @@ task automatic bira_dead_row(input int unsigned mem, input bit spare, input int 
                              input logic value);
   /* verilator no_inline_task */
   kz_fault_t faults[$];
-  kz_dead_row(int'(MEM_CFG[mem].width) + int'(MEM_CFG[mem].spare_cols),
-              int'(MEM_CFG[mem].mux_log2), spare, row, value, faults);
+  kz_dead_row(int'(MEM_CFG[mem].width) + int'(MEM_CFG[mem].spare_cols), int'(MEM_CFG[mem].mux_log2),
+              spare, row, value, faults);
   foreach (faults[i]) march_add_fault(mem, faults[i]);
 endtask
 
@@ -119,8 +119,16 @@ task automatic bira_soft_repair(input string label);
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     if (bira_models[mem].sol.valid) bira_segments[mem] = bira_models[mem].sol.repair;
     check(mem_repair[mem] == bira_segments[mem], $sformatf(
-          "%s: mem %0d repair pins %s, expected %s", label, mem,
-          kz_bira_repair_str(mem_repair[mem]), kz_bira_repair_str(bira_segments[mem])));
+          "%s: mem %0d repair pins %s, expected %s",
+          label,
+          mem,
+          kz_bira_repair_str(
+              mem_repair[mem]
+          ),
+          kz_bira_repair_str(
+              bira_segments[mem]
+          )
+          ));
   end
 endtask
 
@@ -168,19 +176,41 @@ task automatic bira_check(input string label);
     seen    = view.data[$bits(kz_bira_sol_t)-1:0];
     segment = view.data[$bits(kz_bira_sol_t)+:$bits(kz_repair_t)];
     check(view.valid && view.sel.kind == KZ_VIEW_REPAIR && view.sel.index == 8'(mem), $sformatf(
-          "%s: mem %0d view valid=%b kind=%0d index=%0d", label, mem, view.valid, view.sel.kind,
-          view.sel.index));
+          "%s: mem %0d view valid=%b kind=%0d index=%0d",
+          label,
+          mem,
+          view.valid,
+          view.sel.kind,
+          view.sel.index
+          ));
     if (bira_models[mem].exact) begin
-      check(seen == expected, $sformatf("%s: mem %0d solution %s, expected %s", label, mem,
-                                        kz_bira_sol_str(seen), kz_bira_sol_str(expected)));
+      check(seen == expected, $sformatf(
+            "%s: mem %0d solution %s, expected %s",
+            label,
+            mem,
+            kz_bira_sol_str(
+                seen
+            ),
+            kz_bira_sol_str(
+                expected
+            )
+            ));
       known_mask[mem] = 1'b1;
     end else begin
-      check(!seen.valid, $sformatf("%s: mem %0d solution valid after a run that ended early",
-                                   label, mem));
+      check(!seen.valid, $sformatf(
+            "%s: mem %0d solution valid after a run that ended early", label, mem));
     end
-    check(segment == bira_segments[mem], $sformatf("%s: mem %0d segment %s, expected %s", label,
-                                                   mem, kz_bira_repair_str(segment),
-                                                   kz_bira_repair_str(bira_segments[mem])));
+    check(segment == bira_segments[mem], $sformatf(
+          "%s: mem %0d segment %s, expected %s",
+          label,
+          mem,
+          kz_bira_repair_str(
+              segment
+          ),
+          kz_bira_repair_str(
+              bira_segments[mem]
+          )
+          ));
     valid_mask[mem]      = expected.valid;
     repairable_mask[mem] = expected.valid && expected.repairable;
   end
@@ -189,8 +219,12 @@ task automatic bira_check(input string label);
   check(status.solution_valid == valid_mask, $sformatf(
         "%s: solution_valid 0x%04h, expected 0x%04h", label, status.solution_valid, valid_mask));
   check((status.repairable_mask & known_mask) == (repairable_mask & known_mask), $sformatf(
-        "%s: repairable_mask 0x%04h, expected 0x%04h on 0x%04h", label, status.repairable_mask,
-        repairable_mask, known_mask));
+        "%s: repairable_mask 0x%04h, expected 0x%04h on 0x%04h",
+        label,
+        status.repairable_mask,
+        repairable_mask,
+        known_mask
+        ));
 endtask
 
 // The solution of one memory holds exactly these lines, on any spare index
@@ -225,8 +259,10 @@ endfunction
 function automatic void bira_expect_sol(input string what, input kz_bira_sol_t seen,
                                         input kz_bira_sol_t expected);
   if (seen != expected) begin
-    error($sformatf("analyzer model %s: %s, expected %s", what, kz_bira_sol_str(seen),
-                    kz_bira_sol_str(expected)));
+    error(
+        $sformatf(
+        "analyzer model %s: %s, expected %s", what, kz_bira_sol_str(seen), kz_bira_sol_str(expected)
+        ));
   end
 endfunction
 
@@ -419,9 +455,10 @@ task automatic bira_accumulate();
   bira_run("second rows", bira_setup(KZ_NUM_MEMS'(1) << BiraRowMem));
   rows = '{200, 900};
   bira_expect_lines("second rows", BiraRowMem, rows, bits);
-  check(bira_models[BiraRowMem].sol.repair.row_en[0] &&
+  check(
+      bira_models[BiraRowMem].sol.repair.row_en[0] &&
         bira_models[BiraRowMem].sol.repair.row_addr[0] == KZ_ROW_W'(200),
-        "second rows: the held row left spare row 0");
+      "second rows: the held row left spare row 0");
 endtask
 
 // -----------------------------------------------------------------------------

@@ -5,6 +5,7 @@
 // -----------------------------------------------------------------------------
 // Settings
 // -----------------------------------------------------------------------------
+// verilog_format: off  Verible does not align localparam values
 localparam int unsigned            CmdPeekBits      = 48;       // busy up to owned
 localparam int unsigned            CmdPollLimit     = 400;
 localparam int unsigned            CmdSettle        = 16;       // WRCK cycles for a command to land
@@ -18,6 +19,7 @@ localparam int unsigned            CmdMatsAlg       = 2;
 localparam logic [KZ_NUM_MEMS-1:0] CmdLongMask      = 16'h0041;  // memories 0 and 6
 localparam logic [KZ_NUM_MEMS-1:0] CmdLockedMask    = 16'h0141;  // memories 0, 6 and 8
 localparam logic [3:0]             CmdAllBgs        = 4'b1111;
+// verilog_format: on
 
 kz_ref_pkg::kz_ref_model cmd_model;
 logic [KZ_NUM_MEMS-1:0]  cmd_owned;
@@ -45,16 +47,26 @@ always @(posedge clk_i) begin
   for (int mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     if (cmd_hold_mask[mem] && lock[mem] !== 1'b1 &&
         kz_ref_pkg::kz_op_check.seen[mem] < kz_ref_pkg::kz_op_check.required[mem]) begin
-      cmd_watch_error($sformatf("mem %0d lock_o=%b after %0d of %0d run accesses", mem, lock[mem],
-                                kz_ref_pkg::kz_op_check.seen[mem],
-                                kz_ref_pkg::kz_op_check.required[mem]));
+      cmd_watch_error($sformatf(
+                      "mem %0d lock_o=%b after %0d of %0d run accesses",
+                      mem,
+                      lock[mem],
+                      kz_ref_pkg::kz_op_check.seen[mem],
+                      kz_ref_pkg::kz_op_check.required[mem]
+                      ));
     end
     if (cmd_quiet_mask[mem]) begin
       if (sys_req[mem].ce === 1'b1) cmd_quiet_requests++;
       if (lock[mem] !== 1'b1 || mem_req[mem].ce !== 1'b0 || mem_req[mem].we !== 1'b0 ||
           sys_rdata[mem] !== '0) begin
-        cmd_watch_error($sformatf("owned mem %0d lock_o=%b ce=%b we=%b sys_rdata=0x%0h", mem,
-                                  lock[mem], mem_req[mem].ce, mem_req[mem].we, sys_rdata[mem]));
+        cmd_watch_error($sformatf(
+                        "owned mem %0d lock_o=%b ce=%b we=%b sys_rdata=0x%0h",
+                        mem,
+                        lock[mem],
+                        mem_req[mem].ce,
+                        mem_req[mem].we,
+                        sys_rdata[mem]
+                        ));
       end
     end
   end
@@ -234,24 +246,35 @@ endfunction
 
 function automatic void cmd_check_end(input string label, input kz_status_t status,
                                       input bit aborted);
-  check(!status.busy && status.done, $sformatf("%s: run not ended: %s", label,
-                                               kz_status_str(status)));
+  check(!status.busy && status.done, $sformatf("%s: run not ended: %s", label, kz_status_str(status)
+        ));
   check(status.aborted == aborted && status.go == !aborted && !status.stopped, $sformatf(
-        "%s: aborted %b go %b stopped %b, expected aborted %b", label, status.aborted, status.go,
-        status.stopped, aborted));
+        "%s: aborted %b go %b stopped %b, expected aborted %b",
+        label,
+        status.aborted,
+        status.go,
+        status.stopped,
+        aborted
+        ));
   check(status.fail_mask == '0 && status.record_count == 0 && !status.records_waiting, $sformatf(
         "%s: fails on a fault-free cluster: %s", label, kz_status_str(status)));
-  check(status.owned == cmd_owned, $sformatf("%s: owned 0x%04h, expected 0x%04h", label,
-                                             status.owned, cmd_owned));
-  check(status.errors == cmd_errors, $sformatf("%s: errors 0x%04h, expected 0x%04h", label,
-                                               status.errors, cmd_errors));
-  check(status.session_count == KZ_SESSION_W'(1), $sformatf("%s: session_count %0d", label,
-                                                            status.session_count));
+  check(status.owned == cmd_owned, $sformatf(
+        "%s: owned 0x%04h, expected 0x%04h", label, status.owned, cmd_owned));
+  check(status.errors == cmd_errors, $sformatf(
+        "%s: errors 0x%04h, expected 0x%04h", label, status.errors, cmd_errors));
+  check(status.session_count == KZ_SESSION_W'(1), $sformatf(
+        "%s: session_count %0d", label, status.session_count));
   if (!aborted) begin
-    check(longint'(status.run_cycles) >= longint'(cmd_model.issue_cycles) &&
-          longint'(status.run_cycles) <= longint'(cmd_model.run_limit()), $sformatf(
-          "%s: run_cycles %0d outside %0d..%0d", label, status.run_cycles,
-          cmd_model.issue_cycles, cmd_model.run_limit()));
+    check(
+        longint'(status.run_cycles) >= longint'(cmd_model.issue_cycles) &&
+          longint'(status.run_cycles) <= longint'(cmd_model.run_limit()),
+        $sformatf(
+        "%s: run_cycles %0d outside %0d..%0d",
+        label,
+        status.run_cycles,
+        cmd_model.issue_cycles,
+        cmd_model.run_limit()
+        ));
   end
 endfunction
 
@@ -317,8 +340,7 @@ task automatic cmd_wait_done(input string label, output kz_status_t status);
     cmd_peek_status(status);
     polls++;
   end while ((status.busy || !status.done) && polls < CmdPollLimit);
-  check(!status.busy && status.done, $sformatf("%s: run still busy after %0d polls", label,
-                                               polls));
+  check(!status.busy && status.done, $sformatf("%s: run still busy after %0d polls", label, polls));
   cmd_idle(KZ_TB_STATUS_AGE);
   cmd_read_status(status);
   kz_ref_pkg::kz_op_check.disarm(messages);
@@ -334,8 +356,7 @@ task automatic cmd_run(input string label, input kz_setup_t setup, output kz_sta
   cmd_settled(cmd_owned | setup.mem_mask);
   cmd_check_end(label, status, 1'b0);
   cmd_check_lock(label, cmd_owned);
-  $display("%t %s: run_cycles=%0d owned=0x%04h", $realtime, label, status.run_cycles,
-           status.owned);
+  $display("%t %s: run_cycles=%0d owned=0x%04h", $realtime, label, status.run_cycles, status.owned);
 endtask
 
 task automatic cmd_release(input string label);
@@ -365,8 +386,8 @@ task automatic cmd_no_effect(input string label, input logic [KZ_RUN_DR_W-1:0] c
   kz_ref_pkg::kz_op_check.disarm(messages);
   foreach (messages[i]) error($sformatf("%s: %s", label, messages[i]));
   cmd_errors |= raised;
-  check(after.errors == cmd_errors, $sformatf("%s: errors 0x%04h, expected 0x%04h", label,
-                                              after.errors, cmd_errors));
+  check(after.errors == cmd_errors, $sformatf(
+        "%s: errors 0x%04h, expected 0x%04h", label, after.errors, cmd_errors));
   check(cmd_status_core(after) == cmd_status_core(earlier), $sformatf(
         "%s: status changed from %s to %s", label, kz_status_str(earlier), kz_status_str(after)));
   cmd_check_lock(label, cmd_owned);
@@ -385,8 +406,8 @@ task automatic cmd_functional(input string label, input logic [KZ_NUM_MEMS-1:0] 
     data &= (KZ_DATA_W'(1) << MEM_CFG[mem].width) - KZ_DATA_W'(1);
     u_sys.sys_write(mem, addr, data);
     u_sys.sys_read(mem, addr, seen);
-    check(seen === data, $sformatf("%s: mem %0d word 0x%0h read 0x%0h after writing 0x%0h", label,
-                                   mem, addr, seen, data));
+    check(seen === data, $sformatf(
+          "%s: mem %0d word 0x%0h read 0x%0h after writing 0x%0h", label, mem, addr, seen, data));
   end
 endtask
 
@@ -424,10 +445,17 @@ task automatic cmd_serial_abort_one(input kz_wir_e mode);
   kz_ref_pkg::kz_func_state.serial = 1'b0;
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     if (!setup.mem_mask[mem]) continue;
-    check(issued[mem] == kz_ref_pkg::kz_op_check.seen[mem] &&
-          issued[mem] < cmd_model.accesses[mem].size(), $sformatf(
-          "%s abort: mem %0d had %0d accesses %0d WRCK cycles after the update, %0d at the end",
-          label, mem, issued[mem], 2 * CmdSettle, kz_ref_pkg::kz_op_check.seen[mem]));
+    check(
+        issued[mem] == kz_ref_pkg::kz_op_check.seen[mem] &&
+          issued[mem] < cmd_model.accesses[mem].size(),
+        $sformatf(
+        "%s abort: mem %0d had %0d accesses %0d WRCK cycles after the update, %0d at the end",
+        label,
+        mem,
+        issued[mem],
+        2 * CmdSettle,
+        kz_ref_pkg::kz_op_check.seen[mem]
+        ));
   end
   cmd_settled(cmd_owned | setup.mem_mask);
   cmd_errors[KZ_ERR_SERIAL_ABORT] = 1'b1;
@@ -453,8 +481,10 @@ task automatic cmd_serial_abort_one(input kz_wir_e mode);
   kz_ref_pkg::kz_func_state.serial = 1'b1;
   cmd_send(CMD_WSP_QUICK_WIR);
   check(cmd_reply_rise == cmd_reply_previous + 1, $sformatf(
-        "%s race: WIR update %0d WRCK edges after the RUN update", label,
-        cmd_reply_rise - cmd_reply_previous));
+        "%s race: WIR update %0d WRCK edges after the RUN update",
+        label,
+        cmd_reply_rise - cmd_reply_previous
+        ));
   cmd_idle(CmdSettle);
   cmd_read_status(status);
   kz_ref_pkg::kz_func_state.serial = 1'b0;
@@ -471,17 +501,25 @@ task automatic cmd_serial_abort_one(input kz_wir_e mode);
     $display("%t %s race: RUN refused", $realtime, label);
     cmd_errors[KZ_ERR_START_NOT_READY] = 1'b1;
     cmd_settled(cmd_owned);
-    check(status.errors == cmd_errors, $sformatf("%s race: errors 0x%04h, expected 0x%04h", label,
-                                                 status.errors, cmd_errors));
+    check(status.errors == cmd_errors, $sformatf(
+          "%s race: errors 0x%04h, expected 0x%04h", label, status.errors, cmd_errors));
     check(cmd_status_core(status) == cmd_status_core(earlier), $sformatf(
-          "%s race: refused RUN changed the status from %s to %s", label, kz_status_str(earlier),
-          kz_status_str(status)));
+          "%s race: refused RUN changed the status from %s to %s",
+          label,
+          kz_status_str(
+              earlier
+          ),
+          kz_status_str(
+              status
+          )
+          ));
   end else begin
     $display("%t %s race: RUN accepted and aborted", $realtime, label);
     cmd_settled(cmd_owned | race_setup.mem_mask);
-    check(!status.busy && status.done && status.aborted && status.owned == cmd_owned &&
-          status.errors == cmd_errors, $sformatf(
-          "%s race: neither refused nor aborted: %s", label, kz_status_str(status)));
+    check(
+        !status.busy && status.done && status.aborted && status.owned == cmd_owned &&
+          status.errors == cmd_errors,
+        $sformatf("%s race: neither refused nor aborted: %s", label, kz_status_str(status)));
   end
   cmd_check_lock({label, " race"}, cmd_owned);
 
@@ -492,8 +530,8 @@ task automatic cmd_serial_abort_one(input kz_wir_e mode);
   cmd_settled('0);
   cmd_check_lock({label, " bypass"}, '0);
   cmd_read_status(status);
-  check(status.owned == '0 && !status.busy, $sformatf("%s bypass: %s", label,
-                                                      kz_status_str(status)));
+  check(status.owned == '0 && !status.busy, $sformatf("%s bypass: %s", label, kz_status_str(status)
+        ));
   cmd_functional({label, " bypass"}, CmdLongMask | race_setup.mem_mask);
 endtask
 
@@ -714,11 +752,19 @@ localparam int unsigned CmdLoadPeekBits = 265;  // busy up to fuse
 
 // Status captured while the repair load keeps every memory locked
 function automatic void cmd_check_loading(input string label, input kz_status_t status);
-  check(!status.busy && !status.done && !status.go && !status.stopped && !status.aborted &&
+  check(
+      !status.busy && !status.done && !status.go && !status.stopped && !status.aborted &&
         !status.ready && !status.fuse.ready && status.owned == '0 && status.fail_mask == '0 &&
-        status.record_count == 0 && status.errors == cmd_errors, $sformatf(
-        "%s: %s fuse.ready=%b, expected errors 0x%04h", label, kz_status_str(status),
-        status.fuse.ready, cmd_errors));
+        status.record_count == 0 && status.errors == cmd_errors,
+      $sformatf(
+      "%s: %s fuse.ready=%b, expected errors 0x%04h",
+      label,
+      kz_status_str(
+          status
+      ),
+      status.fuse.ready,
+      cmd_errors
+      ));
 endfunction
 
 task automatic cmd_start_after_rst();
@@ -752,13 +798,13 @@ task automatic cmd_start_after_rst();
   cmd_check_lock("after rst_ni", '0);
   cmd_idle(KZ_TB_STATUS_AGE + 2);
   cmd_read_status(status);
-  check(!status.busy && !status.done && !status.go && !status.stopped && !status.aborted,
-        $sformatf("after rst_ni: %s", kz_status_str(status)));
-  check(status.session_count == KZ_SESSION_W'(1) && status.errors == '0 &&
+  check(!status.busy && !status.done && !status.go && !status.stopped && !status.aborted, $sformatf(
+        "after rst_ni: %s", kz_status_str(status)));
+  check(
+      status.session_count == KZ_SESSION_W'(1) && status.errors == '0 &&
         status.owned == '0 && status.fail_mask == '0 && status.record_count == 0 &&
-        status.ready && status.fuse.ready, $sformatf("after rst_ni: %s session_count=%0d",
-                                                     kz_status_str(status),
-                                                     status.session_count));
+        status.ready && status.fuse.ready,
+      $sformatf("after rst_ni: %s session_count=%0d", kz_status_str(status), status.session_count));
   cmd_functional("after rst_ni", 16'h0041);
 
   // RUN code shifted before a second rst_ni and updated at the third WRCK
@@ -778,8 +824,10 @@ task automatic cmd_start_after_rst();
       cmd_request_rise = last_rise + longint'(CmdReadyEdge);
       cmd_send(CMD_WSP_UPDATE_AT);
       check(cmd_reply_rise == cmd_request_rise, $sformatf(
-            "RUN update at WRCK edge %0d after rst_ni, wanted %0d", cmd_reply_rise - last_rise,
-            CmdReadyEdge));
+            "RUN update at WRCK edge %0d after rst_ni, wanted %0d",
+            cmd_reply_rise - last_rise,
+            CmdReadyEdge
+            ));
       cmd_errors = cmd_bit(KZ_ERR_START_NOT_READY) | cmd_bit(KZ_ERR_START_BUSY);
       cmd_request_count = CmdLoadPeekBits;
       cmd_send(CMD_WSP_PEEK);
@@ -849,23 +897,33 @@ task automatic cmd_locked_no_access();
 
   check(cmd_quiet_requests > CmdTrafficCycles, $sformatf(
         "only %0d system requests reached the owned memories", cmd_quiet_requests));
-  check(status.owned == CmdLockedMask && !status.busy, $sformatf("during traffic: %s",
-                                                         kz_status_str(status)));
+  check(status.owned == CmdLockedMask && !status.busy, $sformatf(
+        "during traffic: %s", kz_status_str(status)));
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     if (CmdLockedMask[mem]) begin
-      check(mem_writes[mem] == writes_before[mem] && mem_reads[mem] == reads_before[mem],
-            $sformatf("owned mem %0d saw %0d writes and %0d reads", mem,
-                      mem_writes[mem] - writes_before[mem], mem_reads[mem] - reads_before[mem]));
+      check(mem_writes[mem] == writes_before[mem] && mem_reads[mem] == reads_before[mem], $sformatf(
+            "owned mem %0d saw %0d writes and %0d reads",
+            mem,
+            mem_writes[mem] - writes_before[mem],
+            mem_reads[mem] - reads_before[mem]
+            ));
       foreach (image[mem][i]) begin
         if (mem_peek(mem, i) !== image[mem][i]) begin
-          error($sformatf("owned mem %0d word 0x%0h changed from 0x%0h to 0x%0h", mem, i,
-                          image[mem][i], mem_peek(mem, i)));
+          error($sformatf(
+                "owned mem %0d word 0x%0h changed from 0x%0h to 0x%0h",
+                mem,
+                i,
+                image[mem][i],
+                mem_peek(
+                    mem, i
+                )
+                ));
           break;
         end
       end
     end else begin
-      check(mem_writes[mem] > writes_before[mem] && mem_reads[mem] > reads_before[mem],
-            $sformatf("free mem %0d saw no system traffic", mem));
+      check(mem_writes[mem] > writes_before[mem] && mem_reads[mem] > reads_before[mem], $sformatf(
+            "free mem %0d saw no system traffic", mem));
       check(u_sys.random_reads[mem] > 0, $sformatf("no read of free mem %0d was checked", mem));
     end
   end

@@ -5,7 +5,7 @@
 // -----------------------------------------------------------------------------
 // Settings
 // -----------------------------------------------------------------------------
-// verilog_format: off
+// verilog_format: off  Verible does not align localparam values
 localparam int unsigned            CovLongMem     = 1;         // 16,384 words
 localparam int unsigned            CovWirGap      = 6;         // WRCK cycles between WIR loads
 localparam int unsigned            CovModeWait    = 12;        // WRCK cycles for the WBR mux
@@ -16,7 +16,22 @@ localparam logic [KZ_NUM_MEMS-1:0] CovSmallMask   = 16'h0001;  // memory 0, 64 x
 
 // Memories from the smallest to the largest of the default cluster
 localparam int unsigned CovBySize[KZ_NUM_MEMS] = '{
-    0, 8, 6, 14, 5, 12, 3, 10, 15, 4, 11, 2, 9, 7, 13, 1
+    0,
+    8,
+    6,
+    14,
+    5,
+    12,
+    3,
+    10,
+    15,
+    4,
+    11,
+    2,
+    9,
+    7,
+    13,
+    1
 };
 
 // -----------------------------------------------------------------------------
@@ -193,8 +208,12 @@ task automatic cov_verdicts();
       kz_bira_sol_t sol;
       sol = bira_models[Mems[i]].sol;
       check(sol.valid && sol.repairable == (pass == 0), $sformatf(
-            "verdicts pass %0d: mem %0d model valid=%b repairable=%b", pass, Mems[i], sol.valid,
-            sol.repairable));
+            "verdicts pass %0d: mem %0d model valid=%b repairable=%b",
+            pass,
+            Mems[i],
+            sol.valid,
+            sol.repairable
+            ));
     end
     march_release();
   end
@@ -214,8 +233,7 @@ task automatic cov_fifo_full_down();
   kz_record_t  records[$];
   string       messages[$];
 
-  insns = '{kz_ref_elem(KZ_DIR_ANY, KZ_UOP_W0), kz_ref_elem(KZ_DIR_DOWN, KZ_UOP_R0),
-              kz_ref_end()};
+  insns = '{kz_ref_elem(KZ_DIR_ANY, KZ_UOP_W0), kz_ref_elem(KZ_DIR_DOWN, KZ_UOP_R0), kz_ref_end()};
   cov_load_program(insns);
   for (int unsigned word = 0; word < CovFifoDepth; word++) begin
     march_add_fault(0, kz_stuck_at(kz_cell(1'b0, 2 * word, word % 8), 1'b1));
@@ -238,8 +256,10 @@ task automatic cov_fifo_full_down();
         "fifo_full_down: %0d records after the run", status.record_count));
   march_finish(setup, records, status);
   march_check("fifo_full_down", status, records);
-  check(records.size() == CovFifoDepth && records[CovFifoDepth-1].addr == '0 &&
-        records[CovFifoDepth-1].elem == 1, "fifo_full_down: last record is not word 0 of element 1");
+  check(
+      records.size() == CovFifoDepth && records[CovFifoDepth-1].addr == '0 &&
+        records[CovFifoDepth-1].elem == 1,
+      "fifo_full_down: last record is not word 0 of element 1");
   march_release();
 endtask
 

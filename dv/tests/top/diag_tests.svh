@@ -5,6 +5,7 @@
 // -----------------------------------------------------------------------------
 // Test settings
 // -----------------------------------------------------------------------------
+// verilog_format: off  Verible does not align localparam values
 localparam int unsigned DIAG_PEEK_BITS     = 16;      // busy up to record_count
 localparam int unsigned DIAG_ABORT_BOUND   = 40;      // clk_i cycles after arrival
 localparam int unsigned DIAG_SYNC_JITTER   = 3;       // crossing phase spread
@@ -17,6 +18,7 @@ localparam int unsigned DIAG_RESET_EDGES   = 2;       // WRCK edges ignored afte
 localparam int unsigned DIAG_POLL_LIMIT    = 20000;
 localparam int unsigned DIAG_RECORD_LIMIT  = 100000;
 localparam int unsigned DIAG_MIN_CYCLES    = 1000;    // shortest test in clk_i cycles
+// verilog_format: on
 
 // -----------------------------------------------------------------------------
 // Checks against the model
@@ -54,9 +56,15 @@ class diag_checker;
   endfunction
 
   function string access_str(input kz_ref_pkg::kz_ref_access_t access);
-    return $sformatf("we=%0b spare_row=%0b raw=%0b addr=0x%0h wdata=0x%0h wmask=0x%0h",
-                     access.we, access.spare_row, access.raw, access.addr, access.wdata,
-                     access.wmask);
+    return $sformatf(
+        "we=%0b spare_row=%0b raw=%0b addr=0x%0h wdata=0x%0h wmask=0x%0h",
+        access.we,
+        access.spare_row,
+        access.raw,
+        access.addr,
+        access.wdata,
+        access.wmask
+    );
   endfunction
 
   // After a stop the model's tail lists what may still follow. After an
@@ -70,13 +78,24 @@ class diag_checker;
 
       if (prefix_only) begin
         if (seen[mem].size() > expected_size) begin
-          fail($sformatf("%s: mem %0d saw %0d accesses, the full run has %0d", where, mem,
-                         seen[mem].size(), expected_size));
+          fail($sformatf(
+               "%s: mem %0d saw %0d accesses, the full run has %0d",
+               where,
+               mem,
+               seen[mem].size(),
+               expected_size
+               ));
         end
       end else if (seen[mem].size() < expected_size ||
                    seen[mem].size() > expected_size + tail_size) begin
-        fail($sformatf("%s: mem %0d saw %0d accesses, model %0d (tail %0d)", where, mem,
-                       seen[mem].size(), expected_size, tail_size));
+        fail($sformatf(
+             "%s: mem %0d saw %0d accesses, model %0d (tail %0d)",
+             where,
+             mem,
+             seen[mem].size(),
+             expected_size,
+             tail_size
+             ));
       end
 
       foreach (seen[mem][i]) begin
@@ -85,8 +104,18 @@ class diag_checker;
         else if (i < expected_size + tail_size) expected = model.tail[mem][i-expected_size];
         else break;
         if (!same_access(seen[mem][i], expected)) begin
-          fail($sformatf("%s: mem %0d access %0d\n  seen     %s\n  expected %s", where, mem, i,
-                         access_str(seen[mem][i]), access_str(expected)));
+          fail($sformatf(
+               "%s: mem %0d access %0d\n  seen     %s\n  expected %s",
+               where,
+               mem,
+               i,
+               access_str(
+                   seen[mem][i]
+               ),
+               access_str(
+                   expected
+               )
+               ));
           break;
         end
       end
@@ -113,16 +142,27 @@ class diag_checker;
     int unsigned count;
     expected_size = model.records.size();
     if (prefix_only ? drained.size() > expected_size : drained.size() != expected_size) begin
-      fail($sformatf("%s: %0d records drained, model has %0d", where, drained.size(),
-                     expected_size));
+      fail($sformatf("%s: %0d records drained, model has %0d", where, drained.size(), expected_size
+           ));
     end
 
     count = (drained.size() < expected_size) ? drained.size() : expected_size;
     for (int unsigned i = 0; i < count; i++) begin
       if (drained[i] !== model.records[i]) begin
-        fail($sformatf("%s: record %0d differs in%s\n  seen     %s\n  expected %s", where, i,
-                       record_diff(drained[i], model.records[i]), kz_record_str(drained[i]),
-                       kz_record_str(model.records[i])));
+        fail($sformatf(
+             "%s: record %0d differs in%s\n  seen     %s\n  expected %s",
+             where,
+             i,
+             record_diff(
+                 drained[i], model.records[i]
+             ),
+             kz_record_str(
+                 drained[i]
+             ),
+             kz_record_str(
+                 model.records[i]
+             )
+             ));
         return;
       end
     end
@@ -131,13 +171,18 @@ class diag_checker;
   function void counters(input kz_status_t status, input string where);
     for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
       if (status.fail_count[mem] != KZ_COUNT_W'(model.fail_count[mem])) begin
-        fail($sformatf("%s: fail_count[%0d] %0d, model %0d", where, mem,
-                       status.fail_count[mem], model.fail_count[mem]));
+        fail($sformatf(
+             "%s: fail_count[%0d] %0d, model %0d",
+             where,
+             mem,
+             status.fail_count[mem],
+             model.fail_count[mem]
+             ));
       end
     end
     if (status.fail_mask !== model.fail_mask) begin
-      fail($sformatf("%s: fail_mask 0x%04h, model 0x%04h", where, status.fail_mask,
-                     model.fail_mask));
+      fail($sformatf("%s: fail_mask 0x%04h, model 0x%04h", where, status.fail_mask, model.fail_mask
+           ));
     end
   endfunction
 
@@ -147,12 +192,18 @@ class diag_checker;
       fail($sformatf("%s: run not ended: %s", where, kz_status_str(status)));
     end
     if (status.go !== model.go || status.stopped !== model.stopped) begin
-      fail($sformatf("%s: go %0b stopped %0b, model go %0b stopped %0b", where, status.go,
-                     status.stopped, model.go, model.stopped));
+      fail($sformatf(
+           "%s: go %0b stopped %0b, model go %0b stopped %0b",
+           where,
+           status.go,
+           status.stopped,
+           model.go,
+           model.stopped
+           ));
     end
     if (model.stopped && status.stop_point !== model.stop_point) begin
-      fail($sformatf("%s: stop_point 0x%09h, model 0x%09h", where, status.stop_point,
-                     model.stop_point));
+      fail($sformatf(
+           "%s: stop_point 0x%09h, model 0x%09h", where, status.stop_point, model.stop_point));
     end
     if (status.aborted || status.errors != '0) begin
       fail($sformatf("%s: aborted or errors: %s", where, kz_status_str(status)));
@@ -259,8 +310,8 @@ endtask
 // Setup and faults
 // -----------------------------------------------------------------------------
 function automatic kz_setup_t diag_setup(input logic [KZ_NUM_MEMS-1:0] mem_mask,
-                                        input int unsigned alg, input logic [3:0] bg_set,
-                                        input logic record_en);
+                                         input int unsigned alg, input logic [3:0] bg_set,
+                                         input logic record_en);
   kz_setup_t setup;
   setup           = '0;
   setup.mem_mask  = mem_mask;
@@ -378,8 +429,7 @@ endtask
 // -----------------------------------------------------------------------------
 // Microcode
 // -----------------------------------------------------------------------------
-function automatic logic [KZ_UCODE_W-1:0] diag_element(input kz_dir_e dir,
-                                                       input kz_uop_t ops[$]);
+function automatic logic [KZ_UCODE_W-1:0] diag_element(input kz_dir_e dir, input kz_uop_t ops[$]);
   kz_insn_t insn;
   insn       = '0;
   insn.kind  = KZ_INSN_ELEM;
@@ -426,15 +476,17 @@ task automatic diag_back_to_back();
   diag_start(setup);
   diag_wait_idle(status);
   if (int'(status.record_count) != diag_model.records.size()) begin
-    error($sformatf("record_count %0d before the drain, model %0d", status.record_count,
-                    diag_model.records.size()));
+    error($sformatf(
+          "record_count %0d before the drain, model %0d",
+          status.record_count,
+          diag_model.records.size()
+          ));
   end
   if (status.frozen_cycles != 0) begin
     error($sformatf("frozen for %0d cycles with room in the FIFO", status.frozen_cycles));
   end
   if (status.run_cycles != clean.run_cycles) begin
-    error($sformatf("run_cycles %0d with fails, %0d without", status.run_cycles,
-                    clean.run_cycles));
+    error($sformatf("run_cycles %0d with fails, %0d without", status.run_cycles, clean.run_cycles));
   end
   diag_finish_run("back to back", status);
 endtask
@@ -486,8 +538,10 @@ endtask
 // address 5 seven, so record 31 is the R1 at address 0 that closes element 3.
 task automatic diag_fifo_full_down_last();
   /* verilator no_inline_task */
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned LastElem = 3;
   localparam int unsigned LastOp   = 5;
+  // verilog_format: on
   kz_setup_t       setup;
   kz_status_t      status;
   kz_record_t      last;
@@ -606,8 +660,7 @@ task automatic diag_status_once_after();
   diag_read_status(status);
   diag_check.final_status(status, "single capture");
   if (int'(status.record_count) != diag_model.records.size()) begin
-    error($sformatf("record_count %0d, model %0d", status.record_count,
-                    diag_model.records.size()));
+    error($sformatf("record_count %0d, model %0d", status.record_count, diag_model.records.size()));
   end
 
   diag_drain(records);
@@ -649,8 +702,12 @@ task automatic diag_status_during();
     busy_captures++;
     for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
       if (status.fail_count[mem] < previous.fail_count[mem]) begin
-        error($sformatf("fail_count[%0d] fell from %0d to %0d", mem, previous.fail_count[mem],
-                        status.fail_count[mem]));
+        error($sformatf(
+              "fail_count[%0d] fell from %0d to %0d",
+              mem,
+              previous.fail_count[mem],
+              status.fail_count[mem]
+              ));
       end
     end
     if (status.run_cycles < previous.run_cycles || status.done || status.frozen) begin
@@ -664,8 +721,8 @@ task automatic diag_status_during();
   diag_check.accesses(1'b0, "captured run");
   if (status.run_cycles > quiet.run_cycles + DIAG_CAPTURE_SLACK ||
       status.run_cycles + DIAG_CAPTURE_SLACK < quiet.run_cycles) begin
-    error($sformatf("run_cycles %0d with captures, %0d without", status.run_cycles,
-                    quiet.run_cycles));
+    error($sformatf("run_cycles %0d with captures, %0d without", status.run_cycles, quiet.run_cycles
+          ));
   end
 endtask
 
@@ -840,17 +897,33 @@ task automatic diag_run_after_rst(input kz_setup_t setup, input int unsigned del
   // Refused during the load, or dropped when the update came too early
   if (status.busy || status.done || status.ready || status.owned != '0 ||
       status.records_waiting || status.fail_mask != '0) begin
-    error($sformatf("%s, update at WRCK edge %0d, during the repair load: %s", label, update_edge,
-                    kz_status_str(status)));
+    error($sformatf(
+          "%s, update at WRCK edge %0d, during the repair load: %s",
+          label,
+          update_edge,
+          kz_status_str(
+              status
+          )
+          ));
   end
   if (delay >= DIAG_READY_WRCK || update_edge >= DIAG_READY_EDGE) begin
     if (status.errors != refused) begin
-      error($sformatf("%s, update at WRCK edge %0d: errors 0x%04h, expected 0x%04h", label,
-                      update_edge, status.errors, refused));
+      error($sformatf(
+            "%s, update at WRCK edge %0d: errors 0x%04h, expected 0x%04h",
+            label,
+            update_edge,
+            status.errors,
+            refused
+            ));
     end
   end else if (status.errors != refused && status.errors != '0) begin
-    error($sformatf("%s, update at WRCK edge %0d: errors 0x%04h, expected 0 or 0x%04h", label,
-                    update_edge, status.errors, refused));
+    error($sformatf(
+          "%s, update at WRCK edge %0d: errors 0x%04h, expected 0 or 0x%04h",
+          label,
+          update_edge,
+          status.errors,
+          refused
+          ));
   end
   diag_check.accesses(1'b1, label);
   $display("%t diag: %s, update at WRCK edge %0d, errors 0x%04h", $realtime, label, update_edge,
@@ -931,8 +1004,10 @@ task automatic diag_stop(input int unsigned nth);
   end
   diag_start(setup);
   if (!diag_model.stopped || diag_model.records.size() != nth) begin
-    error($sformatf("model stops after %0d records, stopped %0b", diag_model.records.size(),
-                    diag_model.stopped));
+    error(
+        $sformatf(
+        "model stops after %0d records, stopped %0b", diag_model.records.size(), diag_model.stopped
+        ));
   end
   diag_finish_run($sformatf("stop on fail %0d", nth), status);
 endtask
@@ -964,8 +1039,8 @@ task automatic diag_abort_frozen();
     error($sformatf("abort not reported: %s", kz_status_str(status)));
   end
   if (longint'(status.run_cycles) > distance + DIAG_ABORT_BOUND + DIAG_SYNC_JITTER) begin
-    error($sformatf("run_cycles %0d, abort sent %0d cycles after RUN", status.run_cycles,
-                    distance));
+    error($sformatf("run_cycles %0d, abort sent %0d cycles after RUN", status.run_cycles, distance
+          ));
   end
 
   diag_drain(records);
@@ -981,8 +1056,13 @@ task automatic diag_abort_frozen();
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     if (int'(status.fail_count[mem]) < recorded[mem] ||
         int'(status.fail_count[mem]) > diag_model.fail_count[mem]) begin
-      error($sformatf("fail_count[%0d] %0d, %0d recorded, full run %0d", mem,
-                      status.fail_count[mem], recorded[mem], diag_model.fail_count[mem]));
+      error($sformatf(
+            "fail_count[%0d] %0d, %0d recorded, full run %0d",
+            mem,
+            status.fail_count[mem],
+            recorded[mem],
+            diag_model.fail_count[mem]
+            ));
     end
   end
 endtask
@@ -1004,15 +1084,16 @@ task automatic diag_apb_post_2048();
   logic        slverr;
   int unsigned polls;
 
-  for (int unsigned addr = 0; addr < 2048; addr++) diag_stuck(DIAG_APB_POST_MEM, addr, addr % 64, 1'b1);
+  for (int unsigned addr = 0; addr < 2048; addr++)
+    diag_stuck(DIAG_APB_POST_MEM, addr, addr % 64, 1'b1);
   setup = diag_setup(16'(1) << DIAG_APB_POST_MEM, 1, KZ_BG_SOLID, 1'b0);
 
   diag_check.clear_seen();
   diag_watch = 1'b1;
   apb_write(KZ_REG_SETUP, 32'(KZ_BG_SOLID), slverr);
   if (slverr) error("SETUP write refused");
-  apb_write(KZ_REG_CTRL, (32'(1) << KZ_CTRL_START) | (32'(1) << KZ_CTRL_ALG_LSB) |
-            32'(setup.mem_mask), slverr);
+  apb_write(KZ_REG_CTRL,
+            (32'(1) << KZ_CTRL_START) | (32'(1) << KZ_CTRL_ALG_LSB) | 32'(setup.mem_mask), slverr);
   if (slverr) error("APB start refused");
   diag_start_cycle = clk_cycles;
   diag_model.run(setup);

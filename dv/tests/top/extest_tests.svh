@@ -5,12 +5,14 @@
 // -----------------------------------------------------------------------------
 // Settings
 // -----------------------------------------------------------------------------
+// verilog_format: off  Verible does not align localparam values
 localparam int unsigned ExtestSwitch     = 10;   // WRCK cycles until the cells run on WRCK
 localparam int unsigned ExtestBusySwitch = 34;   // the same with a run busy
 localparam int unsigned ExtestLeave      = 10;   // WRCK cycles until the cells are back on clk_i
 localparam int unsigned ExtestAccessWait = 5;    // WRCK cycles from a ring update to the capture
 localparam int unsigned ExtestRingRounds = 6;
 localparam int unsigned ExtestMuxCycles  = 10;   // clk_i cycles for WRSTN to move the mux
+// verilog_format: on
 
 int unsigned extest_length;
 
@@ -101,14 +103,30 @@ function automatic void extest_check_segment(input string label, input kz_scan_t
   kz_ref_wbr_get(captured, kz_ref_wbr_offset(MEM_CFG, mem), MEM_CFG[mem], seen_inputs,
                  seen_outputs);
   check(seen_inputs === inputs, $sformatf(
-        {"%s: mem %0d input cells ce=%b we=%b addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b ",
-         "raw=%b, expected ce=%b we=%b addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b raw=%b"},
-        label, mem, seen_inputs.ce, seen_inputs.we, seen_inputs.addr, seen_inputs.wdata,
-        seen_inputs.wmask, seen_inputs.spare_row, seen_inputs.raw, inputs.ce, inputs.we,
-        inputs.addr, inputs.wdata, inputs.wmask, inputs.spare_row, inputs.raw));
+        {
+          "%s: mem %0d input cells ce=%b we=%b addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b ",
+          "raw=%b, expected ce=%b we=%b addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b raw=%b"
+        },
+        label,
+        mem,
+        seen_inputs.ce,
+        seen_inputs.we,
+        seen_inputs.addr,
+        seen_inputs.wdata,
+        seen_inputs.wmask,
+        seen_inputs.spare_row,
+        seen_inputs.raw,
+        inputs.ce,
+        inputs.we,
+        inputs.addr,
+        inputs.wdata,
+        inputs.wmask,
+        inputs.spare_row,
+        inputs.raw
+        ));
   if (check_outputs) begin
-    check(seen_outputs === outputs, $sformatf("%s: mem %0d output cells 0x%0h, expected 0x%0h",
-                                              label, mem, seen_outputs, outputs));
+    check(seen_outputs === outputs, $sformatf(
+          "%s: mem %0d output cells 0x%0h, expected 0x%0h", label, mem, seen_outputs, outputs));
   end
 endfunction
 
@@ -125,13 +143,27 @@ function automatic void extest_check_pins(input string label,
     expected.we = 1'b0;
     rdata       = KZ_DATA_W'(outputs[mem] & kz_ref_low_bits(MEM_CFG[mem].width));
     check(mem_req[mem] === expected, $sformatf(
-          {"%s: mem %0d pins addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b raw=%b ce=%b we=%b, ",
-           "cells addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b raw=%b"},
-          label, mem, mem_req[mem].addr, mem_req[mem].wdata, mem_req[mem].wmask,
-          mem_req[mem].spare_row, mem_req[mem].raw, mem_req[mem].ce, mem_req[mem].we,
-          expected.addr, expected.wdata, expected.wmask, expected.spare_row, expected.raw));
-    check(sys_rdata[mem] === rdata, $sformatf("%s: mem %0d sys_rdata_o 0x%0h, output cells 0x%0h",
-                                              label, mem, sys_rdata[mem], rdata));
+          {
+            "%s: mem %0d pins addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b raw=%b ce=%b we=%b, ",
+            "cells addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b raw=%b"
+          },
+          label,
+          mem,
+          mem_req[mem].addr,
+          mem_req[mem].wdata,
+          mem_req[mem].wmask,
+          mem_req[mem].spare_row,
+          mem_req[mem].raw,
+          mem_req[mem].ce,
+          mem_req[mem].we,
+          expected.addr,
+          expected.wdata,
+          expected.wmask,
+          expected.spare_row,
+          expected.raw
+          ));
+    check(sys_rdata[mem] === rdata, $sformatf(
+          "%s: mem %0d sys_rdata_o 0x%0h, output cells 0x%0h", label, mem, sys_rdata[mem], rdata));
   end
   check(lock === '1, $sformatf("%s: lock_o 0x%04h in external test", label, lock));
 endfunction
@@ -140,8 +172,8 @@ task automatic extest_begin();
   /* verilator no_inline_task */
   apb_begin();
   extest_length = kz_ref_wbr_length(MEM_CFG);
-  check(extest_length == 2003, $sformatf("boundary register of %0d bits, specified 2,003",
-                                         extest_length));
+  check(extest_length == 2003, $sformatf(
+        "boundary register of %0d bits, specified 2,003", extest_length));
 endtask
 
 // -----------------------------------------------------------------------------
@@ -198,8 +230,10 @@ task automatic extest_capture_shift();
   expect_no_access = '0;
   kz_func_state.owned_known = 1'b1;
   check(lock === '0, $sformatf("after extest: lock_o 0x%04h", lock));
-  foreach (mem_writes[mem]) check(mem_writes[mem] == 0 && mem_reads[mem] == 0, $sformatf(
-      "after extest: mem %0d saw %0d writes and %0d reads", mem, mem_writes[mem], mem_reads[mem]));
+  foreach (mem_writes[mem])
+    check(mem_writes[mem] == 0 && mem_reads[mem] == 0, $sformatf(
+          "after extest: mem %0d saw %0d writes and %0d reads", mem, mem_writes[mem], mem_reads[mem]
+          ));
   u_sys.start_random('1);
   wait_clk(1000);
   u_sys.stop_random();
@@ -238,9 +272,15 @@ task automatic extest_ring_access(input string label, input kz_mem_req_t request
     want_writes = (requests[mem].ce && requests[mem].we) ? 1 : 0;
     want_reads  = (requests[mem].ce && !requests[mem].we) ? 1 : 0;
     check(mem_writes[mem] - writes[mem] == want_writes && mem_reads[mem] - reads[mem] == want_reads,
-          $sformatf("%s: mem %0d saw %0d writes and %0d reads, expected %0d and %0d", label, mem,
-                    mem_writes[mem] - writes[mem], mem_reads[mem] - reads[mem], want_writes,
-                    want_reads));
+          $sformatf(
+          "%s: mem %0d saw %0d writes and %0d reads, expected %0d and %0d",
+          label,
+          mem,
+          mem_writes[mem] - writes[mem],
+          mem_reads[mem] - reads[mem],
+          want_writes,
+          want_reads
+          ));
   end
 
   // The capture loads the read data into the output cells
@@ -283,9 +323,16 @@ task automatic extest_intest_ring();
         requests[mem].wmask &= kz_ref_low_bits(MEM_CFG[mem].width);
       end
       if (writer[mem]) begin
-        void'(march_model.memories[mem].access(1'b1, 1'b0, requests[mem].raw,
-                                               int'(requests[mem].addr), requests[mem].wdata,
-                                               requests[mem].wmask, march_model.now, known));
+        void'(march_model.memories[mem].access(
+            1'b1,
+            1'b0,
+            requests[mem].raw,
+            int'(requests[mem].addr),
+            requests[mem].wdata,
+            requests[mem].wmask,
+            march_model.now,
+            known
+        ));
       end
     end
     extest_ring_access({label, " write"}, requests, captured);
@@ -300,9 +347,8 @@ task automatic extest_intest_ring();
       if (!writer[mem]) begin
         reads[mem].addr = KZ_ADDR_W'($urandom_range((1 << MEM_CFG[mem].depth_log2) - 1));
       end
-      expected[mem] = march_model.memories[mem].access(1'b0, 1'b0, reads[mem].raw,
-                                                       int'(reads[mem].addr), '0, '0,
-                                                       march_model.now, known);
+      expected[mem] = march_model.memories[mem].access(
+          1'b0, 1'b0, reads[mem].raw, int'(reads[mem].addr), '0, '0, march_model.now, known);
       if (known != '1) error($sformatf("%s: model holds unknown bits of mem %0d", label, mem));
     end
     extest_ring_access({label, " read"}, reads, captured);
@@ -325,8 +371,9 @@ task automatic extest_intest_ring();
     extest_scan(~shifted, unused, 1'b1, 1'b0);
   end
   wait_clk(8);
-  foreach (writes_before[mem]) check(mem_writes[mem] == writes_before[mem], $sformatf(
-      "ShiftWR: mem %0d written while shifting", mem));
+  foreach (writes_before[mem])
+    check(mem_writes[mem] == writes_before[mem], $sformatf(
+          "ShiftWR: mem %0d written while shifting", mem));
 
   // Leaving the mode is no update of the chain, so it makes no access
   extest_leave(KZ_WIR_BYPASS);
@@ -334,18 +381,23 @@ task automatic extest_intest_ring();
   expect_no_access = '0;
   kz_func_state.owned_known = 1'b1;
   check(lock === '0, $sformatf("after ring: lock_o 0x%04h", lock));
-  foreach (writes_before[mem]) check(mem_writes[mem] == writes_before[mem], $sformatf(
-      "leaving ring: mem %0d written", mem));
+  foreach (writes_before[mem])
+    check(mem_writes[mem] == writes_before[mem], $sformatf("leaving ring: mem %0d written", mem));
 
   // The contents written through the ring are read back by the system
   foreach (reads[mem]) begin
     logic [KZ_DATA_W-1:0] data;
     logic [KZ_DATA_W-1:0] want;
-    want = KZ_DATA_W'(march_model.memories[mem].access(1'b0, 1'b0, 1'b0, int'(reads[mem].addr),
-                                                       '0, '0, march_model.now, known));
+    want = KZ_DATA_W'(march_model.memories[mem].access(1'b0, 1'b0, 1'b0, int'(reads[mem].addr), '0,
+                                                       '0, march_model.now, known));
     u_sys.sys_read(mem, reads[mem].addr, data);
-    check(data === want, $sformatf("after ring: mem %0d word 0x%0h reads 0x%0h, expected 0x%0h",
-                                   mem, reads[mem].addr, data, want));
+    check(data === want, $sformatf(
+          "after ring: mem %0d word 0x%0h reads 0x%0h, expected 0x%0h",
+          mem,
+          reads[mem].addr,
+          data,
+          want
+          ));
   end
 endtask
 
@@ -447,8 +499,8 @@ task automatic extest_mid_run();
   extest_enter(KZ_WIR_EXTEST, ExtestBusySwitch);
   extest_hold_requests(requests);
   apb_readout("mid run");
-  check(!apb_flag("STATUS_BUSY", apb_status) && apb_flag("STATUS_ABORTED", apb_status) &&
-        !apb_flag("STATUS_GO", apb_status), $sformatf("mid run: STATUS 0x%08h", apb_status));
+  check(!apb_flag("STATUS_BUSY", apb_status) && apb_flag("STATUS_ABORTED", apb_status) && !apb_flag(
+        "STATUS_GO", apb_status), $sformatf("mid run: STATUS 0x%08h", apb_status));
   check(apb_seen_errors == KZ_ERR_W'(1) << KZ_ERR_SERIAL_ABORT, $sformatf(
         "mid run: ERRORS 0x%04h", apb_seen_errors));
   check(apb_seen_owned == setup.mem_mask && !apb_seen_owner_apb, $sformatf(
@@ -463,9 +515,8 @@ task automatic extest_mid_run();
   shifted = extest_random_cells(inputs, outputs);
   extest_scan(shifted, captured);
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-    extest_check_segment("mid run capture", captured, mem,
-                         kz_ref_wbr_capture(MEM_CFG[mem], requests[mem]), '0,
-                         !setup.mem_mask[mem]);
+    extest_check_segment("mid run capture", captured, mem, kz_ref_wbr_capture(
+                         MEM_CFG[mem], requests[mem]), '0, !setup.mem_mask[mem]);
   end
   wait_clk(2);
   extest_check_pins("mid run shift", inputs, outputs);

@@ -5,6 +5,7 @@
 // -----------------------------------------------------------------------------
 // Settings
 // -----------------------------------------------------------------------------
+// verilog_format: off  Verible does not align localparam values
 localparam int unsigned            FusePeekBits         = 265;      // status up to the fuse field
 localparam int unsigned            FuseBusyBits         = 16;
 localparam int unsigned            FusePollGap          = 20;       // WRCK cycles between polls
@@ -24,6 +25,7 @@ localparam int unsigned            FuseCutAfter         = 4;        // programs 
 localparam int unsigned            FuseBlankLsb         = 48;       // KZ_FUSE_READ blank slot bits
 localparam int unsigned            FuseReadLatencies[3] = '{1, 3, 6};
 localparam logic [KZ_NUM_MEMS-1:0] FuseAllMems          = '1;
+// verilog_format: on
 
 kz_ref_pkg::kz_ref_model      fuse_march;
 kz_ref_pkg::kz_ref_model      fuse_clean;
@@ -52,8 +54,13 @@ always @(posedge clk_i) begin
     if (fuse_static_mask[mem] && mem_repair[mem] !== fuse_static_pins[mem]) begin
       fuse_watch_errors++;
       if (fuse_watch_errors <= FuseReportLimit) begin
-        error($sformatf("mem %0d repair pins changed to %s", mem,
-                        kz_ref_fuse_pkg::kz_ref_fuse_repair_str(mem_repair[mem])));
+        error($sformatf(
+              "mem %0d repair pins changed to %s",
+              mem,
+              kz_ref_fuse_pkg::kz_ref_fuse_repair_str(
+                  mem_repair[mem]
+              )
+              ));
       end else begin
         errors++;
       end
@@ -117,7 +124,8 @@ endtask
 // Selects a view, waits the stated time and captures it, again while the
 // view is not valid for that selection. A capture shifts the selection back
 // in without an update.
-task automatic fuse_view(input kz_view_kind_e kind, input int unsigned index, output kz_view_t view);
+task automatic fuse_view(input kz_view_kind_e kind, input int unsigned index,
+                         output kz_view_t view);
   /* verilator no_inline_task */
   kz_wir_e     code;
   kz_view_t    request;
@@ -219,9 +227,16 @@ endtask
 function automatic void fuse_check_pins(input string label);
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     check(mem_repair[mem] === fuse_model.segment[mem], $sformatf(
-          "%s: mem %0d repair pins %s, expected %s", label, mem,
-          kz_ref_fuse_pkg::kz_ref_fuse_repair_str(mem_repair[mem]),
-          kz_ref_fuse_pkg::kz_ref_fuse_repair_str(fuse_model.segment[mem])));
+          "%s: mem %0d repair pins %s, expected %s",
+          label,
+          mem,
+          kz_ref_fuse_pkg::kz_ref_fuse_repair_str(
+              mem_repair[mem]
+          ),
+          kz_ref_fuse_pkg::kz_ref_fuse_repair_str(
+              fuse_model.segment[mem]
+          )
+          ));
   end
 endfunction
 
@@ -231,8 +246,15 @@ function automatic void fuse_check_otp(input string label);
   for (int unsigned addr = 0; addr < (1 << KZ_OTP_ADDR_W); addr++) begin
     if (u_otp.peek(addr) !== fuse_model.image[addr]) begin
       if (++reported <= FuseReportLimit) begin
-        error($sformatf("%s: OTP word %0d is 0x%08h, expected 0x%08h", label, addr,
-                        u_otp.peek(addr), fuse_model.image[addr]));
+        error($sformatf(
+              "%s: OTP word %0d is 0x%08h, expected 0x%08h",
+              label,
+              addr,
+              u_otp.peek(
+                  addr
+              ),
+              fuse_model.image[addr]
+              ));
       end else begin
         errors++;
       end
@@ -246,9 +268,15 @@ function automatic void fuse_check_status(input string label, input kz_status_t 
   check(status.errors == fuse_model.errors, $sformatf(
         "%s: errors 0x%04h, expected 0x%04h", label, status.errors, fuse_model.errors));
   check(status.fuse == expected, $sformatf(
-        "%s: fuse status %s, expected %s", label,
-        kz_ref_fuse_pkg::kz_ref_fuse_status_str(status.fuse),
-        kz_ref_fuse_pkg::kz_ref_fuse_status_str(expected)));
+        "%s: fuse status %s, expected %s",
+        label,
+        kz_ref_fuse_pkg::kz_ref_fuse_status_str(
+            status.fuse
+        ),
+        kz_ref_fuse_pkg::kz_ref_fuse_status_str(
+            expected
+        )
+        ));
 endfunction
 
 // KZ_REPAIR shows the analyzer solution and the segment of each memory
@@ -263,16 +291,35 @@ task automatic fuse_check_repair_views(input string label, input logic [KZ_NUM_M
     solution = view.data[$bits(kz_bira_sol_t)-1:0];
     segment  = view.data[$bits(kz_bira_sol_t)+:$bits(kz_repair_t)];
     check(view.valid && view.sel.kind == KZ_VIEW_REPAIR && view.sel.index == 8'(mem), $sformatf(
-          "%s: KZ_REPAIR view of mem %0d has valid %b kind %0d index %0d", label, mem, view.valid,
-          view.sel.kind, view.sel.index));
+          "%s: KZ_REPAIR view of mem %0d has valid %b kind %0d index %0d",
+          label,
+          mem,
+          view.valid,
+          view.sel.kind,
+          view.sel.index
+          ));
     check(solution == fuse_model.solution[mem], $sformatf(
-          "%s: mem %0d solution %s, expected %s", label, mem,
-          kz_ref_fuse_pkg::kz_ref_fuse_solution_str(solution),
-          kz_ref_fuse_pkg::kz_ref_fuse_solution_str(fuse_model.solution[mem])));
+          "%s: mem %0d solution %s, expected %s",
+          label,
+          mem,
+          kz_ref_fuse_pkg::kz_ref_fuse_solution_str(
+              solution
+          ),
+          kz_ref_fuse_pkg::kz_ref_fuse_solution_str(
+              fuse_model.solution[mem]
+          )
+          ));
     check(segment == fuse_model.segment[mem], $sformatf(
-          "%s: mem %0d segment %s, expected %s", label, mem,
-          kz_ref_fuse_pkg::kz_ref_fuse_repair_str(segment),
-          kz_ref_fuse_pkg::kz_ref_fuse_repair_str(fuse_model.segment[mem])));
+          "%s: mem %0d segment %s, expected %s",
+          label,
+          mem,
+          kz_ref_fuse_pkg::kz_ref_fuse_repair_str(
+              segment
+          ),
+          kz_ref_fuse_pkg::kz_ref_fuse_repair_str(
+              fuse_model.segment[mem]
+          )
+          ));
   end
 endtask
 
@@ -285,19 +332,39 @@ task automatic fuse_check_otp_views(input string label, input int unsigned first
   for (int unsigned addr = first; addr < first + count; addr++) begin
     fuse_view(KZ_VIEW_OTP, addr, view);
     check(view.valid && view.sel.kind == KZ_VIEW_OTP && view.sel.index == 8'(addr), $sformatf(
-          "%s: KZ_FUSE_READ view of word %0d has valid %b kind %0d index %0d", label, addr,
-          view.valid, view.sel.kind, view.sel.index));
+          "%s: KZ_FUSE_READ view of word %0d has valid %b kind %0d index %0d",
+          label,
+          addr,
+          view.valid,
+          view.sel.kind,
+          view.sel.index
+          ));
     check(view.data[KZ_OTP_DATA_W-1:0] === fuse_model.image[addr], $sformatf(
-          "%s: KZ_FUSE_READ word %0d is 0x%08h, expected 0x%08h", label, addr,
-          view.data[KZ_OTP_DATA_W-1:0], fuse_model.image[addr]));
+          "%s: KZ_FUSE_READ word %0d is 0x%08h, expected 0x%08h",
+          label,
+          addr,
+          view.data[KZ_OTP_DATA_W-1:0],
+          fuse_model.image[addr]
+          ));
     check(view.data[KZ_OTP_DATA_W+:$bits(kz_fuse_status_t)] === fuse_model.status, $sformatf(
-          "%s: KZ_FUSE_READ status %s, expected %s", label,
-          kz_ref_fuse_pkg::kz_ref_fuse_status_str(view.data[KZ_OTP_DATA_W+:$bits(kz_fuse_status_t)]),
-          kz_ref_fuse_pkg::kz_ref_fuse_status_str(fuse_model.status)));
-    check(view.data[FuseBlankLsb+:KZ_OTP_SLOTS] === fuse_model.blank_mask() &&
-          view.data[KZ_VIEW_DATA_W-1:FuseBlankLsb+KZ_OTP_SLOTS] === '0, $sformatf(
-          "%s: KZ_FUSE_READ blank slots %04b, expected %04b", label,
-          view.data[FuseBlankLsb+:KZ_OTP_SLOTS], fuse_model.blank_mask()));
+          "%s: KZ_FUSE_READ status %s, expected %s",
+          label,
+          kz_ref_fuse_pkg::kz_ref_fuse_status_str(
+              view.data[KZ_OTP_DATA_W+:$bits(kz_fuse_status_t)]
+          ),
+          kz_ref_fuse_pkg::kz_ref_fuse_status_str(
+              fuse_model.status
+          )
+          ));
+    check(
+        view.data[FuseBlankLsb+:KZ_OTP_SLOTS] === fuse_model.blank_mask() &&
+          view.data[KZ_VIEW_DATA_W-1:FuseBlankLsb+KZ_OTP_SLOTS] === '0,
+        $sformatf(
+        "%s: KZ_FUSE_READ blank slots %04b, expected %04b",
+        label,
+        view.data[FuseBlankLsb+:KZ_OTP_SLOTS],
+        fuse_model.blank_mask()
+        ));
   end
   fuse_view(KZ_VIEW_REPAIR, 0, view);
 endtask
@@ -315,8 +382,14 @@ task automatic fuse_functional_row(input string label, input int unsigned mem,
     data &= (KZ_DATA_W'(1) << MEM_CFG[mem].width) - KZ_DATA_W'(1);
     u_sys.sys_write(mem, row * mux + column, data);
     u_sys.sys_read(mem, row * mux + column, seen);
-    check(seen === data, $sformatf("%s: mem %0d word 0x%0h read 0x%0h after writing 0x%0h",
-                                   label, mem, row * mux + column, seen, data));
+    check(seen === data, $sformatf(
+          "%s: mem %0d word 0x%0h read 0x%0h after writing 0x%0h",
+          label,
+          mem,
+          row * mux + column,
+          seen,
+          data
+          ));
   end
 endtask
 
@@ -375,16 +448,30 @@ task automatic fuse_run(input string label, input kz_setup_t setup, output kz_st
 
   check(!status.busy && status.done, $sformatf("%s: not done (%s)", label, kz_status_str(status)));
   check(status.go == model.go && status.fail_mask == model.fail_mask, $sformatf(
-        "%s: go %b fail_mask 0x%04h, expected go %b fail_mask 0x%04h", label, status.go,
-        status.fail_mask, model.go, model.fail_mask));
-  check(status.owned == fuse_owned, $sformatf("%s: owned 0x%04h, expected 0x%04h", label,
-                                              status.owned, fuse_owned));
+        "%s: go %b fail_mask 0x%04h, expected go %b fail_mask 0x%04h",
+        label,
+        status.go,
+        status.fail_mask,
+        model.go,
+        model.fail_mask
+        ));
+  check(status.owned == fuse_owned, $sformatf(
+        "%s: owned 0x%04h, expected 0x%04h", label, status.owned, fuse_owned));
   check(records.size() == model.records.size(), $sformatf(
         "%s: %0d records, expected %0d", label, records.size(), model.records.size()));
   foreach (records[i]) begin
     if (i < model.records.size() && records[i] !== model.records[i]) begin
-      error($sformatf("%s: record %0d is %s, expected %s", label, i, kz_record_str(records[i]),
-                      kz_record_str(model.records[i])));
+      error($sformatf(
+            "%s: record %0d is %s, expected %s",
+            label,
+            i,
+            kz_record_str(
+                records[i]
+            ),
+            kz_record_str(
+                model.records[i]
+            )
+            ));
       break;
     end
   end
@@ -426,7 +513,9 @@ task automatic fuse_wait_idle(input string label, output kz_status_t status);
     fuse_peek_status(FusePeekBits, status);
     if (!status.fuse.pgm_busy) break;
     fuse_idle(FusePollGap);
-  end while (++polls < FusePollLimit);
+  end while (
+  ++polls
+  < FusePollLimit);
   check(!status.fuse.pgm_busy, $sformatf("%s: FUSE_PGM still busy after %0d polls", label, polls));
   fuse_idle(KZ_TB_STATUS_AGE);
   fuse_read_status(status);
@@ -436,16 +525,23 @@ endtask
 function automatic void fuse_check_ops(input string label);
   int unsigned count;
   count = u_otp.log.size();
-  check(count == fuse_model.ops.size(), $sformatf("%s: %0d OTP requests, expected %0d", label,
-                                                  count, fuse_model.ops.size()));
+  check(count == fuse_model.ops.size(), $sformatf(
+        "%s: %0d OTP requests, expected %0d", label, count, fuse_model.ops.size()));
   foreach (u_otp.log[i]) begin
     if (i >= fuse_model.ops.size()) break;
     if (u_otp.log[i].burn != fuse_model.ops[i].burn || u_otp.log[i].addr != fuse_model.ops[i].addr ||
         u_otp.log[i].data !== fuse_model.ops[i].data) begin
-      error($sformatf("%s: OTP request %0d is %s of word %0d with 0x%08h, expected %s of %0d with 0x%08h",
-                      label, i, u_otp.log[i].burn ? "program" : "read", u_otp.log[i].addr,
-                      u_otp.log[i].data, fuse_model.ops[i].burn ? "program" : "read",
-                      fuse_model.ops[i].addr, fuse_model.ops[i].data));
+      error($sformatf(
+            "%s: OTP request %0d is %s of word %0d with 0x%08h, expected %s of %0d with 0x%08h",
+            label,
+            i,
+            u_otp.log[i].burn ? "program" : "read",
+            u_otp.log[i].addr,
+            u_otp.log[i].data,
+            fuse_model.ops[i].burn ? "program" : "read",
+            fuse_model.ops[i].addr,
+            fuse_model.ops[i].data
+            ));
       break;
     end
   end
@@ -493,8 +589,8 @@ task automatic fuse_wait_release(input string label, output longint unsigned edg
   end
   edge_count       = u_otp.cycle;
   expect_no_access = '0;
-  check(lock === '0, $sformatf("%s: memories still locked after %0d cycles", label,
-                               clk_cycles - start));
+  check(lock === '0, $sformatf(
+        "%s: memories still locked after %0d cycles", label, clk_cycles - start));
 endtask
 
 // Request timing of a load that no reset interrupted. The reset ends at the
@@ -512,24 +608,37 @@ function automatic void fuse_check_load_timing(input string label, input longint
   period = u_otp.read_cycles + kz_ref_fuse_pkg::KZ_REF_FUSE_IDLE_GAP;
   if (u_otp.log.size() == 0) return;
   check(u_otp.log[0].cycle == issue_edge + 1, $sformatf(
-        "%s: first OTP read taken at edge %0d after rst_ni, expected %0d", label,
-        u_otp.log[0].cycle - rise_edge, issue_edge + 1 - rise_edge));
+        "%s: first OTP read taken at edge %0d after rst_ni, expected %0d",
+        label,
+        u_otp.log[0].cycle - rise_edge,
+        issue_edge + 1 - rise_edge
+        ));
   foreach (u_otp.log[i]) begin
     if (i > 0 && u_otp.log[i].cycle != u_otp.log[i-1].cycle + period) begin
-      error($sformatf("%s: OTP read %0d taken %0d cycles after the one before, expected %0d",
-                      label, i, u_otp.log[i].cycle - u_otp.log[i-1].cycle, period));
+      error($sformatf(
+            "%s: OTP read %0d taken %0d cycles after the one before, expected %0d",
+            label,
+            i,
+            u_otp.log[i].cycle - u_otp.log[i-1].cycle,
+            period
+            ));
       break;
     end
   end
   ready_edge = issue_edge + fuse_model.load_cycles(u_otp.read_cycles);
   fuse_ready_cycles = release_edge - issue_edge;
-  $display("TARGET fuse_load_L%0d %0d %0d %s", u_otp.read_cycles, fuse_ready_cycles,
-           fuse_model.load_cycles(u_otp.read_cycles),
-           release_edge >= ready_edge && release_edge <= ready_edge + FuseReleaseSlack ?
-           "PASS" : "MISS");
+  $display(
+      "TARGET fuse_load_L%0d %0d %0d %s", u_otp.read_cycles, fuse_ready_cycles,
+      fuse_model.load_cycles(u_otp.read_cycles),
+      release_edge >= ready_edge && release_edge <= ready_edge + FuseReleaseSlack ? "PASS" : "MISS");
   check(release_edge >= ready_edge && release_edge <= ready_edge + FuseReleaseSlack, $sformatf(
         "%s: memories released %0d cycles after the first read was issued, the load takes %0d",
-        label, release_edge - issue_edge, fuse_model.load_cycles(u_otp.read_cycles)));
+        label,
+        release_edge - issue_edge,
+        fuse_model.load_cycles(
+            u_otp.read_cycles
+        )
+        ));
 endfunction
 
 // Edge count at the release of rst_ni, and the first edge after it that
@@ -547,8 +656,10 @@ endtask
 
 // A word of memory 0, which has no spares, written and read in the first
 // cycle with the memories released
+// verilog_format: off  Verible does not align localparam values
 localparam int unsigned FuseProbeMem  = 0;
 localparam int unsigned FuseProbeAddr = 9;
+// verilog_format: on
 
 task automatic fuse_first_access(input string label);
   /* verilator no_inline_task */
@@ -557,8 +668,8 @@ task automatic fuse_first_access(input string label);
   data = KZ_DATA_W'($urandom()) & ((KZ_DATA_W'(1) << MEM_CFG[FuseProbeMem].width) - 1);
   u_sys.sys_write(FuseProbeMem, FuseProbeAddr, data);
   u_sys.sys_read(FuseProbeMem, FuseProbeAddr, seen);
-  check(seen === data, $sformatf("%s: first access after the release read 0x%0h, wrote 0x%0h",
-                                 label, seen, data));
+  check(seen === data, $sformatf(
+        "%s: first access after the release read 0x%0h, wrote 0x%0h", label, seen, data));
 endtask
 
 // Asserts rst_ni. With ramp set the array also starts its power-on busy time.
@@ -596,12 +707,12 @@ task automatic fuse_load_finish(input string label, input bit timed = 1'b1);
   if (timed) fuse_check_load_timing(label, fuse_rise_edge, fuse_busy_low_edge, release_edge);
   fuse_idle(KZ_TB_STATUS_AGE + 2);
   fuse_read_status(status);
-  check(status.ready && status.fuse.ready, $sformatf("%s: not ready (%s)", label,
-                                                     kz_status_str(status)));
+  check(status.ready && status.fuse.ready, $sformatf(
+        "%s: not ready (%s)", label, kz_status_str(status)));
   fuse_check_status(label, status);
-  $display("%t %s: released %0d cycles after rst_ni, loaded=%b slot=%0d errors=0x%04h",
-           $realtime, label, release_edge - fuse_rise_edge, status.fuse.loaded,
-           status.fuse.loaded_slot, status.errors);
+  $display("%t %s: released %0d cycles after rst_ni, loaded=%b slot=%0d errors=0x%04h", $realtime,
+           label, release_edge - fuse_rise_edge, status.fuse.loaded, status.fuse.loaded_slot,
+           status.errors);
 endtask
 
 // rst_ni alone, then the power-up load from the OTP
@@ -666,10 +777,17 @@ task automatic fuse_model_selftest();
   model.build_record(values, words);
   check(words.size() == 5, $sformatf("one-entry record has %0d words", words.size()));
   if (words.size() == 5) begin
-    check(words[0] == 32'h0001_0501 && words[1] == 32'h0001_2015 && words[2] == '0 &&
-          words[3] == '0 && words[4] == 32'h0000_C227, $sformatf(
-          "one-entry record %08h %08h %08h %08h %08h", words[0], words[1], words[2], words[3],
-          words[4]));
+    check(
+        words[0] == 32'h0001_0501 && words[1] == 32'h0001_2015 && words[2] == '0 &&
+          words[3] == '0 && words[4] == 32'h0000_C227,
+        $sformatf(
+        "one-entry record %08h %08h %08h %08h %08h",
+        words[0],
+        words[1],
+        words[2],
+        words[3],
+        words[4]
+        ));
   end
 
   // Word-wise CRC equals the byte-wise one, most significant byte first
@@ -685,7 +803,8 @@ task automatic fuse_model_selftest();
   values[5].col_en      = 4'b1100;
   values[5].row_addr[0] = 14'h3FFF;
   check(model.reduce(5, values[5]) == fuse_row_repair(0, 'h7F), $sformatf(
-        "mem 5 reduced to %s", kz_ref_fuse_pkg::kz_ref_fuse_repair_str(model.reduce(5, values[5]))));
+        "mem 5 reduced to %s", kz_ref_fuse_pkg::kz_ref_fuse_repair_str(model.reduce(5, values[5]))
+        ));
 
   // Round trip through a slot, then a broken CRC and a missing commit word
   fuse_no_repair(values);
@@ -695,7 +814,8 @@ task automatic fuse_model_selftest();
   values[15] = fuse_row_repair(1, 'h9);
   model.write_slot(2, values);
   found = model.read_slot(2, decoded);
-  check(found == kz_ref_fuse_pkg::KZ_REF_SLOT_GOOD && decoded == values, "slot 2 did not read back");
+  check(found == kz_ref_fuse_pkg::KZ_REF_SLOT_GOOD && decoded == values,
+        "slot 2 did not read back");
   model.image[2*KZ_OTP_SLOT_WORDS+7] ^= 32'h0000_0001;
   check(model.read_slot(2, decoded) == kz_ref_fuse_pkg::KZ_REF_SLOT_BAD, "bad CRC not found");
   model.image[2*KZ_OTP_SLOT_WORDS+KZ_OTP_SLOT_WORDS-1] = '0;
@@ -711,13 +831,20 @@ task automatic fuse_model_selftest();
   model.image[KZ_OTP_SLOT_WORDS+4] ^= 32'h8000_0000;
   model.reset();
   model.power_up();
-  check(model.status.loaded && model.status.loaded_slot == 0 &&
-        model.segment[8] == fuse_row_repair(0, 5) && model.errors == fuse_bit(KZ_ERR_OTP_CRC) &&
-        !model.available[0] && !model.available[1] && model.available[2] && model.available[3],
-        $sformatf("power-up: %s errors 0x%04h",
-                  kz_ref_fuse_pkg::kz_ref_fuse_status_str(model.status), model.errors));
-  check(model.ops.size() == kz_ref_fuse_pkg::KZ_REF_FUSE_WORDS && model.ops[0].addr == 192 &&
-        model.ops[255].addr == 63, "power-up read order");
+  check(model.status.loaded && model.status.loaded_slot == 0 && model.segment[8] == fuse_row_repair(
+        0, 5) && model.errors == fuse_bit(KZ_ERR_OTP_CRC
+        ) && !model.available[0] && !model.available[1] && model.available[2] && model.available[3],
+        $sformatf(
+        "power-up: %s errors 0x%04h",
+        kz_ref_fuse_pkg::kz_ref_fuse_status_str(
+            model.status
+        ),
+        model.errors
+        ));
+  check(
+      model.ops.size() == kz_ref_fuse_pkg::KZ_REF_FUSE_WORDS && model.ops[0].addr == 192 &&
+        model.ops[255].addr == 63,
+      "power-up read order");
   check(model.load_cycles(1) == 1579, $sformatf("load time %0d at L = 1", model.load_cycles(1)));
 endtask
 
@@ -737,8 +864,11 @@ task automatic fuse_blank_otp();
   fuse_check_repair_views("blank", FuseAllMems);
   fuse_view(KZ_VIEW_REPAIR, KZ_NUM_MEMS, view);
   check(view.valid && view.sel.index == 8'(KZ_NUM_MEMS) && view.data == '0, $sformatf(
-        "KZ_REPAIR view of memory 16: valid %b index %0d data 0x%0h", view.valid, view.sel.index,
-        view.data));
+        "KZ_REPAIR view of memory 16: valid %b index %0d data 0x%0h",
+        view.valid,
+        view.sel.index,
+        view.data
+        ));
   fuse_program("no solution", status);
   check(u_otp.log.size() == 0, "a refused burn accessed the OTP");
   fuse_functional_row("blank", 5, 3);
@@ -775,8 +905,8 @@ task automatic fuse_wait_otp(input string label, input bit burn, input int unsig
     @(posedge clk_i);
   end
   if ((burn ? u_otp.programs : u_otp.reads) < count) begin
-    end_test($sformatf("%s: the OTP took no %0d %s within %0d cycles", label, count, what,
-                       FuseReadyLimit));
+    end_test($sformatf(
+             "%s: the OTP took no %0d %s within %0d cycles", label, count, what, FuseReadyLimit));
   end
 endtask
 
@@ -808,8 +938,11 @@ task automatic fuse_tester_flow();
   // KZ_SETUP, KZ_RUN, KZ_STATUS and KZ_DIAG
   fuse_run("raw march", fuse_setup(FuseAllMems, FuseMarchCMinus, 1'b1), status);
   check(!status.go && status.fail_mask == FuseFlowFaulty && status.repairable, $sformatf(
-        "raw march: go %b fail_mask 0x%04h repairable %b", status.go, status.fail_mask,
-        status.repairable));
+        "raw march: go %b fail_mask 0x%04h repairable %b",
+        status.go,
+        status.fail_mask,
+        status.repairable
+        ));
 
   // KZ_REPAIR, KZ_FUSE_PGM, WS_BYPASS
   fuse_check_repair_views("KZ_REPAIR", FuseAllMems);
@@ -1094,8 +1227,12 @@ task automatic fuse_cut_burn();
     if (!u_otp.log[i].burn) continue;
     if (u_otp.log[i].addr != fuse_model.ops[programs].addr ||
         u_otp.log[i].data !== fuse_model.ops[programs].data) begin
-      error($sformatf("cut burn: program %0d went to word %0d with 0x%08h", programs,
-                      u_otp.log[i].addr, u_otp.log[i].data));
+      error($sformatf(
+            "cut burn: program %0d went to word %0d with 0x%08h",
+            programs,
+            u_otp.log[i].addr,
+            u_otp.log[i].data
+            ));
     end
     earlier[u_otp.log[i].addr] |= u_otp.log[i].data;
     programs++;
@@ -1180,8 +1317,12 @@ task automatic fuse_rst_mid_load();
   fuse_command(KZ_CMD_RUN);
   fuse_peek_status(FusePeekBits, status);
   check(!status.busy && status.fuse.loading && !status.fuse.ready, $sformatf(
-        "during the load: busy %b %s", status.busy,
-        kz_ref_fuse_pkg::kz_ref_fuse_status_str(status.fuse)));
+        "during the load: busy %b %s",
+        status.busy,
+        kz_ref_fuse_pkg::kz_ref_fuse_status_str(
+            status.fuse
+        )
+        ));
   fuse_load_finish("second load");
   check(mem_writes[5] == writes_before, "a write reached mem 5 during the load");
   fuse_functional_faults("after the load");

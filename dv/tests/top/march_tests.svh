@@ -7,6 +7,7 @@ import kz_ref_pkg::*;
 // -----------------------------------------------------------------------------
 // Settings
 // -----------------------------------------------------------------------------
+// verilog_format: off  Verible does not align localparam values
 localparam int unsigned MarchPeekBits    = 16;
 localparam int unsigned MarchPollGap     = 20;    // WRCK cycles between status polls
 localparam int unsigned MarchDrainMax    = 64;
@@ -16,6 +17,7 @@ localparam int unsigned MarchReleaseWait = 12;    // WRCK cycles for a release t
 localparam int unsigned MarchTargetMem   = 2;
 localparam int unsigned MarchLargestMem  = 1;
 localparam int unsigned MarchSessionPct  = 102;
+// verilog_format: on
 
 kz_ref_model            march_model;
 logic [KZ_NUM_MEMS-1:0] march_owned;
@@ -175,8 +177,8 @@ function automatic void march_check(input string label, input kz_status_t status
     check(status.frozen_cycles == '0, $sformatf(
           "%s: frozen_cycles %0d without a fail", label, status.frozen_cycles));
     limit = march_model.run_limit();
-    check(longint'(status.run_cycles) <= longint'(limit),
-          $sformatf("%s: run_cycles %0d above %0d", label, status.run_cycles, limit));
+    check(longint'(status.run_cycles) <= longint'(limit), $sformatf(
+          "%s: run_cycles %0d above %0d", label, status.run_cycles, limit));
   end
   check(march_model.unknown_reads == 0, $sformatf(
         "%s: model read %0d words of unknown content", label, march_model.unknown_reads));
@@ -233,7 +235,8 @@ endtask
 // Model self-check on hand-computed cases
 // -----------------------------------------------------------------------------
 function automatic void march_expect(input string what, input longint seen, input longint expected);
-  if (seen != expected) error($sformatf("reference model %s: %0d, expected %0d", what, seen, expected));
+  if (seen != expected)
+    error($sformatf("reference model %s: %0d, expected %0d", what, seen, expected));
 endfunction
 
 // MATS+ and March C- on memory 0 (64 x 8, no mux) and memory 2, no design run
@@ -736,13 +739,13 @@ task automatic march_serial_noise(input int unsigned rounds, input kz_setup_t se
   kz_status_t status;
   kz_setup_t  readback;
   for (int unsigned i = 0; i < rounds; i++) begin
-    case ($urandom_range(
-        2
-    ))
-      0: u_wsp.read_status(status);
-      1: u_wsp.read_setup(readback);
+    // verilog_format: off  Verible splits a case expression in braces or parentheses
+    case ($urandom_range(2))
+      0:       u_wsp.read_status(status);
+      1:       u_wsp.read_setup(readback);
       default: u_wsp.write_setup(setup);
     endcase
+    // verilog_format: on
     u_wsp.idle($urandom_range(20));
   end
 endtask
@@ -814,8 +817,10 @@ endtask
 // -----------------------------------------------------------------------------
 // Sessions under a run-time cap
 // -----------------------------------------------------------------------------
+// verilog_format: off  Verible does not align localparam values
 localparam int unsigned MarchSessionBudget = 8;
 localparam int unsigned MarchSessionGap    = 6;   // last op of one session to first of the next
+// verilog_format: on
 
 longint march_first_ce[KZ_NUM_MEMS];
 longint march_last_ce [KZ_NUM_MEMS];
@@ -892,8 +897,11 @@ task automatic march_session_gap();
     for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
       if (session_of[mem] == session) begin
         check(march_first_ce[mem] == first, $sformatf(
-              "sessions: memory %0d starts at %0d, its session at %0d", mem,
-              march_first_ce[mem], first));
+              "sessions: memory %0d starts at %0d, its session at %0d",
+              mem,
+              march_first_ce[mem],
+              first
+              ));
       end
     end
     if (session > 0) begin

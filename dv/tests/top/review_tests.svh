@@ -5,6 +5,7 @@
 // -----------------------------------------------------------------------------
 // Settings
 // -----------------------------------------------------------------------------
+// verilog_format: off  Verible does not align localparam values
 localparam longint unsigned        ReviewCminusWords   = 4096;
 localparam longint unsigned        ReviewCminusLimit   = 10 * ReviewCminusWords + 40;
 localparam int unsigned            ReviewReportLimit   = 10;
@@ -21,6 +22,7 @@ localparam int unsigned            ReviewWrstnSpacing  = 400;      // clk_i cycl
 localparam int unsigned            ReviewWrstnTail     = 40;       // clk_i cycles of traffic after
 localparam int unsigned            ReviewResetEdges    = 2;        // WRCK edges that end wrstn_i
 localparam int unsigned            ReviewStatusBits    = 48;       // status up to owned
+// verilog_format: on
 
 // -----------------------------------------------------------------------------
 // Repair pin watch
@@ -57,20 +59,33 @@ always @(posedge clk_i) begin
         review_pin_changes[mem]++;
         review_last_change[mem] = clk_cycles;
         if (review_steady_mask[mem]) begin
-          review_pin_error($sformatf("cycle %0d: mem %0d repair pins moved from %s to %s",
-                                     clk_cycles, mem,
-                                     kz_ref_fuse_pkg::kz_ref_fuse_repair_str(review_pins_before[mem]),
-                                     kz_ref_fuse_pkg::kz_ref_fuse_repair_str(mem_repair[mem])));
+          review_pin_error($sformatf(
+                           "cycle %0d: mem %0d repair pins moved from %s to %s",
+                           clk_cycles,
+                           mem,
+                           kz_ref_fuse_pkg::kz_ref_fuse_repair_str(
+                               review_pins_before[mem]
+                           ),
+                           kz_ref_fuse_pkg::kz_ref_fuse_repair_str(
+                               mem_repair[mem]
+                           )
+                           ));
         end else if (review_lock_before[mem] !== 1'b1 || lock[mem] !== 1'b1) begin
-          review_pin_error($sformatf("cycle %0d: mem %0d repair pins moved to %s with lock_o %b then %b",
-                                     clk_cycles, mem,
-                                     kz_ref_fuse_pkg::kz_ref_fuse_repair_str(mem_repair[mem]),
-                                     review_lock_before[mem], lock[mem]));
+          review_pin_error($sformatf(
+                           "cycle %0d: mem %0d repair pins moved to %s with lock_o %b then %b",
+                           clk_cycles,
+                           mem,
+                           kz_ref_fuse_pkg::kz_ref_fuse_repair_str(
+                               mem_repair[mem]
+                           ),
+                           review_lock_before[mem],
+                           lock[mem]
+                           ));
         end
       end
       if (review_free_mask[mem] && lock[mem] !== 1'b0) begin
-        review_pin_error($sformatf("cycle %0d: mem %0d in function with lock_o %b", clk_cycles,
-                                   mem, lock[mem]));
+        review_pin_error(
+            $sformatf("cycle %0d: mem %0d in function with lock_o %b", clk_cycles, mem, lock[mem]));
       end
     end
     review_pins_before = mem_repair;
@@ -174,13 +189,19 @@ task automatic fuse_pins_steady();
   original = mem_repair[ReviewRepairMem];
   sent     = clk_cycles;
   fuse_soft_repair("soft repair mem 8");
-  settled  = clk_cycles;
+  settled = clk_cycles;
   check(mem_repair[ReviewRepairMem] != original, "mem 8 repair pins unchanged by the soft repair");
-  check(review_pin_changes[ReviewRepairMem] > 0 &&
+  check(
+      review_pin_changes[ReviewRepairMem] > 0 &&
         review_last_change[ReviewRepairMem] >= sent &&
-        review_last_change[ReviewRepairMem] <= settled, $sformatf(
-        "mem 8 repair pins moved %0d times, last at cycle %0d, soft repair window %0d to %0d",
-        review_pin_changes[ReviewRepairMem], review_last_change[ReviewRepairMem], sent, settled));
+        review_last_change[ReviewRepairMem] <= settled,
+      $sformatf(
+      "mem 8 repair pins moved %0d times, last at cycle %0d, soft repair window %0d to %0d",
+      review_pin_changes[ReviewRepairMem],
+      review_last_change[ReviewRepairMem],
+      sent,
+      settled
+      ));
   $display("%t mem 8 repair pins moved %0d times, %0d cycles after the KZ_RUN scan began",
            $realtime, review_pin_changes[ReviewRepairMem],
            review_last_change[ReviewRepairMem] - sent);
@@ -311,11 +332,11 @@ task automatic apb_wrstn_traffic();
   foreach (apb_traffic_log[i]) begin
     apb_log_t entry;
     entry = apb_traffic_log[i];
-    check(entry.slverr === 1'b0, $sformatf("access at cycle %0d to 0x%03h PSLVERR=%b",
-                                           entry.cycle, entry.addr, entry.slverr));
+    check(entry.slverr === 1'b0, $sformatf(
+          "access at cycle %0d to 0x%03h PSLVERR=%b", entry.cycle, entry.addr, entry.slverr));
     if (!entry.write && entry.addr == apb_reg("ID")) begin
-      check(entry.rdata == apb_const("ID_VALUE"), $sformatf("ID read 0x%08h at cycle %0d",
-                                                            entry.rdata, entry.cycle));
+      check(entry.rdata == apb_const("ID_VALUE"), $sformatf(
+            "ID read 0x%08h at cycle %0d", entry.rdata, entry.cycle));
     end
     if (!entry.write && entry.addr == apb_reg("STATUS")) begin
       check(apb_flag("STATUS_BUSY", entry.rdata), $sformatf(
@@ -332,8 +353,10 @@ task automatic apb_wrstn_traffic();
   check(in_reset > 0, "no APB transfer ended while wrstn_i was in effect");
   foreach (first_access[round]) begin
     check(first_access[round] > 0, $sformatf(
-          "round %0d: %0d access phases in the two cycles after wrstn_i ended", round,
-          first_access[round]));
+          "round %0d: %0d access phases in the two cycles after wrstn_i ended",
+          round,
+          first_access[round]
+          ));
   end
   apb_load("wrstn", apb_reg("IRQ_ENABLE"), word);
   check(word == irq_enable, $sformatf("IRQ_ENABLE 0x%08h, expected 0x%08h", word, irq_enable));
@@ -348,9 +371,10 @@ task automatic apb_wrstn_traffic();
   u_sys.stop_random();
   u_wsp.idle(KZ_TB_STATUS_AGE);
   u_wsp.read_status(status);
-  check(!status.busy && status.done && status.go == march_model.go &&
-        status.owned == ReviewWrstnRunMask, $sformatf("WSP status after the run: %s",
-                                                      kz_status_str(status)));
+  check(
+      !status.busy && status.done && status.go == march_model.go &&
+        status.owned == ReviewWrstnRunMask,
+      $sformatf("WSP status after the run: %s", kz_status_str(status)));
   apb_release("wrstn release");
   apb_functional("after release", '1);
 endtask

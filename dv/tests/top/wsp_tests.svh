@@ -5,6 +5,7 @@
 // -----------------------------------------------------------------------------
 // Helpers
 // -----------------------------------------------------------------------------
+// verilog_format: off  Verible does not align localparam values
 localparam int unsigned WspMarker    = 64;   // random bits pushed behind a register
 localparam int unsigned WspPeekBits  = 16;
 localparam int unsigned WspPollLimit = 2000;
@@ -18,6 +19,7 @@ localparam int unsigned WspMatsOps   = 5;
 localparam int unsigned WspMatsW     = 3;
 localparam int unsigned WspMatsR     = 2;
 localparam int unsigned WspRunSlack  = 40;
+// verilog_format: on
 
 function automatic kz_setup_t wsp_run_setup(input logic [3:0] bg_set);
   kz_setup_t setup;
@@ -77,9 +79,9 @@ task automatic wsp_probe(input bit select_wir, input string label, input int uns
   check(seen == int'(length), $sformatf("%s: length %0d, expected %0d", label, seen, length));
   window = data_out & ((kz_scan_t'(1) << length) - kz_scan_t'(1));
   check(!$isunknown(window), $sformatf("%s: unknown bits in the capture", label));
-  check(((window ^ expected) & care) == '0,
-        $sformatf("%s: capture 0x%0h, expected 0x%0h under mask 0x%0h", label,
-                  window, expected & care, care));
+  check(((window ^ expected) & care) == '0, $sformatf(
+        "%s: capture 0x%0h, expected 0x%0h under mask 0x%0h", label, window, expected & care, care
+        ));
 endtask
 
 function automatic kz_scan_t wsp_ones(input int unsigned length);
@@ -123,22 +125,25 @@ task automatic wsp_check_clean_run(input kz_status_t status, input int unsigned 
   int unsigned ops;
   depth = 1 << MEM_CFG[WspRunMem].depth_log2;
   ops   = WspMatsOps * depth * passes;
-  check(!status.busy && status.done && status.go,
-        $sformatf("run end: %s", kz_status_str(status)));
+  check(!status.busy && status.done && status.go, $sformatf("run end: %s", kz_status_str(status)));
   check(!status.aborted && !status.stopped && status.fail_mask == '0 && status.errors == '0,
         $sformatf("run flags: %s", kz_status_str(status)));
   check(status.fail_count[WspRunMem] == '0, "fail count of the run memory");
   check(status.record_count == '0, "records after a clean run");
   check(status.owned[WspRunMem], "run memory not owned after the run");
   check(status.session_count == KZ_SESSION_W'(1), "session count");
-  check(status.run_cycles >= ops && status.run_cycles <= ops + WspRunSlack,
-        $sformatf("run_cycles %0d outside %0d..%0d", status.run_cycles, ops, ops + WspRunSlack));
-  check(mem_writes[WspRunMem] - writes_before == WspMatsW * depth * passes,
-        $sformatf("memory writes %0d, expected %0d",
-                  mem_writes[WspRunMem] - writes_before, WspMatsW * depth * passes));
-  check(mem_reads[WspRunMem] - reads_before == WspMatsR * depth * passes,
-        $sformatf("memory reads %0d, expected %0d",
-                  mem_reads[WspRunMem] - reads_before, WspMatsR * depth * passes));
+  check(status.run_cycles >= ops && status.run_cycles <= ops + WspRunSlack, $sformatf(
+        "run_cycles %0d outside %0d..%0d", status.run_cycles, ops, ops + WspRunSlack));
+  check(mem_writes[WspRunMem] - writes_before == WspMatsW * depth * passes, $sformatf(
+        "memory writes %0d, expected %0d",
+        mem_writes[WspRunMem] - writes_before,
+        WspMatsW * depth * passes
+        ));
+  check(mem_reads[WspRunMem] - reads_before == WspMatsR * depth * passes, $sformatf(
+        "memory reads %0d, expected %0d",
+        mem_reads[WspRunMem] - reads_before,
+        WspMatsR * depth * passes
+        ));
 endtask
 
 function automatic int unsigned wsp_passes(input logic [3:0] bg_set);
@@ -190,12 +195,12 @@ task automatic wsp_dr_lengths();
         wsp_probe(1'b0, label, wsp_wbr_length(), '0, '0);
       end
       KZ_WIR_REPAIR, KZ_WIR_FUSE_READ: wsp_probe(1'b0, label, KZ_VIEW_W, '0, '0);
-      KZ_WIR_SETUP:  wsp_probe(1'b0, label, KZ_SETUP_W, kz_scan_t'(setup), '1);
-      KZ_WIR_RUN:    wsp_probe(1'b0, label, KZ_RUN_DR_W, '0, '1);
+      KZ_WIR_SETUP: wsp_probe(1'b0, label, KZ_SETUP_W, kz_scan_t'(setup), '1);
+      KZ_WIR_RUN: wsp_probe(1'b0, label, KZ_RUN_DR_W, '0, '1);
       KZ_WIR_STATUS: wsp_probe(1'b0, label, KZ_STATUS_W, kz_scan_t'(expected), kz_scan_t'(care));
-      KZ_WIR_DIAG:   wsp_probe(1'b0, label, KZ_DIAG_DR_W, '0, '1);
-      KZ_WIR_UCODE:  wsp_probe(1'b0, label, KZ_UCODE_DR_W, '0, '1);
-      default:       wsp_probe(1'b0, label, 1, '0, '1);
+      KZ_WIR_DIAG: wsp_probe(1'b0, label, KZ_DIAG_DR_W, '0, '1);
+      KZ_WIR_UCODE: wsp_probe(1'b0, label, KZ_UCODE_DR_W, '0, '1);
+      default: wsp_probe(1'b0, label, 1, '0, '1);
     endcase
   end
 
@@ -231,8 +236,8 @@ task automatic wsp_setup_readback();
   // Setup updates alone start nothing
   u_wsp.idle(KZ_TB_STATUS_AGE);
   u_wsp.read_status(status);
-  check(!status.busy && !status.done && status.owned == '0,
-        $sformatf("setup alone changed the run state: %s", kz_status_str(status)));
+  check(!status.busy && !status.done && status.owned == '0, $sformatf(
+        "setup alone changed the run state: %s", kz_status_str(status)));
 endtask
 
 // -----------------------------------------------------------------------------
@@ -390,8 +395,8 @@ task automatic wsp_rstn_mid_shift();
   u_wsp.wir1(KZ_WIR_STATUS);
   u_wsp.idle(KZ_TB_STATUS_AGE);
   u_wsp.read_status(status);
-  check(!status.busy && status.ready && status.fuse.ready && status.owned == '0,
-        $sformatf("status after rst_ni: %s", kz_status_str(status)));
+  check(!status.busy && status.ready && status.fuse.ready && status.owned == '0, $sformatf(
+        "status after rst_ni: %s", kz_status_str(status)));
   check(status.fail_mask == '0 && status.record_count == '0 && status.errors == '0,
         "clk_i state not cleared by rst_ni");
   check(lock == '0, $sformatf("memories locked after rst_ni: 0x%0h", lock));
@@ -424,9 +429,8 @@ task automatic wsp_first_access();
   u_wsp.pulse_wrstn(3);
   u_wsp.idle(WspResetEdges);
   u_wsp.wir_raw(codes, captured);
-  check(captured[KZ_WIR_W-1:0] === KZ_WIR_CAPTURE,
-        $sformatf("WIR captured %b in the first cycle after the WRSTN reset",
-                  captured[KZ_WIR_W-1:0]));
+  check(captured[KZ_WIR_W-1:0] === KZ_WIR_CAPTURE, $sformatf(
+        "WIR captured %b in the first cycle after the WRSTN reset", captured[KZ_WIR_W-1:0]));
   wsp_probe(1'b0, "setup after first WIR load", KZ_SETUP_W, '0, '1);
 
   // On a miss, report how many idle cycles the wrapper needed
@@ -481,12 +485,11 @@ task automatic wsp_first_access();
     end
   join
   check(seen == setup, "setup capture in the first WRCK cycle after rst_ni");
-  check(mem_writes[0] - writes_before == 1,
-        $sformatf("%0d writes reached memory 0, expected exactly 1",
-                  mem_writes[0] - writes_before));
+  check(mem_writes[0] - writes_before == 1, $sformatf(
+        "%0d writes reached memory 0, expected exactly 1", mem_writes[0] - writes_before));
   u_sys.sys_read(0, address, data);
-  check(data == written, $sformatf("first write after rst_ni: read 0x%0h, expected 0x%0h", data,
-                                   written));
+  check(data == written, $sformatf(
+        "first write after rst_ni: read 0x%0h, expected 0x%0h", data, written));
   expect_no_access = '0;
 endtask
 
@@ -525,8 +528,8 @@ task automatic wsp_functional_traffic();
   u_sys.stop_random();
   check(lock == '0, $sformatf("lock_o 0x%0h without a run", lock));
   for (int i = 0; i < KZ_NUM_MEMS; i++) begin
-    check(mem_writes[i] > writes_before[i] && mem_reads[i] > reads_before[i],
-          $sformatf("memory %0d saw no system traffic", i));
+    check(mem_writes[i] > writes_before[i] && mem_reads[i] > reads_before[i], $sformatf(
+          "memory %0d saw no system traffic", i));
     check(u_sys.random_reads[i] > 0, $sformatf("no system read of memory %0d was checked", i));
   end
 endtask
@@ -534,9 +537,11 @@ endtask
 // -----------------------------------------------------------------------------
 // Ring test access and external test through the whole chain
 // -----------------------------------------------------------------------------
+// verilog_format: off  Verible does not align localparam values
 localparam int unsigned WspRingMem  = 2;
 localparam int unsigned WspRingAddr = 1234;
 localparam int unsigned WspRingWait = 4;    // WRCK cycles after an UpdateWR
+// verilog_format: on
 
 function automatic int unsigned wsp_segment_offset(input int unsigned mem);
   int unsigned offset;
@@ -615,8 +620,11 @@ task automatic wsp_ring_extest();
   u_wsp.idle(WspRingWait);
   u_wsp.scan(1'b0, length, data_in, data_out, 1'b1, 1'b0);
   check(mem_writes[WspRingMem] - writes_before == 1 && mem_reads[WspRingMem] - reads_before == 1,
-        $sformatf("ring test made %0d writes and %0d reads, expected one of each",
-                  mem_writes[WspRingMem] - writes_before, mem_reads[WspRingMem] - reads_before));
+        $sformatf(
+        "ring test made %0d writes and %0d reads, expected one of each",
+        mem_writes[WspRingMem] - writes_before,
+        mem_reads[WspRingMem] - reads_before
+        ));
   segment = (data_out >> rdata_at) & ((kz_scan_t'(1) << test_w) - 1);
   check(segment == kz_scan_t'(word), $sformatf("ring read 0x%0h, expected 0x%0h", segment, word));
 
@@ -661,7 +669,7 @@ endtask
 // -----------------------------------------------------------------------------
 // WS_EXTEST loaded during a run aborts it, then external test works
 // -----------------------------------------------------------------------------
-localparam int unsigned WspAbortSettle = 32;   // WRCK cycles until the WBR runs on WRCK
+localparam int unsigned WspAbortSettle = 32;  // WRCK cycles until the WBR runs on WRCK
 
 task automatic wsp_extest_mid_run();
   /* verilator no_inline_task */
@@ -709,9 +717,10 @@ task automatic wsp_extest_mid_run();
   req.wmask = KZ_TDATA_W'(sys.wmask) & ((KZ_TDATA_W'(1) << width) - 1);
   segment   = (data_out >> offset) & ((kz_scan_t'(1) << (4 + MEM_CFG[WspRingMem].depth_log2 +
               2 * (width + MEM_CFG[WspRingMem].spare_cols))) - 1);
-  check(segment == wsp_segment(WspRingMem, req), $sformatf(
-        "EXTEST capture after the abort 0x%0h, expected 0x%0h", segment,
-        wsp_segment(WspRingMem, req)));
+  check(
+      segment == wsp_segment(WspRingMem, req), $sformatf(
+      "EXTEST capture after the abort 0x%0h, expected 0x%0h", segment, wsp_segment(WspRingMem, req)
+      ));
   check(mem_writes[WspRingMem] + mem_reads[WspRingMem] == writes_before,
         "system request reached the memory in EXTEST");
 

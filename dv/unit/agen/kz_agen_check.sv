@@ -5,27 +5,28 @@
 module kz_agen_check
   import kz_pkg::*;
 #(
-  parameter kz_mem_cfg_t CFG   = KZ_DEFAULT_CFG[0],
-  parameter string       LABEL = "agen"
+    parameter kz_mem_cfg_t CFG   = KZ_DEFAULT_CFG[0],
+    parameter string       LABEL = "agen"
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Stimulus, sampled at the rising edge
-  input kz_op_t      op_i,
-  input kz_order_e   order_i,
-  input logic        spare_region_i,
-  input logic        raw_i,
-  input logic        testing_i,
-  input int unsigned op_idx_i,
-  input logic        track_i,
-  input logic        check_visits_i,
-  input int unsigned num_ops_i,
+    // Stimulus, sampled at the rising edge
+    input kz_op_t      op_i,
+    input kz_order_e   order_i,
+    input logic        spare_region_i,
+    input logic        raw_i,
+    input logic        testing_i,
+    input int unsigned op_idx_i,
+    input logic        track_i,
+    input logic        check_visits_i,
+    input int unsigned num_ops_i,
 
-  output int unsigned passed_o,
-  output int unsigned failed_o
+    output int unsigned passed_o,
+    output int unsigned failed_o
 );
 
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned MAX_OPS    = 2;
   localparam int unsigned MAX_WORDS  = 1 << KZ_ADDR_W;
   localparam int unsigned MAX_REPORT = 10;
@@ -35,6 +36,7 @@ module kz_agen_check
   localparam int unsigned MUX        = 1 << COL_LOG2;
   localparam int unsigned DEPTH_LOG2 = 32'(CFG.depth_log2);
   localparam int unsigned SPARE_ROWS = 32'(CFG.spare_rows);
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -47,21 +49,21 @@ module kz_agen_check
   logic              col;
 
   kz_agen #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_dut (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .op_i          (op_i),
-    .order_i       (order_i),
-    .spare_region_i(spare_region_i),
-    .raw_i         (raw_i),
-    .testing_i     (testing_i),
-    .req_o         (req),
-    .read_o        (read),
-    .pol_o         (pol),
-    .bg_o          (bg),
-    .row_o         (row),
-    .col_o         (col)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .op_i          (op_i),
+      .order_i       (order_i),
+      .spare_region_i(spare_region_i),
+      .raw_i         (raw_i),
+      .testing_i     (testing_i),
+      .req_o         (req),
+      .read_o        (read),
+      .pol_o         (pol),
+      .bg_o          (bg),
+      .row_o         (row),
+      .col_o         (col)
   );
 
   // ---------------------------------------------------------------------------

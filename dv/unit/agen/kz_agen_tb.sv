@@ -41,9 +41,11 @@ module kz_agen_tb;
       7: kz_mem(7, 24, 1, 1, 2, 2, 1, KZ_SCRAMBLE_SWAP)
   };
 
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned MAX_OPS       = 2;
   localparam int unsigned RANDOM_CYCLES = 40000;
   localparam int unsigned DRAIN_CYCLES  = 3;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Clock, reset and stimulus
@@ -70,22 +72,22 @@ module kz_agen_tb;
 
   for (genvar c = 0; c < NUM_CFGS; c++) begin : g_check
     kz_agen_check #(
-      .CFG  (CFGS[c]),
-      .LABEL($sformatf("cfg%0d", c))
+        .CFG  (CFGS[c]),
+        .LABEL($sformatf("cfg%0d", c))
     ) u_check (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .op_i          (op),
-      .order_i       (order),
-      .spare_region_i(spare_region),
-      .raw_i         (raw),
-      .testing_i     (testing),
-      .op_idx_i      (op_idx),
-      .track_i       (track),
-      .check_visits_i(check_visits),
-      .num_ops_i     (num_ops),
-      .passed_o      (passed[c]),
-      .failed_o      (failed[c])
+        .clk_i         (clk),
+        .rst_ni        (rst_n),
+        .op_i          (op),
+        .order_i       (order),
+        .spare_region_i(spare_region),
+        .raw_i         (raw),
+        .testing_i     (testing),
+        .op_idx_i      (op_idx),
+        .track_i       (track),
+        .check_visits_i(check_visits),
+        .num_ops_i     (num_ops),
+        .passed_o      (passed[c]),
+        .failed_o      (failed[c])
     );
   end
 
@@ -169,14 +171,14 @@ module kz_agen_tb;
     kz_op_t result;
     result       = kz_op_t'({$urandom, $urandom});
     result.valid = ($urandom_range(0, 7) != 0);
-    case ($urandom_range(
-        0, 3
-    ))
+    // verilog_format: off  Verible splits a case expression in braces or parentheses
+    case ($urandom_range(0, 3))
       0:       result.step = KZ_STEP_W'($urandom_range(0, 63));
       1:       result.step = KZ_STEP_W'($urandom_range(0, 255));
       2:       result.step = KZ_STEP_W'($urandom_range(0, 4095));
       default: result.step = KZ_STEP_W'($urandom);
     endcase
+    // verilog_format: on
     return result;
   endfunction
 

@@ -9,21 +9,21 @@ module kz_bira_lane
   import kz_ref_bira_pkg::*;
   import kz_bira_maps_pkg::*;
 #(
-  parameter kz_mem_cfg_t     BASE       = kz_mem(8, 16, 2, 1, 0, 0, 1, KZ_SCRAMBLE_NONE),
-  parameter int unsigned     SPARE_ROWS = 2,
-  parameter int unsigned     SPARE_COLS = 2,
-  parameter int unsigned     TARGET     = 1000,
-  parameter longint unsigned SEED       = 1
+    parameter kz_mem_cfg_t     BASE       = kz_mem(8, 16, 2, 1, 0, 0, 1, KZ_SCRAMBLE_NONE),
+    parameter int unsigned     SPARE_ROWS = 2,
+    parameter int unsigned     SPARE_COLS = 2,
+    parameter int unsigned     TARGET     = 1000,
+    parameter longint unsigned SEED       = 1
 ) (
-  input  logic        clk_i,
-  output logic        done_o,
-  output int unsigned maps_o,
-  output int unsigned repairable_o,
-  output int unsigned repaired_o,
-  output int unsigned physical_o,
-  output int unsigned physical_repaired_o,
-  output int unsigned passed_o,
-  output int unsigned failed_o
+    input  logic        clk_i,
+    output logic        done_o,
+    output int unsigned maps_o,
+    output int unsigned repairable_o,
+    output int unsigned repaired_o,
+    output int unsigned physical_o,
+    output int unsigned physical_repaired_o,
+    output int unsigned passed_o,
+    output int unsigned failed_o
 );
 
   // verilog_format: off
@@ -56,17 +56,17 @@ module kz_bira_lane
   kz_bira_sol_t          sol;
 
   kz_bira #(
-    .CFG  (CFG),
-    .INDEX(Index)
+      .CFG  (CFG),
+      .INDEX(Index)
   ) u_dut (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_n),
-    .ctl_i     (ctl),
-    .segment_i (segment),
-    .fail_i    (read_fail),
-    .syndrome_i(read_syndrome),
-    .row_i     (read_row),
-    .sol_o     (sol)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_n),
+      .ctl_i     (ctl),
+      .segment_i (segment),
+      .fail_i    (read_fail),
+      .syndrome_i(read_syndrome),
+      .row_i     (read_row),
+      .sol_o     (sol)
   );
 
   // ---------------------------------------------------------------------------
@@ -195,15 +195,15 @@ module kz_bira_lane
 
   function automatic void report(input string kind, input string detail);
     if (kind != "miss" && failed > ReportMax) return;
-    $display("bira Rs=%0d Cs=%0d %s: seed 0x%016h,%s, %s", SPARE_ROWS, SPARE_COLS, kind, trial.seed,
-             trial.gen.summary, detail);
+    $display("bira Rs=%0d Cs=%0d %s: seed 0x%016h,%s, %s", SPARE_ROWS, SPARE_COLS, kind,
+             trial.seed, trial.gen.summary, detail);
   endfunction
 
   function automatic void compare(input string kind, input kz_bira_sol_t expected);
     if (sol !== expected) begin
       failed++;
-      report(kind, $sformatf("expected %s, seen %s", kz_bira_sol_str(expected),
-                             kz_bira_sol_str(sol)));
+      report(kind, $sformatf("expected %s, seen %s", kz_bira_sol_str(expected), kz_bira_sol_str(sol)
+             ));
     end else begin
       passed++;
     end
@@ -238,7 +238,7 @@ module kz_bira_lane
       kz_bira_read_t part[$];
 
       trial.prepare(kz_mix64(SEED ^ (64'(maps) << 8) ^ (64'(SPARE_ROWS) << 4) ^ 64'(SPARE_COLS)),
-                  CountMax);
+                    CountMax);
       if (trial.second_opinion >= 0) begin
         if (trial.second_opinion != int'(trial.can_repair) ||
             trial.second_opinion != int'(trial.can_repair_physical)) begin

@@ -10,7 +10,7 @@ package kz_bira_maps_pkg;
   // ---------------------------------------------------------------------------
   // Fault mix, in percent of the drawn faults
   // ---------------------------------------------------------------------------
-  // verilog_format: off
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned MapCellPct        = 40;
   localparam int unsigned MapRowPct         = 20;
   localparam int unsigned MapColumnPct      = 20;
@@ -62,8 +62,8 @@ package kz_bira_maps_pkg;
 
     protected function void stuck(bit spare, int unsigned row, int unsigned column,
                                   int unsigned position, bit value);
-      faults.push_back(kz_stuck_at(kz_cell(spare, (row << geom.mux_log2) | column, position),
-                                   value));
+      faults.push_back(kz_stuck_at(kz_cell(spare, (row << geom.mux_log2) | column, position), value
+                       ));
     endfunction
 
     // -------------------------------------------------------------------------
@@ -76,8 +76,8 @@ package kz_bira_maps_pkg;
 
     protected function void add_row();
       kz_fault_t line[$];
-      kz_dead_row(geom.width + geom.spare_cols, geom.mux_log2, 1'b0, draw(geom.rows),
-                  1'(draw(2)), line);
+      kz_dead_row(geom.width + geom.spare_cols, geom.mux_log2, 1'b0, draw(geom.rows), 1'(draw(2)),
+                  line);
       foreach (line[i]) faults.push_back(line[i]);
       summary = {summary, " row"};
     endfunction
@@ -133,8 +133,8 @@ package kz_bira_maps_pkg;
         foreach (line[i]) faults.push_back(line[i]);
         summary = {summary, " dead-spare-row"};
       end else begin
-        stuck(1'b1, draw(geom.spare_rows), draw(1 << geom.mux_log2), draw(test_width()),
-              1'(draw(2)));
+        stuck(1'b1, draw(geom.spare_rows), draw(1 << geom.mux_log2), draw(test_width()), 1'(draw(2
+              )));
         summary = {summary, " spare-row-cell"};
       end
     endfunction

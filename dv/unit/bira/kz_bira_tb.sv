@@ -5,12 +5,12 @@
 module kz_bira_tb
   import kz_pkg::*;
 #(
-  // Memory of KZ_DEFAULT_CFG whose geometry the analyzers take, or -1 for
-  // 256 words of 16 bits with a mux of 4
-  parameter int MEMORY = -1,
+    // Memory of KZ_DEFAULT_CFG whose geometry the analyzers take, or -1 for
+    // 256 words of 16 bits with a mux of 4
+    parameter int MEMORY = -1,
 
-  // Spare rows of the pairs that are built and run, or -1 for every pair
-  parameter int ROWS = -1
+    // Spare rows of the pairs that are built and run, or -1 for every pair
+    parameter int ROWS = -1
 );
 
   // verilog_format: off
@@ -52,21 +52,21 @@ module kz_bira_tb
     for (genvar cols = 0; cols <= SpareMax; cols++) begin : g_cols
       localparam int unsigned Index = rows * (SpareMax + 1) + cols;
       kz_bira_lane #(
-        .BASE      (Base),
-        .SPARE_ROWS(rows),
-        .SPARE_COLS(cols),
-        .TARGET    (Target),
-        .SEED      (Seed)
+          .BASE      (Base),
+          .SPARE_ROWS(rows),
+          .SPARE_COLS(cols),
+          .TARGET    (Target),
+          .SEED      (Seed)
       ) u_lane (
-        .clk_i              (clk),
-        .done_o             (done[Index]),
-        .maps_o             (maps[Index]),
-        .repairable_o       (repairable[Index]),
-        .repaired_o         (repaired[Index]),
-        .physical_o         (physical[Index]),
-        .physical_repaired_o(covered[Index]),
-        .passed_o           (passed[Index]),
-        .failed_o           (failed[Index])
+          .clk_i              (clk),
+          .done_o             (done[Index]),
+          .maps_o             (maps[Index]),
+          .repairable_o       (repairable[Index]),
+          .repaired_o         (repaired[Index]),
+          .physical_o         (physical[Index]),
+          .physical_repaired_o(covered[Index]),
+          .passed_o           (passed[Index]),
+          .failed_o           (failed[Index])
       );
     end
   end
@@ -104,14 +104,22 @@ module kz_bira_tb
       met = repairable[i] >= Target && repaired[i] * 100 >= repairable[i] * RatePct;
       if (!met) begin
         short_pairs++;
-        short_list = {short_list, $sformatf(" %0d/%0d (%0.2f%%)", i / (SpareMax + 1),
-                                            i % (SpareMax + 1),
-                                            percent(repaired[i], repairable[i]))};
+        short_list = {
+          short_list,
+          $sformatf(
+              " %0d/%0d (%0.2f%%)",
+              i / (SpareMax + 1),
+              i % (SpareMax + 1),
+              percent(
+                  repaired[i], repairable[i]
+              )
+          )
+        };
       end
       $display("bira: %3d %3d %6d %11d %9d %7.2f %7s %9d %9d %7.2f", i / (SpareMax + 1),
-               i % (SpareMax + 1), maps[i], repairable[i], repaired[i],
-               percent(repaired[i], repairable[i]), met ? "met" : "MISSED", physical[i],
-               covered[i], percent(covered[i], physical[i]));
+               i % (SpareMax + 1), maps[i], repairable[i], repaired[i], percent(repaired[i],
+                                                                                repairable[i]),
+               met ? "met" : "MISSED", physical[i], covered[i], percent(covered[i], physical[i]));
       total_passed += passed[i];
       total_failed += failed[i];
     end

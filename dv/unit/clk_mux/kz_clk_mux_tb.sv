@@ -9,9 +9,11 @@ module kz_clk_mux_tb;
   // ---------------------------------------------------------------------------
   // clk0 is clk_i at 80 MHz. clk1 is WRCK at several ratios and is restarted
   // at a new phase for every trial.
+  // verilog_format: off  Verible does not align localparam values
   localparam realtime Half0       = 6.25;
   localparam int      NumPhases   = 17;
   localparam int      NumSwitches = 4;
+  // verilog_format: on
 
   realtime half1_list[3] = '{25.3, 12.5, 13.1};
 
@@ -48,14 +50,14 @@ module kz_clk_mux_tb;
   int   errors = 0;
 
   kz_clk_mux dut (
-    .clk0_i    (clk0),
-    .rst0_ni   (rst0_n),
-    .clk1_i    (clk1),
-    .rst1_ni   (rst1_n),
-    .sel_i     (sel),
-    .clk_o     (clk_out),
-    .on_clk0_o (on_clk0),
-    .on_clk1_o (on_clk1)
+      .clk0_i   (clk0),
+      .rst0_ni  (rst0_n),
+      .clk1_i   (clk1),
+      .rst1_ni  (rst1_n),
+      .sel_i    (sel),
+      .clk_o    (clk_out),
+      .on_clk0_o(on_clk0),
+      .on_clk1_o(on_clk1)
   );
 
   function automatic void fail(input string message);
@@ -119,8 +121,8 @@ module kz_clk_mux_tb;
     edges1 = 0;
     #(8 * half1);
     if (target ? (edges1 == 0 || edges0 != 0) : (edges0 == 0 || edges1 != 0)) begin
-      fail($sformatf("after switch to clk%0d: %0d clk0 and %0d clk1 edges", target, edges0,
-                     edges1));
+      fail($sformatf("after switch to clk%0d: %0d clk0 and %0d clk1 edges", target, edges0, edges1
+           ));
     end
   endtask
 

@@ -7,7 +7,7 @@ module kz_diag_tb;
   import kz_pkg::*;
   import kz_diag_tb_pkg::*;
 
-  // verilog_format: off
+  // verilog_format: off  Verible does not align localparam values
   localparam kz_cluster_cfg_t MEM_CFG      = KZ_DEFAULT_CFG;
   localparam realtime         CLK_PERIOD   = 12.5ns;
   localparam int unsigned     SEED         = 32'h4B5A_D1A6;

@@ -56,33 +56,33 @@ module kz_handshake_tb;
   logic [Width-1:0] backward_data;
 
   kz_handshake #(
-    .WIDTH (Width)
+      .WIDTH(Width)
   ) u_forward (
-    .src_clk_i     (wrck),
-    .src_rst_ni    (wrck_rst_n),
-    .src_send_i    (forward_send),
-    .src_data_i    (forward_word),
-    .src_busy_o    (forward_busy),
-    .dst_clk_i     (clk),
-    .dst_rst_ni    (clk_rst_n),
-    .dst_release_i (1'b1),
-    .dst_valid_o   (forward_valid),
-    .dst_data_o    (forward_data)
+      .src_clk_i    (wrck),
+      .src_rst_ni   (wrck_rst_n),
+      .src_send_i   (forward_send),
+      .src_data_i   (forward_word),
+      .src_busy_o   (forward_busy),
+      .dst_clk_i    (clk),
+      .dst_rst_ni   (clk_rst_n),
+      .dst_release_i(1'b1),
+      .dst_valid_o  (forward_valid),
+      .dst_data_o   (forward_data)
   );
 
   kz_handshake #(
-    .WIDTH (Width)
+      .WIDTH(Width)
   ) u_backward (
-    .src_clk_i     (clk),
-    .src_rst_ni    (clk_rst_n),
-    .src_send_i    (backward_send),
-    .src_data_i    (backward_word),
-    .src_busy_o    (backward_busy),
-    .dst_clk_i     (wrck),
-    .dst_rst_ni    (wrck_rst_n),
-    .dst_release_i (backward_release),
-    .dst_valid_o   (backward_valid),
-    .dst_data_o    (backward_data)
+      .src_clk_i    (clk),
+      .src_rst_ni   (clk_rst_n),
+      .src_send_i   (backward_send),
+      .src_data_i   (backward_word),
+      .src_busy_o   (backward_busy),
+      .dst_clk_i    (wrck),
+      .dst_rst_ni   (wrck_rst_n),
+      .dst_release_i(backward_release),
+      .dst_valid_o  (backward_valid),
+      .dst_data_o   (backward_data)
   );
 
   int errors = 0;
@@ -134,7 +134,8 @@ module kz_handshake_tb;
       if (forward_busy) begin
         forward_turn++;
       end else if (forward_turn > 0) begin
-        if (measure_turn && forward_turn + 1 > forward_turn_max) forward_turn_max = forward_turn + 1;
+        if (measure_turn && forward_turn + 1 > forward_turn_max)
+          forward_turn_max = forward_turn + 1;
         forward_turn = 0;
       end
       if (forward_send && !forward_busy) begin
@@ -154,8 +155,8 @@ module kz_handshake_tb;
       end else begin
         sent_t sent;
         sent = forward_sent.pop_front();
-        check(forward_data == sent.word, $sformatf("forward word %h, expected %h", forward_data,
-                                                   sent.word));
+        check(forward_data == sent.word, $sformatf(
+              "forward word %h, expected %h", forward_data, sent.word));
         if (clk_edges - sent.edges < forward_take_min) forward_take_min = clk_edges - sent.edges;
         if (clk_edges - sent.edges > forward_take_max) forward_take_max = clk_edges - sent.edges;
       end
@@ -192,8 +193,8 @@ module kz_handshake_tb;
       end else begin
         sent_t sent;
         sent = backward_sent.pop_front();
-        check(backward_data == sent.word, $sformatf("backward word %h, expected %h",
-                                                    backward_data, sent.word));
+        check(backward_data == sent.word, $sformatf(
+              "backward word %h, expected %h", backward_data, sent.word));
         if (wrck_edges - sent.edges < backward_take_min) begin
           backward_take_min = wrck_edges - sent.edges;
         end
@@ -334,8 +335,8 @@ module kz_handshake_tb;
     join
     settle();
     check(forward_delivered == 20 && backward_delivered == 20, $sformatf(
-          "%0d and %0d words after reset, expected 20 each", forward_delivered,
-          backward_delivered));
+          "%0d and %0d words after reset, expected 20 each", forward_delivered, backward_delivered
+          ));
 
     // Limits: the take at the third destination edge, and busy falling after
     // the second source edge that follows the take
@@ -346,7 +347,8 @@ module kz_handshake_tb;
     $display("backward: take at WRCK edge %0d to %0d, next send after %0d clk_i cycles (limit %0d)",
              backward_take_min, backward_take_max, backward_turn_max, backward_limit);
     $display("dropped sends: %0d forward, %0d backward", forward_dropped, backward_dropped);
-    check(forward_take_min == 3 && forward_take_max == 3, "forward take not at the third clk_i edge");
+    check(forward_take_min == 3 && forward_take_max == 3,
+          "forward take not at the third clk_i edge");
     check(backward_take_min == 3 && backward_take_max == 3,
           "backward take not at the third WRCK edge");
     check(forward_turn_max <= forward_limit, "forward turnaround above its limit");

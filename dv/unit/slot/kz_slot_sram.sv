@@ -5,19 +5,21 @@
 module kz_slot_sram
   import kz_pkg::*;
 #(
-  parameter kz_mem_cfg_t CFG = KZ_DEFAULT_CFG[0]
+    parameter kz_mem_cfg_t CFG = KZ_DEFAULT_CFG[0]
 ) (
-  input  logic                         clk_i,
-  input  kz_mem_req_t                  req_i,
-  output logic        [KZ_TDATA_W-1:0] rdata_o
+    input  logic                         clk_i,
+    input  kz_mem_req_t                  req_i,
+    output logic        [KZ_TDATA_W-1:0] rdata_o
 );
 
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned WIDTH    = 32'(CFG.width);
   localparam int unsigned TEST_W   = 32'(CFG.width) + 32'(CFG.spare_cols);
   localparam int unsigned COL_LOG2 = 32'(CFG.mux_log2);
   localparam int unsigned WORDS    = 1 << CFG.depth_log2;
   localparam int unsigned SPARES   = 32'(CFG.spare_rows) << COL_LOG2;
   localparam int unsigned LATENCY  = 32'(CFG.read_latency);
+  // verilog_format: on
 
   logic        [KZ_TDATA_W-1:0] main_array [                  WORDS];
   logic        [KZ_TDATA_W-1:0] spare_array[SPARES > 0 ? SPARES : 1];

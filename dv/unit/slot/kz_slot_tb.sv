@@ -15,6 +15,7 @@ module kz_slot_tb;
       1: kz_mem(8, 20, 2, 2, 2, 2, 1, KZ_SCRAMBLE_NONE)
   };
 
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned WIDTH       = 20;
   localparam int unsigned TEST_W      = 22;
   localparam int unsigned DEPTH       = 256;
@@ -34,6 +35,7 @@ module kz_slot_tb;
   localparam int unsigned SEG_RDATA   = SEG_RAW + 1;
   localparam int unsigned SEG_LENGTH  = SEG_RDATA + TEST_W;
   localparam int unsigned RING_ADDR   = 77;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Clock, stimulus and slots
@@ -70,41 +72,41 @@ module kz_slot_tb;
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     kz_slot #(
-      .CFG(CFGS[s])
+        .CFG(CFGS[s])
     ) u_slot (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .op_i         (op),
-      .run_cfg_i    (run_cfg),
-      .flush_i      (flush),
-      .grant_i      (grant),
-      .fail_o       (fail[s]),
-      .syndrome_o   (syndrome[s]),
-      .ready_i      (rst_n),
-      .owned_i      (owned),
-      .testing_i    (testing),
-      .sys_req_i    (sys_req),
-      .sys_rdata_o  (sys_rdata[s]),
-      .lock_o       (lock[s]),
-      .mem_req_o    (mem_req[s]),
-      .mem_rdata_i  (mem_rdata[s]),
-      .wbr_clk_i        (clk),
-      .wbr_serial_i     (wbr_serial),
-      .wbr_ring_i       (wbr_ring),
-      .wbr_access_i     (wbr_access),
-      .wbr_si_i         (wbr_si),
-      .wbr_so_o         (wbr_so[s]),
-      .wbr_shift_i      (wbr_shift),
-      .wbr_capture_in_i (wbr_capture_in),
-      .wbr_capture_out_i(wbr_capture_out)
+        .clk_i            (clk),
+        .rst_ni           (rst_n),
+        .op_i             (op),
+        .run_cfg_i        (run_cfg),
+        .flush_i          (flush),
+        .grant_i          (grant),
+        .fail_o           (fail[s]),
+        .syndrome_o       (syndrome[s]),
+        .ready_i          (rst_n),
+        .owned_i          (owned),
+        .testing_i        (testing),
+        .sys_req_i        (sys_req),
+        .sys_rdata_o      (sys_rdata[s]),
+        .lock_o           (lock[s]),
+        .mem_req_o        (mem_req[s]),
+        .mem_rdata_i      (mem_rdata[s]),
+        .wbr_clk_i        (clk),
+        .wbr_serial_i     (wbr_serial),
+        .wbr_ring_i       (wbr_ring),
+        .wbr_access_i     (wbr_access),
+        .wbr_si_i         (wbr_si),
+        .wbr_so_o         (wbr_so[s]),
+        .wbr_shift_i      (wbr_shift),
+        .wbr_capture_in_i (wbr_capture_in),
+        .wbr_capture_out_i(wbr_capture_out)
     );
 
     kz_slot_sram #(
-      .CFG(CFGS[s])
+        .CFG(CFGS[s])
     ) u_sram (
-      .clk_i  (clk),
-      .req_i  (mem_req[s]),
-      .rdata_o(mem_rdata[s])
+        .clk_i  (clk),
+        .req_i  (mem_req[s]),
+        .rdata_o(mem_rdata[s])
     );
   end
 
@@ -377,13 +379,12 @@ module kz_slot_tb;
       expected[SEG_LENGTH-1:SEG_RDATA]    = shifted[SEG_LENGTH-1:SEG_RDATA];
       wbr_scan('0, seen, 1'b1, 1'b0);
       for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-        check(seen[s] == expected, $sformatf("slot %0d EXTEST capture %h, expected %h", s,
-                                             seen[s], expected));
+        check(seen[s] == expected, $sformatf(
+              "slot %0d EXTEST capture %h, expected %h", s, seen[s], expected));
       end
     end
     foreach (accesses[s]) begin
-      check(sram_accesses(s) == accesses[s], $sformatf(
-            "slot %0d memory accessed in EXTEST", s));
+      check(sram_accesses(s) == accesses[s], $sformatf("slot %0d memory accessed in EXTEST", s));
     end
     sys_req = '0;
   endtask
@@ -394,8 +395,7 @@ module kz_slot_tb;
     foreach (accesses[s]) accesses[s] = sram_accesses(s);
     wbr_scan(request_bits(req), seen, 1'b0, 1'b0);
     foreach (accesses[s]) begin
-      check(sram_accesses(s) == accesses[s], $sformatf(
-            "slot %0d accessed while shifting", s));
+      check(sram_accesses(s) == accesses[s], $sformatf("slot %0d accessed while shifting", s));
     end
     @(negedge clk);
     wbr_access = 1'b1;
@@ -404,8 +404,7 @@ module kz_slot_tb;
     repeat (3) @(negedge clk);
     foreach (accesses[s]) begin
       check(sram_accesses(s) == accesses[s] + (req.ce ? 1 : 0), $sformatf(
-            "slot %0d made %0d accesses for one pulse", s,
-            sram_accesses(s) - accesses[s]));
+            "slot %0d made %0d accesses for one pulse", s, sram_accesses(s) - accesses[s]));
     end
     wbr_scan('0, seen, 1'b0, 1'b1);
   endtask

@@ -72,43 +72,43 @@ module kz_wsp_tb;
   logic                       wbr_so;
 
   kz_wsp dut (
-    .wrck_i            (wrck),
-    .wrstn_i           (wrstn),
-    .selectwir_i       (selectwir),
-    .shiftwr_i         (shiftwr),
-    .capturewr_i       (capturewr),
-    .updatewr_i        (updatewr),
-    .wsi_i             (wsi),
-    .wso_o             (wso),
-    .clk_i             (clk),
-    .rst_ni            (rst_n),
-    .cmd_valid_o       (cmd_valid),
-    .cmd_o             (cmd),
-    .setup_o           (setup),
-    .ucode_we_o        (ucode_we),
-    .ucode_addr_o      (ucode_addr),
-    .ucode_data_o      (ucode_data),
-    .wir_extest_o      (wir_extest),
-    .wir_intest_ring_o (wir_intest_ring),
-    .status_i          (status),
-    .rec_valid_i       (rec_valid),
-    .rec_i             (rec),
-    .rec_pop_o         (rec_pop),
-    .fuse_pgm_o        (fuse_pgm),
-    .view_sel_valid_o  (view_sel_valid),
-    .view_sel_o        (view_sel),
-    .view_i            (view),
-    .run_busy_i        (run_busy),
-    .wbr_clk_o         (wbr_clk),
-    .wbr_on_clk_o      (wbr_on_clk),
-    .wbr_serial_o      (wbr_serial),
-    .wbr_ring_o        (wbr_ring),
-    .wbr_access_o      (wbr_access),
-    .wbr_shift_o       (wbr_shift),
-    .wbr_capture_in_o  (wbr_capture_in),
-    .wbr_capture_out_o (wbr_capture_out),
-    .wbr_si_o          (wbr_si),
-    .wbr_so_i          (wbr_so)
+      .wrck_i           (wrck),
+      .wrstn_i          (wrstn),
+      .selectwir_i      (selectwir),
+      .shiftwr_i        (shiftwr),
+      .capturewr_i      (capturewr),
+      .updatewr_i       (updatewr),
+      .wsi_i            (wsi),
+      .wso_o            (wso),
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cmd_valid_o      (cmd_valid),
+      .cmd_o            (cmd),
+      .setup_o          (setup),
+      .ucode_we_o       (ucode_we),
+      .ucode_addr_o     (ucode_addr),
+      .ucode_data_o     (ucode_data),
+      .wir_extest_o     (wir_extest),
+      .wir_intest_ring_o(wir_intest_ring),
+      .status_i         (status),
+      .rec_valid_i      (rec_valid),
+      .rec_i            (rec),
+      .rec_pop_o        (rec_pop),
+      .fuse_pgm_o       (fuse_pgm),
+      .view_sel_valid_o (view_sel_valid),
+      .view_sel_o       (view_sel),
+      .view_i           (view),
+      .run_busy_i       (run_busy),
+      .wbr_clk_o        (wbr_clk),
+      .wbr_on_clk_o     (wbr_on_clk),
+      .wbr_serial_o     (wbr_serial),
+      .wbr_ring_o       (wbr_ring),
+      .wbr_access_o     (wbr_access),
+      .wbr_shift_o      (wbr_shift),
+      .wbr_capture_in_o (wbr_capture_in),
+      .wbr_capture_out_o(wbr_capture_out),
+      .wbr_si_o         (wbr_si),
+      .wbr_so_i         (wbr_so)
   );
 
   int errors = 0;
@@ -164,11 +164,11 @@ module kz_wsp_tb;
   // Command monitor and expected messages
   // ---------------------------------------------------------------------------
   typedef struct {
-    bit        ucode;
-    kz_cmd_e   cmd;
-    kz_setup_t setup;
+    bit                         ucode;
+    kz_cmd_e                    cmd;
+    kz_setup_t                  setup;
     logic [KZ_UCODE_ADDR_W-1:0] addr;
-    logic [KZ_UCODE_W-1:0] data;
+    logic [KZ_UCODE_W-1:0]      data;
   } message_t;
 
   message_t expected[$];
@@ -230,8 +230,13 @@ module kz_wsp_tb;
       end else begin
         kz_view_sel_t want;
         want = selections.pop_front();
-        check(view_sel == want, $sformatf("view selection %0d/%0d, expected %0d/%0d",
-                                          view_sel.kind, view_sel.index, want.kind, want.index));
+        check(view_sel == want, $sformatf(
+              "view selection %0d/%0d, expected %0d/%0d",
+              view_sel.kind,
+              view_sel.index,
+              want.kind,
+              want.index
+              ));
       end
     end
     if (fuse_pgm === 1'b1) pgm_requests++;
@@ -246,10 +251,12 @@ module kz_wsp_tb;
   // ---------------------------------------------------------------------------
   // A short chain on the WBR clock. Input cells capture ChainIn, output cells
   // capture ChainOut, so a capture shows which of the two was taken.
+  // verilog_format: off  Verible does not align localparam values
   localparam int unsigned      ChainLength = 37;
   localparam int unsigned      ChainInputs = 20;
   localparam logic [36:0]      ChainIn     = 37'h00_000A_5C3E;
   localparam logic [36:0]      ChainOut    = 37'h15_A5A0_0000;
+  // verilog_format: on
 
   logic [ChainLength-1:0] chain_q = '0;
   int                     wbr_edges = 0;
@@ -396,11 +403,11 @@ module kz_wsp_tb;
 
     // Setup and a run command
     write_setup('{budget: 6'h2A, pause_cycles: 24'h123456, stop_count: 24'hABCDEF,
-                  stop_mode: KZ_STOP_NTH, spare_region: 1'b0, raw: 1'b1, record_en: 1'b1,
-                  order: KZ_ORDER_FAST_ROW, bg_set: 4'b0110, alg: 4'd1, mem_mask: 16'hF00D});
+                stop_mode: KZ_STOP_NTH, spare_region: 1'b0, raw: 1'b1, record_en: 1'b1,
+                order: KZ_ORDER_FAST_ROW, bg_set: 4'b0110, alg: 4'd1, mem_mask: 16'hF00D});
     write_setup('{budget: 6'h00, pause_cycles: 24'h000010, stop_count: 24'h000003,
-                  stop_mode: KZ_STOP_FIRST, spare_region: 1'b1, raw: 1'b0, record_en: 1'b0,
-                  order: KZ_ORDER_FAST_COLUMN, bg_set: 4'b1001, alg: 4'd2, mem_mask: 16'h0421});
+                stop_mode: KZ_STOP_FIRST, spare_region: 1'b1, raw: 1'b0, record_en: 1'b0,
+                order: KZ_ORDER_FAST_COLUMN, bg_set: 4'b1001, alg: 4'd2, mem_mask: 16'h0421});
     send_run(3'd1);
     wait_quiet();
     send_run(3'd0);
@@ -479,8 +486,7 @@ module kz_wsp_tb;
       check(int'(s.snapshot) != last_snapshot, "snapshot counter advances");
       last_snapshot = s.snapshot;
     end
-    $display("status age max %0d clk cycles (%0.2f WRCK)", max_age,
-             max_age * clk_half / wrck_half);
+    $display("status age max %0d clk cycles (%0.2f WRCK)", max_age, max_age * clk_half / wrck_half);
     check(max_age * clk_half / wrck_half <= 8.0, "status age within 8 WRCK");
 
     // Record drain
@@ -496,7 +502,8 @@ module kz_wsp_tb;
         i--;
         continue;
       end
-      check(r.seq == KZ_SEQ_W'(next_seq), $sformatf("record seq %0d expected %0d", r.seq, next_seq));
+      check(r.seq == KZ_SEQ_W'(next_seq), $sformatf("record seq %0d expected %0d", r.seq, next_seq
+            ));
       next_seq++;
     end
     idle(8);
@@ -612,8 +619,13 @@ module kz_wsp_tb;
       idle(11);
       scan(0, KZ_VIEW_W, '0, out, 0);
       seen = kz_view_t'(out[KZ_VIEW_W-1:0]);
-      check(seen == view_of(want), $sformatf("view after selection %0d: %0d/%0d valid %0b", i,
-                                            seen.sel.kind, seen.sel.index, seen.valid));
+      check(seen == view_of(want), $sformatf(
+            "view after selection %0d: %0d/%0d valid %0b",
+            i,
+            seen.sel.kind,
+            seen.sel.index,
+            seen.valid
+            ));
     end
     check(selections.size() == 0, "view selections missing");
 
@@ -626,8 +638,8 @@ module kz_wsp_tb;
       idle(2);
     end
     idle(8);
-    check(pgm_requests == pgm_expected, $sformatf("%0d fuse requests, expected %0d",
-                                                 pgm_requests, pgm_expected));
+    check(pgm_requests == pgm_expected, $sformatf(
+          "%0d fuse requests, expected %0d", pgm_requests, pgm_expected));
     check(selections.size() == 0, "selection from KZ_FUSE_PGM");
 
     // External test: the WBR clock changes over within 8 WRCK cycles
