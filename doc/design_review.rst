@@ -114,10 +114,13 @@ The findings are listed below.
      - medium
      - ``make synth`` on the full default cluster, ``make pnr`` on a reduced
        cluster from the same configuration and SDC.
-     - ``make synth`` at the slow corner (per-unit table). ``make pnr`` and
-       ``make gls`` on ``KZ_PNR_CFG``: the gate-level tests and the reset
-       check pass on the synthesized netlist, and the layout has not been
-       routed yet (listed in the README)
+     - ``make synth`` at the slow corner (per-unit table). ``make pnr`` on
+       ``KZ_PNR_CFG``: two runs passed clock tree synthesis and global
+       routing and were stopped during detailed routing, with setup missed
+       by 0.22 ns on ``pslverr_o`` at the slow corner (listed in the
+       README). ``make gls`` on the netlist of the second run after global
+       routing: the five gate-level tests and the reset check pass. No
+       routed netlist exists
    * - 12
      - Exhaustive CRESTA at 4 and 4 spares needs 70 sub-analyzers per memory,
        and an arbitrary subset of orders has no bound on its shortfall.

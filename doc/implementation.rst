@@ -969,8 +969,8 @@ Flow
 ``make pnr`` runs the stock flow from synthesis through detailed routing and
 the final report in ``$(BUILD)/pnr``, which must lie outside the repository.
 It uses the configuration and SDC of ``make synth`` and every core that
-``nproc`` reports, or ``PNR_CORES`` when it is given. The settings that differ from the platform defaults are
-listed below.
+``nproc`` reports, or ``PNR_CORES`` when it is given. The settings that
+differ from the platform defaults are listed below.
 
 =======================  ===================  ==========================================
 Setting                  Value                Reason
@@ -1001,29 +1001,64 @@ target fails in each of the cases below.
 - A worst setup or hold slack is negative at either corner.
 - The router leaves a DRC violation, or an antenna violation remains.
 
-No layout has been routed yet, so the slacks after routing, the clock skew,
-the DRC and antenna counts and the routed netlist are not measured. The first
-``make pnr`` run took the tree before the repair chain, the handshake
-crossings and the line-table analyzer, and was stopped after global
-placement when those three landed. The run on the current tree stopped
-during placement, after the figures below, and was not restarted.
+The hold margin was 0.2 ns in the first layout run. The hold repair after
+clock tree synthesis then spent its whole buffer allowance (15,363 buffers)
+on register-to-register paths and stopped with the memory read data inputs
+still 0.76 ns short of hold at the boundary cells, whose clock passes the
+mux and its own tree. At 0.05 ns the same repair inserted 390 buffers and
+met hold everywhere.
+
+Layout runs
+-----------
+
+Two layout runs were made on the current SDC, and neither finished detailed
+routing in the time available. The first took the tree before the change to
+``kz_apb`` below and the 0.2 ns hold margin, and was stopped during the
+second detailed routing pass. The second took the tree with both changes and
+was stopped during its second pass as well. Both passed clock tree synthesis
+and global routing. The figures below were read from the global routing
+database with its estimated parasitics (``5_1_grt.odb``) by a script run
+beside the flow, because ``syn/pnr_report.tcl`` needs the routed database.
+No routed slack, DRC or antenna count exists.
 
 =========================================  ==============  ==============
-Figure                                     Earlier tree    Current tree
+Figure                                     First run       Second run
 =========================================  ==============  ==============
-Cells without buffers, synthesized         63,588          64,744
-Flops                                      18,250          18,608
-Buffers from ABC, removed at floorplan     22,688          22,861
-Die side                                   2,111 um        2,128 um
-Core area                                  4,282,537 um2   4,346,845 um2
-Utilization after global placement         40 %            40 %
-Synthesis                                  1,446 s         499 s
-Floorplan                                  541 s           361 s
-Global placement                           1,591 s         848 s
+Setup WNS, slow corner, ``clk_i``          -0.335 ns       -0.224 ns
+Setup WNS, slow corner, ``wrck_i``         +1.632 ns       +0.888 ns
+Setup WNS, fast corner                     +0.826 ns       +0.740 ns
+Hold WNS, slow corner                      +0.392 ns       +0.165 ns
+Hold WNS, fast corner                      +0.141 ns       +0.048 ns
+Clock skew, setup and hold                 0.94, 1.00 ns   0.82, 0.84 ns
+Cells (without fill, tap and decap)        112,310         96,930
+Buffers and delay cells among them         30,335          14,834
+Flops                                      18,449          18,449
+Core                                       2,087 x 2,083   2,088 x 2,083
+                                           um              um
+Utilization                                49.0 %          43.2 %
+Global routing overflow                    0               0
+Detailed routing violations, first pass    78,971          80,360
 =========================================  ==============  ==============
 
-The stage times depend strongly on the load of the shared machine, which
-was higher during the first run.
+Both runs miss setup at the slow corner on ``pslverr_o`` alone. It is a path
+from a register to an output port, which has 7.2 ns of the cycle after the
+output delay and loses about 2.3 ns of it to the insertion delay of the
+launching clock. In the first run it started at ``psel_i``, because the
+error judgement took the access-phase write strobes. ``kz_apb`` now judges
+the error from the registered request alone, so PSEL and PENABLE only gate
+the result. In the second run the path starts at the fuse controller state
+and passes the start checks of ``kz_sched`` into the judgement, 0.22 ns too
+long. Closing it needs a registered busy flag from the fuse controller, or
+a wait state on APB, and neither was made.
+
+Most first-pass routing violations are Metal2 shorts and spacing, on the
+layer that also carries the vertical edge pins. The router removes such
+violations in its later passes, and the second pass was under way in both
+runs (71,043 violations at 30 % of it in the second run) when they were
+stopped. The stage times of the second run were 573 s for synthesis, 132 s
+for the floorplan, 1,345 s for placement, 549 s for clock tree synthesis,
+1,051 s for global routing and 2,046 s for the first routing pass, with four
+threads on a machine shared with other builds.
 
 Gate-level simulation
 =====================
@@ -1064,25 +1099,30 @@ Test                        Checks
 ``fuse_power_up_time``      Power-up load of a burned repair record
 ==========================  ===================================================
 
-The results below were measured by ``make gls`` on synthesized netlists of
-the reduced cluster, taken from ``make pnr``. The earlier tree is the one
-before the repair chain, the handshake crossings and the line-table
-analyzer, and the current tree has all three. No routed netlist has been
-simulated.
+The results below were measured by ``make gls`` on netlists of the reduced
+cluster. The first two columns are synthesized netlists from ``make pnr``,
+of the tree before the repair chain, the handshake crossings and the
+line-table analyzer, and of the tree with all three. The third is the netlist
+of the second layout run after clock tree synthesis, hold repair and global
+routing, written from ``5_1_grt.odb`` with ``write_verilog`` and passed to
+``make gls`` as ``GLS_NETLIST``. It holds the clock trees, the hold buffers
+and the repair buffers of the layout. No routed netlist has been simulated,
+because no layout run finished detailed routing.
 
-==============================  =======================  =======================
-Check                           Earlier tree             Current tree
-==============================  =======================  =======================
-Reset check (Icarus)            Passed, released after   Passed, released after
-                                1,548 cycles             1,678 cycles
-``march_cminus_all``            Passed                   Passed
-``diag_disjoint_16``            Passed                   Passed
-``apb_firmware_flow``           Passed                   Passed
-``fuse_blank_otp``              Passed                   Passed
-``fuse_power_up_time``          Passed                   Passed
-Netlist modelling in Yosys      248 s                    118 s
-Testbench build, two jobs       2,180 s                  760 s
-==============================  =======================  =======================
+==============================  ================  ================  ================
+Check                           Earlier tree      Current tree      Layout netlist
+==============================  ================  ================  ================
+Reset check (Icarus)            Passed, released  Passed, released  Passed, released
+                                after 1,548       after 1,678       after 1,678
+                                cycles            cycles            cycles
+``march_cminus_all``            Passed            Passed            Passed
+``diag_disjoint_16``            Passed            Passed            Passed
+``apb_firmware_flow``           Passed            Passed            Passed
+``fuse_blank_otp``              Passed            Passed            Passed
+``fuse_power_up_time``          Passed            Passed            Passed
+Netlist modelling in Yosys      248 s             118 s             36 s
+Testbench build, two jobs       2,180 s           760 s             517 s
+==============================  ================  ================  ================
 
 The reset check was also run on a copy of its testbench that never asserts
 ``rst_ni``, and it failed on unknown CE and WE at every memory, as it must.

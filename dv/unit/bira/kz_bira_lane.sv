@@ -26,7 +26,7 @@ module kz_bira_lane
     output int unsigned failed_o
 );
 
-  // verilog_format: off
+  // verilog_format: off  Verible does not align localparam values
   localparam kz_mem_cfg_t CFG           = kz_mem(BASE.depth_log2, BASE.width, BASE.mux_log2,
                                                  BASE.read_latency, SPARE_ROWS, SPARE_COLS,
                                                  BASE.weight, BASE.scramble);

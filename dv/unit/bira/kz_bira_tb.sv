@@ -13,7 +13,7 @@ module kz_bira_tb
     parameter int ROWS = -1
 );
 
-  // verilog_format: off
+  // verilog_format: off  Verible does not align localparam values
   localparam kz_mem_cfg_t     Base       = (MEMORY < 0)
                                            ? kz_mem(8, 16, 2, 1, 0, 0, 1, KZ_SCRAMBLE_NONE)
                                            : KZ_DEFAULT_CFG[(MEMORY < 0) ? 0 : MEMORY];

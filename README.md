@@ -73,14 +73,17 @@ make elab       # Yosys: no latch, loop, undriven or multiply driven net
 make test       # unit and top-level tests, fixed seeds, assertions on
 make formal     # SymbiYosys k-induction proofs
 make mutants    # deliberate one-line faults, each run against its tests
-make coverage   # the tests of make test with line, toggle and user coverage
+make format     # Verible layout of every .sv and .svh file (make lint checks it)
+make coverage   # make test, then the per-unit line, branch and functional coverage
+make coverage-toggle                 # toggle coverage in a build of its own, not gated
+make bira-rates                      # analyzer repair rates on the geometry of memory 3
 make synth BUILD=/outside/the/repo   # ORFS synthesis, per-unit cells, slow-corner timing
 make pnr   BUILD=/outside/the/repo   # ORFS layout of the reduced cluster KZ_PNR_CFG
 make gls   BUILD=/outside/the/repo   # reset check and tests on the make pnr netlist
 ```
 
-The test command that CI runs is `bash .ci/run` (lint, elab, test, formal and
-mutants).
+The test command that CI runs is `bash .ci/run` (lint with the format check,
+elab, test, the coverage report, formal and mutants).
 
 ## Measured results
 
@@ -104,7 +107,10 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`) | 80 MHz, slack at least 0 | +0.720 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 206,106 cells (42,868 of them ABC buffers), 35,012 flops, before placement and without wire parasitics | `make synth` |
 | Formal proofs | full proofs, none undecided | 13 of 13 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 62 s held to 2 cores on a loaded machine | `make formal` |
 | Mutants | at least 36 rows, three on every unit, at most two waived | 38 rows, at least three on every unit. 37 killed, M035 by `wsp_status_run`, which it survived without; M041 waived as equivalent in simulation (an out-of-range index that Verilator folds back to the original bit). One run of all rows on the current tree, with the rows on the top-level testbench built on `KZ_PNR_CFG`, 825 s and 1,611 s CPU held to 2 cores of the shared machine | `make mutants` |
-| Gate-level tests on the synthesized netlist of `KZ_PNR_CFG` | pass | 5 of 5 pass (`march_cminus_all`, `diag_disjoint_16`, `apb_firmware_flow`, `fuse_blank_otp`, `fuse_power_up_time`), reset check from X passes (memories released after 1,678 cycles) | `make gls` |
+| Layout of `KZ_PNR_CFG`, slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Not met. Two runs passed clock tree synthesis and global routing (no overflow) and were stopped in the second detailed routing pass. Best run after global routing: setup -0.224 ns on `pslverr_o` at the slow corner (+0.740 ns at the fast corner), hold +0.165 and +0.048 ns, skew 0.82 ns, 96,930 cells, 43.2% of a 2,088 x 2,083 um core | `make pnr` |
+| Gate-level tests on the layout netlist of `KZ_PNR_CFG` (after CTS, hold repair and global routing) | pass | 5 of 5 pass (`march_cminus_all`, `diag_disjoint_16`, `apb_firmware_flow`, `fuse_blank_otp`, `fuse_power_up_time`), reset check from X passes (memories released after 1,678 cycles). No routed netlist exists | `make gls GLS_NETLIST=...` |
+| Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | every unit at least 99.2% of lines and 98.7% of branches, block 99.9% (2,104 of 2,106) and 99.8% (820 of 822), 4 exclusions with reasons | `make coverage` |
+| Cover points and functional bins | every one hit or listed | 8 of 8 `KZ_COVER` points, 321 of 322 bins (the fail counter saturation bin is listed as unreachable at the top level) | `make coverage` |
 | `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | Not measured end to end. Estimated from the CPU seconds of every build and run at 73 minutes on 2 cores and 19 minutes on 8, with the test runs counted twice for coverage and without the coverage report phase (see the regression run time section of `doc/implementation.rst`) | `make test`, `make mutants`, `.ci/run` |
 
 The repair rate counts a faulty spare as unusable, as the analyzer does.
@@ -119,15 +125,16 @@ that fail, each with its reason.
 
 | Item | Reason |
 |---|---|
-| `make pnr` not routed | The reduced cluster `KZ_PNR_CFG` synthesizes to 64,744 cells and 18,608 flops (`make pnr`), about twice the planned 20,000 to 30,000, because the units outside the slots take 40,804 cells whatever the memories are (`kz_diag` 16,210 with its 32 x 128-bit record FIFO in flops, `kz_wsp` 8,805). Two layout runs were started. The first was stopped after global placement when the reworked analyzer and repair chain landed, and the second stopped during placement and was not restarted in the time available. The best figures are from global placement: a 2,128 um die, 4,346,845 um2 core at 40% utilization. No routed setup or hold slack, clock skew, DRC or antenna count exists. |
-| Release sign-off | Because the layout is not routed, `make gls` and its reset check have run only on the synthesized netlist of `KZ_PNR_CFG`, and no hold check at the fast corner exists. |
+| Layout not routed, setup missed | Two `make pnr` runs of `KZ_PNR_CFG` passed clock tree synthesis and global routing and were stopped during the second detailed routing pass, because detailed routing of about 97,000 cells and 9,303 edge pins did not finish in the time available (the first pass alone took 34 minutes and left 80,360 violations, mostly Metal2 shorts and spacing near the edge pins). No routed slack, DRC or antenna count exists. Both runs miss setup on `pslverr_o` at the slow corner, -0.335 ns and then -0.224 ns after `kz_apb` was changed to judge the error from the registered request. The remaining path runs from the fuse controller state through the start checks to the port and would need a registered fuse busy flag or an APB wait state. The reduced cluster is about three times the planned 20,000 to 30,000 cells after layout buffering, because the units outside the slots take about 40,000 cells whatever the memories are. |
+| Release sign-off | `make gls` and its reset check pass on the netlist of the second layout run after global routing, written from its database, not on a routed netlist. The hold figures come from global-routing parasitics, not from extraction. |
 | Analyzer cells at 4 and 4 spares | `make synth` counts 13,582 cells for memory 3 and 12,782 for memory 12 against the 12,000 budget (memory 7 is 11,899). A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
 | BIRA margin at 4 and 4 | The 4 and 4 pair repairs 96.1% of the maps on the unit bench geometry (256 words, 16 bits) and 96.0% on the geometry of memory 3 (1,024 words, 72 bits), close to the 95% target. The other memories of the default cluster are not measured. |
 | BIRA rates of memory 3 outside CI | `make bira-rates` measures the rates on the geometry of memory 3 in a run of its own, because it took 1,213 s on the shared machine with its build (863 s of simulation, 696 s of processor time) and the CI run has no room for it on two cores. It is not part of `make test` or `.ci/run`. |
 | BIRA rate against a physical allocator | Against an allocator that may use a faulty spare row whose failing bits the chosen columns cover, six pairs with three or four spare rows reach 91.96% to 94.87% (`make test`, `dv/unit/bira`). The specification counts a faulty spare as unusable. |
 | Soft repair loads the chain in parallel | Power-up loads and burns shift the repair chain, but a soft repair captures the new values into the shift stages of the chain in one cycle and then updates the locked memories. A shift of the whole chain would hold the repair pins back by 554 cycles, while the specification lets them change in the second cycle after the request. |
-| `make coverage` not measured | The target builds every bench with coverage, runs the tests of `make test` and prints the per-unit line, branch and toggle table and the functional bins, but no complete run has been made: the instrumented top-level testbench took 37 to 44 minutes to build on the loaded machine. No block coverage figure or functional-bin result exists, and `make coverage` is not part of `.ci/run`. The unit benches alone gave 100% line coverage for kz_wsp, kz_seq, kz_bus, kz_agen, kz_wbr, kz_collar and kz_diag. The tests `cov_wir_all`, `cov_march_matrix`, `cov_sessions`, `cov_verdicts` and `cov_fifo_full_down` were written for the functional bins. |
-| Coverage data in the source tree | Under `make coverage` a unit bench writes its `coverage.dat` into its own source folder before the runner moves it, and the serial-port bench keeps only the data of its last clock ratio. |
+| Synthesis not rerun on the new SDC | The WBR clock is now described by both clocks propagating through the mux instead of two generated clocks, because clock tree synthesis stopped on a generated clock at the mux. The layout runs used this SDC, but `make synth` on the default cluster has not been run with it, so the synthesis figures above are from the earlier SDC. |
+| Top-level tests on the reduced cluster | The top-level mutant rows build the testbench on `KZ_PNR_CFG`. Sixteen tests (`apb_fail_run`, `extest_capture_shift` and 14 fuse tests) assume the default cluster and fail on the reduced one without any fault, so a row names only tests that pass there, which an unmutated reference run checks first. |
+| Coverage data in the source tree | Under `make test` the agen, diag and slot benches write `coverage.dat` into their own source folder before the runner moves it into the build folder. |
 | Formal proof limits | Each harness applies reset only at the start, the handshake proofs treat synchronizer flops as ideal, and two planner checks (`a_plan_late`, `a_session_empty`) run in simulation only. The `rtl/wsp` wrappers around `kz_handshake`, `kz_bira` apart from `kz_bira_sub` and `kz_bira_spares`, and `kz_collar` and `kz_agen` are covered by simulation only. |
 | Status snapshot area | `kz_wsp` holds the 649-bit status three times (the `clk_i` snapshot, the WRCK holding register and the shift stage), 3,110 flops in all. Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. |
 | Status age margin | At a `clk_i` to WRCK ratio of 2 the status capture age is bounded by 7.5 WRCK cycles against the 8 allowed, and a synchronizer that resolves late adds about 1.5 more. At 80 and 20 MHz the bound holds with margin. |
