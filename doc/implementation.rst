@@ -713,8 +713,9 @@ File                Lines      Code                                      Reason
 Coverage results
 ----------------
 
-The figures below were measured by ``make coverage`` on the default
-cluster, over the 8 unit benches and the 140 top-level and chain tests of
+The figures below were measured by the coverage phase of ``bash .ci/run``
+(``make coverage-report`` after ``make test``) on the default cluster, over
+the 12 unit bench entries and the 141 top-level and chain tests of
 ``make test``, all of which passed. Lines and branches are given as hit and
 total after the exclusions above. The cover column counts the ``KZ_COVER``
 points of the unit.
@@ -731,10 +732,10 @@ kz_agen     49 of 49 (100%)           23 of 23 (100%)       None
 kz_wbr      73 of 73 (100%)           20 of 20 (100%)       None
 kz_collar   63 of 63 (100%)           22 of 22 (100%)       None
 kz_diag     195 of 195 (100%)         71 of 71 (100%)       None
-kz_bira     446 of 446 (100%)         164 of 164 (100%)     2 of 2
+kz_bira     449 of 449 (100%)         166 of 166 (100%)     2 of 2
 kz_fuse     320 of 320 (100%)         151 of 151 (100%)     4 of 4
 kz_top      37 of 37 (100%)           18 of 18 (100%)       None
-Block       2,101 of 2,103 (99.9%)    818 of 820 (99.8%)    8 of 8
+Block       2,104 of 2,106 (99.9%)    820 of 822 (99.8%)    8 of 8
 ==========  ========================  ====================  ======
 
 Two lines and two branches are missed, in two places that a test can
@@ -743,25 +744,25 @@ scheduler is in ``SCHED_PLAN``. In ``kz_seq`` (line 451) no write
 instruction selects all lanes (``arg[1:0]`` equal to 3).
 
 The functional bins of ``kz_cov_monitor`` and ``kz_cov_chain`` were hit
-as given below. The 19 missed bins are listed in
-``dv/cov/known_misses.txt``.
+as given below. The one missed bin is listed in ``dv/cov/known_misses.txt``
+with its reason.
 
 ===================  ===========  =========================================
 Covergroup           Bins hit     Missed bins
 ===================  ===========  =========================================
 ``cg_apb``           62 of 62     None
 ``cg_corner``        5 of 5       None
-``cg_error``         10 of 14     ``no_end``, ``saturated``, ``otp_crc``,
-                                  ``otp_none``
+``cg_error``         13 of 14     ``saturated``, unreachable at the top
+                                  level
 ``cg_march``         105 of 105   None
 ``cg_memory``        48 of 48     None
-``cg_otp_burn``      3 of 4       ``slot[3]``
+``cg_otp_burn``      4 of 4       None
 ``cg_otp_load``      8 of 8       None
-``cg_otp_request``   4 of 5       ``used[3]``
-``cg_sessions``      3 of 16      Every count except 3, 4 and 16
+``cg_otp_request``   5 of 5       None
+``cg_sessions``      16 of 16     None
 ``cg_verdict``       17 of 17     None
 ``cg_wir``           38 of 38     None
-Total                303 of 322
+Total                321 of 322
 ===================  ===========  =========================================
 
 The cost of the coverage build is given below in CPU seconds. The
@@ -819,7 +820,8 @@ Bin                        Sampled when                               Tests
 The hits were read from the coverage data files of every entry of
 ``dv/tests/top.list`` and of the two chain tests, run on ``tb_top`` and
 ``tb_chain`` built with ``--coverage-user`` and otherwise the flags of
-``dv/run_tests.sh``. ``make coverage`` has not been run on this tree.
+``dv/run_tests.sh``. The coverage phase of ``bash .ci/run`` confirmed every
+corner bin on the merged data of ``make test``.
 Cells per unit
 ==============
 
