@@ -1056,7 +1056,7 @@ a wait state on APB, and neither was made.
 Most first-pass routing violations are Metal2 shorts and spacing, on the
 layer that also carries the vertical edge pins. The router removes such
 violations in its later passes, and the second pass was under way in both
-runs (71,043 violations at 30 % of it in the second run) when they were
+runs (50,856 violations at 80 % of it in the second run) when they were
 stopped. The stage times of the second run were 573 s for synthesis, 132 s
 for the floorplan, 1,345 s for placement, 549 s for clock tree synthesis,
 1,051 s for global routing and 2,046 s for the first routing pass, with four
@@ -1160,46 +1160,31 @@ for two jobs), so a row on a unit bench recompiles most of its bench. Rows
 run longest first, and the rows on the top-level testbench start as soon as
 the reference run has passed.
 
-The CPU seconds below were measured on 2 cores (``taskset -c 6,7``) of the
-8-core machine while other builds were running. The test phase was measured
-by ``make test`` without coverage, and the earlier tree is the one before the
-analyzer bench was split.
+``bash .ci/run`` was run end to end on a clean clone with an empty
+``HOME``, once held to 2 cores (``taskset -c 0,1``) with a layout running on
+the other six, and once on all 8 cores with the machine otherwise idle. The
+phases are given below in wall seconds, with CPU seconds in parentheses.
+Lint and elaboration run beside the test phase. The 2-core run took the tree
+before the last documentation commits and two testbench comment lines, the
+8-core run the tree that landed.
 
-========================================  ==============  ==============
-Build or run                              Earlier tree    Current tree
-========================================  ==============  ==============
-``make lint``                             22 s            22 s
-``make elab``                             26 s            26 s
-Top-level testbench build                 1,716 s         1,716 s
-Chain testbench build                     383 s           383 s
-Unit bench builds                         531 s           652 s
-Unit bench runs                           104 s           61 s
-Top-level and chain tests (140)           1,760 s         1,760 s
-``make formal``                           21 s            21 s
-Mutant reference build, cold cache        None            416 s
-Mutant rows (38), warm reference run      Not measured    1,595 s
-========================================  ==============  ==============
+========================  ====================  ====================
+Phase                     2 cores               8 cores
+========================  ====================  ====================
+``make test``             2,729 s (5,426 s)     730 s (5,686 s)
+Coverage report           10 s (10 s)           8 s (8 s)
+``make lint``             103 s (26 s)          26 s (24 s)
+``make elab``             83 s (26 s)           22 s (26 s)
+``make formal``           21 s (25 s)           19 s (25 s)
+``make mutants``          1,217 s (2,417 s)     408 s (2,196 s)
+Whole run                 3,977 s               1,165 s
+========================  ====================  ====================
 
-The wall time on 2 cores is estimated from these figures by a
-processor-sharing model of the run. Every build and run is a task with its
-CPU seconds and its own parallelism (two jobs for a unit bench build, the
-job count for the top-level testbench), the tasks start as the scripts start
-them, and the cores are shared evenly among the running tasks. The
-coverage-instrumented testbench (line and user coverage) ran two tests 1.7
-and 2.4 times slower than the plain one, so the test runs are counted twice
-and the builds 1.1 times.
+The top-level testbench with coverage took 1,197 s to build on 2 cores
+(2,330 s CPU, from an empty compiler cache) and the chain testbench 996 s.
+The mutant phase spent 666 s on its reference run on ``KZ_PNR_CFG`` and
+1,744 s CPU in the 38 rows.
 
-===========================  ==============  ==============
-Phase                        2 cores         8 cores
-===========================  ==============  ==============
-``make test`` with coverage  3,370 s         850 s
-``make formal``              21 s            21 s
-``make mutants``             1,000 s         290 s
-Total                        4,390 s         1,160 s
-===========================  ==============  ==============
-
-The coverage report phase and the package installation are not included,
-and the total has not been measured end to end.
 Source format
 =============
 

@@ -105,13 +105,13 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Sessions under a cap of 8 weights, all 16 memories, MATS+ | sum of the sessions' depths plus the stated gaps | 5 sessions, 194,596 cycles, 6 cycles between sessions | `make test`, `session_budget`, `march_session_gap` |
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`) | 80 MHz, slack at least 0 | +0.720 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 206,106 cells (42,868 of them ABC buffers), 35,012 flops, before placement and without wire parasitics | `make synth` |
-| Formal proofs | full proofs, none undecided | 13 of 13 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 62 s held to 2 cores on a loaded machine | `make formal` |
-| Mutants | at least 36 rows, three on every unit, at most two waived | 38 rows, at least three on every unit. 37 killed, M035 by `wsp_status_run`, which it survived without; M041 waived as equivalent in simulation (an out-of-range index that Verilator folds back to the original bit). One run of all rows on the current tree, with the rows on the top-level testbench built on `KZ_PNR_CFG`, 825 s and 1,611 s CPU held to 2 cores of the shared machine | `make mutants` |
+| Formal proofs | full proofs, none undecided | 13 of 13 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 21 s held to 2 cores | `make formal`, `.ci/run` |
+| Mutants | at least 36 rows, three on every unit, at most two waived | 38 rows, at least three on every unit. 37 killed, M035 by `wsp_status_run`, which it survived without; M041 waived as equivalent in simulation (an out-of-range index that Verilator folds back to the original bit). The rows on the top-level testbench build it on `KZ_PNR_CFG` after an unmutated reference run, and M039 names `unit/seq` | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG`, slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Not met. Two runs passed clock tree synthesis and global routing (no overflow) and were stopped in the second detailed routing pass. Best run after global routing: setup -0.224 ns on `pslverr_o` at the slow corner (+0.740 ns at the fast corner), hold +0.165 and +0.048 ns, skew 0.82 ns, 96,930 cells, 43.2% of a 2,088 x 2,083 um core | `make pnr` |
 | Gate-level tests on the layout netlist of `KZ_PNR_CFG` (after CTS, hold repair and global routing) | pass | 5 of 5 pass (`march_cminus_all`, `diag_disjoint_16`, `apb_firmware_flow`, `fuse_blank_otp`, `fuse_power_up_time`), reset check from X passes (memories released after 1,678 cycles). No routed netlist exists | `make gls GLS_NETLIST=...` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | every unit at least 99.2% of lines and 98.7% of branches, block 99.9% (2,104 of 2,106) and 99.8% (820 of 822), 4 exclusions with reasons | `make coverage` |
 | Cover points and functional bins | every one hit or listed | 8 of 8 `KZ_COVER` points, 321 of 322 bins (the fail counter saturation bin is listed as unreachable at the top level) | `make coverage` |
-| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | Not measured end to end. Estimated from the CPU seconds of every build and run at 73 minutes on 2 cores and 19 minutes on 8, with the test runs counted twice for coverage and without the coverage report phase (see the regression run time section of `doc/implementation.rst`) | `make test`, `make mutants`, `.ci/run` |
+| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | 3,977 s (66 minutes) held to 2 cores with `taskset -c 0,1`, 1,165 s (19 minutes) on 8 cores, coverage included | `.ci/run` |
 
 The repair rate counts a faulty spare as unusable, as the analyzer does.
 Counted against an allocator that may also use a faulty spare row whose
@@ -140,6 +140,5 @@ that fail, each with its reason.
 | Status age margin | At a `clk_i` to WRCK ratio of 2 the status capture age is bounded by 7.5 WRCK cycles against the 8 allowed, and a synchronizer that resolves late adds about 1.5 more. At 80 and 20 MHz the bound holds with margin. |
 | Counter saturation at top level | No top-level test saturates a 24-bit fail counter, because one run on the default cluster gives a memory at most about 11.4 million fails. Saturation is checked in the diagnosis unit bench. |
 | Mutant draw filter | `draw.py` leaves out every fault that raises the upper bound of a part-select, because it reads the text only and cannot tell whether the target is narrower. |
-| CI run time | `.ci/run` has not been run end to end on the final tree, on 2 or on 8 cores. Its time is estimated from CPU seconds measured on 2 cores of the shared machine, and the slowdown of the coverage-instrumented tests (1.7 to 2.4 times) was measured on two tests only. |
 | Test build optimization | The testbench C++ is built at -O1 because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). The construct has not been found. |
 | Verible formatting | `make lint` checks the layout against `rtl/lint/verible.flags`, but Verible cannot align `localparam` values, typedefs or coverpoint bins and splits a case on a concatenation, so 87 regions stay in `verilog_format: off`. It also puts every argument of a long call in the testbench on a line of its own. The layout was made with the Verible build of this machine (version `head`), and another Verible version may format some lines differently and fail `make lint`. |
