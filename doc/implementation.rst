@@ -1165,8 +1165,8 @@ the reference run has passed.
 the other six, and once on all 8 cores with the machine otherwise idle. The
 phases are given below in wall seconds, with CPU seconds in parentheses.
 Lint and elaboration run beside the test phase. The 2-core run took the tree
-before the last documentation commits and two testbench comment lines, the
-8-core run the tree that landed.
+before the last documentation commits and two testbench comment lines, and
+the 8-core run took the landed tree before its last documentation commit.
 
 ========================  ====================  ====================
 Phase                     2 cores               8 cores
