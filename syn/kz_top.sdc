@@ -29,18 +29,31 @@ proc ports_except {ports names} {
   return $kept
 }
 
-proc crossing_registers {label pattern clock} {
+# Register cells or pins (kinds of all_registers) of the given clocks whose
+# names match pattern. A register on both clocks is returned once.
+proc matching_registers {label pattern clocks kinds} {
   set matched {}
-  foreach cell [all_registers -cells -clock [get_clocks $clock]] {
-    if {[string match $pattern [get_full_name $cell]]} {
-      lappend matched $cell
+  set seen [dict create]
+  foreach clock $clocks {
+    foreach kind $kinds {
+      foreach object [all_registers $kind -clock [get_clocks $clock]] {
+        set name [get_full_name $object]
+        if {[string match $pattern $name] && ![dict exists $seen $name]} {
+          dict set seen $name 1
+          lappend matched $object
+        }
+      }
     }
   }
   if {[llength $matched] == 0} {
-    puts "Error: SDC $label matches no register ($pattern on $clock)"
+    puts "Error: SDC $label matches no register ($pattern on $clocks)"
     lappend ::sdc_unmatched $label
   }
   return $matched
+}
+
+proc crossing_registers {label pattern clock} {
+  return [matching_registers $label $pattern [list $clock] {-cells}]
 }
 
 proc crossing_max_delay {label pattern from_clock to_clock} {
@@ -70,29 +83,11 @@ proc required_ports {label pattern} {
 # through the mux gates instead, so every cell is timed on clk_i and on
 # wrck_i, and the paths that mix the two at a cell are set apart below by the
 # data and output pins of the cell registers.
-proc wbr_register_pins {label pattern kinds} {
-  set matched {}
-  foreach clock {clk_i wrck_i} {
-    foreach kind $kinds {
-      foreach pin [all_registers $kind -clock [get_clocks $clock]] {
-        if {[string match $pattern [get_full_name $pin]] &&
-            [lsearch -exact $matched $pin] < 0} {
-          lappend matched $pin
-        }
-      }
-    }
-  }
-  if {[llength $matched] == 0} {
-    puts "Error: SDC $label matches no register pin ($pattern)"
-    lappend ::sdc_unmatched $label
-  }
-  return $matched
-}
-
 # The reset pins count as inputs. Either reset clears the WRCK side of the
 # mux, so the cell reset is released with the cells on clk_i or on no clock.
-set wbr_inputs  [wbr_register_pins "WBR cell inputs"  {*u_wbr?g_*} {-data_pins -async_pins}]
-set wbr_outputs [wbr_register_pins "WBR cell outputs" {*u_wbr?g_*} {-output_pins}]
+set wbr_inputs  [matching_registers "WBR cell inputs"  {*u_wbr?g_*} {clk_i wrck_i} \
+                     {-data_pins -async_pins}]
+set wbr_outputs [matching_registers "WBR cell outputs" {*u_wbr?g_*} {clk_i wrck_i} {-output_pins}]
 
 # -----------------------------------------------------------------------------
 # Clock relations
