@@ -56,12 +56,20 @@ export HOLD_SLACK_MARGIN = 0.05
 # Floorplan
 # -----------------------------------------------------------------------------
 # The core is sized from the synthesized area and placed 20 um inside the die
-# to leave room for the power ring. At this utilization the edge also holds
-# the 9,303 pins on two layers per side.
+# to leave room for the power ring.
 export CORE_UTILIZATION = 40
 export CORE_MARGIN      = 20
-export IO_PLACER_H      = Metal3 Metal5
-export IO_PLACER_V      = Metal2 Metal4
+
+# The power grid keeps the Metal1 rails out of the ring (syn/kz_pdn.tcl).
+export PDN_TCL = $(SYN_DIR)/kz_pdn.tcl
+
+# Pins go on one layer per side, Metal3 on the left and right and Metal4 on
+# the top and bottom, at least three tracks apart. The pin placer otherwise
+# packs them at the minimum pitch on two layers, and Metal2 pins then crowd
+# the pin access of the cells in the first rows.
+export IO_PLACER_H     = Metal3
+export IO_PLACER_V     = Metal4
+export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks
 
 # Timing repair at the floorplan works on wire-load estimates and takes
 # longer than placement on this netlist. The synthesis buffers are removed

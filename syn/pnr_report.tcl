@@ -42,6 +42,11 @@ set route_log [read_text $logs/5_2_route.log]
 set drc_counts [regexp -all -inline {Number of violations = ([0-9]+)} $route_log]
 if {[llength $drc_counts] > 0} {
   figure route_drc_violations [lindex $drc_counts end]
+  set pass_counts {}
+  foreach {match count} $drc_counts {
+    lappend pass_counts $count
+  }
+  figure route_drc_by_pass [join $pass_counts ,]
 } elseif {$route_log ne ""} {
   lappend missing "violation count in $logs/5_2_route.log"
 }
@@ -53,6 +58,25 @@ if {[regexp {Found ([0-9]+) net violations} $antenna_report -> nets] &&
   figure antenna_pin_violations $pins
 } elseif {$antenna_report ne ""} {
   lappend missing "violation counts in $reports/drt_antennas.log"
+}
+
+# -----------------------------------------------------------------------------
+# Stage times
+# -----------------------------------------------------------------------------
+# Every step log of the flow ends with its wall time and peak memory, which
+# plan the next run.
+foreach path [lsort [glob -nocomplain $logs/*.log]] {
+  set text [read_text $path]
+  if {[regexp {Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec.*Peak memory: ([0-9]+)KB} \
+           $text -> hours minutes seconds peak_kb]} {
+    # Two-digit fields such as 08 would read as octal in expr
+    set hours   [expr {$hours eq "" ? 0 : [scan $hours %d]}]
+    set minutes [scan $minutes %d]
+    set seconds [scan $seconds %f]
+    set stage [file rootname [file tail $path]]
+    set wall [expr {round(3600 * $hours + 60 * $minutes + $seconds)}]
+    figure stage_${stage} [format "%d s, %d MB" $wall [expr {$peak_kb / 1024}]]
+  }
 }
 
 # -----------------------------------------------------------------------------
