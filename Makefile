@@ -20,6 +20,8 @@ BUILD    := build
 lint: filelist-check format-check
 	verilator --lint-only -Wall --quiet $(WAIVERS) -f $(FILELIST) --top-module $(TOP)
 	slang -Werror --quiet -f $(FILELIST) --top $(TOP)
+	verilator --lint-only -Wall --quiet $(WAIVERS) -f $(FILELIST) --top-module kz_top_pnr
+	slang -Werror --quiet -f $(FILELIST) --top kz_top_pnr
 	@echo "lint: clean"
 
 # Every .sv under rtl/ must be listed, and every listed file must exist.

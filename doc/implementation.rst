@@ -927,10 +927,9 @@ Reduced cluster
 
 The default cluster is too large to route on the build machines, so
 ``make pnr`` lays out ``kz_top`` with ``KZ_PNR_CFG`` from ``kz_pkg``. It is
-still one instance with 16 slots and every memory port at its boundary,
-because the ports do not depend on the cluster. Its memories are shallower
-and narrower and have at most 2 spare rows and 2 spare columns. Both read
-latencies and all three scrambles remain. The memories are listed below.
+still one instance with 16 slots. Its memories are shallower and narrower
+and have at most 2 spare rows and 2 spare columns. Both read latencies and
+all three scrambles remain. The memories are listed below.
 
 ======  =====  =====  ===  =======  ==========  =============  ========
 Memory  Words  Width  Mux  Latency  Spare rows  Spare columns  Scramble
@@ -953,9 +952,41 @@ Memory  Words  Width  Mux  Latency  Spare rows  Spare columns  Scramble
 15      128    8      2    1        1           1              none
 ======  =====  =====  ===  =======  ==========  =============  ========
 
-``KZ_CLUSTER=pnr`` in ``syn/config.mk`` selects the cluster. It sets the
-``MEM_CFG`` parameter of ``kz_top`` through the slang front end, so the top
-level keeps its name and the SDC of ``make synth`` applies unchanged.
+``KZ_CLUSTER=pnr`` in ``syn/config.mk`` selects the cluster. The layout
+top is then ``kz_top_pnr`` (``rtl/top/kz_top_pnr.sv``), which holds
+``kz_top`` with ``KZ_PNR_CFG`` as instance ``u_top``. The interface
+specification drives every output bit that a memory does not have to 0 and
+ignores every such input bit, so the layout top brings out only the bits
+that at least one memory of the cluster has. It ties the other input bits of
+``kz_top`` to 0 and asserts in simulation that the output bits it leaves out
+are 0. The port names are those of ``kz_top``, and the SDC finds its
+registers by patterns that allow the extra level, so the SDC of ``make
+synth`` applies unchanged. The design nickname stays ``kz_top``, which keeps
+the result folders of the flow.
+
+The port widths follow from the cluster through functions of ``kz_pkg``
+(``kz_cluster_addr_w`` and its neighbours), which give the widest field over
+the memories. The narrow bundles are ``kz_pnr_sys_req_t``,
+``kz_pnr_mem_req_t`` and ``kz_pnr_repair_t``, with the field names and order
+of the full ones. Their widths are listed below.
+
+=========================================================  =======  =====================  =======
+Ports and fields                                           Default  Rule                   Reduced
+=========================================================  =======  =====================  =======
+``sys_req_i.addr``, ``mem_req_o.addr``                     14       Largest depth_log2     8
+``sys_req_i.wdata``, ``sys_req_i.wmask``, ``sys_rdata_o``  72       Largest W              16
+``mem_req_o.wdata``, ``mem_req_o.wmask``, ``mem_rdata_i``  76       Largest W + Cs         17
+``mem_repair_o.row_en``                                    4        Largest Rs             2
+``mem_repair_o.row_addr``                                  14       Largest R with Rs > 0  6
+``mem_repair_o.col_en``                                    4        Largest Cs             2
+``mem_repair_o.col_bit``                                   7        7 if any Cs > 0        7
+=========================================================  =======  =====================  =======
+
+R is the row address width ``depth_log2 - mux_log2`` of a memory. The same
+rules give 10 row address bits for the default cluster, where
+``kz_repair_t`` has 14. A repair segment holds all 7 bits of a column index
+whatever the width of its memory, so ``col_bit`` keeps its width. The layout
+top has 2,599 pins where ``kz_top`` has 9,303.
 
 The reduced cluster is larger than planned. Its synthesis in ``make pnr``
 on the current tree gave 64,744 cells without buffers, 18,608 of them flops,

@@ -59,3 +59,4 @@ rtl/fuse/kz_fuse_seg.sv
 // Top level
 // -----------------------------------------------------------------------------
 rtl/top/kz_top.sv
+rtl/top/kz_top_pnr.sv

@@ -8,7 +8,7 @@ REPO_DIR := $(abspath $(SYN_DIR)/..)
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
-export DESIGN_NAME     = kz_top
+export DESIGN_NAME     = $(KZ_TOP)
 export DESIGN_NICKNAME = kz_top
 export PLATFORM        = ihp-sg13g2
 
@@ -20,13 +20,19 @@ export SDC_FILE            = $(SYN_DIR)/kz_top.sdc
 # Cluster
 # -----------------------------------------------------------------------------
 # KZ_CLUSTER=pnr selects the reduced cluster of kz_pkg for layout and
-# gate-level simulation. The top level keeps its name and ports, so the SDC
-# and the testbench apply unchanged.
+# gate-level simulation. Its top kz_top_pnr holds kz_top with KZ_PNR_CFG and
+# brings out only the memory pin bits that some memory of the cluster has.
+# The port names stay and the SDC matches registers from any depth, so the
+# SDC applies unchanged. The nickname keeps the result folders of kz_top.
 KZ_CLUSTER ?= default
 
 ifeq ($(KZ_CLUSTER),pnr)
-export VERILOG_TOP_PARAMS = MEM_CFG kz_pkg::KZ_PNR_CFG
-else ifneq ($(KZ_CLUSTER),default)
+KZ_TOP      := kz_top_pnr
+KZ_TOP_PATH := kz_top_pnr.u_top
+else ifeq ($(KZ_CLUSTER),default)
+KZ_TOP      := kz_top
+KZ_TOP_PATH := kz_top
+else
 $(error KZ_CLUSTER must be default or pnr)
 endif
 
@@ -38,11 +44,11 @@ export SYNTH_ARGS           ?= -noabc
 export SYNTH_MEMORY_MAX_BITS = 4096
 
 # The units below stay modules of their own, so the netlist gives cells per
-# unit. slang names every instance module after its path.
+# unit. slang names every instance module after its path from the top.
 KZ_SLOT_UNITS := $(foreach slot,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15, \
                    $(foreach unit,agen wbr collar bira, \
-                     kz_$(unit)$$kz_top.g_slot[$(slot)].u_slot.u_$(unit)))
-KZ_TOP_UNITS  := $(foreach unit,wsp sched apb seq bus diag fuse,kz_$(unit)$$kz_top.u_$(unit))
+                     kz_$(unit)$$$(KZ_TOP_PATH).g_slot[$(slot)].u_slot.u_$(unit)))
+KZ_TOP_UNITS  := $(foreach unit,wsp sched apb seq bus diag fuse,kz_$(unit)$$$(KZ_TOP_PATH).u_$(unit))
 
 export SYNTH_KEEP_MODULES = $(KZ_TOP_UNITS) $(KZ_SLOT_UNITS)
 

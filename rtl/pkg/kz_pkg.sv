@@ -881,4 +881,117 @@ package kz_pkg;
     return index;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Port widths of a cluster
+  // ---------------------------------------------------------------------------
+  // A field is at least one bit wide, so a cluster without spares of one kind
+  // still gives legal types.
+
+  function automatic int unsigned kz_cluster_addr_w(input kz_cluster_cfg_t cluster);
+    int unsigned width;
+    width = 1;
+    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
+      if (32'(cluster[m].depth_log2) > width) width = 32'(cluster[m].depth_log2);
+    end
+    return width;
+  endfunction
+
+  function automatic int unsigned kz_cluster_data_w(input kz_cluster_cfg_t cluster);
+    int unsigned width;
+    width = 1;
+    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
+      if (32'(cluster[m].width) > width) width = 32'(cluster[m].width);
+    end
+    return width;
+  endfunction
+
+  // Data and spare columns, bit W+j being spare column j
+  function automatic int unsigned kz_cluster_tdata_w(input kz_cluster_cfg_t cluster);
+    int unsigned width;
+    int unsigned tested;
+    width = 1;
+    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
+      tested = 32'(cluster[m].width) + 32'(cluster[m].spare_cols);
+      if (tested > width) width = tested;
+    end
+    return width;
+  endfunction
+
+  function automatic int unsigned kz_cluster_spare_rows(input kz_cluster_cfg_t cluster);
+    int unsigned count;
+    count = 1;
+    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
+      if (32'(cluster[m].spare_rows) > count) count = 32'(cluster[m].spare_rows);
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned kz_cluster_spare_cols(input kz_cluster_cfg_t cluster);
+    int unsigned count;
+    count = 1;
+    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
+      if (32'(cluster[m].spare_cols) > count) count = 32'(cluster[m].spare_cols);
+    end
+    return count;
+  endfunction
+
+  // Row address bits of the repair pins, over the memories with spare rows
+  function automatic int unsigned kz_cluster_row_w(input kz_cluster_cfg_t cluster);
+    int unsigned width;
+    int unsigned row_bits;
+    width = 1;
+    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
+      row_bits = 32'(cluster[m].depth_log2) - 32'(cluster[m].mux_log2);
+      if (cluster[m].spare_rows != 0 && row_bits > width) width = row_bits;
+    end
+    return width;
+  endfunction
+
+  // A repair segment keeps every bit of a column index, whatever the width of
+  // its memory, so the index is narrowed only in a cluster without columns.
+  function automatic int unsigned kz_cluster_bit_idx_w(input kz_cluster_cfg_t cluster);
+    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
+      if (cluster[m].spare_cols != 0) return KZ_BIT_IDX_W;
+    end
+    return 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Memory ports of the reduced cluster
+  // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
+  localparam int unsigned KZ_PNR_ADDR_W     = kz_cluster_addr_w(KZ_PNR_CFG);
+  localparam int unsigned KZ_PNR_DATA_W     = kz_cluster_data_w(KZ_PNR_CFG);
+  localparam int unsigned KZ_PNR_TDATA_W    = kz_cluster_tdata_w(KZ_PNR_CFG);
+  localparam int unsigned KZ_PNR_SPARE_ROWS = kz_cluster_spare_rows(KZ_PNR_CFG);
+  localparam int unsigned KZ_PNR_SPARE_COLS = kz_cluster_spare_cols(KZ_PNR_CFG);
+  localparam int unsigned KZ_PNR_ROW_W      = kz_cluster_row_w(KZ_PNR_CFG);
+  localparam int unsigned KZ_PNR_BIT_IDX_W  = kz_cluster_bit_idx_w(KZ_PNR_CFG);
+  // verilog_format: on
+
+  typedef struct packed {
+    logic                     ce;
+    logic                     we;
+    logic [KZ_PNR_ADDR_W-1:0] addr;
+    logic [KZ_PNR_DATA_W-1:0] wdata;
+    logic [KZ_PNR_DATA_W-1:0] wmask;
+  } kz_pnr_sys_req_t;
+
+  typedef struct packed {
+    logic                      ce;
+    logic                      we;
+    logic [KZ_PNR_ADDR_W-1:0]  addr;
+    logic [KZ_PNR_TDATA_W-1:0] wdata;
+    logic [KZ_PNR_TDATA_W-1:0] wmask;
+    logic                      spare_row;
+    logic                      raw;
+  } kz_pnr_mem_req_t;
+
+  typedef struct packed {
+    logic [KZ_PNR_SPARE_ROWS-1:0]                       row_en;
+    logic [KZ_PNR_SPARE_ROWS-1:0][KZ_PNR_ROW_W-1:0]     row_addr;
+    logic [KZ_PNR_SPARE_COLS-1:0]                       col_en;
+    logic [KZ_PNR_SPARE_COLS-1:0][KZ_PNR_BIT_IDX_W-1:0] col_bit;
+  } kz_pnr_repair_t;
+
 endpackage
