@@ -954,10 +954,10 @@ Memory  Words  Width  Mux  Latency  Spare rows  Spare columns  Scramble
 
 ``KZ_CLUSTER=pnr`` in ``syn/config.mk`` selects the cluster. The layout
 top is then ``kz_top_pnr`` (``rtl/top/kz_top_pnr.sv``), which holds
-``kz_top`` with ``KZ_PNR_CFG`` as instance ``u_top``. The interface
-specification drives every output bit that a memory does not have to 0 and
-ignores every such input bit, so the layout top brings out only the bits
-that at least one memory of the cluster has. It ties the other input bits of
+``kz_top`` with ``KZ_PNR_CFG`` as instance ``u_top``. By the interface
+specification, an output bit that a memory does not have is 0 and such an
+input bit is ignored, so the layout top brings out only the bits that at
+least one memory of the cluster has. It ties the other input bits of
 ``kz_top`` to 0 and asserts in simulation that the output bits it leaves out
 are 0. The port names are those of ``kz_top``, and the SDC finds its
 registers by patterns that allow the extra level, so the SDC of ``make

@@ -1,5 +1,5 @@
 // =============================================================================
-// kz_top_gls.sv : kz_top shell around the gate-level netlist
+// kz_top_gls.sv : kz_top shell around the kz_top_pnr netlist
 // =============================================================================
 
 `include "kz_assert.svh"
@@ -58,6 +58,53 @@ module kz_top
   `KZ_ASSERT_INIT(a_cluster, MEM_CFG == KZ_PNR_CFG)
   `KZ_ASSERT_INIT(a_budget, POWER_BUDGET == KZ_DEFAULT_BUDGET)
 
+  // ---------------------------------------------------------------------------
+  // Memory ports of the netlist
+  // ---------------------------------------------------------------------------
+  // The netlist has only the bits of KZ_PNR_CFG. The bits it lacks are
+  // ignored on input and 0 on output, as the interface requires.
+  kz_pnr_sys_req_t [KZ_NUM_MEMS-1:0]                     netlist_sys_req;
+  logic            [KZ_NUM_MEMS-1:0][ KZ_PNR_DATA_W-1:0] netlist_sys_rdata;
+  kz_pnr_mem_req_t [KZ_NUM_MEMS-1:0]                     netlist_mem_req;
+  logic            [KZ_NUM_MEMS-1:0][KZ_PNR_TDATA_W-1:0] netlist_mem_rdata;
+  kz_pnr_repair_t  [KZ_NUM_MEMS-1:0]                     netlist_mem_repair;
+
+  always_comb begin
+    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
+      netlist_sys_req[m].ce    = sys_req_i[m].ce;
+      netlist_sys_req[m].we    = sys_req_i[m].we;
+      netlist_sys_req[m].addr  = sys_req_i[m].addr[KZ_PNR_ADDR_W-1:0];
+      netlist_sys_req[m].wdata = sys_req_i[m].wdata[KZ_PNR_DATA_W-1:0];
+      netlist_sys_req[m].wmask = sys_req_i[m].wmask[KZ_PNR_DATA_W-1:0];
+      netlist_mem_rdata[m]     = mem_rdata_i[m][KZ_PNR_TDATA_W-1:0];
+    end
+  end
+
+  always_comb begin
+    mem_repair_o = '0;
+    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
+      sys_rdata_o[m]         = KZ_DATA_W'(netlist_sys_rdata[m]);
+      mem_req_o[m].ce        = netlist_mem_req[m].ce;
+      mem_req_o[m].we        = netlist_mem_req[m].we;
+      mem_req_o[m].addr      = KZ_ADDR_W'(netlist_mem_req[m].addr);
+      mem_req_o[m].wdata     = KZ_TDATA_W'(netlist_mem_req[m].wdata);
+      mem_req_o[m].wmask     = KZ_TDATA_W'(netlist_mem_req[m].wmask);
+      mem_req_o[m].spare_row = netlist_mem_req[m].spare_row;
+      mem_req_o[m].raw       = netlist_mem_req[m].raw;
+      for (int i = 0; i < KZ_PNR_SPARE_ROWS; i++) begin
+        mem_repair_o[m].row_en[i]   = netlist_mem_repair[m].row_en[i];
+        mem_repair_o[m].row_addr[i] = KZ_ROW_W'(netlist_mem_repair[m].row_addr[i]);
+      end
+      for (int j = 0; j < KZ_PNR_SPARE_COLS; j++) begin
+        mem_repair_o[m].col_en[j]  = netlist_mem_repair[m].col_en[j];
+        mem_repair_o[m].col_bit[j] = KZ_BIT_IDX_W'(netlist_mem_repair[m].col_bit[j]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Netlist
+  // ---------------------------------------------------------------------------
   kz_top_netlist u_netlist (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -84,12 +131,20 @@ module kz_top
       .otp_wdata_o (otp_wdata_o),
       .otp_rdata_i (otp_rdata_i),
       .otp_busy_i  (otp_busy_i),
-      .sys_req_i   (sys_req_i),
-      .sys_rdata_o (sys_rdata_o),
+      .sys_req_i   (netlist_sys_req),
+      .sys_rdata_o (netlist_sys_rdata),
       .lock_o      (lock_o),
-      .mem_req_o   (mem_req_o),
-      .mem_rdata_i (mem_rdata_i),
-      .mem_repair_o(mem_repair_o)
+      .mem_req_o   (netlist_mem_req),
+      .mem_rdata_i (netlist_mem_rdata),
+      .mem_repair_o(netlist_mem_repair)
   );
+
+  // The testbench build does not flag port width mismatches, so a netlist from
+  // another package would lose or pad bits without these checks.
+  `KZ_ASSERT_INIT(a_sys_req_w, $bits(u_netlist.sys_req_i) == $bits(netlist_sys_req))
+  `KZ_ASSERT_INIT(a_sys_rdata_w, $bits(u_netlist.sys_rdata_o) == $bits(netlist_sys_rdata))
+  `KZ_ASSERT_INIT(a_mem_req_w, $bits(u_netlist.mem_req_o) == $bits(netlist_mem_req))
+  `KZ_ASSERT_INIT(a_mem_rdata_w, $bits(u_netlist.mem_rdata_i) == $bits(netlist_mem_rdata))
+  `KZ_ASSERT_INIT(a_mem_repair_w, $bits(u_netlist.mem_repair_o) == $bits(netlist_mem_repair))
 
 endmodule

@@ -19,7 +19,7 @@ foreach name {KZ_LIBERTY KZ_NETLIST KZ_OUTPUT} {
 # matches the cells the layout timed.
 read_liberty -ignore_miss_func $::env(KZ_LIBERTY)
 read_verilog $::env(KZ_NETLIST)
-hierarchy -check -top kz_top
+hierarchy -check -top kz_top_pnr
 
 # -----------------------------------------------------------------------------
 # Flatten and rename
@@ -29,8 +29,9 @@ setattr -mod -unset keep_hierarchy
 flatten
 opt_clean
 
-# The testbench instantiates kz_top with its cluster parameter, so the netlist
-# is renamed and sits behind a shell that has the parameter. The Yosys rename
-# is called by name, because Tcl has a rename command of its own.
-yosys rename kz_top kz_top_netlist
+# The testbench instantiates kz_top with its cluster parameter and full
+# ports, so the netlist of kz_top_pnr is renamed and sits behind a kz_top
+# shell. The Yosys rename is called by name, because Tcl has a rename command
+# of its own.
+yosys rename kz_top_pnr kz_top_netlist
 write_verilog -noattr $::env(KZ_OUTPUT)

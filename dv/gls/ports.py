@@ -30,11 +30,11 @@ def read_ports(path, top):
 def main():
     if len(sys.argv) != 3:
         sys.exit("usage: ports.py <netlist> <output include>")
-    ports = read_ports(sys.argv[1], "kz_top")
+    ports = read_ports(sys.argv[1], "kz_top_pnr")
     inputs = [port for port in ports if port[0] == "input"]
     outputs = [port for port in ports if port[0] == "output"]
     if not inputs or not outputs:
-        sys.exit(f"ports: no kz_top ports found in {sys.argv[1]}")
+        sys.exit(f"ports: no kz_top_pnr ports found in {sys.argv[1]}")
 
     lines = ["// Written by dv/gls/ports.py from the netlist, not edited by hand", ""]
     for _, name, width in inputs:
@@ -43,7 +43,7 @@ def main():
         lines.append(f"  wire  [{width - 1}:0] {name};")
     lines.append("")
 
-    lines.append("  kz_top u_dut (")
+    lines.append("  kz_top_pnr u_dut (")
     connections = [f"    .{name}({name})" for _, name, _ in ports]
     lines.append(",\n".join(connections))
     lines.append("  );")
