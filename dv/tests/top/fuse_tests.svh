@@ -222,6 +222,78 @@ task automatic fuse_begin();
 endtask
 
 // -----------------------------------------------------------------------------
+// Cluster geometry
+// -----------------------------------------------------------------------------
+function automatic int unsigned fuse_rows(input int unsigned mem);
+  return 1 << (int'(MEM_CFG[mem].depth_log2) - int'(MEM_CFG[mem].mux_log2));
+endfunction
+
+// Word addresses are written for the default cluster. A smaller memory takes
+// the low address bits of the same word.
+function automatic int unsigned fuse_fit(input int unsigned mem, input int unsigned addr);
+  return addr % (1 << MEM_CFG[mem].depth_log2);
+endfunction
+
+function automatic int unsigned fuse_row_of(input int unsigned mem, input int unsigned addr);
+  return fuse_fit(mem, addr) >> MEM_CFG[mem].mux_log2;
+endfunction
+
+function automatic bit fuse_has_spares(input int unsigned mem, input int unsigned rows,
+                                       input int unsigned cols);
+  return int'(MEM_CFG[mem].spare_rows) >= rows && int'(MEM_CFG[mem].spare_cols) >= cols;
+endfunction
+
+// A memory with at least the given spares. The wanted memory is kept when it
+// has them, else the shallowest memory outside taken is used. Callers start
+// taken with every memory they name, so that no replacement lands on one.
+task automatic fuse_pick(input int unsigned wanted, input int unsigned rows,
+                         input int unsigned cols, inout logic [KZ_NUM_MEMS-1:0] taken,
+                         output int unsigned mem);
+  /* verilator no_inline_task */
+  int best;
+  best = -1;
+  if (fuse_has_spares(wanted, rows, cols)) begin
+    best = int'(wanted);
+  end else begin
+    for (int candidate = 0; candidate < KZ_NUM_MEMS; candidate++) begin
+      if (taken[candidate] || !fuse_has_spares(candidate, rows, cols)) continue;
+      if (best < 0 || MEM_CFG[candidate].depth_log2 < MEM_CFG[best].depth_log2) best = candidate;
+    end
+  end
+  if (best < 0) begin
+    end_test(
+        $sformatf(
+        "no memory left with %0d spare rows and %0d spare columns for mem %0d", rows, cols, wanted
+        ));
+  end
+  mem        = best;
+  taken[mem] = 1'b1;
+  if (mem != wanted) $display("%t mem %0d stands in for mem %0d", $realtime, mem, wanted);
+endtask
+
+// Dead word in a picked memory, with its row
+task automatic fuse_pick_dead(input int unsigned wanted, input int unsigned addr,
+                              input int unsigned rows, inout logic [KZ_NUM_MEMS-1:0] taken,
+                              output int unsigned mem, output int unsigned row);
+  /* verilator no_inline_task */
+  fuse_pick(wanted, rows, 0, taken, mem);
+  fuse_dead_word(mem, fuse_fit(mem, addr));
+  row = fuse_row_of(mem, addr);
+endtask
+
+// Repair chain length from the segment formula
+function automatic int unsigned fuse_chain_length();
+  int unsigned length;
+  length = 0;
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    length += int'(MEM_CFG[mem].spare_rows) *
+        (int'(MEM_CFG[mem].depth_log2) - int'(MEM_CFG[mem].mux_log2) + 1);
+    length += 8 * int'(MEM_CFG[mem].spare_cols);
+  end
+  return length;
+endfunction
+
+// -----------------------------------------------------------------------------
 // Checks against the model
 // -----------------------------------------------------------------------------
 function automatic void fuse_check_pins(input string label);
@@ -765,10 +837,20 @@ task automatic fuse_model_selftest();
   byte unsigned                      bytes[$];
   kz_ref_fuse_pkg::kz_ref_fuse       model;
   kz_ref_fuse_pkg::kz_ref_slot_e     found;
+  logic [KZ_NUM_MEMS-1:0]            taken;
+  int unsigned                       first;
+  int unsigned                       second;
+  int unsigned                       index;
+  longint unsigned                   load;
 
   // Published check value of CRC-16/CCITT-FALSE
   text = '{"1", "2", "3", "4", "5", "6", "7", "8", "9"};
   check(kz_ref_fuse_pkg::kz_ref_fuse_crc_bytes(text) == 16'h29B1, "CRC of 123456789 is not 0x29B1");
+
+  // The hand-computed record and the dropped lines below need memory 5 to have
+  // 1 to 3 spare rows, at most 2 spare columns and more than 0x12 rows
+  check(fuse_has_spares(5, 1, 0) && !fuse_has_spares(5, 4, 0) && !fuse_has_spares(5, 0, 3
+        ) && fuse_rows(5) > 'h12, "mem 5 does not fit the hand-computed record");
 
   // Memory 5 with spare row 0 on row 0x12
   model = new(MEM_CFG);
@@ -802,16 +884,22 @@ task automatic fuse_model_selftest();
   values[5].row_en[3]   = 1'b1;
   values[5].col_en      = 4'b1100;
   values[5].row_addr[0] = 14'h3FFF;
-  check(model.reduce(5, values[5]) == fuse_row_repair(0, 'h7F), $sformatf(
+  check(model.reduce(5, values[5]) == fuse_row_repair(0, fuse_rows(5) - 1), $sformatf(
         "mem 5 reduced to %s", kz_ref_fuse_pkg::kz_ref_fuse_repair_str(model.reduce(5, values[5]))
         ));
 
-  // Round trip through a slot, then a broken CRC and a missing commit word
+  // Round trip through a slot, then a broken CRC and a missing commit word.
+  // Spare indices above 0 are used where the memory has them.
+  taken = 16'h8008;
+  fuse_pick(3, 2, 2, taken, first);
+  fuse_pick(15, 1, 0, taken, second);
   fuse_no_repair(values);
-  values[3]  = fuse_row_repair(2, 'h41);
-  values[3].col_en[1]  = 1'b1;
-  values[3].col_bit[1] = 7'd70;
-  values[15] = fuse_row_repair(1, 'h9);
+  index                    = (MEM_CFG[first].spare_rows > 2) ? 2 : MEM_CFG[first].spare_rows - 1;
+  values[first]            = fuse_row_repair(index, 'h41 % fuse_rows(first));
+  values[first].col_en[1]  = 1'b1;
+  values[first].col_bit[1] = 7'(70 % kz_ref_pkg::kz_ref_test_width(MEM_CFG[first], 1'b1));
+  index                    = (MEM_CFG[second].spare_rows > 1) ? 1 : 0;
+  values[second]           = fuse_row_repair(index, 'h9 % fuse_rows(second));
   model.write_slot(2, values);
   found = model.read_slot(2, decoded);
   check(found == kz_ref_fuse_pkg::KZ_REF_SLOT_GOOD && decoded == values,
@@ -822,30 +910,39 @@ task automatic fuse_model_selftest();
   check(model.read_slot(2, decoded) == kz_ref_fuse_pkg::KZ_REF_SLOT_OPEN, "open slot not found");
 
   // Power-up takes the newest good slot and flags a newer bad one
+  taken = 16'h0100;
+  fuse_pick(8, 2, 0, taken, first);
   model = new(MEM_CFG);
   fuse_no_repair(values);
-  values[8] = fuse_row_repair(0, 5);
+  values[first] = fuse_row_repair(0, 5);
   model.write_slot(0, values);
-  values[8] = fuse_row_repair(1, 6);
+  values[first] = fuse_row_repair(1, 6);
   model.write_slot(1, values);
   model.image[KZ_OTP_SLOT_WORDS+4] ^= 32'h8000_0000;
   model.reset();
   model.power_up();
-  check(model.status.loaded && model.status.loaded_slot == 0 && model.segment[8] == fuse_row_repair(
-        0, 5) && model.errors == fuse_bit(KZ_ERR_OTP_CRC
-        ) && !model.available[0] && !model.available[1] && model.available[2] && model.available[3],
-        $sformatf(
-        "power-up: %s errors 0x%04h",
-        kz_ref_fuse_pkg::kz_ref_fuse_status_str(
-            model.status
-        ),
-        model.errors
-        ));
+  check(
+      model.status.loaded && model.status.loaded_slot == 0 && model.segment[first] == fuse_row_repair(
+      0, 5) && model.errors == fuse_bit(KZ_ERR_OTP_CRC
+      ) && !model.available[0] && !model.available[1] && model.available[2] && model.available[3],
+      $sformatf(
+      "power-up: %s errors 0x%04h",
+      kz_ref_fuse_pkg::kz_ref_fuse_status_str(
+          model.status
+      ),
+      model.errors
+      ));
   check(
       model.ops.size() == kz_ref_fuse_pkg::KZ_REF_FUSE_WORDS && model.ops[0].addr == 192 &&
         model.ops[255].addr == 63,
       "power-up read order");
-  check(model.load_cycles(1) == 1579, $sformatf("load time %0d at L = 1", model.load_cycles(1)));
+
+  // Load time at L = 1 from the formula, 1,579 cycles on the default cluster
+  load = longint'(KZ_OTP_SLOT_WORDS * KZ_OTP_SLOTS * (1 + 3) + fuse_chain_length() + 1);
+  if (MEM_CFG == KZ_DEFAULT_CFG)
+    check(load == 1579, $sformatf("load time formula gives %0d", load));
+  check(model.load_cycles(1) == load, $sformatf(
+        "load time %0d at L = 1, expected %0d", model.load_cycles(1), load));
 endtask
 
 // -----------------------------------------------------------------------------
@@ -877,10 +974,14 @@ endtask
 // Load time at several read latencies, and with busy held over the reset
 task automatic fuse_power_up_time();
   /* verilator no_inline_task */
-  kz_repair_t values[KZ_NUM_MEMS];
-  fuse_dead_word(5, 'h21 * 4 + 1);
+  kz_repair_t             values[KZ_NUM_MEMS];
+  logic [KZ_NUM_MEMS-1:0] taken;
+  int unsigned            mem;
+  int unsigned            row;
+  taken = '0;
+  fuse_pick_dead(5, 'h21 * 4 + 1, 2, taken, mem, row);
   fuse_no_repair(values);
-  values[5] = fuse_row_repair(1, 'h21);
+  values[mem] = fuse_row_repair(1, row);
   fuse_preload_slot(1, values);
   foreach (FuseReadLatencies[i]) begin
     u_otp.set_timing(FuseReadLatencies[i], 8, 4);
@@ -916,28 +1017,36 @@ endtask
 // The flow of the requirements on the whole cluster, with one dead word line
 // in six memories. The spare rows are tested first, because neither repair
 // command is accepted without that.
-localparam logic [KZ_NUM_MEMS-1:0] FuseFlowFaulty = 16'h452C;
+// verilog_format: off  Verible does not align localparam values
+localparam int unsigned FuseFlowMems[6]  = '{2, 3, 5, 8, 10, 14};
+localparam int unsigned FuseFlowWords[6] = '{'h3A7, 'h1F2, 'h0C5, 'h04B, 'h2D0, 'h09E};
+// verilog_format: on
 
-task automatic fuse_flow_faults();
+task automatic fuse_flow_faults(output logic [KZ_NUM_MEMS-1:0] faulty);
   /* verilator no_inline_task */
-  fuse_dead_word(2, 'h3A7);
-  fuse_dead_word(3, 'h1F2);
-  fuse_dead_word(5, 'h0C5);
-  fuse_dead_word(8, 'h04B);
-  fuse_dead_word(10, 'h2D0);
-  fuse_dead_word(14, 'h09E);
+  logic [KZ_NUM_MEMS-1:0] taken;
+  int unsigned            mem;
+  int unsigned            row;
+  taken = '0;
+  foreach (FuseFlowMems[i]) taken[FuseFlowMems[i]] = 1'b1;
+  faulty = '0;
+  foreach (FuseFlowMems[i]) begin
+    fuse_pick_dead(FuseFlowMems[i], FuseFlowWords[i], 1, taken, mem, row);
+    faulty[mem] = 1'b1;
+  end
 endtask
 
 task automatic fuse_tester_flow();
   /* verilator no_inline_task */
-  kz_status_t status;
+  kz_status_t             status;
+  logic [KZ_NUM_MEMS-1:0] faulty;
 
-  fuse_flow_faults();
+  fuse_flow_faults(faulty);
   fuse_run("spare region", fuse_setup(FuseAllMems, FuseMarchCMinus, 1'b1, 1'b1), status);
 
   // KZ_SETUP, KZ_RUN, KZ_STATUS and KZ_DIAG
   fuse_run("raw march", fuse_setup(FuseAllMems, FuseMarchCMinus, 1'b1), status);
-  check(!status.go && status.fail_mask == FuseFlowFaulty && status.repairable, $sformatf(
+  check(!status.go && status.fail_mask == faulty && status.repairable, $sformatf(
         "raw march: go %b fail_mask 0x%04h repairable %b",
         status.go,
         status.fail_mask,
@@ -948,7 +1057,7 @@ task automatic fuse_tester_flow();
   fuse_check_repair_views("KZ_REPAIR", FuseAllMems);
   fuse_program("KZ_FUSE_PGM", status);
   check(status.fuse.pgm_done && status.fuse.pgm_slot == 0, "KZ_FUSE_PGM did not commit slot 0");
-  fuse_check_repair_views("after KZ_FUSE_PGM", FuseFlowFaulty);
+  fuse_check_repair_views("after KZ_FUSE_PGM", faulty);
   fuse_unsettled();
   fuse_wir(KZ_WIR_BYPASS);
   fuse_idle(FuseSettle);
@@ -970,9 +1079,13 @@ endtask
 // Row 7 of the review: the burn takes the analyzer solution directly
 task automatic fuse_pgm_no_soft_repair();
   /* verilator no_inline_task */
-  kz_status_t status;
-  fuse_dead_word(14, 'h09E);
-  fuse_analyze("mem 14", 16'h4000);
+  kz_status_t             status;
+  logic [KZ_NUM_MEMS-1:0] taken;
+  int unsigned            mem;
+  int unsigned            row;
+  taken = '0;
+  fuse_pick_dead(14, 'h09E, 1, taken, mem, row);
+  fuse_analyze($sformatf("mem %0d", mem), KZ_NUM_MEMS'(1) << mem);
   fuse_program("burn", status);
   check(status.fuse.pgm_done, "burn without soft repair did not commit");
   fuse_release("release");
@@ -984,17 +1097,21 @@ endtask
 // Row 16 of the review: no burn and no soft repair without a spare-region run
 task automatic fuse_pgm_no_spare_run();
   /* verilator no_inline_task */
-  kz_status_t status;
-  fuse_dead_word(8, 'h04B);
+  kz_status_t             status;
+  logic [KZ_NUM_MEMS-1:0] taken;
+  int unsigned            mem;
+  int unsigned            row;
+  taken = '0;
+  fuse_pick_dead(8, 'h04B, 1, taken, mem, row);
   fuse_program("no solution", status);
   check(u_otp.log.size() == 0, "a burn without a solution accessed the OTP");
-  fuse_run("raw only", fuse_setup(16'h0100, FuseMarchCMinus, 1'b1), status);
+  fuse_run("raw only", fuse_setup(KZ_NUM_MEMS'(1) << mem, FuseMarchCMinus, 1'b1), status);
   fuse_program("spares untested", status);
   check(u_otp.log.size() == 0 && status.errors[KZ_ERR_FUSE_REFUSED],
         "burn with untested spares not refused");
   fuse_soft_repair("spares untested");
 
-  fuse_analyze("tested", 16'h0100);
+  fuse_analyze("tested", KZ_NUM_MEMS'(1) << mem);
   fuse_program("tested", status);
   check(status.fuse.pgm_done, "burn after the spare-region run did not commit");
   fuse_release("release");
@@ -1003,14 +1120,24 @@ task automatic fuse_pgm_no_spare_run();
 endtask
 
 // A bit that will not program fails the read-back of a record word, then a
-// commit word, and the third burn commits
+// commit word, and the third burn commits. The stuck record bit is the lowest
+// one of the first entry word.
 task automatic fuse_verify_mismatch();
   /* verilator no_inline_task */
-  kz_status_t status;
-  fuse_dead_word(8, 'h04B);
-  u_otp.add_stuck_blank(1, 3);
+  kz_status_t                        status;
+  logic [KZ_NUM_MEMS-1:0]            taken;
+  int unsigned                       mem;
+  int unsigned                       row;
+  int unsigned                       stuck;
+  kz_ref_fuse_pkg::kz_ref_otp_word_t words[$];
+  taken = '0;
+  fuse_pick_dead(8, 'h04B, 1, taken, mem, row);
+  fuse_model.entry_words(mem, fuse_row_repair(0, row), words);
+  stuck = 0;
+  while (!words[0][stuck]) stuck++;
+  u_otp.add_stuck_blank(1, stuck);
   u_otp.add_stuck_blank(KZ_OTP_SLOT_WORDS + kz_ref_fuse_pkg::KZ_REF_FUSE_COMMIT_AT, 2);
-  fuse_analyze("mem 8", 16'h0100);
+  fuse_analyze($sformatf("mem %0d", mem), KZ_NUM_MEMS'(1) << mem);
   fuse_program("stuck record bit", status);
   check(status.fuse.pgm_fail && status.errors[KZ_ERR_FUSE_VERIFY], "record mismatch not reported");
   fuse_program("stuck commit bit", status);
@@ -1026,15 +1153,23 @@ endtask
 // Every slot holds data, so a burn is refused without touching the OTP
 task automatic fuse_slots_full();
   /* verilator no_inline_task */
-  kz_status_t status;
-  kz_repair_t values[KZ_NUM_MEMS];
-  fuse_dead_word(5, 'h0C5);
-  fuse_dead_word(14, 'h09E);
-  fuse_dead_word(8, 'h04B);
+  kz_status_t             status;
+  kz_repair_t             values[KZ_NUM_MEMS];
+  logic [KZ_NUM_MEMS-1:0] taken;
+  int unsigned            first;
+  int unsigned            first_row;
+  int unsigned            second;
+  int unsigned            second_row;
+  int unsigned            mem;
+  int unsigned            row;
+  taken = 16'h4120;
+  fuse_pick_dead(5, 'h0C5, 1, taken, first, first_row);
+  fuse_pick_dead(14, 'h09E, 1, taken, second, second_row);
+  fuse_pick_dead(8, 'h04B, 1, taken, mem, row);
   fuse_no_repair(values);
-  values[5] = fuse_row_repair(0, 'h31);
+  values[first] = fuse_row_repair(0, first_row);
   fuse_preload_slot(0, values);
-  values[14] = fuse_row_repair(0, 'h4F);
+  values[second] = fuse_row_repair(0, second_row);
   fuse_preload_slot(2, values);
   fuse_preload_word(KZ_OTP_SLOT_WORDS + 5, 32'h0000_0100);
   fuse_preload_word(3 * KZ_OTP_SLOT_WORDS, 32'h0000_0501);
@@ -1042,24 +1177,30 @@ task automatic fuse_slots_full();
   check(fuse_model.status.loaded_slot == 2, "model did not load slot 2");
   fuse_check_otp_views("full", 64, 6);
 
-  fuse_analyze("mem 8", 16'h0100);
+  fuse_analyze($sformatf("mem %0d", mem), KZ_NUM_MEMS'(1) << mem);
   fuse_program("no blank slot", status);
   check(u_otp.log.size() == 0 && status.errors[KZ_ERR_FUSE_REFUSED], "burn with no blank slot");
   fuse_release("release");
-  fuse_functional_row("full", 5, 'h31);
-  fuse_functional_row("full", 14, 'h4F);
+  fuse_functional_row("full", first, first_row);
+  fuse_functional_row("full", second, second_row);
 endtask
 
 // Slots 0 to 2 hold data, so the burn takes slot 3, and the next power-up
-// loads it with the fused row of memory 5 and the new row of memory 8
+// loads it with the fused row of one memory and the new row of another
 task automatic fuse_last_slot();
   /* verilator no_inline_task */
-  kz_status_t status;
-  kz_repair_t values[KZ_NUM_MEMS];
-  fuse_dead_word(5, 'h0C5);
-  fuse_dead_word(8, 'h04B);
+  kz_status_t             status;
+  kz_repair_t             values[KZ_NUM_MEMS];
+  logic [KZ_NUM_MEMS-1:0] taken;
+  int unsigned            fused;
+  int unsigned            fused_row;
+  int unsigned            mem;
+  int unsigned            row;
+  taken = 16'h0120;
+  fuse_pick_dead(5, 'h0C5, 1, taken, fused, fused_row);
+  fuse_pick_dead(8, 'h04B, 1, taken, mem, row);
   fuse_no_repair(values);
-  values[5] = fuse_row_repair(0, 'h31);
+  values[fused] = fuse_row_repair(0, fused_row);
   fuse_preload_slot(0, values);
   fuse_preload_word(KZ_OTP_SLOT_WORDS + 7, 32'h0000_0040);
   fuse_preload_slot(2, values);
@@ -1067,7 +1208,7 @@ task automatic fuse_last_slot();
   check(fuse_model.status.loaded && fuse_model.status.loaded_slot == 2,
         "model did not load slot 2");
 
-  fuse_analyze("mem 8", 16'h0100);
+  fuse_analyze($sformatf("mem %0d", mem), KZ_NUM_MEMS'(1) << mem);
   fuse_program("last slot", status);
   check(status.fuse.pgm_done && status.fuse.pgm_slot == 3, "burn did not commit slot 3");
   fuse_release("release");
@@ -1082,13 +1223,17 @@ endtask
 // no good slot left the memories are released without repair
 task automatic fuse_bad_crc();
   /* verilator no_inline_task */
-  kz_repair_t values[KZ_NUM_MEMS];
+  kz_repair_t                        values[KZ_NUM_MEMS];
   kz_ref_fuse_pkg::kz_ref_otp_word_t header;
-  fuse_dead_word(5, 'h0C5);
+  logic [KZ_NUM_MEMS-1:0]            taken;
+  int unsigned                       mem;
+  int unsigned                       row;
+  taken = '0;
+  fuse_pick_dead(5, 'h0C5, 2, taken, mem, row);
   fuse_no_repair(values);
-  values[5] = fuse_row_repair(0, 'h31);
+  values[mem] = fuse_row_repair(0, row);
   fuse_preload_slot(0, values);
-  values[5] = fuse_row_repair(1, 'h31);
+  values[mem] = fuse_row_repair(1, row);
   fuse_preload_slot(1, values);
   fuse_preload_word(KZ_OTP_SLOT_WORDS + 4, fuse_model.image[KZ_OTP_SLOT_WORDS+4] ^ 32'h0000_8000);
   fuse_power_up("bad CRC in slot 1");
@@ -1116,22 +1261,27 @@ endtask
 // are repaired after the second power-up
 task automatic fuse_hot_cold();
   /* verilator no_inline_task */
-  kz_status_t status;
-  fuse_dead_word(12, 'h1A * 4 + 2);
-  fuse_analyze("hot", 16'h1000);
+  kz_status_t             status;
+  logic [KZ_NUM_MEMS-1:0] taken;
+  int unsigned            mem;
+  int unsigned            row;
+  taken = '0;
+  fuse_pick_dead(12, 'h1A * 4 + 2, 2, taken, mem, row);
+  fuse_analyze("hot", KZ_NUM_MEMS'(1) << mem);
   fuse_program("hot burn", status);
   fuse_release("hot release");
   fuse_power_up("hot power-up");
 
-  fuse_dead_word(12, 'h55 * 4 + 1);
-  fuse_analyze("cold", 16'h1000);
-  fuse_check_repair_views("cold", 16'h1000);
-  check(fuse_model.solution[12].repair.row_en == 4'b0011, "model did not add the cold row");
+  fuse_dead_word(mem, fuse_fit(mem, 'h55 * 4 + 1));
+  check(fuse_row_of(mem, 'h55 * 4 + 1) != row, "hot and cold dead words share a row");
+  fuse_analyze("cold", KZ_NUM_MEMS'(1) << mem);
+  fuse_check_repair_views("cold", KZ_NUM_MEMS'(1) << mem);
+  check(fuse_model.solution[mem].repair.row_en == 4'b0011, "model did not add the cold row");
   fuse_program("cold burn", status);
   check(status.fuse.pgm_done && status.fuse.pgm_slot == 1, "cold burn did not commit slot 1");
   fuse_release("cold release");
   fuse_power_up("cold power-up");
-  fuse_run("repaired march", fuse_setup(16'h1000, FuseMarchCMinus), status, 1'b1);
+  fuse_run("repaired march", fuse_setup(KZ_NUM_MEMS'(1) << mem, FuseMarchCMinus), status, 1'b1);
   check(status.go, "March C- failed on the repaired memory");
   fuse_release("release");
   fuse_functional_faults("after power-up");
@@ -1140,24 +1290,29 @@ endtask
 // -----------------------------------------------------------------------------
 // Soft repair
 // -----------------------------------------------------------------------------
-// Row 9 of the review: a soft repair of memory 14 leaves the fused repair of
-// memory 5 in place, and a later burn keeps both
+// Row 9 of the review: a soft repair of one memory leaves the fused repair
+// of another in place, and a later burn keeps both
 task automatic fuse_soft_repair_other();
   /* verilator no_inline_task */
-  kz_status_t status;
-  fuse_dead_word(5, 'h0C5);
-  fuse_analyze("mem 5", 16'h0020);
-  fuse_program("mem 5 burn", status);
-  fuse_release("mem 5 release");
-  fuse_power_up("mem 5 power-up");
+  kz_status_t             status;
+  logic [KZ_NUM_MEMS-1:0] taken;
+  int unsigned            fused;
+  int unsigned            mem;
+  int unsigned            row;
+  taken = 16'h4020;
+  fuse_pick_dead(5, 'h0C5, 1, taken, fused, row);
+  fuse_analyze($sformatf("mem %0d", fused), KZ_NUM_MEMS'(1) << fused);
+  fuse_program("first burn", status);
+  fuse_release("first release");
+  fuse_power_up("first power-up");
 
-  fuse_dead_word(14, 'h09E);
-  fuse_analyze("mem 14", 16'h4000);
+  fuse_pick_dead(14, 'h09E, 1, taken, mem, row);
+  fuse_analyze($sformatf("mem %0d", mem), KZ_NUM_MEMS'(1) << mem);
   fuse_soft_repair("soft repair");
   fuse_release("release");
   fuse_functional_faults("after soft repair");
 
-  fuse_analyze("mem 14 again", 16'h4000);
+  fuse_analyze($sformatf("mem %0d again", mem), KZ_NUM_MEMS'(1) << mem);
   fuse_program("both", status);
   fuse_release("both release");
   fuse_power_up("both power-up");
@@ -1174,15 +1329,20 @@ task automatic fuse_pgm_traffic();
   kz_status_t             status;
   kz_repair_t             values[KZ_NUM_MEMS];
   logic [KZ_NUM_MEMS-1:0] free;
-  fuse_dead_word(5, 'h0C5);
+  logic [KZ_NUM_MEMS-1:0] taken;
+  int unsigned            fused;
+  int unsigned            mem;
+  int unsigned            row;
+  taken = 16'h0120;
+  fuse_pick_dead(5, 'h0C5, 1, taken, fused, row);
   fuse_no_repair(values);
-  values[5] = fuse_row_repair(0, 'h31);
+  values[fused] = fuse_row_repair(0, row);
   fuse_preload_slot(0, values);
-  fuse_power_up("fused mem 5");
+  fuse_power_up($sformatf("fused mem %0d", fused));
 
-  fuse_dead_word(8, 'h04B);
-  fuse_analyze("mem 8", 16'h0100);
-  free = ~16'h0100;
+  fuse_pick_dead(8, 'h04B, 1, taken, mem, row);
+  fuse_analyze($sformatf("mem %0d", mem), KZ_NUM_MEMS'(1) << mem);
+  free = ~(KZ_NUM_MEMS'(1) << mem);
   u_otp.set_timing(1, 30, 4);
   fuse_hold_pins(free);
   u_sys.start_random(free);
@@ -1208,10 +1368,18 @@ task automatic fuse_cut_burn();
   kz_status_t                        status;
   kz_ref_fuse_pkg::kz_ref_otp_word_t earlier[kz_ref_fuse_pkg::KZ_REF_FUSE_WORDS];
   int unsigned                       programs;
+  logic [KZ_NUM_MEMS-1:0]            taken;
+  logic [KZ_NUM_MEMS-1:0]            mask;
+  int unsigned                       mem;
+  int unsigned                       row;
 
-  fuse_dead_word(8, 'h04B);
-  fuse_dead_word(14, 'h09E);
-  fuse_analyze("first", 16'h4100);
+  taken = 16'h4100;
+  mask  = '0;
+  fuse_pick_dead(8, 'h04B, 1, taken, mem, row);
+  mask[mem] = 1'b1;
+  fuse_pick_dead(14, 'h09E, 1, taken, mem, row);
+  mask[mem] = 1'b1;
+  fuse_analyze("first", mask);
   u_otp.set_timing(1, 60, 4);
   earlier = fuse_model.image;
   fuse_model.burn(fuse_owned, u_otp.stuck_blank);
@@ -1245,7 +1413,7 @@ task automatic fuse_cut_burn();
   check(!fuse_model.status.loaded && fuse_model.errors == '0, "model loaded the cut slot");
 
   u_otp.set_timing(1, 8, 4);
-  fuse_analyze("second", 16'h4100);
+  fuse_analyze("second", mask);
   fuse_program("second burn", status);
   check(status.fuse.pgm_done && status.fuse.pgm_slot == 1, "second burn did not commit slot 1");
   fuse_release("release");
@@ -1256,9 +1424,13 @@ endtask
 // wrstn_i alone during a burn leaves it running
 task automatic fuse_wrstn_mid_burn();
   /* verilator no_inline_task */
-  kz_status_t status;
-  fuse_dead_word(8, 'h04B);
-  fuse_analyze("mem 8", 16'h0100);
+  kz_status_t             status;
+  logic [KZ_NUM_MEMS-1:0] taken;
+  int unsigned            mem;
+  int unsigned            row;
+  taken = '0;
+  fuse_pick_dead(8, 'h04B, 1, taken, mem, row);
+  fuse_analyze($sformatf("mem %0d", mem), KZ_NUM_MEMS'(1) << mem);
   u_otp.set_timing(1, 60, 4);
   fuse_model.burn(fuse_owned, u_otp.stuck_blank);
   u_otp.clear_log();
@@ -1287,14 +1459,18 @@ endtask
 // until the load ends.
 task automatic fuse_rst_mid_load();
   /* verilator no_inline_task */
-  kz_repair_t values[KZ_NUM_MEMS];
-  kz_setup_t  setup;
-  kz_status_t status;
-  int unsigned writes_before;
+  kz_repair_t             values[KZ_NUM_MEMS];
+  kz_setup_t              setup;
+  kz_status_t             status;
+  int unsigned            writes_before;
+  logic [KZ_NUM_MEMS-1:0] taken;
+  int unsigned            mem;
+  int unsigned            row;
 
-  fuse_dead_word(5, 'h0C5);
+  taken = 16'h0120;
+  fuse_pick_dead(5, 'h0C5, 1, taken, mem, row);
   fuse_no_repair(values);
-  values[5] = fuse_row_repair(0, 'h31);
+  values[mem] = fuse_row_repair(0, row);
   fuse_preload_slot(0, values);
   setup = fuse_setup(16'h0100, FuseMats);
   fuse_write_setup(setup);
@@ -1303,9 +1479,9 @@ task automatic fuse_rst_mid_load();
   fuse_reset_start();
   fuse_reset_end();
   expect_no_access = '1;
-  writes_before    = mem_writes[5];
+  writes_before    = mem_writes[mem];
   fork
-    u_sys.sys_write(5, 'h0C5, '1);
+    u_sys.sys_write(mem, fuse_fit(mem, 'h0C5), '1);
   join_none
   fuse_wait_otp("first load", 1'b0, FuseCutAfter * 8);
   check(lock === '1, $sformatf("lock_o 0x%04h during the load", lock));
@@ -1324,7 +1500,8 @@ task automatic fuse_rst_mid_load();
         )
         ));
   fuse_load_finish("second load");
-  check(mem_writes[5] == writes_before, "a write reached mem 5 during the load");
+  check(mem_writes[mem] == writes_before, $sformatf("a write reached mem %0d during the load", mem
+        ));
   fuse_functional_faults("after the load");
 
   fuse_run("start after the load", setup, status);
@@ -1334,11 +1511,15 @@ endtask
 // wrstn_i alone during the load changes nothing on the clk_i side
 task automatic fuse_wrstn_mid_load();
   /* verilator no_inline_task */
-  kz_repair_t values[KZ_NUM_MEMS];
-  kz_status_t status;
-  fuse_dead_word(14, 'h09E);
+  kz_repair_t             values[KZ_NUM_MEMS];
+  kz_status_t             status;
+  logic [KZ_NUM_MEMS-1:0] taken;
+  int unsigned            mem;
+  int unsigned            row;
+  taken = '0;
+  fuse_pick_dead(14, 'h09E, 2, taken, mem, row);
   fuse_no_repair(values);
-  values[14] = fuse_row_repair(1, 'h4F);
+  values[mem] = fuse_row_repair(1, row);
   fuse_preload_slot(3, values);
   u_otp.set_timing(8, 8, 4);
   fuse_reset_start();
