@@ -894,13 +894,16 @@ endtask
 // -----------------------------------------------------------------------------
 task automatic apb_fail_run();
   /* verilator no_inline_task */
-  kz_setup_t  setup;
-  kz_status_t status;
-  apb_word_t  word;
+  kz_setup_t   setup;
+  kz_status_t  status;
+  apb_word_t   word;
+  int unsigned words[KZ_NUM_MEMS];
 
-  march_add_fault(2, kz_stuck_at(kz_cell(1'b0, 'h7A3, 9), 1'b1));
-  march_add_fault(5, kz_transition(kz_cell(1'b0, 'h1F0, 31), 1'b0));
-  march_add_fault(8, kz_stuck_at(kz_cell(1'b0, 'h40, 23), 1'b0));
+  // Sites folded into the words and bits of each memory
+  foreach (words[mem]) words[mem] = 1 << MEM_CFG[mem].depth_log2;
+  march_add_fault(2, kz_stuck_at(kz_cell(1'b0, 'h7A3 % words[2], 9 % MEM_CFG[2].width), 1'b1));
+  march_add_fault(5, kz_transition(kz_cell(1'b0, 'h1F0 % words[5], 31 % MEM_CFG[5].width), 1'b0));
+  march_add_fault(8, kz_stuck_at(kz_cell(1'b0, 'h40 % words[8], 23 % MEM_CFG[8].width), 1'b0));
   march_add_fault(14, kz_coupling(kz_cell(1'b0, 'h10, 4), 1'b1, kz_cell(1'b0, 'h10, 5), 1'b0));
   apb_store("irq enable", apb_reg("IRQ_ENABLE"), apb_mask("IRQ_DONE"));
 
