@@ -168,12 +168,29 @@ function automatic void extest_check_pins(input string label,
   check(lock === '1, $sformatf("%s: lock_o 0x%04h in external test", label, lock));
 endfunction
 
+// Boundary register length from the segment formula, 4 + D + 3T per memory
+function automatic int unsigned extest_spec_length();
+  int unsigned length;
+  length = 0;
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    length += 4 + int'(MEM_CFG[mem].depth_log2) +
+        3 * (int'(MEM_CFG[mem].width) + int'(MEM_CFG[mem].spare_cols));
+  end
+  return length;
+endfunction
+
 task automatic extest_begin();
   /* verilator no_inline_task */
+  int unsigned specified;
   apb_begin();
+  specified = extest_spec_length();
+  if (MEM_CFG == KZ_DEFAULT_CFG) begin
+    check(specified == 2003, $sformatf(
+          "segment formula gives %0d bits, the default cluster has 2,003", specified));
+  end
   extest_length = kz_ref_wbr_length(MEM_CFG);
-  check(extest_length == 2003, $sformatf(
-        "boundary register of %0d bits, specified 2,003", extest_length));
+  check(extest_length == specified, $sformatf(
+        "boundary register of %0d bits, specified %0d", extest_length, specified));
 endtask
 
 // -----------------------------------------------------------------------------
