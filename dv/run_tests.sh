@@ -106,7 +106,7 @@ run_unit() {
   # because a busy machine can stretch it well past the run limit.
   mkdir -p "$BUILD/unit/$name"
   if ((COVERAGE)); then
-    rm -rf "$BUILD/unit/$name/coverage" "dv/unit/$name/coverage.dat"
+    rm -rf "$BUILD/unit/$name/coverage"
     mkdir -p "$BUILD/unit/$name/coverage"
   fi
   local bench=$BUILD/unit/$name/obj/Vkz_${name}_tb
@@ -136,7 +136,6 @@ run_unit() {
 
   # Coverage data of every run of the bench, merged into one file
   if ((COVERAGE)); then
-    [[ -f dv/unit/$name/coverage.dat ]] && mv "dv/unit/$name/coverage.dat" "$BUILD/unit/$name/coverage/"
     local parts=()
     local part
     for part in "$BUILD/unit/$name"/coverage/*.dat; do

@@ -9,10 +9,12 @@ ifeq ($(COVERAGE_TOGGLE),1)
 VFLAGS += --coverage-toggle
 endif
 
-# A bench run through SIM may run several times, once per clock ratio, so
-# every run writes a data file of its own. Benches that name their binary
-# directly write coverage.dat into the folder they run in.
-ifdef SIM
+# Every bench runs its binary through SIM, which may run several times, once
+# per clock ratio. Each run writes a data file of its own into the build
+# folder. Without SIM the binary would write coverage.dat into the source
+# folder, so such a bench is stopped here.
+ifndef SIM
+$(error unit.mk: the bench Makefile sets no SIM)
+endif
 $(shell mkdir -p $(BUILD)/coverage)
 SIM := $(SIM) +verilator+coverage+file+$$(mktemp --suffix=.dat $(BUILD)/coverage/run_XXXXXX)
-endif

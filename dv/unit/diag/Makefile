@@ -41,8 +41,10 @@ $(BUILD)/obj/Vkz_diag_tb: $(RTL) $(TB)
 	verilator $(VFLAGS) $(ROOT)/rtl/lint/kz_top.vlt $(RTL) $(TB) > $(BUILD)/build.log 2>&1 \
 	  || (cat $(BUILD)/build.log; exit 1)
 
+SIM := $(BUILD)/obj/Vkz_diag_tb
+
 run: $(BUILD)/obj/Vkz_diag_tb
-	$(BUILD)/obj/Vkz_diag_tb +verilator+seed+1
+	$(SIM) +verilator+seed+1
 
 clean:
 	rm -rf $(BUILD)
