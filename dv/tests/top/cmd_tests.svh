@@ -943,6 +943,261 @@ task automatic cmd_locked_no_access();
 endtask
 
 // -----------------------------------------------------------------------------
+// Abort while the sessions are planned
+// -----------------------------------------------------------------------------
+// verilog_format: off  Verible does not align localparam values
+localparam logic [KZ_NUM_MEMS-1:0] CmdPlanMask        = 16'h0141;  // 0, 6 and 8, weight 1 each
+localparam int unsigned            CmdPlanBudget      = 1;         // one memory per session
+localparam int unsigned            CmdPlanOffsets     = 20;        // clk_i cycles swept
+localparam int unsigned            CmdPlanRounds      = 2;
+localparam int unsigned            CmdPlanLead        = 4;         // WRCK edges before the update
+localparam int unsigned            CmdPlanReleaseWait = 8;         // clk_i cycles
+// verilog_format: on
+
+typedef enum int unsigned {
+  CMD_PLAN_IGNORED,
+  CMD_PLAN_EMPTY,
+  CMD_PLAN_PREFIX
+} cmd_plan_e;
+
+int unsigned cmd_plan_outcomes[3];
+
+function automatic kz_setup_t cmd_plan_setup(input bit record_en);
+  kz_setup_t setup;
+  setup           = cmd_setup(CmdPlanMask);
+  setup.record_en = record_en;
+  setup.budget    = KZ_BUDGET_W'(CmdPlanBudget);
+  return setup;
+endfunction
+
+function automatic logic [31:0] cmd_ctrl(input logic [KZ_NUM_MEMS-1:0] mask,
+                                         input int unsigned command);
+  logic [31:0] word;
+  word = 32'(mask) | (32'(CmdMatsAlg) << KZ_CTRL_ALG_LSB);
+  word[command] = 1'b1;
+  return word;
+endfunction
+
+task automatic cmd_apb_write(input string label, input logic [KZ_APB_ADDR_W-1:0] addr,
+                             input logic [31:0] data);
+  /* verilator no_inline_task */
+  logic [31:0] unused;
+  logic        slverr;
+  apb_transfer(1'b1, addr, data, unused, slverr);
+  check(slverr === 1'b0, $sformatf("%s: write 0x%08h to 0x%03h got PSLVERR", label, data, addr));
+endtask
+
+// Arms the pin check with every access of the planned run, of which an
+// aborted run must show a prefix
+task automatic cmd_plan_arm(input kz_setup_t setup);
+  /* verilator no_inline_task */
+  cmd_model.run(setup);
+  check(cmd_model.sessions.size() == 3, $sformatf(
+        "the model plans %0d sessions", cmd_model.sessions.size()));
+  kz_ref_pkg::kz_op_check.arm(cmd_model, 1'b1);
+  cmd_unsettled();
+  kz_ref_pkg::kz_func_state.run_mask = setup.mem_mask;
+endtask
+
+// Sorts the ended run into an ignored abort, an abort before the first
+// operation or an abort after some, and checks it against that case
+function automatic cmd_plan_e cmd_plan_check(input string label, input kz_status_t status,
+                                             input longint unsigned abort_bound);
+  int unsigned planned;
+  int unsigned seen_total;
+  int unsigned seen;
+  cmd_plan_e   outcome;
+
+  planned    = cmd_model.sessions.size();
+  seen_total = 0;
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    if (CmdPlanMask[mem]) seen_total += kz_ref_pkg::kz_op_check.seen[mem];
+  end
+
+  check(!status.busy && status.done, $sformatf("%s: run not ended: %s", label, kz_status_str(status)
+        ));
+  check(status.fail_mask == '0 && status.record_count == 0 && !status.records_waiting, $sformatf(
+        "%s: fails or records on a fault-free cluster: %s", label, kz_status_str(status)));
+  check(status.owned == cmd_owned, $sformatf(
+        "%s: owned 0x%04h, expected 0x%04h", label, status.owned, cmd_owned));
+  check(status.errors == cmd_errors, $sformatf(
+        "%s: errors 0x%04h, expected 0x%04h", label, status.errors, cmd_errors));
+
+  // An abort that came before the start has no effect
+  if (!status.aborted) begin
+    outcome = CMD_PLAN_IGNORED;
+    check(status.go && !status.stopped, $sformatf("%s: %s", label, kz_status_str(status)));
+    check(
+        int'(status.session_count) == planned && int'(status.session) == planned - 1, $sformatf(
+        "%s: session %0d of %0d, planned %0d", label, status.session, status.session_count, planned
+        ));
+    check(
+        longint'(status.run_cycles) >= longint'(cmd_model.issue_cycles) &&
+          longint'(status.run_cycles) <= longint'(cmd_model.run_limit()),
+        $sformatf(
+        "%s: run_cycles %0d outside %0d..%0d",
+        label,
+        status.run_cycles,
+        cmd_model.issue_cycles,
+        cmd_model.run_limit()
+        ));
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      if (!CmdPlanMask[mem]) continue;
+      seen = kz_ref_pkg::kz_op_check.seen[mem];
+      check(seen == cmd_model.accesses[mem].size(), $sformatf(
+            "%s: mem %0d saw %0d of %0d accesses", label, mem, seen, cmd_model.accesses[mem].size()
+            ));
+    end
+    return outcome;
+  end
+
+  // Aborted in the first session, so no later session starts
+  outcome = (seen_total == 0) ? CMD_PLAN_EMPTY : CMD_PLAN_PREFIX;
+  check(!status.go && !status.stopped, $sformatf("%s: %s", label, kz_status_str(status)));
+  check(status.session == '0 && status.session_count >= 1 && status.session_count <= planned,
+        $sformatf(
+        "%s: session %0d of %0d after an abort in session 0",
+        label,
+        status.session,
+        status.session_count
+        ));
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    if (!CmdPlanMask[mem] || cmd_model.sessions[0][mem]) continue;
+    seen = kz_ref_pkg::kz_op_check.seen[mem];
+    check(seen == 0, $sformatf(
+          "%s: mem %0d of a later session saw %0d accesses after the abort", label, mem, seen));
+  end
+  check(longint'(status.run_cycles) <= longint'(abort_bound), $sformatf(
+        "%s: run_cycles %0d above %0d", label, status.run_cycles, abort_bound));
+  return outcome;
+endfunction
+
+// The memories stay owned after the run and return to function on a release
+task automatic cmd_plan_release(input string label, input bit apb_owner);
+  /* verilator no_inline_task */
+  kz_status_t status;
+  cmd_check_lock(label, cmd_owned);
+  if (apb_owner) begin
+    cmd_unsettled();
+    cmd_apb_write(label, KZ_REG_CTRL, cmd_ctrl('0, KZ_CTRL_RELEASE));
+    wait_clk(CmdPlanReleaseWait);
+    cmd_settled('0);
+    cmd_check_lock(label, '0);
+    cmd_idle(KZ_TB_STATUS_AGE + 2);
+    cmd_read_status(status);
+    check(status.owned == '0, $sformatf("%s: owned 0x%04h after release", label, status.owned));
+  end else begin
+    cmd_release(label);
+  end
+  cmd_functional(label, CmdPlanMask);
+endtask
+
+// WSP start, APB abort a swept number of cycles after the RUN update
+task automatic cmd_plan_abort_apb(input int unsigned offset);
+  /* verilator no_inline_task */
+  string           label;
+  kz_setup_t       setup;
+  kz_status_t      status;
+  longint unsigned update_cycle;
+  longint unsigned abort_cycle;
+  cmd_plan_e       outcome;
+
+  label = $sformatf("APB abort at offset %0d", offset);
+  setup = cmd_plan_setup(1'b1);
+  cmd_plan_arm(setup);
+  fork
+    cmd_command(KZ_CMD_RUN);
+    begin
+      wait (updatewr === 1'b1 && selectwir === 1'b0);
+      update_cycle = clk_cycles;
+      repeat (offset) @(negedge clk_i);
+      cmd_apb_write(label, KZ_REG_CTRL, cmd_ctrl('0, KZ_CTRL_ABORT));
+      abort_cycle = clk_cycles;
+    end
+  join
+  cmd_wait_done(label, status);
+  cmd_settled(cmd_owned | setup.mem_mask);
+  outcome =
+      cmd_plan_check(label, status, abort_cycle - update_cycle + CmdAbortBound + CmdCommandSkew);
+  cmd_plan_outcomes[outcome]++;
+  $display("%t %s: %s, run_cycles=%0d", $realtime, label, outcome.name(), status.run_cycles);
+  cmd_plan_release(label, 1'b0);
+endtask
+
+// APB start a swept number of cycles around the update of a WSP abort
+task automatic cmd_plan_abort_wsp(input int unsigned offset);
+  /* verilator no_inline_task */
+  string           label;
+  kz_setup_t       setup;
+  kz_status_t      status;
+  longint unsigned update_rise;
+  longint unsigned update_cycle;
+  longint unsigned start_cycle;
+  longint unsigned bound;
+  cmd_plan_e       outcome;
+
+  label = $sformatf("WSP abort at offset %0d", offset);
+  setup = cmd_plan_setup(1'b0);
+  cmd_plan_arm(setup);
+  cmd_request_code = KZ_CMD_ABORT;
+  cmd_send(CMD_WSP_SHIFT_CODE);
+  update_rise = u_wsp.next_rise() + CmdPlanLead;
+  fork
+    begin
+      cmd_request_rise = update_rise;
+      cmd_send(CMD_WSP_UPDATE_AT);
+      check(cmd_reply_rise == update_rise, $sformatf(
+            "%s: abort update at WRCK edge %0d, wanted %0d", label, cmd_reply_rise, update_rise));
+    end
+    begin
+      wait (u_wsp.rise_count == update_rise);
+      update_cycle = clk_cycles;
+    end
+    begin
+      wait (u_wsp.rise_count == update_rise - CmdPlanLead);
+      repeat (offset) @(negedge clk_i);
+      cmd_apb_write(label, KZ_REG_CTRL, cmd_ctrl(setup.mem_mask, KZ_CTRL_START));
+      start_cycle = clk_cycles;
+    end
+  join
+  cmd_wait_done(label, status);
+  cmd_settled(cmd_owned | setup.mem_mask);
+  bound = CmdAbortBound + CmdCommandSkew;
+  if (update_cycle > start_cycle) bound += update_cycle - start_cycle;
+  outcome = cmd_plan_check(label, status, bound);
+  cmd_plan_outcomes[outcome]++;
+  $display("%t %s: %s, run_cycles=%0d", $realtime, label, outcome.name(), status.run_cycles);
+  cmd_plan_release(label, 1'b1);
+endtask
+
+task automatic cmd_plan_report(input string label);
+  /* verilator no_inline_task */
+  $display("%t %s: %0d ignored, %0d before the first operation, %0d after some", $realtime, label,
+           cmd_plan_outcomes[CMD_PLAN_IGNORED], cmd_plan_outcomes[CMD_PLAN_EMPTY],
+           cmd_plan_outcomes[CMD_PLAN_PREFIX]);
+  check(cmd_plan_outcomes[CMD_PLAN_EMPTY] > 0, $sformatf(
+        "%s: no abort landed between the start and the first operation", label));
+endtask
+
+task automatic cmd_abort_planning();
+  /* verilator no_inline_task */
+  u_apb.set_gap(0, 0);
+  cmd_write_setup(cmd_plan_setup(1'b1));
+  foreach (cmd_plan_outcomes[i]) cmd_plan_outcomes[i] = 0;
+  for (int unsigned round = 0; round < CmdPlanRounds; round++) begin
+    for (int unsigned offset = 0; offset < CmdPlanOffsets; offset++) cmd_plan_abort_apb(offset);
+  end
+  cmd_plan_report("APB abort of a WSP run");
+
+  cmd_apb_write("APB setup", KZ_REG_SETUP, 32'h1 | (32'(CmdPlanBudget) << KZ_APB_SETUP_BUDGET));
+  foreach (cmd_plan_outcomes[i]) cmd_plan_outcomes[i] = 0;
+  for (int unsigned round = 0; round < CmdPlanRounds; round++) begin
+    for (int unsigned offset = 0; offset < CmdPlanOffsets; offset++) cmd_plan_abort_wsp(offset);
+  end
+  cmd_plan_report("WSP abort of an APB run");
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 task automatic run_cmd_test(input string name, output bit known);
@@ -962,6 +1217,7 @@ task automatic run_cmd_test(input string name, output bit known);
     "cmd_ucode_busy":          cmd_ucode_busy();
     "cmd_start_after_rst":     cmd_start_after_rst();
     "cmd_locked_no_access":    cmd_locked_no_access();
+    "cmd_abort_planning":      cmd_abort_planning();
     default:                   known = 1'b0;
   endcase
 endtask
