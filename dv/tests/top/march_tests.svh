@@ -579,6 +579,102 @@ task automatic march_ucode_no_end();
         "no end: %s", kz_status_str(status)));
 endtask
 
+// Writes whose lane bits are both set act on every lane. The first program
+// is loaded through KZ_UCODE and the second through the APB window.
+// verilog_format: off  Verible does not align localparam values
+localparam kz_uop_t                MarchUopW0All  = 4'b1011;
+localparam kz_uop_t                MarchUopW1All  = 4'b1111;
+localparam logic [KZ_NUM_MEMS-1:0] MarchLanesMask = 16'h4121;  // 1 to 6 byte lanes
+localparam logic [KZ_NUM_MEMS-1:0] MarchLanesRaw  = 16'h1008;  // four spare columns each
+// verilog_format: on
+
+// Every word of the run's memories against the model, stuck cells left out
+function automatic void march_check_contents(input string label, input kz_setup_t setup);
+  kz_ref_word_t expected;
+  kz_ref_word_t care;
+  kz_ref_word_t seen;
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    if (!setup.mem_mask[mem]) continue;
+    for (int unsigned addr = 0; addr < (1 << MEM_CFG[mem].depth_log2); addr++) begin
+      expected = march_model.memories[mem].value[addr];
+      care = march_model.memories[mem].visible(setup.raw) & march_model.memories[mem].known[addr] &
+          ~march_model.memories[mem].stuck_bits(1'b0, addr);
+      seen = mem_peek(mem, addr);
+      if (((seen ^ expected) & care) != '0) begin
+        error($sformatf(
+              "%s: mem %0d word 0x%0h holds 0x%0h, expected 0x%0h over 0x%0h",
+              label,
+              mem,
+              addr,
+              seen,
+              expected,
+              care
+              ));
+        break;
+      end
+    end
+  end
+endfunction
+
+task automatic march_load_apb(input logic [31:0] image[$]);
+  /* verilator no_inline_task */
+  logic [31:0] unused;
+  logic        slverr;
+  foreach (image[i]) begin
+    apb_transfer(1'b1, KZ_REG_UCODE + KZ_APB_ADDR_W'(4 * i), image[i], unused, slverr);
+    check(slverr === 1'b0, $sformatf("UCODE[%0d] write got PSLVERR", i));
+    march_model.load_ucode(i, image[i]);
+  end
+endtask
+
+task automatic march_ucode_all_lanes();
+  /* verilator no_inline_task */
+  kz_setup_t   setup;
+  kz_status_t  status;
+  logic [31:0] image[$];
+
+  // Lane writes between all-lane writes, over two backgrounds
+  image = '{
+      kz_ref_elem(KZ_DIR_ANY, MarchUopW1All),
+      kz_ref_elem(KZ_DIR_UP, KZ_UOP_R1, MarchUopW0All, KZ_UOP_R0),
+      kz_ref_elem(KZ_DIR_DOWN, KZ_UOP_R0, KZ_UOP_W1E, KZ_UOP_R10, MarchUopW1All, KZ_UOP_R1),
+      kz_ref_elem(KZ_DIR_UP, KZ_UOP_R1, KZ_UOP_W0O, KZ_UOP_R10, MarchUopW0All, KZ_UOP_R0),
+      kz_ref_loop(0),
+      kz_ref_end()
+  };
+  march_load(image);
+  march_run("all lanes clean", march_setup(MarchLanesMask, 0, 4'b0011), status);
+  check(status.go, $sformatf("all lanes clean: %s", kz_status_str(status)));
+  march_check_contents("all lanes clean", march_setup(MarchLanesMask, 0));
+
+  // An odd-lane cell stuck at 0 and an even-lane cell that cannot rise
+  march_add_fault(5, kz_stuck_at(kz_cell(1'b0, 'h1A7, 13), 1'b0));
+  march_add_fault(14, kz_transition(kz_cell(1'b0, 'h3C, 35), 1'b1));
+  march_run("all lanes faults", march_setup(MarchLanesMask, 0, 4'b0011), status);
+  check(status.fail_mask == 16'h4020, $sformatf(
+        "all lanes faults: fail_mask 0x%04h", status.fail_mask));
+  march_check_contents("all lanes faults", march_setup(MarchLanesMask, 0));
+  march_clear_faults();
+
+  // Raw run through the APB window, spare columns included in every lane
+  image = '{
+      kz_ref_elem(KZ_DIR_ANY, MarchUopW0All),
+      kz_ref_elem(KZ_DIR_DOWN, KZ_UOP_R0, MarchUopW1All, KZ_UOP_R1),
+      kz_ref_elem(KZ_DIR_UP, KZ_UOP_R1, KZ_UOP_W0E, MarchUopW1All, KZ_UOP_R1, MarchUopW0All),
+      kz_ref_elem(KZ_DIR_ANY, KZ_UOP_R0),
+      kz_ref_end()
+  };
+  march_load_apb(image);
+  march_add_fault(3, kz_stuck_at(kz_cell(1'b0, 'h2F1, 74), 1'b1));
+  setup       = march_setup(MarchLanesRaw, 0, 4'b1000);
+  setup.raw   = 1'b1;
+  setup.order = KZ_ORDER_FAST_ROW;
+  march_run("all lanes raw", setup, status);
+  check(status.fail_mask == 16'h0008, $sformatf("all lanes raw: fail_mask 0x%04h", status.fail_mask
+        ));
+  march_check_contents("all lanes raw", setup);
+endtask
+
 // -----------------------------------------------------------------------------
 // Abort, refused starts and reset
 // -----------------------------------------------------------------------------
@@ -941,6 +1037,7 @@ task automatic run_march_test(input string name, output bit known);
     "march_raw_column":       march_raw_column();
     "march_ucode":            march_ucode();
     "march_ucode_no_end":     march_ucode_no_end();
+    "march_ucode_all_lanes":  march_ucode_all_lanes();
     "march_abort":            march_abort();
     "march_refused":          march_refused();
     "march_reset_mid":        march_reset_mid();
