@@ -339,7 +339,7 @@ build_tb() {
 # Long tests first in a regression, short tests first in a mutant run, which
 # wants its first kill soon. The list is ordered by the CPU seconds of each
 # test in make test.
-LONG_TESTS="diag_2000_fails diag_status_during march_backgrounds session_budget fuse_tester_flow
+LONG_TESTS="diag_2000_fails cmd_abort_planning diag_status_during march_backgrounds session_budget fuse_tester_flow
   march_raw_all march_session_16 march_session_gap bira_spare_dead bira_accumulate
   march_transparency extest_intest_ring bira_fail_every_read march_fault_disturb
   extest_wrstn_stopped cov_sessions bira_reset_mid diag_grant_near_full march_refused
