@@ -470,6 +470,7 @@ module tb_top;
   `include "bira_tests.svh"
   `include "review_tests.svh"
   `include "cov_tests.svh"
+  `include "meet_tests.svh"
 
   // One out-of-line function per group, so that no group is compiled into
   // the dispatch process
@@ -600,6 +601,7 @@ module tb_top;
     if (!known) dispatch_extest(test_name, known);
     if (!known) dispatch_bira(test_name, known);
     if (!known) dispatch_cov(test_name, known);
+    if (!known) dispatch_meet(test_name, known);
     if (!known) end_test($sformatf("unknown test %s", test_name));
     end_test();
   end
