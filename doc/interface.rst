@@ -583,6 +583,8 @@ Nibble  Operation
 1101    write 1 to even lanes (W1E)
 1010    write 0 to odd lanes (W0O)
 1110    write 1 to odd lanes (W1O)
+1011    write 0 to all lanes, as 1000
+1111    write 1 to all lanes, as 1100
 ======  =============================================
 
 A pause holds issue for ``pause_cycles`` cycles. A loop jumps to its label

@@ -29,9 +29,9 @@ not complete are listed under known issues.
   KZ_FUSE_PGM and KZ_FUSE_READ instructions. Every crossing that holds a word
   (commands, views, status and fail records) uses one toggle handshake module,
   `kz_handshake`.
-- APB3 slave with zero wait states, a level interrupt for done and errors,
-  functional lockout of the memories under test, and a C register header in
-  `sw/kz_regs.h`.
+- APB3 slave with one wait state and registered PREADY, PSLVERR and PRDATA,
+  a level interrupt for done and errors, functional lockout of the memories
+  under test, and a C register header in `sw/kz_regs.h`.
 - Microcoded march sequencer with a 32-entry instruction RAM and built-in
   March C-, MATS+, March RAW, a byte-mask march and a retention march, one
   operation per clock with no bubble between elements.
@@ -134,7 +134,6 @@ that fail, each with its reason.
 | Soft repair loads the chain in parallel | Power-up loads and burns shift the repair chain, but a soft repair captures the new values into the shift stages of the chain in one cycle and then updates the locked memories. A shift of the whole chain would hold the repair pins back by 554 cycles, while the specification lets them change in the second cycle after the request. |
 | Synthesis not rerun on the new SDC | The WBR clock is now described by both clocks propagating through the mux instead of two generated clocks, because clock tree synthesis stopped on a generated clock at the mux. The layout runs used this SDC, but `make synth` on the default cluster has not been run with it, so the synthesis figures above are from the earlier SDC. |
 | Top-level tests on the reduced cluster | The top-level mutant rows build the testbench on `KZ_PNR_CFG`. Sixteen tests (`apb_fail_run`, `extest_capture_shift` and 14 fuse tests) assume the default cluster and fail on the reduced one without any fault, so a row names only tests that pass there, which an unmutated reference run checks first. |
-| Coverage data in the source tree | Under `make test` the agen, diag and slot benches write `coverage.dat` into their own source folder before the runner moves it into the build folder. |
 | Formal proof limits | Each harness applies reset only at the start, the handshake proofs treat synchronizer flops as ideal, and two planner checks (`a_plan_late`, `a_session_empty`) run in simulation only. The `rtl/wsp` wrappers around `kz_handshake`, `kz_bira` apart from `kz_bira_sub` and `kz_bira_spares`, and `kz_collar` and `kz_agen` are covered by simulation only. |
 | Status snapshot area | `kz_wsp` holds the 649-bit status three times (the `clk_i` snapshot, the WRCK holding register and the shift stage), 3,110 flops in all. Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. |
 | Status age margin | At a `clk_i` to WRCK ratio of 2 the status capture age is bounded by 7.5 WRCK cycles against the 8 allowed, and a synchronizer that resolves late adds about 1.5 more. At 80 and 20 MHz the bound holds with margin. |
