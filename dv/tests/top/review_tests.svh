@@ -11,8 +11,11 @@ localparam longint unsigned        ReviewCminusLimit   = 10 * ReviewCminusWords 
 localparam int unsigned            ReviewReportLimit   = 10;
 localparam int unsigned            ReviewRepairMem     = 8;
 localparam int unsigned            ReviewRepairAddr    = 'h04B;
-localparam logic [KZ_NUM_MEMS-1:0] ReviewRepairMask    = 16'h0100;
-localparam logic [KZ_NUM_MEMS-1:0] ReviewFusedMask     = 16'h0280;
+localparam int unsigned            ReviewFusedMems[2]  = '{9, 7};
+localparam int unsigned            ReviewFusedAddrs[2] = '{'h2A5, 'h1234};
+localparam int unsigned            ReviewFusedRows[2]  = '{1, 2};   // spare row index
+localparam int unsigned            ReviewFusedCols[2]  = '{1, 3};   // spare column index
+localparam int unsigned            ReviewFusedBits[2]  = '{37, 20};
 localparam int unsigned            ReviewProgramBusy   = 80;       // clk_i cycles per OTP program
 localparam int unsigned            ReviewReleaseAfter  = 1;        // programs before the release
 localparam int unsigned            ReviewReleaseLand   = 8;        // clk_i cycles, update to effect
@@ -137,83 +140,119 @@ endtask
 // Repair pins of memories in function
 // -----------------------------------------------------------------------------
 // Fused repairs on memories 7 and 9, one row and one column each, on spare
-// indices other than 0
+// indices other than 0 where the memory has them
+int unsigned            review_fused[2];
+int unsigned            review_repair;
+logic [KZ_NUM_MEMS-1:0] review_fused_mask;
+
+// A memory with a spare row and a spare column stands in for a fused one,
+// and one with a spare row for the repaired one, where the cluster lacks them
+task automatic review_pick();
+  /* verilator no_inline_task */
+  logic [KZ_NUM_MEMS-1:0] taken;
+  int unsigned            mem;
+  taken = '0;
+  foreach (ReviewFusedMems[i]) taken[ReviewFusedMems[i]] = 1'b1;
+  taken[ReviewRepairMem] = 1'b1;
+  review_fused_mask      = '0;
+  foreach (ReviewFusedMems[i]) begin
+    fuse_pick(ReviewFusedMems[i], 1, 1, taken, mem);
+    review_fused[i]        = mem;
+    review_fused_mask[mem] = 1'b1;
+  end
+  fuse_pick(ReviewRepairMem, 1, 0, taken, mem);
+  review_repair = mem;
+endtask
+
+function automatic int unsigned review_spare(input int unsigned wanted, input int unsigned count);
+  return (count > wanted) ? wanted : count - 1;
+endfunction
+
 function automatic void review_fused_values(output kz_repair_t values[KZ_NUM_MEMS]);
+  int unsigned mem;
+  int unsigned column;
   fuse_no_repair(values);
-  values[9]             = fuse_row_repair(1, 'h2A5 >> MEM_CFG[9].mux_log2);
-  values[9].col_en[1]   = 1'b1;
-  values[9].col_bit[1]  = KZ_BIT_IDX_W'(37);
-  values[7]             = fuse_row_repair(2, 'h1234 >> MEM_CFG[7].mux_log2);
-  values[7].col_en[3]   = 1'b1;
-  values[7].col_bit[3]  = KZ_BIT_IDX_W'(20);
+  foreach (review_fused[i]) begin
+    mem    = review_fused[i];
+    column = review_spare(ReviewFusedCols[i], MEM_CFG[mem].spare_cols);
+    values[mem] = fuse_row_repair(review_spare(ReviewFusedRows[i], MEM_CFG[mem].spare_rows),
+                                  fuse_row_of(mem, ReviewFusedAddrs[i]));
+    values[mem].col_en[column]  = 1'b1;
+    values[mem].col_bit[column] = KZ_BIT_IDX_W'(ReviewFusedBits[i] % MEM_CFG[mem].width);
+  end
 endfunction
 
 task automatic review_fused_power_up();
   /* verilator no_inline_task */
   kz_repair_t values[KZ_NUM_MEMS];
-  fuse_dead_word(9, 'h2A5);
-  fuse_dead_word(7, 'h1234);
+  foreach (review_fused[i]) begin
+    fuse_dead_word(review_fused[i], fuse_fit(review_fused[i], ReviewFusedAddrs[i]));
+  end
   review_fused_values(values);
   fuse_preload_slot(0, values);
-  fuse_power_up("fused mems 7 and 9");
+  fuse_power_up($sformatf("fused mems %0d and %0d", review_fused[1], review_fused[0]));
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-    if (ReviewFusedMask[mem]) begin
+    if (review_fused_mask[mem]) begin
       check(mem_repair[mem] != '0, $sformatf("mem %0d repair pins still 0 after the load", mem));
     end
   end
 endtask
 
 // Memory 8 is analyzed and soft repaired while memories 7 and 9 hold fused
-// repairs. Every memory but 8 stays in function with traffic.
+// repairs. Every other memory stays in function with traffic.
 task automatic fuse_pins_steady();
   /* verilator no_inline_task */
   logic [KZ_NUM_MEMS-1:0] free;
   kz_repair_t             original;
   longint unsigned        sent;
   longint unsigned        settled;
+  int unsigned            mem;
 
+  review_pick();
+  mem = review_repair;
   review_fused_power_up();
-  free = ~ReviewRepairMask;
-  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) u_sys.forget(mem);
+  free = ~(KZ_NUM_MEMS'(1) << mem);
+  for (int unsigned other = 0; other < KZ_NUM_MEMS; other++) u_sys.forget(other);
   review_watch_pins(free, free);
   u_sys.start_random(free);
 
-  // Raw test of memory 8, which keeps it owned
-  fuse_dead_word(ReviewRepairMem, ReviewRepairAddr);
-  fuse_analyze("mem 8", ReviewRepairMask);
-  check(review_pin_changes[ReviewRepairMem] == 0, $sformatf(
-        "mem 8 repair pins moved %0d times during its runs", review_pin_changes[ReviewRepairMem]));
-  check(lock[ReviewRepairMem] === 1'b1, "mem 8 not locked after its runs");
+  // Raw test, which keeps the memory owned
+  fuse_dead_word(mem, fuse_fit(mem, ReviewRepairAddr));
+  fuse_analyze($sformatf("mem %0d", mem), KZ_NUM_MEMS'(1) << mem);
+  check(review_pin_changes[mem] == 0, $sformatf(
+        "mem %0d repair pins moved %0d times during its runs", mem, review_pin_changes[mem]));
+  check(lock[mem] === 1'b1, $sformatf("mem %0d not locked after its runs", mem));
 
-  // Soft repair of memory 8
-  original = mem_repair[ReviewRepairMem];
+  // Soft repair
+  original = mem_repair[mem];
   sent     = clk_cycles;
-  fuse_soft_repair("soft repair mem 8");
+  fuse_soft_repair($sformatf("soft repair mem %0d", mem));
   settled = clk_cycles;
-  check(mem_repair[ReviewRepairMem] != original, "mem 8 repair pins unchanged by the soft repair");
+  check(mem_repair[mem] != original, $sformatf(
+        "mem %0d repair pins unchanged by the soft repair", mem));
   check(
-      review_pin_changes[ReviewRepairMem] > 0 &&
-        review_last_change[ReviewRepairMem] >= sent &&
-        review_last_change[ReviewRepairMem] <= settled,
+      review_pin_changes[mem] > 0 &&
+        review_last_change[mem] >= sent &&
+        review_last_change[mem] <= settled,
       $sformatf(
-      "mem 8 repair pins moved %0d times, last at cycle %0d, soft repair window %0d to %0d",
-      review_pin_changes[ReviewRepairMem],
-      review_last_change[ReviewRepairMem],
+      "mem %0d repair pins moved %0d times, last at cycle %0d, soft repair window %0d to %0d",
+      mem,
+      review_pin_changes[mem],
+      review_last_change[mem],
       sent,
       settled
       ));
-  $display("%t mem 8 repair pins moved %0d times, %0d cycles after the KZ_RUN scan began",
-           $realtime, review_pin_changes[ReviewRepairMem],
-           review_last_change[ReviewRepairMem] - sent);
+  $display("%t mem %0d repair pins moved %0d times, %0d cycles after the KZ_RUN scan began",
+           $realtime, mem, review_pin_changes[mem], review_last_change[mem] - sent);
 
   // Release, then the watch ends with the traffic
   fuse_release("release");
   wait_clk(100);
   u_sys.stop_random();
   review_unwatch_pins();
-  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-    if (ReviewFusedMask[mem]) begin
-      check(u_sys.random_reads[mem] > 0, $sformatf("no checked read on mem %0d", mem));
+  for (int unsigned other = 0; other < KZ_NUM_MEMS; other++) begin
+    if (review_fused_mask[other]) begin
+      check(u_sys.random_reads[other] > 0, $sformatf("no checked read on mem %0d", other));
     end
   end
   fuse_check_pins("after release");
@@ -232,22 +271,25 @@ task automatic fuse_release_mid_burn();
   kz_repair_t             kept;
   logic [KZ_NUM_MEMS-1:0] free;
   int unsigned            programs;
+  int unsigned            mem;
 
+  review_pick();
+  mem = review_repair;
   review_fused_power_up();
-  fuse_dead_word(ReviewRepairMem, ReviewRepairAddr);
-  fuse_analyze("mem 8", ReviewRepairMask);
+  fuse_dead_word(mem, fuse_fit(mem, ReviewRepairAddr));
+  fuse_analyze($sformatf("mem %0d", mem), KZ_NUM_MEMS'(1) << mem);
 
-  // Prediction: the burn as accepted, with the segment of memory 8 kept
+  // Prediction: the burn as accepted, with the segment of the memory kept
   u_otp.set_timing(1, ReviewProgramBusy, 4);
-  kept = fuse_model.segment[ReviewRepairMem];
+  kept = fuse_model.segment[mem];
   fuse_model.burn(fuse_owned, u_otp.stuck_blank);
   check(fuse_model.accepted && fuse_model.status.pgm_done, "model refused the burn");
-  fuse_model.segment[ReviewRepairMem]      = kept;
+  fuse_model.segment[mem]                  = kept;
   fuse_model.errors[KZ_ERR_REPAIR_REFUSED] = 1'b1;
 
-  // Mem 8 carries no traffic, because its dead word stays unrepaired
-  free = ~ReviewRepairMask;
-  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) u_sys.forget(mem);
+  // The memory carries no traffic, because its dead word stays unrepaired
+  free = ~(KZ_NUM_MEMS'(1) << mem);
+  for (int unsigned other = 0; other < KZ_NUM_MEMS; other++) u_sys.forget(other);
   review_watch_pins('1, free);
   u_sys.start_random(free);
   u_otp.clear_log();
