@@ -220,25 +220,34 @@ the redundancy analyzer, the fuse path, the session planner, the APB3 slave
 and the WBR clock mux. The first two runs are on the block before the repair
 chain, the handshake crossings and the line-table analyzer, with a flat
 netlist and with the units kept. The third is on the block with all three.
+The fourth is the current tree, with the one-wait-state APB slave and the
+SDC of the layout, in which both clocks propagate through the WBR clock mux.
 Every SDC lookup matched, every crossing path had an exception and no
 endpoint failed 80 MHz at the slow corner.
 
-=========================================  ============  ============  ============
-Figure                                     Flat          Units kept    Reworked
-=========================================  ============  ============  ============
-Cells as synthesized                       498,144       343,903       206,106
-Buffers among them, inserted by ABC        271,554       117,217       42,868
-Flops                                      39,427        39,730        35,012
-Latches                                    0             0             0
-Worst setup slack, slow corner             +0.445 ns     +0.720 ns     +0.720 ns
-Worst setup slack, clk_i paths             +3.455 ns     +5.300 ns     +5.300 ns
-Worst setup slack, wrck_i paths            +4.163 ns     +4.054 ns     +4.054 ns
-Worst setup slack, feedthrough             +0.445 ns     +0.720 ns     +0.720 ns
-Worst setup slack, crossings               +6.263 ns     +6.539 ns     +6.539 ns
-Failing endpoints                          0             0             0
-Run time on a shared machine               3,109 s       6,527 s       2,382 s
-Cores                                      4             2             2
-=========================================  ============  ============  ============
+=========================================  ============  ============  ============  ============
+Figure                                     Flat          Units kept    Reworked      Current
+=========================================  ============  ============  ============  ============
+Cells as synthesized                       498,144       343,903       206,106       207,031
+Buffers among them, inserted by ABC        271,554       117,217       42,868        42,957
+Flops                                      39,427        39,730        35,012        35,014
+Latches                                    0             0             0             0
+Worst setup slack, slow corner             +0.445 ns     +0.720 ns     +0.720 ns     +1.380 ns
+Worst setup slack, clk_i paths             +3.455 ns     +5.300 ns     +5.300 ns     +5.300 ns
+Worst setup slack, wrck_i paths            +4.163 ns     +4.054 ns     +4.054 ns     +4.054 ns
+Worst setup slack, feedthrough             +0.445 ns     +0.720 ns     +0.720 ns     +1.380 ns
+Worst setup slack, crossings               +6.263 ns     +6.539 ns     +6.539 ns     +6.539 ns
+Failing endpoints                          0             0             0             0
+Run time on a shared machine               3,109 s       6,527 s       2,382 s       2,215 s
+Cores                                      4             2             2             2
+=========================================  ============  ============  ============  ============
+
+The current run took 2,215 s beside two layout runs, with a peak of 873 MB
+in Yosys. Against the reworked run, ``kz_fuse`` grew to 14,411 cells,
+``kz_sched`` to 2,847 and ``kz_apb`` fell to 3,093. The analyzers of
+memories 3, 7 and 12 take 13,477, 12,170 and 12,692 cells, and the largest
+with 2 and 2 spares is memory 9 with 3,775. The per-unit tables below are
+those of the reworked run.
 
 An earlier run on the complete block failed by 18.464 ns (353 endpoints),
 almost all in the pre-decode of ``kz_bira``, which searched the failing bits
@@ -1010,8 +1019,10 @@ Setting                  Value                Reason
 =======================  ===================  ==========================================
 ``CORE_UTILIZATION``     40 %                 Room for the buffers of placement and CTS
 ``CORE_MARGIN``          20 um                Power ring of the IHP platform
-``IO_PLACER_H``          Metal3, Metal5       9,303 pins on the core edge
-``IO_PLACER_V``          Metal2, Metal4       9,303 pins on the core edge
+``IO_PLACER_H``          Metal3               One pin layer on the left and right edges
+``IO_PLACER_V``          Metal4               No pins on Metal2, the cells' access layer
+``PLACE_PINS_ARGS``      3 tracks apart       Pins spread instead of packed
+``PDN_TCL``              ``syn/kz_pdn.tcl``   Metal1 rails kept out of the ring
 ``REMOVE_ABC_BUFFERS``   1                    Floorplan repair on wire loads is too slow
 ``CORNERS``              slow, fast           Setup and hold at both corners
 ``HOLD_SLACK_MARGIN``    0.05 ns              Hold buffers left for the port paths
@@ -1021,6 +1032,11 @@ The buffers that ABC inserts are removed at the floorplan, because the
 timing repair there works on wire-load estimates and took longer than the
 placement on this netlist. The placed netlist is buffered again by
 ``repair_design``.
+
+The reasons for the pin and power grid settings are given in the section
+Routing violations below. ``syn/kz_pdn.tcl`` is the platform grid with one
+change: the Metal1 rails stop at the core edge and reach the ring only
+through the TopMetal1 stripes, which ``check_power_grid`` finds connected.
 
 ``syn/pnr_report.tcl`` reads the routed database with its extracted
 parasitics and the reports of the router, and writes

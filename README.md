@@ -100,11 +100,11 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Fail records accepted on consecutive cycles | one per cycle | one per cycle, 32 in a row | `make test`, `dv/unit/diag` and `diag_back_to_back` |
 | BIRA repair rate on random fault maps that the exhaustive allocator repairs with the usable spares | at least 95% for every spare pair | 96.1% or more for all 25 pairs from 0 and 0 to 4 and 4 (lowest 96.1% at 4 and 4, then 97.4% at 3 and 3 and at 3 and 4), 1,000 repairable maps each | `make test`, `dv/unit/bira` |
 | BIRA repair rate as above, on the geometry of memory 3 (1,024 words of 72 bits, mux 4) | at least 95% for every spare pair | 96.0% or more for all 25 pairs (lowest 96.0% at 4 and 4, then 98.0% at 3 and 4), 1,000 repairable maps each, no pair missed | `make bira-rates` (not in CI) |
-| Analyzer cells, memories with 2 and 2 spares | at most 4,000 each | 2,579 to 3,957 (memory 9, 72 bits) | `make synth`, per-unit table |
-| Analyzer cells, memory 3 (1,024 x 72, 4 and 4 spares) | at most 12,000 | 13,582 (missed, see known issues) | `make synth`, per-unit table |
+| Analyzer cells, memories with 2 and 2 spares | at most 4,000 each | 2,542 to 3,775 (memory 9, 72 bits) | `make synth`, per-unit table |
+| Analyzer cells, memories 3, 7 and 12 (4 and 4 spares) | at most 12,000 | 13,477, 12,170 and 12,692 (missed, see known issues) | `make synth`, per-unit table |
 | Sessions under a cap of 8 weights, all 16 memories, MATS+ | sum of the sessions' depths plus the stated gaps | 5 sessions, 194,596 cycles, 6 cycles between sessions | `make test`, `session_budget`, `march_session_gap` |
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
-| Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`) | 80 MHz, slack at least 0 | +0.720 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 206,106 cells (42,868 of them ABC buffers), 35,012 flops, before placement and without wire parasitics | `make synth` |
+| Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 207,031 cells (42,957 of them ABC buffers), 35,014 flops, before placement and without wire parasitics | `make synth` |
 | Formal proofs | full proofs, none undecided | 13 of 13 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 21 s held to 2 cores | `make formal`, `.ci/run` |
 | Mutants | at least 36 rows, three on every unit, at most two waived | 38 rows, at least three on every unit. 37 killed, M035 by `wsp_status_run`, which it survived without; M041 waived as equivalent in simulation (an out-of-range index that Verilator folds back to the original bit). The rows on the top-level testbench build it on `KZ_PNR_CFG` after an unmutated reference run, and M039 names `unit/seq` | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG`, slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Not met. Two runs passed clock tree synthesis and global routing (no overflow) and were stopped in the second detailed routing pass. Best run after global routing: setup -0.224 ns on `pslverr_o` at the slow corner (+0.740 ns at the fast corner), hold +0.165 and +0.048 ns, skew 0.82 ns, 96,930 cells, 43.2% of a 2,088 x 2,083 um core | `make pnr` |
@@ -127,12 +127,11 @@ that fail, each with its reason.
 |---|---|
 | Layout not routed, setup missed | Two `make pnr` runs of `KZ_PNR_CFG` passed clock tree synthesis and global routing and were stopped during the second detailed routing pass, because detailed routing of about 97,000 cells and 9,303 edge pins did not finish in the time available (the first pass alone took 34 minutes and left 80,360 violations, mostly Metal2 shorts and spacing near the edge pins). No routed slack, DRC or antenna count exists. Both runs miss setup on `pslverr_o` at the slow corner, -0.335 ns and then -0.224 ns after `kz_apb` was changed to judge the error from the registered request. The remaining path runs from the fuse controller state through the start checks to the port and would need a registered fuse busy flag or an APB wait state. The reduced cluster is about three times the planned 20,000 to 30,000 cells after layout buffering, because the units outside the slots take about 40,000 cells whatever the memories are. |
 | Release sign-off | `make gls` and its reset check pass on the netlist of the second layout run after global routing, written from its database, not on a routed netlist. The hold figures come from global-routing parasitics, not from extraction. |
-| Analyzer cells at 4 and 4 spares | `make synth` counts 13,582 cells for memory 3 and 12,782 for memory 12 against the 12,000 budget (memory 7 is 11,899). A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
+| Analyzer cells at 4 and 4 spares | `make synth` counts 13,477 cells for memory 3, 12,692 for memory 12 and 12,170 for memory 7 against the 12,000 budget. A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
 | BIRA margin at 4 and 4 | The 4 and 4 pair repairs 96.1% of the maps on the unit bench geometry (256 words, 16 bits) and 96.0% on the geometry of memory 3 (1,024 words, 72 bits), close to the 95% target. The other memories of the default cluster are not measured. |
 | BIRA rates of memory 3 outside CI | `make bira-rates` measures the rates on the geometry of memory 3 in a run of its own, because it took 1,213 s on the shared machine with its build (863 s of simulation, 696 s of processor time) and the CI run has no room for it on two cores. It is not part of `make test` or `.ci/run`. |
 | BIRA rate against a physical allocator | Against an allocator that may use a faulty spare row whose failing bits the chosen columns cover, six pairs with three or four spare rows reach 91.96% to 94.87% (`make test`, `dv/unit/bira`). The specification counts a faulty spare as unusable. |
 | Soft repair loads the chain in parallel | Power-up loads and burns shift the repair chain, but a soft repair captures the new values into the shift stages of the chain in one cycle and then updates the locked memories. A shift of the whole chain would hold the repair pins back by 554 cycles, while the specification lets them change in the second cycle after the request. |
-| Synthesis not rerun on the new SDC | The WBR clock is now described by both clocks propagating through the mux instead of two generated clocks, because clock tree synthesis stopped on a generated clock at the mux. The layout runs used this SDC, but `make synth` on the default cluster has not been run with it, so the synthesis figures above are from the earlier SDC. |
 | Top-level tests on the reduced cluster | The top-level mutant rows build the testbench on `KZ_PNR_CFG`. Sixteen tests (`apb_fail_run`, `extest_capture_shift` and 14 fuse tests) assume the default cluster and fail on the reduced one without any fault, so a row names only tests that pass there, which an unmutated reference run checks first. |
 | Formal proof limits | Each harness applies reset only at the start, the handshake proofs treat synchronizer flops as ideal, and two planner checks (`a_plan_late`, `a_session_empty`) run in simulation only. The `rtl/wsp` wrappers around `kz_handshake`, `kz_bira` apart from `kz_bira_sub` and `kz_bira_spares`, and `kz_collar` and `kz_agen` are covered by simulation only. |
 | Status snapshot area | `kz_wsp` holds the 649-bit status three times (the `clk_i` snapshot, the WRCK holding register and the shift stage), 3,110 flops in all. Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. |
