@@ -21,22 +21,44 @@ module kz_apb_props
     input logic                        pslverr_o,
     input logic                        cmd_valid_o,
     input kz_cmd_e                     cmd_o,
-    input logic                        ucode_we_o
+    input logic                        ucode_we_o,
+    input logic                        cmd_refused_i,
+    input logic                        ucode_refused_i,
+
+    // CTRL register
+    input logic [KZ_NUM_MEMS-1:0] ctrl_mask_q,
+    input logic [   KZ_ALG_W-1:0] ctrl_alg_q
 );
 
   localparam int unsigned CMD_W = KZ_CTRL_SOFT_REPAIR - KZ_CTRL_START + 1;
 
-  logic                setup;
-  logic                access;
-  logic                ctrl_write;
-  logic    [CMD_W-1:0] command_bits;
-  kz_cmd_e             expected_cmd;
-  logic    [      1:0] commands_q;
+  logic                         setup;
+  logic                         access;
+  logic                         ctrl_write;
+  logic                         ctrl_read;
+  logic                         last;
+  logic                         plain_write;
+  logic    [        CMD_W-1:0] command_bits;
+  logic                         command_multi;
+  kz_cmd_e                      expected_cmd;
+  logic    [              1:0] commands_q;
+  logic    [KZ_APB_DATA_W-1:0] ctrl_value;
+  logic    [KZ_APB_DATA_W-1:0] ctrl_written;
+  logic                         setup_seen_q;
+  logic    [KZ_APB_DATA_W-1:0] ctrl_setup_q;
 
-  assign setup        = psel_i && !penable_i;
-  assign access       = psel_i && penable_i;
-  assign ctrl_write   = access && pwrite_i && (paddr_i == KZ_REG_CTRL);
-  assign command_bits = pwdata_i[KZ_CTRL_SOFT_REPAIR:KZ_CTRL_START];
+  assign setup         = psel_i && !penable_i;
+  assign access        = psel_i && penable_i;
+  assign ctrl_write    = access && pwrite_i && (paddr_i == KZ_REG_CTRL);
+  assign ctrl_read     = access && !pwrite_i && (paddr_i == KZ_REG_CTRL);
+  assign last          = access && pready_o;
+  assign command_bits  = pwdata_i[KZ_CTRL_SOFT_REPAIR:KZ_CTRL_START];
+  assign command_multi = $countones(command_bits) > 1;
+
+  // Writes that no check refuses
+  assign plain_write = pwrite_i && ((paddr_i inside {KZ_REG_SETUP, KZ_REG_PAUSE, KZ_REG_IRQ_STATUS,
+                                                      KZ_REG_IRQ_ENABLE, KZ_REG_STOP_COUNT}) ||
+                                    ((paddr_i == KZ_REG_CTRL) && (command_bits == '0)));
 
   always_comb begin
     unique case (command_bits)
@@ -47,6 +69,26 @@ module kz_apb_props
       5'b10000: expected_cmd = KZ_CMD_SOFT_REPAIR;
       default:  expected_cmd = KZ_CMD_NONE;
     endcase
+  end
+
+  always_comb begin
+    ctrl_value                            = '0;
+    ctrl_value[KZ_NUM_MEMS-1:0]           = ctrl_mask_q;
+    ctrl_value[KZ_CTRL_ALG_LSB+:KZ_ALG_W] = ctrl_alg_q;
+  end
+
+  assign ctrl_written = pwdata_i & (KZ_APB_DATA_W'((1 << KZ_NUM_MEMS) - 1) |
+                                    (KZ_APB_DATA_W'((1 << KZ_ALG_W) - 1) << KZ_CTRL_ALG_LSB));
+
+  // CTRL at the last setup phase since reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_seen_q <= 1'b0;
+      ctrl_setup_q <= '0;
+    end else if (setup) begin
+      setup_seen_q <= 1'b1;
+      ctrl_setup_q <= ctrl_value;
+    end
   end
 
   // Commands started since the last setup phase
@@ -63,8 +105,9 @@ module kz_apb_props
   // ---------------------------------------------------------------------------
   // Master
   // ---------------------------------------------------------------------------
-  `KZ_ASSUME(e_setup_first, !access || $past(setup), clk_i, rst_ni)
+  `KZ_ASSUME(e_setup_first, !access || $past(setup) || $past(access && !pready_o), clk_i, rst_ni)
   `KZ_ASSUME(e_access_next, !$past(setup) || access, clk_i, rst_ni)
+  `KZ_ASSUME(e_access_held, !$past(access && !pready_o) || access, clk_i, rst_ni)
   `KZ_ASSUME(e_addr_stable, !access || (paddr_i == $past(paddr_i)), clk_i, rst_ni)
   `KZ_ASSUME(e_write_stable, !access || (pwrite_i == $past(pwrite_i)), clk_i, rst_ni)
   `KZ_ASSUME(e_wdata_stable, !(access && pwrite_i) || (pwdata_i == $past(pwdata_i)), clk_i, rst_ni)
@@ -72,36 +115,61 @@ module kz_apb_props
   // ---------------------------------------------------------------------------
   // Response
   // ---------------------------------------------------------------------------
-  `KZ_ASSERT(a_pready_access, !access || pready_o, clk_i, rst_ni)
-  `KZ_ASSERT(a_pslverr_access, !pslverr_o || (access && pready_o), clk_i, rst_ni)
+  `KZ_ASSERT(a_pready_wait, !(access && $past(setup)) || !pready_o, clk_i, rst_ni)
+  `KZ_ASSERT(a_pready_other, (access && $past(setup)) || pready_o, clk_i, rst_ni)
+  `KZ_ASSERT(a_pslverr_access, !pslverr_o || last, clk_i, rst_ni)
   `KZ_ASSERT(a_prdata_read, (access && !pwrite_i) || (prdata_o == '0), clk_i, rst_ni)
+  `KZ_ASSERT(a_prdata_error, !pslverr_o || (prdata_o == '0), clk_i, rst_ni)
+  `KZ_ASSERT(a_plain_taken, !(last && plain_write && setup_seen_q) || !pslverr_o, clk_i, rst_ni)
+  `KZ_ASSERT(a_misaligned, !(last && (paddr_i[1:0] != 2'b00)) || pslverr_o, clk_i, rst_ni)
+  `KZ_ASSERT(a_ctrl_read,
+             !(ctrl_read && last && setup_seen_q) || (!pslverr_o && (prdata_o == ctrl_setup_q)),
+             clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
   // Commands
   // ---------------------------------------------------------------------------
-  `KZ_ASSERT(a_cmd_in_write, !cmd_valid_o || ctrl_write, clk_i, rst_ni)
+  `KZ_ASSERT(a_cmd_in_write, !cmd_valid_o || (ctrl_write && $past(setup)), clk_i, rst_ni)
   `KZ_ASSERT(a_cmd_decoded,
              !cmd_valid_o || ((expected_cmd != KZ_CMD_NONE) && (cmd_o == expected_cmd)), clk_i,
              rst_ni)
   `KZ_ASSERT(a_cmd_once, (commands_q + 2'(cmd_valid_o)) <= 2'd1, clk_i, rst_ni)
-  `KZ_ASSERT(a_cmd_multi_refused, !(ctrl_write && ($countones(command_bits)
-             > 1)) || (pslverr_o && !cmd_valid_o), clk_i, rst_ni)
-  `KZ_ASSERT(a_ucode_in_write, !ucode_we_o || (access && pwrite_i && !cmd_valid_o), clk_i, rst_ni)
+  `KZ_ASSERT(a_cmd_multi_none, !(ctrl_write && command_multi) || !cmd_valid_o, clk_i, rst_ni)
+  `KZ_ASSERT(a_cmd_multi_refused, !(ctrl_write && command_multi && last) || pslverr_o, clk_i,
+             rst_ni)
+  `KZ_ASSERT(a_cmd_refused, !$past(cmd_valid_o) || (pslverr_o == $past(cmd_refused_i)), clk_i,
+             rst_ni)
+  `KZ_ASSERT(a_ucode_in_write, !ucode_we_o || (access && pwrite_i && $past(setup) && !cmd_valid_o),
+             clk_i, rst_ni)
+  `KZ_ASSERT(a_ucode_refused, !$past(ucode_we_o) || (pslverr_o == $past(ucode_refused_i)), clk_i,
+             rst_ni)
+
+  // ---------------------------------------------------------------------------
+  // CTRL store
+  // ---------------------------------------------------------------------------
+  `KZ_ASSERT(a_ctrl_refused_keeps,
+             !(ctrl_write && last && pslverr_o) || (ctrl_value == ctrl_setup_q), clk_i, rst_ni)
+  `KZ_ASSERT(a_ctrl_taken_stores,
+             !(ctrl_write && last && !pslverr_o) || (ctrl_value == ctrl_written), clk_i, rst_ni)
 
 endmodule
 
 bind kz_apb kz_apb_props u_props (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .psel_i     (psel_i),
-    .penable_i  (penable_i),
-    .pwrite_i   (pwrite_i),
-    .paddr_i    (paddr_i),
-    .pwdata_i   (pwdata_i),
-    .prdata_o   (prdata_o),
-    .pready_o   (pready_o),
-    .pslverr_o  (pslverr_o),
-    .cmd_valid_o(cmd_valid_o),
-    .cmd_o      (cmd_o),
-    .ucode_we_o (ucode_we_o)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .psel_i         (psel_i),
+    .penable_i      (penable_i),
+    .pwrite_i       (pwrite_i),
+    .paddr_i        (paddr_i),
+    .pwdata_i       (pwdata_i),
+    .prdata_o       (prdata_o),
+    .pready_o       (pready_o),
+    .pslverr_o      (pslverr_o),
+    .cmd_valid_o    (cmd_valid_o),
+    .cmd_o          (cmd_o),
+    .ucode_we_o     (ucode_we_o),
+    .cmd_refused_i  (cmd_refused_i),
+    .ucode_refused_i(ucode_refused_i),
+    .ctrl_mask_q    (ctrl_mask_q),
+    .ctrl_alg_q     (ctrl_alg_q)
 );

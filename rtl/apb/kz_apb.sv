@@ -247,7 +247,6 @@ module kz_apb
   reg_e                       req_reg_q;
   logic [KZ_UCODE_ADDR_W-1:0] req_index_q;
   logic [  KZ_APB_DATA_W-1:0] req_wdata_q;
-  logic [  KZ_APB_DATA_W-1:0] rdata_q;
 
   assign setup_phase = psel_i && !penable_i;
 
@@ -258,7 +257,6 @@ module kz_apb
       req_reg_q   <= REG_NONE;
       req_index_q <= '0;
       req_wdata_q <= '0;
-      rdata_q     <= '0;
     end else begin
       req_valid_q <= setup_phase;
       if (setup_phase) begin
@@ -266,36 +264,40 @@ module kz_apb
         req_reg_q   <= decode_reg;
         req_index_q <= decode_index[KZ_UCODE_ADDR_W-1:0];
         req_wdata_q <= pwdata_i;
-        rdata_q     <= pwrite_i ? '0 : read_value;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Access phase
+  // First access cycle
   // ---------------------------------------------------------------------------
-  logic                                     access;
+  logic                                     strobe;
   logic                                     write;
   logic                                     read_only;
   logic [KZ_CTRL_SOFT_REPAIR:KZ_CTRL_START] command_bits;
   logic                                     command_multi;
-  logic                                     ctrl_write;
-  logic                                     command_write;
-  logic                                     refused;
   logic                                     request_ctrl;
   logic                                     request_command;
   logic                                     request_ucode;
+  logic                                     ctrl_write;
+  logic                                     command_write;
+  logic                                     refused;
 
-  assign access = psel_i && penable_i && req_valid_q;
-  assign write = access && req_write_q;
+  assign strobe = psel_i && penable_i && req_valid_q;
+  assign write = strobe && req_write_q;
 
   assign read_only = !(req_reg_q inside {REG_CTRL, REG_SETUP, REG_PAUSE, REG_IRQ_STATUS,
                                           REG_IRQ_ENABLE, REG_STOP_COUNT, REG_UCODE});
 
   assign command_bits = req_wdata_q[KZ_CTRL_SOFT_REPAIR:KZ_CTRL_START];
   assign command_multi = (command_bits & (command_bits - 1'b1)) != '0;
-  assign ctrl_write = write && (req_reg_q == REG_CTRL);
-  assign command_write = ctrl_write && (command_bits != '0) && !command_multi;
+
+  // Write decode
+  assign request_ctrl    = req_write_q && (req_reg_q == REG_CTRL);
+  assign request_command = request_ctrl && (command_bits != '0) && !command_multi;
+  assign request_ucode   = req_write_q && (req_reg_q == REG_UCODE);
+  assign ctrl_write      = strobe && request_ctrl;
+  assign command_write   = strobe && request_command;
 
   always_comb begin
     cmd_o = KZ_CMD_NONE;
@@ -310,7 +312,7 @@ module kz_apb
   end
 
   assign cmd_valid_o  = command_write;
-  assign ucode_we_o   = write && (req_reg_q == REG_UCODE);
+  assign ucode_we_o   = strobe && request_ucode;
   assign ucode_addr_o = req_index_q;
   assign ucode_data_o = req_wdata_q;
 
@@ -319,21 +321,35 @@ module kz_apb
     err_set_o[KZ_ERR_CMD_REFUSED] = ctrl_write && command_multi;
   end
 
-  // The error is judged from the registered request alone, and PSEL and
-  // PENABLE only gate the result. Taking the access-phase write strobes here
-  // would put the decode between PSEL and PSLVERR, a port-to-port path that
-  // has only 2.2 ns of the cycle.
-  assign request_ctrl    = req_write_q && (req_reg_q == REG_CTRL);
-  assign request_command = request_ctrl && (command_bits != '0) && !command_multi;
-  assign request_ucode   = req_write_q && (req_reg_q == REG_UCODE);
-
+  // The scheduler answers a command or microcode write in the cycle of the
+  // strobe, so this is the decision it acts on
   assign refused = (req_reg_q == REG_NONE) || (req_write_q && read_only) ||
                    (request_ctrl && command_multi) || (request_command && cmd_refused_i) ||
                    (request_ucode && ucode_refused_i);
 
-  assign pready_o = 1'b1;
-  assign pslverr_o = psel_i && penable_i && (!req_valid_q || refused);
-  assign prdata_o = access ? rdata_q : '0;
+  // ---------------------------------------------------------------------------
+  // Response
+  // ---------------------------------------------------------------------------
+  // These flops have no reset. Held by rst_ni they would keep PSLVERR either
+  // high outside transfers or low in them, so reset reaches them through
+  // req_valid_q instead, and a transfer keeps its wait state while in reset.
+  logic                     ready_q;
+  logic                     error_q;
+  logic [KZ_APB_DATA_W-1:0] rdata_q;
+
+  always_ff @(posedge clk_i) begin
+    ready_q <= !setup_phase;
+    error_q <= psel_i && penable_i && !ready_q && (!req_valid_q || refused);
+    if (setup_phase) begin
+      rdata_q <= pwrite_i ? '0 : read_value;
+    end else if (!strobe) begin
+      rdata_q <= '0;
+    end
+  end
+
+  assign pready_o  = ready_q;
+  assign pslverr_o = error_q;
+  assign prdata_o  = rdata_q;
 
   // ---------------------------------------------------------------------------
   // Run setup for an APB start
@@ -356,9 +372,9 @@ module kz_apb
   // ---------------------------------------------------------------------------
   // Writable registers
   // ---------------------------------------------------------------------------
-  logic writable;
+  logic store;
 
-  assign writable = write && !read_only;
+  assign store = write && !refused;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -368,7 +384,7 @@ module kz_apb
       pause_q      <= '0;
       stop_count_q <= '0;
       irq_enable_q <= '0;
-    end else if (writable) begin
+    end else if (store) begin
       unique case (req_reg_q)
         REG_CTRL: begin
           ctrl_mask_q <= req_wdata_q[KZ_NUM_MEMS-1:0];
@@ -425,6 +441,8 @@ module kz_apb
   // Assertions
   // ---------------------------------------------------------------------------
   `KZ_ASSERT(a_access_after_setup, !(psel_i && penable_i) || $past(psel_i), clk_i, rst_ni)
+  `KZ_ASSERT(a_wait_state, !strobe || !pready_o, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_error_data, pslverr_o && (prdata_o != '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_cmd_and_ucode, cmd_valid_o && ucode_we_o, clk_i, rst_ni)
   `KZ_ASSERT(a_cmd_onehot, !cmd_valid_o || ($countones(command_bits) == 1), clk_i, rst_ni)
   `KZ_ASSERT(a_irq_level, irq_o == |(irq_status_q & irq_enable_q), clk_i, rst_ni)

@@ -597,8 +597,8 @@ module kz_sched
   assign run_end_o = run_end;
   assign err_event_o = (errors_in != '0);
 
-  // Judged from the registered APB request alone, so that PSLVERR does not
-  // wait for PSEL and PENABLE to pass through the start checks
+  // Not gated with apb_cmd_valid_i, because kz_apb samples it only in the
+  // cycle of its own command strobe
   always_comb begin
     unique case (apb_cmd_i)
       KZ_CMD_RUN:     apb_cmd_refused_o = (apb_refuse != '0);
