@@ -99,9 +99,9 @@ module kz_apb_bfm
   // ---------------------------------------------------------------------------
   // Access phase sampling
   // ---------------------------------------------------------------------------
-  // The transfer ends on the rising edge where PSEL, PENABLE and PREADY are
-  // high. PRDATA and PSLVERR are taken on that edge, before the slave's
-  // registers move.
+  // The access phase is held until the rising edge where PREADY is high,
+  // which ends the transfer. PRDATA and PSLVERR are taken on that edge,
+  // before the slave's registers move.
   logic [31:0] sampled_rdata;
   logic        sampled_slverr;
   event        access_done;
@@ -125,9 +125,11 @@ module kz_apb_bfm
   a_setup_before_access :
   assert property (@(posedge clk_i) disable iff (!checks_on) psel_o && penable_o |-> $past(
       psel_o
-  ) && !$past(
+  ) && (!$past(
       penable_o
-  ))
+  ) || $past(
+      pready_i
+  ) !== 1'b1))
   else error("access phase without a setup phase");
 
   a_access_follows_setup :
@@ -150,11 +152,19 @@ module kz_apb_bfm
   ))
   else error("PWDATA changed in the access phase");
 
-  // Zero wait states, so every access phase is the only one of its transfer
-  a_no_wait :
-  assert property (@(posedge clk_i) disable iff (!checks_on)
-                   psel_o && penable_o |-> pready_i === 1'b1)
-  else error($sformatf("PREADY=%b in the access phase", pready_i));
+  // One wait state: PREADY is low in the first access cycle and high in the
+  // second, also while the slave is in reset
+  a_wait_first :
+  assert property (@(posedge clk_i) disable iff (!checks_on) psel_o && penable_o && $past(
+      psel_o && !penable_o
+  ) |-> pready_i === 1'b0)
+  else error($sformatf("PREADY=%b in the first access cycle", pready_i));
+
+  a_ready_second :
+  assert property (@(posedge clk_i) disable iff (!checks_on) psel_o && penable_o && $past(
+      psel_o && penable_o
+  ) |-> pready_i === 1'b1)
+  else error($sformatf("PREADY=%b in the second access cycle", pready_i));
 
   a_response_known :
   assert property (@(posedge clk_i) disable iff (!checks_on) psel_o && penable_o |-> !$isunknown(
