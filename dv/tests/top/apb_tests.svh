@@ -12,7 +12,7 @@ localparam longint unsigned ApbPollLimit    = 1_000_000;
 localparam int unsigned     ApbReleaseWait  = 8;       // clk_i cycles for a release to land
 localparam int unsigned     ApbSettle       = 16;      // WRCK cycles for a WSP command to land
 localparam int unsigned     ApbResetCycles  = 8;
-localparam int unsigned     ApbRefusedEdges = 3;       // rising edges after rst_ni that still refuse
+localparam int unsigned     ApbRefusedEdges = 4;       // rising edges after rst_ni that still refuse
 localparam int unsigned     ApbRandomProbes = 300;
 localparam int unsigned     ApbRaceOffsets  = 12;
 localparam int unsigned     ApbRaceRounds   = 4;
@@ -811,14 +811,24 @@ task automatic apb_pslverr();
   check(word == '0, $sformatf("IRQ_STATUS 0x%08h after refused transfers", word));
   check(lock === '0, $sformatf("lock_o 0x%04h after refused transfers", lock));
 
-  // CTRL with two command bits is refused, stores mask and algorithm only
+  // CTRL with two command bits is refused and stores nothing
+  apb_store("two commands", apb_reg("CTRL"), apb_ctrl(16'h0300, 1));
   apb_store("two commands", apb_reg("CTRL"), apb_ctrl(16'h0001, ApbMatsAlg, "START") | apb_mask(
             "CTRL_CLEAR"), 1'b1);
   wait_clk(4);
   apb_load("two commands", apb_reg("ERRORS"), word);
   check(word == apb_err("CMD_REFUSED"), $sformatf("two commands: ERRORS 0x%08h", word));
   apb_load("two commands", apb_reg("CTRL"), word);
-  check(word == apb_ctrl(16'h0001, ApbMatsAlg), $sformatf("two commands: CTRL 0x%08h", word));
+  check(word == apb_ctrl(16'h0300, 1), $sformatf("two commands: CTRL 0x%08h", word));
+
+  // Nor does a refused start
+  apb_store("refused start", apb_reg("CTRL"), apb_ctrl('0, ApbMatsAlg, "START"), 1'b1);
+  wait_clk(4);
+  apb_load("refused start", apb_reg("ERRORS"), word);
+  check(word == (apb_err("CMD_REFUSED") | apb_err("START_MASK")), $sformatf(
+        "refused start: ERRORS 0x%08h", word));
+  apb_load("refused start", apb_reg("CTRL"), word);
+  check(word == apb_ctrl(16'h0300, 1), $sformatf("refused start: CTRL 0x%08h", word));
   apb_read_status("two commands", word);
   check(!apb_flag("STATUS_BUSY", word) && !apb_flag("STATUS_DONE", word), $sformatf(
         "two commands: a run started, STATUS 0x%08h", word));
@@ -1153,7 +1163,9 @@ task automatic apb_wsp_same_cycle();
   apb_edge = u_apb.last_access_cycle;
   wait_clk(40);
   apb_latency = apb_lock_rise[8] - apb_edge;
-  check(lock[8] === 1'b1 && apb_lock_rise[8] > apb_edge, "race: the lone APB start took no memory");
+  // The start acts one edge before the transfer ends, so the lock can rise at that end
+  check(lock[8] === 1'b1 && apb_lock_rise[8] >= apb_edge,
+        "race: the lone APB start took no memory");
   apb_race_cleanup(1'b0, 1'b1);
 
   wsp_wins   = 0;
@@ -1350,8 +1362,10 @@ task automatic apb_rst_mid_run();
       apb_owner_apb = 1'b0;
       apb_settled('0);
 
-      // The last edge that refuses is the third after the release
-      apb_check_traffic("reset traffic", asserted, released + ApbRefusedEdges - 1, irq_enable);
+      // A transfer that ends on the first edge after the assertion had its
+      // response registered before it. The last edge that refuses is the
+      // fourth after the release.
+      apb_check_traffic("reset traffic", asserted + 1, released + ApbRefusedEdges - 1, irq_enable);
       apb_load("reset", apb_reg("IRQ_ENABLE"), word);
       check(word == irq_enable, $sformatf(
             "reset: IRQ_ENABLE 0x%08h, expected 0x%08h", word, irq_enable));
@@ -1418,8 +1432,9 @@ task automatic apb_check_no_run(input string label, input logic [KZ_ERR_W-1:0] e
   check(word == '0, $sformatf("%s: OWNED 0x%08h", label, word));
 endtask
 
-// The access phase that ends on the third rising edge after rst_ni is
-// refused, the one that ends on the fourth is taken. A start taken by the
+// A transfer whose setup phase is sampled at the second rising edge after
+// rst_ni ends on the fourth and is refused, one whose setup phase is sampled
+// at the third ends on the fifth and is taken. A start taken by the
 // slave then meets the repair load and is refused until the memories are
 // released.
 task automatic apb_first_access();
@@ -1446,17 +1461,17 @@ task automatic apb_first_access();
         ApbRefusedEdges
         ));
   check(slverr === 1'b1 && data == '0, $sformatf(
-        "first access: ID read on the third edge PSLVERR=%b PRDATA=0x%08h", slverr, data));
-  wait_repair_load("first access, ID on the third edge", released, ready_edge);
+        "first access: ID read on the fourth edge PSLVERR=%b PRDATA=0x%08h", slverr, data));
+  wait_repair_load("first access, ID on the fourth edge", released, ready_edge);
 
-  // A start on the third edge has no effect
+  // A start on the fourth edge has no effect
   apb_reset_core(asserted, released);
   apb_transfer(1'b1, apb_reg("CTRL"), apb_ctrl(setup.mem_mask, setup.alg, "START"), data, slverr);
-  check(slverr === 1'b1, "first access: start on the third edge without PSLVERR");
-  wait_repair_load("first access, start on the third edge", released, ready_edge);
-  apb_check_no_run("first access, start on the third edge", '0);
+  check(slverr === 1'b1, "first access: start on the fourth edge without PSLVERR");
+  wait_repair_load("first access, start on the fourth edge", released, ready_edge);
+  apb_check_no_run("first access, start on the fourth edge", '0);
 
-  // Gap 1: a read on the fourth edge is taken during the repair load
+  // Gap 1: a read on the fifth edge is taken during the repair load
   u_apb.set_gap(1, 1);
   apb_reset_core(asserted, released);
   apb_transfer(1'b0, apb_reg("ID"), '0, data, slverr);
@@ -1466,10 +1481,10 @@ task automatic apb_first_access();
         ApbRefusedEdges + 1
         ));
   check(slverr === 1'b0 && data == apb_const("ID_VALUE"), $sformatf(
-        "first access: ID read on the fourth edge PSLVERR=%b PRDATA=0x%08h", slverr, data));
-  wait_repair_load("first access, ID on the fourth edge", released, ready_edge);
+        "first access: ID read on the fifth edge PSLVERR=%b PRDATA=0x%08h", slverr, data));
+  wait_repair_load("first access, ID on the fifth edge", released, ready_edge);
 
-  // A start on the fourth edge is refused by the repair path, which is busy
+  // A start on the fifth edge is refused by the repair path, which is busy
   apb_reset_core(asserted, released);
   apb_transfer(1'b1, apb_reg("CTRL"), apb_ctrl(setup.mem_mask, setup.alg, "START"), data, slverr);
   check(u_apb.last_access_cycle == released + ApbRefusedEdges, $sformatf(
@@ -1481,7 +1496,7 @@ task automatic apb_first_access();
         "first access: start during the repair load PSLVERR=%b PRDATA=0x%08h", slverr, data));
   u_apb.set_gap(0, 0);
   fork
-    wait_repair_load("first access, start on the fourth edge", released, ready_edge);
+    wait_repair_load("first access, start on the fifth edge", released, ready_edge);
     apb_check_no_run("first access, start during the repair load", loading);
   join
 

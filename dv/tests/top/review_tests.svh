@@ -284,9 +284,10 @@ endtask
 // -----------------------------------------------------------------------------
 // wrstn_i alone under APB traffic
 // -----------------------------------------------------------------------------
-// An APB run goes on while wrstn_i is pulsed. Transfers run back to back, so
-// an access phase ends in the first or second clk_i cycle after each reset
-// has ended, and the WSP then captures the status at its first edge.
+// An APB run goes on while wrstn_i is pulsed. Transfers of three cycles run
+// back to back, so one ends in the first, second or third clk_i cycle after
+// each reset has ended, and the WSP then captures the status at its first
+// edge.
 task automatic apb_wrstn_traffic();
   /* verilator no_inline_task */
   kz_setup_t       setup;
@@ -345,7 +346,7 @@ task automatic apb_wrstn_traffic();
     if (entry.write) irq_enable = entry.wdata;
     foreach (asserted[round]) begin
       if (entry.cycle >= asserted[round] && entry.cycle <= reset_end[round]) in_reset++;
-      if (entry.cycle >= reset_end[round] && entry.cycle <= reset_end[round] + 1) begin
+      if (entry.cycle >= reset_end[round] && entry.cycle <= reset_end[round] + 2) begin
         first_access[round]++;
       end
     end
@@ -353,7 +354,7 @@ task automatic apb_wrstn_traffic();
   check(in_reset > 0, "no APB transfer ended while wrstn_i was in effect");
   foreach (first_access[round]) begin
     check(first_access[round] > 0, $sformatf(
-          "round %0d: %0d access phases in the two cycles after wrstn_i ended",
+          "round %0d: %0d access phases in the three cycles after wrstn_i ended",
           round,
           first_access[round]
           ));
