@@ -696,34 +696,62 @@ Meeting requests
 
 The outcome where two requests meet on one resource is listed below. A
 start, release, abort, clear or soft repair has the same effect from either
-port unless a row names the port. An APB request that is refused ends its
-transfer with PSLVERR.
+port unless a row names the port. A WSP command meets other requests in the
+cycle in which it arrives in the ``clk_i`` domain, and a KZ_FUSE_PGM request
+or view selection in the cycle in which it reaches the repair unit. An APB
+command or microcode write meets them in the first access cycle of its
+transfer (section APB3 registers), and a row that names a cycle of an APB
+request means that cycle. An APB request that is refused ends its transfer
+with PSLVERR.
 
 ================================================  ==================================================
 Case                                              Outcome
 ================================================  ==================================================
 Start while a run is busy                         Refused, KZ_ERR_START_BUSY
 Start while the repair path is busy               Refused, KZ_ERR_START_BUSY
-WSP start and APB start in the same cycle         The WSP start is taken, the APB start is refused
-                                                  with KZ_ERR_START_BUSY
+WSP start taken in the cycle before the first     The APB start is refused with KZ_ERR_START_BUSY
+access cycle of an APB start                      and KZ_ERR_CMD_REFUSED
+WSP start in the first access cycle of an APB     The APB start is refused with KZ_ERR_START_BUSY,
+start                                             the WSP start is decided by its own checks
+WSP start in the cycle after the first access     The WSP start is refused with KZ_ERR_START_BUSY
+cycle of an APB start that is taken               and KZ_ERR_CMD_REFUSED
 APB start while memories are owned by a WSP run   Refused, KZ_ERR_CMD_REFUSED
 WSP start while memories are owned by an APB run  Refused, KZ_ERR_CMD_REFUSED
 Abort while idle                                  No effect
+Abort in the cycle in which a start is taken      No effect, the run goes on
 Abort of a run started by the other port          The run is aborted
 Release while busy, from the owning port          Applied when the run ends
 CTRL.release while a WSP run owns memories        Refused, KZ_ERR_CMD_REFUSED
 KZ_RUN release while an APB run owns memories     No effect, KZ_ERR_CMD_REFUSED
 WS_BYPASS update while an APB run owns memories   No effect
 Release while no memory is owned                  No effect
-CTRL write with more than one command bit         Refused, KZ_ERR_CMD_REFUSED, no command acts
+CTRL write with more than one command bit         Refused, KZ_ERR_CMD_REFUSED, no command acts and
+                                                  CTRL keeps its value
 KZ_SETUP update or SETUP write while busy         Affects the next run only
 Microcode write from either port while busy       Refused, KZ_ERR_UCODE_BUSY
-WSP and APB microcode writes in the same cycle    The WSP write is taken, the APB write is refused
-                                                  with KZ_ERR_UCODE_BUSY
+WSP microcode write in the first access cycle of  The WSP write is taken, the APB write is refused
+an APB microcode write                            with KZ_ERR_UCODE_BUSY
 Microcode write and a start in the same cycle     The write is taken and the run uses it
 Clear from both ports in the same cycle           Every error bit is cleared once, and a bit set
                                                   in the same cycle stays set
 Soft repair from either port                      Passed to the repair path, which decides
+KZ_RUN soft repair in the cycle before the first  The APB start is refused with KZ_ERR_START_BUSY
+access cycle of an APB start                      when the soft repair is applied, and is decided
+                                                  by its own checks otherwise
+KZ_RUN soft repair in the first access cycle of   The soft repair is decided as if no run were
+an APB start that is taken                        started. If it is applied, no segment changes,
+                                                  and KZ_ERR_REPAIR_REFUSED is set when a segment
+                                                  would have changed
+KZ_RUN soft repair after the first access cycle   Refused with KZ_ERR_REPAIR_REFUSED while the run
+of an APB start that is taken                     is busy
+KZ_FUSE_PGM request in the cycle before the       The APB start is refused with KZ_ERR_START_BUSY,
+first access cycle of an APB start, or during a   the repair unit decides the burn
+burn
+KZ_FUSE_PGM request in the first access cycle of  The APB start is decided by its own checks. If it
+an APB start, or later during the run it starts   is taken, the burn is refused with
+                                                  KZ_ERR_FUSE_REFUSED
+KZ_FUSE_READ or KZ_REPAIR selection in or next    No interaction, the APB start is decided by its
+to the first access cycle of an APB start         own checks and the view is read
 IRQ_STATUS clear in the cycle of a new event      The bit stays set
 KZ_STATUS capture or APB read during a run        Allowed, never delays issue
 KZ_DIAG drain during a run                        Allowed, the freeze lifts as records leave
@@ -738,7 +766,9 @@ KZ_REPAIR or KZ_FUSE_READ update while busy       Allowed, the view changes, the
 KZ_FUSE_PGM update while busy                     Sent, the repair unit decides
 ``rst_ni`` during a KZ_DIAG shift                 Capture afterwards returns valid 0
 ``wrstn_i`` during a KZ_DIAG shift                The record is offered again
-``rst_ni`` during an APB transfer                 PSLVERR, the transfer has no effect
+``rst_ni`` during an APB transfer                 No lasting effect. PSLVERR, unless the reset
+                                                  comes in the second access cycle, which gives
+                                                  the response registered before it
 ================================================  ==================================================
 
 Sessions
@@ -825,32 +855,61 @@ Transfers
 ---------
 
 The APB3 slave gives firmware the same engine as the WSP. It runs on
-``clk_i`` with zero wait states. Every register is a 32-bit word, and
-``paddr_i[1:0]`` must be 0. PREADY is always high, so every transfer takes
-exactly one setup phase and one access phase. A write acts at the rising
-edge that ends its access phase. PRDATA of a read holds the register value
-of the setup phase, so a read that follows a write shows its effect.
+``clk_i`` and adds exactly one wait state to every transfer. Every register
+is a 32-bit word, and ``paddr_i[1:0]`` must be 0. A transfer has one setup
+phase and an access phase of two cycles, as listed below. PREADY is low in
+the first access cycle and high in every other cycle. PREADY, PSLVERR and
+PRDATA are driven straight from flops.
 
-PSLVERR is high in the access phase of a transfer in any of the cases below,
-and PRDATA is 0 then:
+=============  ======  =========================================================
+Cycle          PREADY  Slave action
+=============  ======  =========================================================
+Setup          high    Address, direction, write data and read data are
+                       sampled at the rising edge that ends the cycle
+First access   low     A write acts at the rising edge that ends the cycle,
+                       and the response is registered at the same edge
+Second access  high    PSLVERR and PRDATA hold the response, and the transfer
+                       ends at the rising edge that ends the cycle
+=============  ======  =========================================================
+
+Register stores, CTRL commands and microcode writes all act at the end of
+the first access cycle. A command or microcode write reaches the scheduler
+in that cycle, and the scheduler takes or refuses it in the same cycle
+(section Meeting requests). PSLVERR in the second access cycle reports this
+decision, and a transfer that ends with PSLVERR low has been taken. PRDATA
+of a read holds the register value of the setup phase, and a read that
+follows a write shows its effect.
+
+PSLVERR is high in the second access cycle of a transfer in any of the cases
+below, and PRDATA is 0 then:
 
 - The address is not in the register map or ``paddr_i[1:0]`` is not 0.
 - A write goes to a read-only register.
-- The write is refused (CTRL and UCODE below). A refused write has no effect
-  apart from the error bits it sets and the ``mem_mask`` and ``alg`` fields
-  of CTRL, which every CTRL write updates.
+- The write is refused (CTRL and UCODE below).
+
+A refused write changes nothing except the error bits that report its
+refusal, and a refused CTRL write stores neither ``mem_mask`` nor ``alg``.
+PSLVERR is low in every other cycle, and PRDATA is 0 outside the access
+phase of a read.
 
 Reserved bits read 0 and ignore writes. The microcode window is write-only
 and reads 0 without an error.
 
 While ``rst_ni`` is asserted and until its release has passed the internal
-synchronizer, no transfer is accepted. PREADY stays high, every access phase
-ends with PSLVERR high and PRDATA 0, and writes have no effect. The first
+synchronizer, no transfer is accepted. Transfers keep their wait state, and
+each one ends with PSLVERR high and PRDATA 0 and has no effect. The first
 transfer that is accepted is one whose setup phase is sampled at the third
-rising ``clk_i`` edge after ``rst_ni`` rises or later, so its access phase
-ends at the fourth edge or later. An access phase that ends at the third
-edge still gets PSLVERR. The registers below return to their reset values
-with ``rst_ni``.
+rising ``clk_i`` edge after ``rst_ni`` rises or later. Its write acts at the
+fourth edge and it ends at the fifth. A transfer whose setup phase is sampled
+at the second edge or earlier ends at the fourth edge or earlier with PSLVERR
+high.
+
+A transfer during which ``rst_ni`` is asserted has no lasting effect,
+because the reset clears whatever its write changed and drops a microcode
+write before it reaches the instruction RAM. It ends with PSLVERR high,
+unless the reset is asserted in its second access cycle. Such a transfer
+ends with the response registered before the reset. The registers below
+return to their reset values with ``rst_ni``.
 
 Register map
 ------------
