@@ -25,6 +25,7 @@ module kz_cov_monitor
     input logic        [KZ_APB_ADDR_W-1:0] paddr_i,
     input logic        [             31:0] pwdata_i,
     input logic        [             31:0] prdata_i,
+    input logic                            pready_i,
     input logic                            pslverr_i,
     input logic                            otp_rd_i,
     input logic                            otp_pgm_i,
@@ -721,7 +722,7 @@ module kz_cov_monitor
       read_pending = 1'b0;
       read_issued  = 1'b0;
     end else begin
-      if (psel_i === 1'b1 && penable_i === 1'b1) apb_transfer();
+      if (psel_i === 1'b1 && penable_i === 1'b1 && pready_i === 1'b1) apb_transfer();
       otp_cycle();
       memory_cycle();
       if (reset_in_march && lock_i === '0) begin

@@ -346,6 +346,7 @@ module tb_top;
       .paddr_i    (paddr),
       .pwdata_i   (pwdata),
       .prdata_i   (prdata),
+      .pready_i   (pready),
       .pslverr_i  (pslverr),
       .otp_rd_i   (otp_rd),
       .otp_pgm_i  (otp_pgm),
