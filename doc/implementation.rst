@@ -460,10 +460,13 @@ in clock cycles, or in global steps for the handshake.
      - 10
    * - ``kz_apb``
      - As built
-     - PREADY is high in every access phase. PSLVERR is raised only in an
-       access phase and PRDATA is nonzero only in a read access. A CTRL write starts at most one command, which
-       is the one its single set bit names, and a write with several command
-       bits starts none and gets PSLVERR.
+     - PREADY is low in the first access cycle and high in every other
+       cycle. PSLVERR is raised only in the last cycle of a transfer, and
+       PRDATA is nonzero only in a read access. A CTRL write starts at most
+       one command, which is the one its single set bit names, and a write
+       with several command bits starts none and gets PSLVERR. PSLVERR of a
+       command or microcode write is the refusal of the scheduler in the
+       first access cycle, and a refused CTRL write keeps the CTRL value.
      - k-induction
      - 4
      - 2

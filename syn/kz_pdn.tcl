@@ -18,9 +18,9 @@ set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
 # Core grid
 # -----------------------------------------------------------------------------
 # The platform grid extends every Metal1 rail into the ring, which puts a
-# Metal1 to TopMetal1 via stack at each row end, one every 1.9 um along the
-# left and right edges, where the pins come in on Metal3. The rails end at
-# the core edge here and reach the ring through the TopMetal1 stripes.
+# Metal1 to TopMetal1 via stack at each end of every rail, one per row along
+# the left and right edges, where the pins come in on Metal3. The rails end
+# at the core edge here and reach the ring through the TopMetal1 stripes.
 define_pdn_grid -name {grid} -voltage_domains {CORE} -pins {TopMetal1 TopMetal2}
 add_pdn_ring -grid {grid} -layers {TopMetal1 TopMetal2} -widths {5.0} -spacings {2.0} \
   -core_offsets {4.5} -connect_to_pads

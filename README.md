@@ -132,7 +132,6 @@ that fail, each with its reason.
 | BIRA rates of memory 3 outside CI | `make bira-rates` measures the rates on the geometry of memory 3 in a run of its own, because it took 1,213 s on the shared machine with its build (863 s of simulation, 696 s of processor time) and the CI run has no room for it on two cores. It is not part of `make test` or `.ci/run`. |
 | BIRA rate against a physical allocator | Against an allocator that may use a faulty spare row whose failing bits the chosen columns cover, six pairs with three or four spare rows reach 91.96% to 94.87% (`make test`, `dv/unit/bira`). The specification counts a faulty spare as unusable. |
 | Soft repair loads the chain in parallel | Power-up loads and burns shift the repair chain, but a soft repair captures the new values into the shift stages of the chain in one cycle and then updates the locked memories. A shift of the whole chain would hold the repair pins back by 554 cycles, while the specification lets them change in the second cycle after the request. |
-| Top-level tests on the reduced cluster | The top-level mutant rows build the testbench on `KZ_PNR_CFG`. Sixteen tests (`apb_fail_run`, `extest_capture_shift` and 14 fuse tests) assume the default cluster and fail on the reduced one without any fault, so a row names only tests that pass there, which an unmutated reference run checks first. |
 | Formal proof limits | Each harness applies reset only at the start, the handshake proofs treat synchronizer flops as ideal, and two planner checks (`a_plan_late`, `a_session_empty`) run in simulation only. The `rtl/wsp` wrappers around `kz_handshake`, `kz_bira` apart from `kz_bira_sub` and `kz_bira_spares`, and `kz_collar` and `kz_agen` are covered by simulation only. |
 | Status snapshot area | `kz_wsp` holds the 649-bit status three times (the `clk_i` snapshot, the WRCK holding register and the shift stage), 3,110 flops in all. Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. |
 | Status age margin | At a `clk_i` to WRCK ratio of 2 the status capture age is bounded by 7.5 WRCK cycles against the 8 allowed, and a synchronizer that resolves late adds about 1.5 more. At 80 and 20 MHz the bound holds with margin. |
