@@ -14,6 +14,7 @@ localparam int                     MeetLateK       = 10;       // write cycle fa
 localparam int                     MeetFirstK      = -3;       // first write cycle of a plain sweep
 localparam int                     MeetLastK       = 7;        // last write cycle of a plain sweep
 localparam int unsigned            MeetCrossing    = 5;        // clk_i cycles of a request crossing
+localparam int unsigned            MeetFirstSetup  = 3;        // first accepted setup edge after rst_ni
 localparam int unsigned            MeetFaultMem    = 8;
 localparam int unsigned            MeetFaultAddr   = 'h04B;
 localparam int unsigned            MeetReadBase    = 200;      // OTP words read by KZ_FUSE_READ
@@ -770,25 +771,25 @@ task automatic meet_first_cases(input string label, input bit both);
 
   // Setup on the second edge, refused
   meet_reset(both, released);
-  meet_first_transfer({label, " ID at edge 2"}, released, ApbRefusedEdges - 1, 1'b0, apb_reg("ID"),
+  meet_first_transfer({label, " ID at edge 2"}, released, MeetFirstSetup - 1, 1'b0, apb_reg("ID"),
                       '0, data, slverr);
   check(slverr === 1'b1 && data == '0, $sformatf(
         "%s: ID read with setup at edge 2 PSLVERR=%b PRDATA=0x%08h", label, slverr, data));
   meet_reset(both, released);
-  meet_first_transfer({label, " IRQ_ENABLE at edge 2"}, released, ApbRefusedEdges - 1, 1'b1,
-                      apb_reg("IRQ_ENABLE"), enables, data, slverr);
+  meet_first_transfer({label, " IRQ_ENABLE at edge 2"}, released, MeetFirstSetup - 1, 1'b1, apb_reg(
+                      "IRQ_ENABLE"), enables, data, slverr);
   check(slverr === 1'b1, $sformatf("%s: write with setup at edge 2 PSLVERR=%b", label, slverr));
   apb_load({label, " IRQ_ENABLE after edge 2"}, apb_reg("IRQ_ENABLE"), word);
   check(word == '0, $sformatf("%s: refused write left IRQ_ENABLE 0x%08h", label, word));
 
   // Setup on the third edge, taken
   meet_reset(both, released);
-  meet_first_transfer({label, " ID at edge 3"}, released, ApbRefusedEdges, 1'b0, apb_reg("ID"), '0,
+  meet_first_transfer({label, " ID at edge 3"}, released, MeetFirstSetup, 1'b0, apb_reg("ID"), '0,
                       data, slverr);
   check(slverr === 1'b0 && data == apb_const("ID_VALUE"), $sformatf(
         "%s: ID read with setup at edge 3 PSLVERR=%b PRDATA=0x%08h", label, slverr, data));
   meet_reset(both, released);
-  meet_first_transfer({label, " IRQ_ENABLE at edge 3"}, released, ApbRefusedEdges, 1'b1, apb_reg(
+  meet_first_transfer({label, " IRQ_ENABLE at edge 3"}, released, MeetFirstSetup, 1'b1, apb_reg(
                       "IRQ_ENABLE"), enables, data, slverr);
   check(slverr === 1'b0, $sformatf("%s: write with setup at edge 3 PSLVERR=%b", label, slverr));
   apb_load({label, " IRQ_ENABLE after edge 3"}, apb_reg("IRQ_ENABLE"), word);
