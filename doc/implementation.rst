@@ -808,7 +808,7 @@ carry the same bin names, so the merged data of ``make coverage`` holds one
 set. The bins, the condition that samples each and the top-level tests that
 hit it are listed below.
 
-=========================  =========================================  =======================
+=========================  =========================================  ==============================
 Bin                        Sampled when                               Tests
 =========================  =========================================  ==============================
 ``status_during_march``    A KZ_STATUS capture shows ``busy``, and a  ``diag_status_during``,
@@ -834,6 +834,7 @@ The hits were read from the coverage data files of every entry of
 ``tb_chain`` built with ``--coverage-user`` and otherwise the flags of
 ``dv/run_tests.sh``. The coverage phase of ``bash .ci/run`` confirmed every
 corner bin on the merged data of ``make test``.
+
 Cells per unit
 ==============
 
@@ -1060,18 +1061,105 @@ still 0.76 ns short of hold at the boundary cells, whose clock passes the
 mux and its own tree. At 0.05 ns the same repair inserted 390 buffers and
 met hold everywhere.
 
+Routing violations
+------------------
+
+The first detailed routing pass of the two earlier runs left about 80,000
+violations, mostly Metal2 shorts and spacing near the edge pins. To find the
+cause, run A repeated the earlier settings through the first pass and its
+databases were read after the floorplan, the pin placement and global
+routing. The findings are listed below, with the same figures for run B,
+which has the changes of the sections Reduced cluster and Flow.
+
+=========================================  ==========================  ==========================
+Figure                                     Run A (earlier settings)    Run B (current settings)
+=========================================  ==========================  ==========================
+Signal pins                                9,303                       2,599
+Pins on the bottom edge                    2,532 Metal2, 2,532 Metal4  756 Metal4
+Pins on the top edge                       786 Metal2, 76 Metal4       941 Metal4
+Pins on the left edge                      1,476 Metal3, 1,415 Metal5  659 Metal3
+Pins on the right edge                     486 Metal3                  243 Metal3
+Spacing within a run of pins               0.84 um (Metal2, Metal4),   1.26 um (Metal4),
+                                           0.96 um (Metal3, Metal5)    1.44 um (Metal3)
+Rail via stacks in the ring                1,106                       0
+Tie cells after the floorplan              16,302                      12,463
+Tie cells that drive an output port        4,610                       737
+=========================================  ==========================  ==========================
+
+The pin placer put the pins of each edge at the minimum spacing of their
+layer, two layers deep. The whole bottom edge held Metal2 pins 0.84 um apart
+above Metal4 pins at the same spacing, and Metal2 is the layer on which the
+router reaches the pins of the cells in the first rows. The platform power
+grid extends every Metal1 rail into the ring and joins it there with a via
+stack up to TopMetal1, one at each end of every rail, so each row end on the
+left and right edges blocked Metal2 to Metal5 where the pins of those edges
+come in. No tie net drove more than one port, because the floorplan gives
+every constant output a tie cell of its own, but those 4,610 cells sat in
+the first rows next to their pins. About 70 % of the 9,303 pins carry bits
+that no memory of the reduced cluster has.
+
+Run B removes all three. The layout top brings out only the bits that a
+memory of the cluster has, the pins are placed on one layer per side at
+least three tracks apart with Metal2 left to the cells, and the power grid
+keeps the rails out of the ring.
+
+FIRST_PASS_TEXT
+
 Layout runs
 -----------
 
-Two layout runs were made on the current SDC, and neither finished detailed
-routing in the time available. The first took the tree before the change to
-``kz_apb`` below and the 0.2 ns hold margin, and was stopped during the
-second detailed routing pass. The second took the tree with both changes and
-was stopped during its second pass as well. Both passed clock tree synthesis
-and global routing. The figures below were read from the global routing
-database with its estimated parasitics (``5_1_grt.odb``) by a script run
-beside the flow, because ``syn/pnr_report.tcl`` needs the routed database.
-No routed slack, DRC or antenna count exists.
+Two runs were made with every core of the build machine. Run A took the
+tree as it was before the APB wait state, the layout top and the new pin
+and grid settings to the end of the first detailed routing pass, to find the
+cause of the violations (section Routing violations). Run B took the current
+tree and settings. A ``make synth`` run and
+the regression shared the machine with them. The stage times and peak
+memory are listed below, from the step logs of the flow, which
+``syn/pnr_report.tcl`` also copies into the summary.
+
+=======================  ==================  ==================
+Stage                    Run A               Run B
+=======================  ==================  ==================
+Synthesis                281 s, 0.4 GB       716 s, 0.4 GB
+Floorplan                165 s, 0.6 GB       157 s, 0.6 GB
+Placement                1,927 s, 1.3 GB     1,503 s, 1.3 GB
+Clock tree synthesis     636 s, 1.2 GB       448 s, 1.1 GB
+Global routing           1,992 s, 2.3 GB     1,762 s, 2.3 GB
+DETAIL_ROW
+=======================  ==================  ==================
+
+Global routing of run B ended with no overflow. The figures below were read
+from its database with the parasitics estimated from the global routes
+(``5_1_grt.odb``) by a script run beside the flow, because
+``syn/pnr_report.tcl`` needs the routed database.
+
+=========================================  ==============
+Figure                                     Run B
+=========================================  ==============
+Setup WNS, slow corner, ``clk_i``          -0.014 ns
+Setup WNS, slow corner, ``wrck_i``         +1.362 ns
+Setup WNS, fast corner                     +0.897 ns
+Hold WNS, slow corner                      +0.196 ns
+Hold WNS, fast corner                      +0.022 ns
+Clock skew, setup and hold                 0.81, 0.78 ns
+Cells (without fill, tap and decap)        92,682
+Buffers and delay cells among them         14,412
+Flops                                      18,451
+Core                                       2,072 x 2,068 um
+Utilization                                43.1 %
+=========================================  ==============
+
+The one failing endpoint is ``mem_req_o[688]``, a write mask bit of memory
+14 driven by its boundary cell, 0.014 ns short of the 5 ns output delay
+after 2.3 ns of clock insertion. ``pslverr_o`` no longer limits the layout,
+because the APB slave drives it from a flop.
+
+ROUTED_TEXT
+
+The two earlier runs, on the tree before the one-wait-state APB slave and
+the layout top, passed clock tree synthesis and global routing and were
+stopped during their second detailed routing pass. Their figures after
+global routing are listed below.
 
 =========================================  ==============  ==============
 Figure                                     First run       Second run
@@ -1092,25 +1180,12 @@ Global routing overflow                    0               0
 Detailed routing violations, first pass    78,971          80,360
 =========================================  ==============  ==============
 
-Both runs miss setup at the slow corner on ``pslverr_o`` alone. It is a path
-from a register to an output port, which has 7.2 ns of the cycle after the
-output delay and loses about 2.3 ns of it to the insertion delay of the
-launching clock. In the first run it started at ``psel_i``, because the
-error judgement took the access-phase write strobes. ``kz_apb`` now judges
-the error from the registered request alone, so PSEL and PENABLE only gate
-the result. In the second run the path starts at the fuse controller state
-and passes the start checks of ``kz_sched`` into the judgement, 0.22 ns too
-long. Closing it needs a registered busy flag from the fuse controller, or
-a wait state on APB, and neither was made.
-
-Most first-pass routing violations are Metal2 shorts and spacing, on the
-layer that also carries the vertical edge pins. The router removes such
-violations in its later passes, and the second pass was under way in both
-runs (50,856 violations at 80 % of it in the second run) when they were
-stopped. The stage times of the second run were 573 s for synthesis, 132 s
-for the floorplan, 1,345 s for placement, 549 s for clock tree synthesis,
-1,051 s for global routing and 2,046 s for the first routing pass, with four
-threads on a machine shared with other builds.
+In both earlier runs the slow corner missed setup on ``pslverr_o`` alone,
+by 0.335 ns and then 0.224 ns, on the path from the fuse controller state
+through the start checks of ``kz_sched``. The stage times of the second run
+were 573 s for synthesis, 132 s for the floorplan, 1,345 s for placement,
+549 s for clock tree synthesis, 1,051 s for global routing and 2,046 s for
+the first routing pass, with four threads on a shared machine.
 
 Gate-level simulation
 =====================
@@ -1132,9 +1207,12 @@ from time 0. The ports are read from the netlist by
 
 For the tests, Yosys builds every cell from its Liberty function
 (``read_liberty -ignore_miss_func``), flattens the netlist and writes it out
-(``dv/gls/netlist.tcl``). The netlist is renamed ``kz_top_netlist`` and placed
-in a ``kz_top`` shell (``dv/gls/kz_top_gls.sv``) with the parameters of the
-RTL, which stops the run when the testbench cluster is not ``KZ_PNR_CFG``.
+(``dv/gls/netlist.tcl``). The netlist of the layout top ``kz_top_pnr`` is
+renamed ``kz_top_netlist`` and placed in a ``kz_top`` shell
+(``dv/gls/kz_top_gls.sv``) with the parameters of the RTL, which stops the
+run when the testbench cluster is not ``KZ_PNR_CFG``. The shell widens the
+narrow memory ports of the netlist to those of ``kz_top`` and drives 0 on
+the bits that the netlist does not have.
 The testbench takes the same cluster through the ``KZ_PNR_CLUSTER`` define,
 and is built with ``--x-initial unique --x-assign unique`` and run with
 ``+verilator+rand+reset+2``. The tests are listed in ``dv/gls/gls.list`` and
@@ -1149,7 +1227,14 @@ Test                        Checks
 ``apb_firmware_flow``       APB run with the done interrupt
 ``fuse_blank_otp``          Power-up load from a blank OTP array
 ``fuse_power_up_time``      Power-up load of a burned repair record
+Sixteen added tests         ``apb_fail_run``, ``extest_capture_shift`` and 14
+                            further ``fuse_`` tests, see below
 ==========================  ===================================================
+
+The sixteen added tests take the geometry of their memories, the boundary
+register and the repair chain from the cluster of the testbench, and pass
+in RTL simulation on both clusters. None of them has been run on a netlist
+yet.
 
 The results below were measured by ``make gls`` on netlists of the reduced
 cluster. The first two columns are synthesized netlists from ``make pnr``,
@@ -1161,20 +1246,24 @@ routing, written from ``5_1_grt.odb`` with ``write_verilog`` and passed to
 and the repair buffers of the layout. No routed netlist has been simulated,
 because no layout run finished detailed routing.
 
-==============================  ================  ================  ================
-Check                           Earlier tree      Current tree      Layout netlist
-==============================  ================  ================  ================
-Reset check (Icarus)            Passed, released  Passed, released  Passed, released
-                                after 1,548       after 1,678       after 1,678
-                                cycles            cycles            cycles
-``march_cminus_all``            Passed            Passed            Passed
-``diag_disjoint_16``            Passed            Passed            Passed
-``apb_firmware_flow``           Passed            Passed            Passed
-``fuse_blank_otp``              Passed            Passed            Passed
-``fuse_power_up_time``          Passed            Passed            Passed
-Netlist modelling in Yosys      248 s             118 s             36 s
-Testbench build, two jobs       2,180 s           760 s             517 s
-==============================  ================  ================  ================
+==============================  ================  ================  ================  ================
+Check                           Earlier tree      Current tree      Layout netlist    Layout top
+==============================  ================  ================  ================  ================
+Reset check (Icarus)            Passed, released  Passed, released  Passed, released  Passed, released
+                                after 1,548       after 1,678       after 1,678       after 1,678
+                                cycles            cycles            cycles            cycles
+``march_cminus_all``            Passed            Passed            Passed            Passed
+``diag_disjoint_16``            Passed            Passed            Passed            Passed
+``apb_firmware_flow``           Passed            Passed            Passed            Passed
+``fuse_blank_otp``              Passed            Passed            Passed            Passed
+``fuse_power_up_time``          Passed            Passed            Passed            Passed
+Netlist modelling in Yosys      248 s             118 s             36 s              69 s
+Testbench build, two jobs       2,180 s           760 s             517 s             779 s
+==============================  ================  ================  ================  ================
+
+The fourth column is the synthesized netlist of ``kz_top_pnr`` on the tree
+before the APB wait state, with the five tests of the list as it was then.
+The current tree with the APB wait state has not been run at gate level.
 
 The reset check was also run on a copy of its testbench that never asserts
 ``rst_ni``, and it failed on unknown CE and WE at every memory, as it must.
