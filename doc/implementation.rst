@@ -1103,7 +1103,23 @@ memory of the cluster has, the pins are placed on one layer per side at
 least three tracks apart with Metal2 left to the cells, and the power grid
 keeps the rails out of the ring.
 
-FIRST_PASS_TEXT
+These changes did not lower the first-pass count. The router prints its
+count as the pass goes on, and run B followed run A closely, as listed
+below. The crowded edges were therefore not what the first pass fails on,
+and the cause of the bulk of the violations was not found in this release.
+Reading them needs the marker report of a finished first pass, which
+``syn/config.mk`` does not ask for. Run B was therefore restarted at
+detailed routing with ``DETAILED_ROUTE_ARGS`` set to ``-verbose 1
+-drc_report_iter_step 1``, which writes the markers after every pass.
+
+===================  ==============  ==============
+Part of first pass   Run A           Run B
+===================  ==============  ==============
+30 %                 14,747          15,453
+50 %                 14,747          15,453
+60 %                 30,089          30,789
+70 %                 30,089          RUNB70
+===================  ==============  ==============
 
 Layout runs
 -----------
@@ -1125,7 +1141,7 @@ Floorplan                165 s, 0.6 GB       157 s, 0.6 GB
 Placement                1,927 s, 1.3 GB     1,503 s, 1.3 GB
 Clock tree synthesis     636 s, 1.2 GB       448 s, 1.1 GB
 Global routing           1,992 s, 2.3 GB     1,762 s, 2.3 GB
-DETAIL_ROW
+First routing pass       5,700 s to 70 % (1)  DRT_B
 =======================  ==================  ==================
 
 Global routing of run B ended with no overflow. The figures below were read
@@ -1153,6 +1169,9 @@ The one failing endpoint is ``mem_req_o[688]``, a write mask bit of memory
 14 driven by its boundary cell, 0.014 ns short of the 5 ns output delay
 after 2.3 ns of clock insertion. ``pslverr_o`` no longer limits the layout,
 because the APB slave drives it from a flop.
+
+(1) Run A was stopped at 70 % of its first pass, after more than an hour
+beside run B and the regression, once run B had shown the same counts.
 
 ROUTED_TEXT
 

@@ -107,8 +107,8 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 207,031 cells (42,957 of them ABC buffers), 35,014 flops, before placement and without wire parasitics | `make synth` |
 | Formal proofs | full proofs, none undecided | 13 of 13 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 21 s held to 2 cores | `make formal`, `.ci/run` |
 | Mutants | at least 36 rows, three on every unit, at most two waived | 38 rows, at least three on every unit. 37 killed, M035 by `wsp_status_run`, which it survived without; M041 waived as equivalent in simulation (an out-of-range index that Verilator folds back to the original bit). The rows on the top-level testbench build it on `KZ_PNR_CFG` after an unmutated reference run, and M039 names `unit/seq` | `make mutants`, `.ci/run` |
-| Layout of `KZ_PNR_CFG`, slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Not met. Two runs passed clock tree synthesis and global routing (no overflow) and were stopped in the second detailed routing pass. Best run after global routing: setup -0.224 ns on `pslverr_o` at the slow corner (+0.740 ns at the fast corner), hold +0.165 and +0.048 ns, skew 0.82 ns, 96,930 cells, 43.2% of a 2,088 x 2,083 um core | `make pnr` |
-| Gate-level tests on the layout netlist of `KZ_PNR_CFG` (after CTS, hold repair and global routing) | pass | 5 of 5 pass (`march_cminus_all`, `diag_disjoint_16`, `apb_firmware_flow`, `fuse_blank_otp`, `fuse_power_up_time`), reset check from X passes (memories released after 1,678 cycles). No routed netlist exists | `make gls GLS_NETLIST=...` |
+| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Not met. Run B on this tree passed clock tree synthesis and global routing (no overflow): setup -0.014 ns at the slow corner on `mem_req_o[688]` (+0.897 ns at the fast corner), hold +0.196 and +0.022 ns, skew 0.81 ns, 92,682 cells, 43.1% of a 2,072 x 2,068 um core, 2,599 pins. Detailed routing did not finish: B_PASS_TEXT | `make pnr` |
+| Gate-level tests on the layout netlist of `KZ_PNR_CFG` | pass | Not run on this tree. The last runs: 5 of 5 pass and the reset check from X passes (released after 1,678 cycles) on the synthesized netlist of `kz_top_pnr` before the APB wait state, and on the earlier layout netlist after global routing. No routed netlist exists | `make gls GLS_NETLIST=...` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | every unit at least 99.2% of lines and 98.7% of branches, block 99.9% (2,104 of 2,106) and 99.8% (820 of 822), 4 exclusions with reasons | `make coverage` |
 | Cover points and functional bins | every one hit or listed | 8 of 8 `KZ_COVER` points, 321 of 322 bins (the fail counter saturation bin is listed as unreachable at the top level) | `make coverage` |
 | `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | 3,977 s (66 minutes) held to 2 cores with `taskset -c 0,1`, 1,165 s (19 minutes) on 8 cores, coverage included | `.ci/run` |
@@ -125,8 +125,8 @@ that fail, each with its reason.
 
 | Item | Reason |
 |---|---|
-| Layout not routed, setup missed | Two `make pnr` runs of `KZ_PNR_CFG` passed clock tree synthesis and global routing and were stopped during the second detailed routing pass, because detailed routing of about 97,000 cells and 9,303 edge pins did not finish in the time available (the first pass alone took 34 minutes and left 80,360 violations, mostly Metal2 shorts and spacing near the edge pins). No routed slack, DRC or antenna count exists. Both runs miss setup on `pslverr_o` at the slow corner, -0.335 ns and then -0.224 ns after `kz_apb` was changed to judge the error from the registered request. The remaining path runs from the fuse controller state through the start checks to the port and would need a registered fuse busy flag or an APB wait state. The reduced cluster is about three times the planned 20,000 to 30,000 cells after layout buffering, because the units outside the slots take about 40,000 cells whatever the memories are. |
-| Release sign-off | `make gls` and its reset check pass on the netlist of the second layout run after global routing, written from its database, not on a routed netlist. The hold figures come from global-routing parasitics, not from extraction. |
+| Layout not routed | Detailed routing of `KZ_PNR_CFG` has not finished in any run. The crowded edges (9,303 pins packed at the minimum spacing on two layers, rail via stacks in the ring, 4,610 tie cells at the pins) were measured and removed in this release, but the first routing pass of run B counted as many violations as run A with the earlier settings at every point compared (30,789 against 30,089 at 60%), so the main cause is elsewhere and was not found. After global routing, setup misses by 0.014 ns on `mem_req_o[688]`, a boundary cell output of memory 14. Two complete attempts were not possible in the time available, and the reduced sizes or unit-by-unit layout that the requirements allow were not tried. |
+| Release sign-off | No routed netlist exists, so `make gls` has not run on one. The sixteen tests added to `dv/gls/gls.list` have not been run at gate level, and the current tree with the APB wait state has not been run at gate level at all. |
 | Analyzer cells at 4 and 4 spares | `make synth` counts 13,477 cells for memory 3, 12,692 for memory 12 and 12,170 for memory 7 against the 12,000 budget. A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
 | BIRA margin at 4 and 4 | The 4 and 4 pair repairs 96.1% of the maps on the unit bench geometry (256 words, 16 bits) and 96.0% on the geometry of memory 3 (1,024 words, 72 bits), close to the 95% target. The other memories of the default cluster are not measured. |
 | BIRA rates of memory 3 outside CI | `make bira-rates` measures the rates on the geometry of memory 3 in a run of its own, because it took 1,213 s on the shared machine with its build (863 s of simulation, 696 s of processor time) and the CI run has no room for it on two cores. It is not part of `make test` or `.ci/run`. |
