@@ -1118,7 +1118,7 @@ Part of first pass   Run A           Run B
 30 %                 14,747          15,453
 50 %                 14,747          15,453
 60 %                 30,089          30,789
-70 %                 30,089          RUNB70
+70 %                 30,089          30,789
 ===================  ==============  ==============
 
 Layout runs
