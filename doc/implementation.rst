@@ -1103,14 +1103,11 @@ memory of the cluster has, the pins are placed on one layer per side at
 least three tracks apart with Metal2 left to the cells, and the power grid
 keeps the rails out of the ring.
 
-These changes did not lower the first-pass count. The router prints its
-count as the pass goes on, and run B followed run A closely, as listed
-below. The crowded edges were therefore not what the first pass fails on,
-and the cause of the bulk of the violations was not found in this release.
-Reading them needs the marker report of a finished first pass, which
-``syn/config.mk`` does not ask for. Run B was therefore restarted at
-detailed routing with ``DETAILED_ROUTE_ARGS`` set to ``-verbose 1
--drc_report_iter_step 1``, which writes the markers after every pass.
+These changes did not lower the first-pass count much. The router prints
+its count as the pass goes on, and run B followed run A closely, as listed
+below, and ended the pass with 75,833 violations against the 80,360 of the
+earlier second run. The crowded edges were therefore not what the first
+pass fails on.
 
 ===================  ==============  ==============
 Part of first pass   Run A           Run B
@@ -1119,7 +1116,54 @@ Part of first pass   Run A           Run B
 50 %                 14,747          15,453
 60 %                 30,089          30,789
 70 %                 30,089          30,789
+80 %                 \-              47,777
+100 %                \-              64,691
+End of pass          \-              75,833
 ===================  ==============  ==============
+
+The router's own table at the end of the pass gives the violations of run B
+by type and layer, listed below. Nine in ten lie on Metal2.
+
+===============  ======  ======  ======  ======  ======
+Type             Metal1  Metal2  Metal3  Metal4  Metal5
+===============  ======  ======  ======  ======  ======
+Metal spacing    830     33,504  396     3       4
+Short            0       26,640  3,138   8       11
+Recheck          168     8,997   1,901   74      2
+Other            0       7       0       0       0
+===============  ======  ======  ======  ======  ======
+
+A further 150 lie on the Via1 and Via2 cuts (83 on Via1, 67 on Via2).
+
+The same pass laid 2,193,543 um of wire on Metal2 and 2,175,992 um on
+Metal3, but only 121,426 um on Metal4 and 86,504 um on Metal5. Global
+routing had already put 22 % of the Metal2 and 26 % of the Metal3 capacity
+to use and about 1 % of Metal4 and Metal5, because the platform reduces the
+capacity of every layer by only 5 % and the router keeps its routes low
+while nothing overflows. Metal2 is also the layer on which every cell pin is
+reached, so the detailed router finds it full wherever the placement is
+dense. This is the systematic cause that the measurements point to. It was
+found at the end of the session and no layout run with a fix was made.
+
+A global routing of the clock tree database of run B alone, with the
+capacity of Metal2 reduced by 60 % and of Metal3 by 40 %, took 30 s and
+moved the demand as listed below, with the same wire length and no overflow.
+Its effect on detailed routing has not been measured.
+
+=======  ===================  ======================
+Layer    Demand, platform     Demand, reduced Metal2
+         setting              and Metal3
+=======  ===================  ======================
+Metal2   335,199              205,870
+Metal3   342,010              274,857
+Metal4   13,386               137,828
+Metal5   13,368               83,339
+=======  ===================  ======================
+
+The marker report of the first pass was not written, because
+``-drc_report_iter_step 1`` writes it only when the pass has ended and run B
+was stopped as its second pass began, so the location of the markers and
+the nets they sit on are not known.
 
 Layout runs
 -----------
@@ -1133,16 +1177,16 @@ the regression shared the machine with them. The stage times and peak
 memory are listed below, from the step logs of the flow, which
 ``syn/pnr_report.tcl`` also copies into the summary.
 
-=======================  ==================  ==================
-Stage                    Run A               Run B
-=======================  ==================  ==================
-Synthesis                281 s, 0.4 GB       716 s, 0.4 GB
-Floorplan                165 s, 0.6 GB       157 s, 0.6 GB
-Placement                1,927 s, 1.3 GB     1,503 s, 1.3 GB
-Clock tree synthesis     636 s, 1.2 GB       448 s, 1.1 GB
-Global routing           1,992 s, 2.3 GB     1,762 s, 2.3 GB
-First routing pass       5,700 s to 70 % (1)  DRT_B
-=======================  ==================  ==================
+=======================  ======================  ======================
+Stage                    Run A                   Run B
+=======================  ======================  ======================
+Synthesis                281 s, 0.4 GB           716 s, 0.4 GB
+Floorplan                165 s, 0.6 GB           157 s, 0.6 GB
+Placement                1,927 s, 1.3 GB         1,503 s, 1.3 GB
+Clock tree synthesis     636 s, 1.2 GB           448 s, 1.1 GB
+Global routing           1,992 s, 2.3 GB         1,762 s, 2.3 GB
+First routing pass       5,700 s to 70 % (1)     3,128 s, 4.9 GB (2)
+=======================  ======================  ======================
 
 Global routing of run B ended with no overflow. The figures below were read
 from its database with the parasitics estimated from the global routes
@@ -1172,8 +1216,10 @@ because the APB slave drives it from a flop.
 
 (1) Run A was stopped at 70 % of its first pass, after more than an hour
 beside run B and the regression, once run B had shown the same counts.
-
-ROUTED_TEXT
+(2) Run B was restarted at detailed routing with ``DETAILED_ROUTE_ARGS`` set
+to ``-verbose 1 -drc_report_iter_step 1`` to obtain a marker report after
+every pass, and was stopped when its second pass began. Its first attempt
+had reached the same counts at the same points of the pass.
 
 The two earlier runs, on the tree before the one-wait-state APB slave and
 the layout top, passed clock tree synthesis and global routing and were

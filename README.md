@@ -107,7 +107,7 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 207,031 cells (42,957 of them ABC buffers), 35,014 flops, before placement and without wire parasitics | `make synth` |
 | Formal proofs | full proofs, none undecided | 13 of 13 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 21 s held to 2 cores | `make formal`, `.ci/run` |
 | Mutants | at least 36 rows, three on every unit, at most two waived | 38 rows, at least three on every unit. 37 killed, M035 by `wsp_status_run`, which it survived without; M041 waived as equivalent in simulation (an out-of-range index that Verilator folds back to the original bit). The rows on the top-level testbench build it on `KZ_PNR_CFG` after an unmutated reference run, and M039 names `unit/seq` | `make mutants`, `.ci/run` |
-| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Not met. Run B on this tree passed clock tree synthesis and global routing (no overflow): setup -0.014 ns at the slow corner on `mem_req_o[688]` (+0.897 ns at the fast corner), hold +0.196 and +0.022 ns, skew 0.81 ns, 92,682 cells, 43.1% of a 2,072 x 2,068 um core, 2,599 pins. Detailed routing did not finish: B_PASS_TEXT | `make pnr` |
+| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Not met. Run B on this tree passed clock tree synthesis and global routing (no overflow): setup -0.014 ns at the slow corner on `mem_req_o[688]` (+0.897 ns at the fast corner), hold +0.196 and +0.022 ns, skew 0.81 ns, 92,682 cells, 43.1% of a 2,072 x 2,068 um core, 2,599 pins. Detailed routing did not finish: the first pass left 75,833 violations (80,360 in the earlier run), nine in ten on Metal2, and run B was stopped as its second pass began. See `doc/implementation.rst`, Layout | `make pnr` |
 | Gate-level tests on the layout netlist of `KZ_PNR_CFG` | pass | Not run on this tree. The last runs: 5 of 5 pass and the reset check from X passes (released after 1,678 cycles) on the synthesized netlist of `kz_top_pnr` before the APB wait state, and on the earlier layout netlist after global routing. No routed netlist exists | `make gls GLS_NETLIST=...` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | every unit at least 99.2% of lines and 98.7% of branches, block 99.9% (2,104 of 2,106) and 99.8% (820 of 822), 4 exclusions with reasons | `make coverage` |
 | Cover points and functional bins | every one hit or listed | 8 of 8 `KZ_COVER` points, 321 of 322 bins (the fail counter saturation bin is listed as unreachable at the top level) | `make coverage` |
@@ -125,7 +125,7 @@ that fail, each with its reason.
 
 | Item | Reason |
 |---|---|
-| Layout not routed | Detailed routing of `KZ_PNR_CFG` has not finished in any run. The crowded edges (9,303 pins packed at the minimum spacing on two layers, rail via stacks in the ring, 4,610 tie cells at the pins) were measured and removed in this release, but the first routing pass of run B counted as many violations as run A with the earlier settings at every point compared (30,789 against 30,089 at 60%), so the main cause is elsewhere and was not found. After global routing, setup misses by 0.014 ns on `mem_req_o[688]`, a boundary cell output of memory 14. Two complete attempts were not possible in the time available, and the reduced sizes or unit-by-unit layout that the requirements allow were not tried. |
+| Layout not routed | Detailed routing of `KZ_PNR_CFG` has not finished in any run. The crowded edges (9,303 pins packed at the minimum spacing on two layers, rail via stacks in the ring, 4,610 tie cells at the pins) were measured and removed in this release, but the first routing pass of run B still left 75,833 violations, nine in ten on Metal2, against 80,360 before. The same pass laid 96% of its wire on Metal2 and Metal3 and about 4% on Metal4 and Metal5, because global routing keeps its routes on the lowest layers with the platform's 5% capacity reduction. A global routing with Metal2 and Metal3 reduced by 60% and 40% moved much of the demand to Metal4 and Metal5, but no detailed routing has been run with it. After global routing, setup misses by 0.014 ns on `mem_req_o[688]`, a boundary cell output of memory 14. The reduced sizes or unit-by-unit layout that the requirements allow were not tried. |
 | Release sign-off | No routed netlist exists, so `make gls` has not run on one. The sixteen tests added to `dv/gls/gls.list` have not been run at gate level, and the current tree with the APB wait state has not been run at gate level at all. |
 | Analyzer cells at 4 and 4 spares | `make synth` counts 13,477 cells for memory 3, 12,692 for memory 12 and 12,170 for memory 7 against the 12,000 budget. A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
 | BIRA margin at 4 and 4 | The 4 and 4 pair repairs 96.1% of the maps on the unit bench geometry (256 words, 16 bits) and 96.0% on the geometry of memory 3 (1,024 words, 72 bits), close to the 95% target. The other memories of the default cluster are not measured. |
