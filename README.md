@@ -106,12 +106,12 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 207,031 cells (42,957 of them ABC buffers), 35,014 flops, before placement and without wire parasitics | `make synth` |
 | Formal proofs | full proofs, none undecided | 13 of 13 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 21 s held to 2 cores | `make formal`, `.ci/run` |
-| Mutants | at least 36 rows, three on every unit, at most two waived | 38 rows, at least three on every unit. 37 killed, M035 by `wsp_status_run`, which it survived without; M041 waived as equivalent in simulation (an out-of-range index that Verilator folds back to the original bit). The rows on the top-level testbench build it on `KZ_PNR_CFG` after an unmutated reference run, and M039 names `unit/seq` | `make mutants`, `.ci/run` |
+| Mutants | at least 36 rows, three on every unit, at most two waived | 38 rows, at least three on every unit. M031 and M033 left the table when the APB wait state rewrote their lines, and M044 and M045 were drawn on kz_apb in their place; M032, M044 and M045 were each run alone and killed. The last complete phase (previous release) killed 37 and waived M041 as equivalent in simulation (an out-of-range index that Verilator folds back to the original bit). The rows on the top-level testbench build it on `KZ_PNR_CFG` after an unmutated reference run, whose 24 tests pass there | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Not met. Run B on this tree passed clock tree synthesis and global routing (no overflow): setup -0.014 ns at the slow corner on `mem_req_o[688]` (+0.897 ns at the fast corner), hold +0.196 and +0.022 ns, skew 0.81 ns, 92,682 cells, 43.1% of a 2,072 x 2,068 um core, 2,599 pins. Detailed routing did not finish: the first pass left 75,833 violations (80,360 in the earlier run), nine in ten on Metal2, and run B was stopped as its second pass began. See `doc/implementation.rst`, Layout | `make pnr` |
 | Gate-level tests on the layout netlist of `KZ_PNR_CFG` | pass | Not run on this tree. The last runs: 5 of 5 pass and the reset check from X passes (released after 1,678 cycles) on the synthesized netlist of `kz_top_pnr` before the APB wait state, and on the earlier layout netlist after global routing. No routed netlist exists | `make gls GLS_NETLIST=...` |
-| Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | every unit at least 99.2% of lines and 98.7% of branches, block 99.9% (2,104 of 2,106) and 99.8% (820 of 822), 4 exclusions with reasons | `make coverage` |
-| Cover points and functional bins | every one hit or listed | 8 of 8 `KZ_COVER` points, 321 of 322 bins (the fail counter saturation bin is listed as unreachable at the top level) | `make coverage` |
-| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | 3,977 s (66 minutes) held to 2 cores with `taskset -c 0,1`, 1,165 s (19 minutes) on 8 cores, coverage included | `.ci/run` |
+| Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | 100% of lines and branches for every unit and the block (2,110 of 2,110 lines, 823 of 823 branch arms), 4 exclusions with reasons | `make coverage`, coverage phase of `.ci/run` |
+| Cover points and functional bins | every one hit or listed | 8 of 8 `KZ_COVER` points, 321 of 322 bins (the fail counter saturation bin is listed as unreachable at the top level) | `make coverage`, coverage phase of `.ci/run` |
+| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | This release, on 8 cores beside two layout runs and niced: test 3,236 s (161 passed, 0 failed), coverage 19 s, lint 216 s, elab 133 s, formal 45 s (13 of 13); the mutant phase had not finished when the session ended. The previous release: 3,977 s (66 minutes) held to 2 cores with `taskset -c 0,1`, 1,165 s (19 minutes) on 8 idle cores | `.ci/run` |
 
 The repair rate counts a faulty spare as unusable, as the analyzer does.
 Counted against an allocator that may also use a faulty spare row whose
