@@ -127,6 +127,7 @@ that fail, each with its reason.
 |---|---|
 | Layout not routed | Detailed routing of `KZ_PNR_CFG` has not finished in any run. The crowded edges (9,303 pins packed at the minimum spacing on two layers, rail via stacks in the ring, 4,610 tie cells at the pins) were measured and removed in this release, but the first routing pass of run B still left 75,833 violations, nine in ten on Metal2, against 80,360 before. The same pass laid 96% of its wire on Metal2 and Metal3 and about 4% on Metal4 and Metal5, because global routing keeps its routes on the lowest layers with the platform's 5% capacity reduction. A global routing with Metal2 and Metal3 reduced by 60% and 40% moved much of the demand to Metal4 and Metal5, but no detailed routing has been run with it. After global routing, setup misses by 0.014 ns on `mem_req_o[688]`, a boundary cell output of memory 14. The reduced sizes or unit-by-unit layout that the requirements allow were not tried. |
 | Release sign-off | No routed netlist exists, so `make gls` has not run on one. The sixteen tests added to `dv/gls/gls.list` have not been run at gate level, and the current tree with the APB wait state has not been run at gate level at all. |
+| Fuse program tie in `meet_apb_fuse_pgm` | The test cannot see the cycle in which a KZ_FUSE_PGM request reaches the repair unit, so it sweeps the APB start across it, checks that the outcome switches once from start taken to burn taken within 0 to 4 cycles after the update edge, and accepts either outcome at the switch. The tie itself (start taken, burn refused) is checked only through that switch point. |
 | Analyzer cells at 4 and 4 spares | `make synth` counts 13,477 cells for memory 3, 12,692 for memory 12 and 12,170 for memory 7 against the 12,000 budget. A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
 | BIRA margin at 4 and 4 | The 4 and 4 pair repairs 96.1% of the maps on the unit bench geometry (256 words, 16 bits) and 96.0% on the geometry of memory 3 (1,024 words, 72 bits), close to the 95% target. The other memories of the default cluster are not measured. |
 | BIRA rates of memory 3 outside CI | `make bira-rates` measures the rates on the geometry of memory 3 in a run of its own, because it took 1,213 s on the shared machine with its build (863 s of simulation, 696 s of processor time) and the CI run has no room for it on two cores. It is not part of `make test` or `.ci/run`. |
