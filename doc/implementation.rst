@@ -1142,8 +1142,8 @@ to use and about 1 % of Metal4 and Metal5, because the platform reduces the
 capacity of every layer by only 5 % and the router keeps its routes low
 while nothing overflows. Metal2 is also the layer on which every cell pin is
 reached, so the detailed router finds it full wherever the placement is
-dense. This is the systematic cause that the measurements point to. It was
-found at the end of the session and no layout run with a fix was made.
+dense. This is the systematic cause that the measurements point to. No
+layout run has been made with a fix.
 
 A global routing of the clock tree database of run B alone, with the
 capacity of Metal2 reduced by 60 % and of Metal3 by 40 %, took 30 s and

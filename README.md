@@ -111,7 +111,7 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Gate-level tests on the layout netlist of `KZ_PNR_CFG` | pass | Not run on this tree. The last runs: 5 of 5 pass and the reset check from X passes (released after 1,678 cycles) on the synthesized netlist of `kz_top_pnr` before the APB wait state, and on the earlier layout netlist after global routing. No routed netlist exists | `make gls GLS_NETLIST=...` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | 100% of lines and branches for every unit and the block (2,110 of 2,110 lines, 823 of 823 branch arms), 4 exclusions with reasons | `make coverage`, coverage phase of `.ci/run` |
 | Cover points and functional bins | every one hit or listed | 8 of 8 `KZ_COVER` points, 321 of 322 bins (the fail counter saturation bin is listed as unreachable at the top level) | `make coverage`, coverage phase of `.ci/run` |
-| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | This release, on 8 cores beside two layout runs and niced: test 3,236 s (161 passed, 0 failed), coverage 19 s, lint 216 s, elab 133 s, formal 45 s (13 of 13); the mutant phase had not finished when the session ended. The previous release: 3,977 s (66 minutes) held to 2 cores with `taskset -c 0,1`, 1,165 s (19 minutes) on 8 idle cores | `.ci/run` |
+| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | This release, on 8 cores beside two layout runs and niced: test 3,236 s (161 passed, 0 failed), coverage 19 s, lint 216 s, elab 133 s, formal 45 s (13 of 13); the mutant phase was stopped before it finished. The previous release: 3,977 s (66 minutes) held to 2 cores with `taskset -c 0,1`, 1,165 s (19 minutes) on 8 idle cores | `.ci/run` |
 
 The repair rate counts a faulty spare as unusable, as the analyzer does.
 Counted against an allocator that may also use a faulty spare row whose
