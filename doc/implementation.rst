@@ -978,7 +978,7 @@ synth`` applies unchanged. The design nickname stays ``kz_top``, which keeps
 the result folders of the flow.
 
 The port widths follow from the cluster through functions of ``kz_pkg``
-(``kz_cluster_addr_w`` and its neighbours), which give the widest field over
+(``kz_cluster_ports``), which give the widest field over
 the memories. The narrow bundles are ``kz_pnr_sys_req_t``,
 ``kz_pnr_mem_req_t`` and ``kz_pnr_repair_t``, with the field names and order
 of the full ones. Their widths are listed below.

@@ -887,86 +887,53 @@ package kz_pkg;
   // A field is at least one bit wide, so a cluster without spares of one kind
   // still gives legal types.
 
-  function automatic int unsigned kz_cluster_addr_w(input kz_cluster_cfg_t cluster);
-    int unsigned width;
-    width = 1;
-    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
-      if (32'(cluster[m].depth_log2) > width) width = 32'(cluster[m].depth_log2);
-    end
-    return width;
-  endfunction
-
-  function automatic int unsigned kz_cluster_data_w(input kz_cluster_cfg_t cluster);
-    int unsigned width;
-    width = 1;
-    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
-      if (32'(cluster[m].width) > width) width = 32'(cluster[m].width);
-    end
-    return width;
-  endfunction
-
-  // Data and spare columns, bit W+j being spare column j
-  function automatic int unsigned kz_cluster_tdata_w(input kz_cluster_cfg_t cluster);
-    int unsigned width;
-    int unsigned tested;
-    width = 1;
-    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
-      tested = 32'(cluster[m].width) + 32'(cluster[m].spare_cols);
-      if (tested > width) width = tested;
-    end
-    return width;
-  endfunction
-
-  function automatic int unsigned kz_cluster_spare_rows(input kz_cluster_cfg_t cluster);
-    int unsigned count;
-    count = 1;
-    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
-      if (32'(cluster[m].spare_rows) > count) count = 32'(cluster[m].spare_rows);
-    end
-    return count;
-  endfunction
-
-  function automatic int unsigned kz_cluster_spare_cols(input kz_cluster_cfg_t cluster);
-    int unsigned count;
-    count = 1;
-    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
-      if (32'(cluster[m].spare_cols) > count) count = 32'(cluster[m].spare_cols);
-    end
-    return count;
-  endfunction
-
-  // Row address bits of the repair pins, over the memories with spare rows
-  function automatic int unsigned kz_cluster_row_w(input kz_cluster_cfg_t cluster);
-    int unsigned width;
-    int unsigned row_bits;
-    width = 1;
-    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
-      row_bits = 32'(cluster[m].depth_log2) - 32'(cluster[m].mux_log2);
-      if (cluster[m].spare_rows != 0 && row_bits > width) width = row_bits;
-    end
-    return width;
-  endfunction
+  typedef struct packed {
+    int unsigned addr_w;
+    int unsigned data_w;
+    int unsigned tdata_w;     // data and spare columns, bit W+j being spare column j
+    int unsigned spare_rows;
+    int unsigned spare_cols;
+    int unsigned row_w;       // row address of the memories with spare rows
+    int unsigned bit_idx_w;
+  } kz_port_widths_t;
 
   // A repair segment keeps every bit of a column index, whatever the width of
   // its memory, so the index is narrowed only in a cluster without columns.
-  function automatic int unsigned kz_cluster_bit_idx_w(input kz_cluster_cfg_t cluster);
+  function automatic kz_port_widths_t kz_cluster_ports(input kz_cluster_cfg_t cluster);
+    kz_port_widths_t widths;
+    int unsigned     row_bits;
+    widths = '{default: 1};
     for (int m = 0; m < KZ_NUM_MEMS; m++) begin
-      if (cluster[m].spare_cols != 0) return KZ_BIT_IDX_W;
+      row_bits = 32'(cluster[m].depth_log2) - 32'(cluster[m].mux_log2);
+      if (32'(cluster[m].depth_log2) > widths.addr_w) widths.addr_w = 32'(cluster[m].depth_log2);
+      if (32'(cluster[m].width) > widths.data_w) widths.data_w = 32'(cluster[m].width);
+      if (32'(cluster[m].width) + 32'(cluster[m].spare_cols) > widths.tdata_w) begin
+        widths.tdata_w = 32'(cluster[m].width) + 32'(cluster[m].spare_cols);
+      end
+      if (32'(cluster[m].spare_rows) > widths.spare_rows) begin
+        widths.spare_rows = 32'(cluster[m].spare_rows);
+      end
+      if (32'(cluster[m].spare_cols) > widths.spare_cols) begin
+        widths.spare_cols = 32'(cluster[m].spare_cols);
+      end
+      if (cluster[m].spare_rows != 0 && row_bits > widths.row_w) widths.row_w = row_bits;
+      if (cluster[m].spare_cols != 0) widths.bit_idx_w = KZ_BIT_IDX_W;
     end
-    return 1;
+    return widths;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Memory ports of the reduced cluster
   // ---------------------------------------------------------------------------
   // verilog_format: off  Verible does not align localparam values
-  localparam int unsigned KZ_PNR_ADDR_W     = kz_cluster_addr_w(KZ_PNR_CFG);
-  localparam int unsigned KZ_PNR_DATA_W     = kz_cluster_data_w(KZ_PNR_CFG);
-  localparam int unsigned KZ_PNR_TDATA_W    = kz_cluster_tdata_w(KZ_PNR_CFG);
-  localparam int unsigned KZ_PNR_SPARE_ROWS = kz_cluster_spare_rows(KZ_PNR_CFG);
-  localparam int unsigned KZ_PNR_SPARE_COLS = kz_cluster_spare_cols(KZ_PNR_CFG);
-  localparam int unsigned KZ_PNR_ROW_W      = kz_cluster_row_w(KZ_PNR_CFG);
-  localparam int unsigned KZ_PNR_BIT_IDX_W  = kz_cluster_bit_idx_w(KZ_PNR_CFG);
+  localparam kz_port_widths_t KZ_PNR_PORTS      = kz_cluster_ports(KZ_PNR_CFG);
+  localparam int unsigned     KZ_PNR_ADDR_W     = KZ_PNR_PORTS.addr_w;
+  localparam int unsigned     KZ_PNR_DATA_W     = KZ_PNR_PORTS.data_w;
+  localparam int unsigned     KZ_PNR_TDATA_W    = KZ_PNR_PORTS.tdata_w;
+  localparam int unsigned     KZ_PNR_SPARE_ROWS = KZ_PNR_PORTS.spare_rows;
+  localparam int unsigned     KZ_PNR_SPARE_COLS = KZ_PNR_PORTS.spare_cols;
+  localparam int unsigned     KZ_PNR_ROW_W      = KZ_PNR_PORTS.row_w;
+  localparam int unsigned     KZ_PNR_BIT_IDX_W  = KZ_PNR_PORTS.bit_idx_w;
   // verilog_format: on
 
   typedef struct packed {

@@ -56,13 +56,15 @@ module kz_top_pnr
   // The default cluster must still fill the ports of kz_top. Its repair rows
   // need only 10 of the KZ_ROW_W bits, so that field is checked as a bound.
   // verilog_format: off  Verible breaks the function calls apart
-  localparam bit DefaultFits = kz_cluster_addr_w(KZ_DEFAULT_CFG)     == KZ_ADDR_W
-                            && kz_cluster_data_w(KZ_DEFAULT_CFG)     == KZ_DATA_W
-                            && kz_cluster_tdata_w(KZ_DEFAULT_CFG)    == KZ_TDATA_W
-                            && kz_cluster_spare_rows(KZ_DEFAULT_CFG) == KZ_SPARE_MAX
-                            && kz_cluster_spare_cols(KZ_DEFAULT_CFG) == KZ_SPARE_MAX
-                            && kz_cluster_row_w(KZ_DEFAULT_CFG)      <= KZ_ROW_W
-                            && kz_cluster_bit_idx_w(KZ_DEFAULT_CFG)  == KZ_BIT_IDX_W;
+  localparam kz_port_widths_t DefaultPorts = kz_cluster_ports(KZ_DEFAULT_CFG);
+
+  localparam bit DefaultFits = DefaultPorts.addr_w     == KZ_ADDR_W
+                            && DefaultPorts.data_w     == KZ_DATA_W
+                            && DefaultPorts.tdata_w    == KZ_TDATA_W
+                            && DefaultPorts.spare_rows == KZ_SPARE_MAX
+                            && DefaultPorts.spare_cols == KZ_SPARE_MAX
+                            && DefaultPorts.row_w      <= KZ_ROW_W
+                            && DefaultPorts.bit_idx_w  == KZ_BIT_IDX_W;
 
   localparam bit PnrFits     = KZ_PNR_ADDR_W     <= KZ_ADDR_W
                             && KZ_PNR_DATA_W     <= KZ_DATA_W
