@@ -17,18 +17,7 @@ package kz_cov_pkg;
   localparam kz_cluster_cfg_t KZ_COV_CFG = KZ_DEFAULT_CFG;
 `endif
 
-  // 4 + D + 3T bits per memory
-  function automatic int unsigned kz_cov_wbr_length(input kz_cluster_cfg_t cluster);
-    int unsigned length;
-    length = 0;
-    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-      length += 4 + int'(cluster[mem].depth_log2) +
-          3 * (int'(cluster[mem].width) + int'(cluster[mem].spare_cols));
-    end
-    return length;
-  endfunction
-
-  localparam int unsigned KZ_COV_WBR_W = kz_cov_wbr_length(KZ_COV_CFG);
+  localparam int unsigned KZ_COV_WBR_W = kz_ref_pkg::kz_ref_wbr_length(KZ_COV_CFG);
 
   function automatic int unsigned kz_cov_dr_length(input logic [KZ_WIR_W-1:0] wir);
     case (wir)
