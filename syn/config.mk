@@ -50,7 +50,12 @@ KZ_SLOT_UNITS := $(foreach slot,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15, \
                      kz_$(unit)$$$(KZ_TOP_PATH).g_slot[$(slot)].u_slot.u_$(unit)))
 KZ_TOP_UNITS  := $(foreach unit,wsp sched apb seq bus diag fuse,kz_$(unit)$$$(KZ_TOP_PATH).u_$(unit))
 
+# The layout netlist is synthesized flat. A kept module is optimized alone,
+# so the constant inputs that the reduced memories leave at the unit ports
+# would each keep a tie cell and the logic behind them.
+ifeq ($(KZ_CLUSTER),default)
 export SYNTH_KEEP_MODULES = $(KZ_TOP_UNITS) $(KZ_SLOT_UNITS)
+endif
 
 # -----------------------------------------------------------------------------
 # Corners
@@ -65,6 +70,11 @@ export HOLD_SLACK_MARGIN = 0.05
 # to leave room for the power ring.
 export CORE_UTILIZATION = 40
 export CORE_MARGIN      = 20
+
+# Placement spreads the cells over the core instead of packing them at the
+# platform density of 0.65, which left the first rows short of Metal2 tracks
+# for pin access.
+export PLACE_DENSITY = 0.50
 
 # The power grid keeps the Metal1 rails out of the ring (syn/kz_pdn.tcl).
 export PDN_TCL = $(SYN_DIR)/kz_pdn.tcl
@@ -81,3 +91,10 @@ export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks
 # longer than placement on this netlist. The synthesis buffers are removed
 # instead, and repair_design buffers the placed netlist.
 export REMOVE_ABC_BUFFERS = 1
+
+# -----------------------------------------------------------------------------
+# Routing
+# -----------------------------------------------------------------------------
+# Global routing sees Metal2 and Metal3 with less capacity than they have, so
+# Metal4 and Metal5 take their share of the routes (syn/kz_fastroute.tcl).
+export FASTROUTE_TCL = $(SYN_DIR)/kz_fastroute.tcl
