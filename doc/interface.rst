@@ -129,6 +129,9 @@ lock_o             out  [16]                        Memory locked out of functio
 mem_req_o          out  kz_mem_req_t [16]           Memory pins per memory
 mem_rdata_i        in   [16][76]                    Memory read data per memory
 mem_repair_o       out  kz_repair_t [16]            Repair pins per memory
+content_risk_o     out  1                           Memory content differs from its
+                                                    original in a transparent test
+                                                    pass (section 21.8)
 =================  ===  ==========================  ===============================
 
 The system request and memory pin bundles are listed below.
@@ -396,6 +399,7 @@ Bits     Field         Meaning
 77:54    pause_cycles  Length of each retention pause in clk_i cycles
 83:78    budget        Session power cap in weight units, 0 for
                        POWER_BUDGET (section Sessions)
+84       transparent   Transparent, non-destructive run (section 21)
 =======  ============  =====================================================
 
 A run uses the setup delivered with its RUN command. Later KZ_SETUP updates
@@ -415,7 +419,7 @@ Code  Command      Action
 3     release      Return every owned memory to function, after the run if busy
 4     soft repair  Copy the valid analyzer solutions into the repair
                    registers, or refuse (section 18)
-5     clear        Clear every sticky error bit
+5     clear        Clear every sticky error bit and ``content_lost``
 6     reserved     No action
 7     (bypass)     Sent by a WS_BYPASS update, acts as release. Shifted into
                    KZ_RUN it has no effect.
@@ -424,7 +428,8 @@ Code  Command      Action
 A run is accepted when no run is busy, the repair path is not busy, the
 memory mask is not zero, the algorithm exists, the memories are out of
 reset, the WIR does not hold WS_EXTEST or WS_INTEST_RING and no memory is
-owned by an APB run. On acceptance every memory in the mask becomes
+owned by an APB run, and, for a transparent run, the checks of section 21.2
+pass. On acceptance every memory in the mask becomes
 owned and stays owned until a release. Memories owned by an earlier run stay
 owned. A refused run changes nothing but its error bit.
 
@@ -438,7 +443,8 @@ Bits       Field            Meaning
 =========  ===============  ==================================================
 0          busy             A run is in progress
 1          done             A run has ended since the last accepted start
-2          go               done, no failing read, not aborted, not stopped
+2          go               done, no failing read or failing signature, not
+                            aborted, not stopped
 3          repairable       Some solution is valid and every valid solution
                             is repairable (section 17)
 4          records_waiting  The record FIFO is not empty
@@ -448,7 +454,8 @@ Bits       Field            Meaning
 8          ready            The memories are out of reset
 9          wbr_on_wrck      The boundary register is not clocked by clk_i
 15:10      record_count     Records in the FIFO, 0 to 32
-31:16      fail_mask        Memories with at least one counted fail
+31:16      fail_mask        Memories with at least one counted fail, or with
+                            a failing signature in a transparent run
 47:32      owned            Memories owned by a run
 63:48      repairable_mask  Memories whose valid solution is repairable
 79:64      solution_valid   Memories with a valid analyzer solution
@@ -465,6 +472,11 @@ Bits       Field            Meaning
                             section 18)
 648:265    fail_count       24-bit saturating fail counter per memory,
                             memory 0 in bits 288:265
+649        transparent      The current or last run is transparent
+650        abort_pending    An abort waits for a restore point (section 21.7)
+651        content_risk     Level of ``content_risk_o`` (section 21.8)
+667:652    content_lost     Memories whose content a transparent run left
+                            undefined, sticky (section 21.6)
 =========  ===============  ==================================================
 
 ``run_cycles`` counts ``clk_i`` cycles from the cycle in which the RUN
@@ -563,8 +575,10 @@ Instruction format
 
 An instruction (``kz_insn_t``) is 32 bits wide. Bits 31:30 give the kind: 0
 element, 1 pause, 2 loop, 3 end. For an element, bits 29:28 give the
-direction (0 up, 1 down, 2 any), bits 27:25 the operation count (1 to 6) and
-bits 23:0 six operation nibbles, the first in bits 3:0. A loop carries its
+direction (0 up, 1 down, 2 any), bits 27:25 the operation count (1 to 6),
+bit 24 the restore mark (section 21.3) and bits 23:0 six operation nibbles,
+the first in bits 3:0. The restore mark is ignored in the instruction RAM,
+whose programs never run transparently. A loop carries its
 label (a program address) in bits 4:0. An element count of 0 runs one
 operation and a count of 7 runs six. The operation nibbles are listed below,
 and a nibble 0000 inside the count acts as R0.
@@ -689,9 +703,11 @@ Bit  Name                     Cause and action
 13   KZ_ERR_CMD_REFUSED       Start or release from the port that does not
                               own the memories, or a CTRL write with more
                               than one command bit, refused
+14   KZ_ERR_START_TRANSP      Transparent run with a setup that cannot run
+                              transparently (section 21.2), refused
 ===  =======================  ==============================================
 
-Bits 14 and 15 read 0.
+Bit 15 reads 0.
 
 Meeting requests
 ================
@@ -720,6 +736,12 @@ cycle of an APB start that is taken               and KZ_ERR_CMD_REFUSED
 APB start while memories are owned by a WSP run   Refused, KZ_ERR_CMD_REFUSED
 WSP start while memories are owned by an APB run  Refused, KZ_ERR_CMD_REFUSED
 Abort while idle                                  No effect
+Abort in the test pass of a transparent run       Deferred to the next restore mark, with
+                                                  ``abort_pending`` set (section 21.7)
+WS_EXTEST or WS_INTEST_RING update while an       The run ends at once, ``content_lost`` is set for
+abort is pending                                  the session (section 21.7)
+Clear in the cycle in which a failing signature   The ``content_lost`` bit stays set
+sets ``content_lost``
 Abort in the cycle in which a start is taken      No effect, the run goes on
 Abort of a run started by the other port          The run is aborted
 Release while busy, from the owning port          Applied when the run ends
@@ -922,7 +944,7 @@ cleared by writing 1.
 =============  ==============  ======  ===========  ================================================
 Offset         Register        Access  Reset        Content
 =============  ==============  ======  ===========  ================================================
-0x000          ID              RO      0x4B5A_0100  Block identification
+0x000          ID              RO      0x4B5A_0101  Block identification
 0x004          CTRL            RW      0            Memory mask, algorithm and commands
 0x008          SETUP           RW      0            Run options
 0x00C          PAUSE           RW      0            ``pause_cycles`` in bits 23:0
@@ -940,6 +962,7 @@ Offset         Register        Access  Reset        Content
 0x038          STOP_COUNT      RW      0            ``stop_count`` in bits 23:0
 0x03C          OWNED           RO      0            ``owned`` in bits 15:0, bit 16 set when the
                                                     owner is an APB run
+0x040          CONTENT_LOST    RO      0            ``content_lost`` in bits 15:0
 0x100 + 4*m    FAIL_COUNT[m]   RO      0            ``fail_count`` of memory m in bits 23:0
 0x200 + 4*i    UCODE[i]        WO      0            Microcode entry i, 0 to 31
 0x300 + 16*m   REPAIR[m]       RO      0            Four words of analyzer solution of memory m
@@ -950,7 +973,7 @@ KZ_STATUS (section 8) and are read live, not from the snapshot.
 
 The ID register holds the block code 0x4B5A (``KZ``) in bits 31:16, the
 major version in bits 15:8 and the minor version in bits 7:0. This document
-describes version 1.0.
+describes version 1.1, which adds transparent runs (section 21) to 1.0.
 
 Control
 -------
@@ -994,6 +1017,7 @@ Bits   Field         Meaning
 4      order         0 fast column, 1 fast row
 5      raw           Repair bypassed, spare columns tested
 6      spare_region  Visit the spare rows instead of the main array
+7      transparent   Transparent, non-destructive run (section 21)
 9:8    stop_mode     0 none, 1 stop on first fail, 2 stop on nth fail
 21:16  budget        Session power cap, 0 for POWER_BUDGET
 =====  ============  ===========================================================
@@ -1024,6 +1048,9 @@ Bits   Field             Meaning
 15:0   status[15:0]      Bits 15:0 of KZ_STATUS, from ``busy`` to ``record_count``
 19:16  session           Session being run, or the last one of an ended run
 24:20  session_count     Sessions planned for the run
+25     transparent       ``transparent`` of KZ_STATUS
+26     abort_pending     ``abort_pending`` of KZ_STATUS
+27     content_risk      ``content_risk`` of KZ_STATUS
 =====  ================  ========================================================
 
 Each of the four REPAIR[m] words holds part of the analyzer solution of
@@ -1210,7 +1237,8 @@ follows every read of a raw run at the compare stage, allocates spare rows
 and spare columns while the march runs and gives the memory's verdict once
 the run has ended. The verdict is held as a solution (``kz_bira_sol_t``),
 which the repair path copies into the repair pins and which KZ_REPAIR reads.
-Runs with ``raw`` low leave the analyzers unchanged.
+Runs with ``raw`` low leave the analyzers unchanged, except that a
+transparent run clears ``valid`` (section 21.6).
 
 In this section W, Rs and Cs are the width, spare rows and spare columns of
 one memory. The row of a read is the row field of the word address on the
@@ -1237,6 +1265,7 @@ Start, spare-region run    The spare-row records are cleared. ``spares_tested``
 Finish, main-array run     Verdict. ``valid`` is set to ``complete``.
 Finish, spare-region run   Verdict. ``spares_tested`` is set to ``complete``
                            when Rs > 0. ``valid`` is unchanged.
+Start, transparent run     ``valid`` is cleared. Nothing else changes.
 =========================  ====================================================
 
 The held lines are the enabled entries of the memory's repair pins
@@ -1968,3 +1997,267 @@ was low in the cycle before. ``ready`` rises exactly
 ``64 * S * (L + 3) + N + 1`` cycles after that edge, which is 1,579 cycles
 for the default cluster (S = 4, N = 554) and L = 1. The load errors reach
 the error bits at most one cycle after ``ready`` rises.
+
+Transparent marches
+===================
+
+Operation
+---------
+
+A transparent run tests memories in the field and leaves every word with the
+value it held before the run, so firmware can run it periodically without
+saving the memories. It is selected by the ``transparent`` bit of the setup
+(KZ_SETUP bit 84, APB SETUP bit 7) and runs one of the built-in algorithms
+March C-, MATS+, March RAW or the byte-mask march. Ownership, locking,
+sessions and release are those of any other run.
+
+The content of a memory is not known in advance, so the verdict comes from
+signatures. Each session of a transparent run has two passes over the same
+addresses in the same order. The prediction pass reads every word and
+compacts what the test pass will read in a fault-free memory into a
+multiple-input signature register (MISR) per memory. The test pass then runs
+the march with its writes, compacts the words that it reads into the same
+MISR and compares the result with the prediction. A memory fails when the
+two signatures differ. No single read is compared, so a transparent run
+writes no fail record, leaves the fail counters at 0 and gives the
+redundancy analyzers nothing to analyse. The rule of section 9.2 that every
+failing read is recorded or counted applies to the other runs only.
+
+Start checks
+------------
+
+A transparent run is refused with KZ_ERR_START_TRANSP when any of the cases
+below holds. The checks of section 7 apply as well, and a refused run sets
+the bit of every check that it failed.
+
+- ``alg`` is not 1, 2, 3 or 4.
+- ``bg_set`` is neither 0 nor 1, so a background other than solid would run.
+- ``raw``, ``spare_region`` or ``record_en`` is set.
+- ``stop_mode`` is not 0.
+
+Programs and restore points
+---------------------------
+
+A transparent run executes the ROM program of its algorithm from entry 1.
+Element 0, which initializes the memory, is skipped, and the loop and end
+instructions act as in other runs with the solid background only. Every
+element that is executed begins with a read. An element carries the restore
+mark when every word again holds its original value once the element has
+been applied at every address. The marks of the built-in programs are
+listed below, and the retention march and the instruction RAM cannot run
+transparently.
+
+===  ===========  ================  ==================
+Alg  Name         Restore marks     Reads per address
+===  ===========  ================  ==================
+1    March C-     Elements 2, 4, 5  5
+2    MATS+        Element 2         2
+3    March RAW    Elements 2, 4, 5  17
+4    Byte mask    Element 2         6
+===  ===========  ================  ==================
+
+For an operation with lane values ``p`` (``pol`` of ``kz_op_t``, even lanes
+in bit 0 and odd lanes in bit 1), ``D(p)`` is the W-bit word whose bit b is
+the value of the lane ``b / 8``. This is the solid-background data word of
+section 10.6. Let ``a`` be the content of a word when the run starts. The
+program is transformed as follows.
+
+- A read with lane values ``p`` returns ``a ^ D(p)`` in a fault-free memory.
+- The first read of each element at each address loads the memory's base
+  register with its read data XOR ``D(p)`` of that read. In a fault-free
+  memory this is ``a``.
+- A write with value ``v`` writes the base register XOR ``D({v, v})`` on the
+  lanes it names and leaves the other lanes unchanged.
+
+In March C-, for example, element 1 (R0, W1) reads ``a`` and writes ``~a``,
+and element 2 (R1, W0) reads ``~a`` and writes ``a`` back.
+
+Passes
+------
+
+Each session runs its prediction pass and then its test pass, both over the
+session's largest visited depth n in the element and address order of
+section 10.5. The passes are listed below.
+
+==========  =================================================  ============================================
+Pass        Issue                                              Compacted into the MISR
+==========  =================================================  ============================================
+Prediction  The reads of every executed element in program     Read data XOR ``D(p)`` of the read
+            order, one per cycle. Writes and pauses are left
+            out, and no cycle without issue is added.
+Test        Every operation of every executed element, and     Read data
+            B = 4 cycles without issue after the first read
+            at every address of an element that contains a
+            write
+==========  =================================================  ============================================
+
+B is the number of cycles from a read at the address generator output to
+its word in the base register, less one, so a write reaches the address
+generator output once the base register holds its word. The memories of a
+session take part in both passes. A memory shorter than the session idles
+past its own end in both passes, and its MISR stays unchanged while it
+idles.
+
+The first operation of the test pass is issued exactly 6 cycles after the
+last read of the prediction pass, and the first read of the next session
+exactly 6 cycles after the last operation of the test pass, as between the
+sessions of other runs.
+
+Signatures
+----------
+
+The MISR of a memory of width W has ``M = max(32, W)`` bits. It is cleared
+when the run is accepted and after the end of every pass. For each read of
+its own memory in pass order, with the compacted word ``d`` (W bits,
+extended with zeros to M bits), the MISR ``s`` takes the value
+
+``s' = (s << 1) ^ (s[M-1] ? P : 0) ^ d``
+
+where the shift drops bit M-1 and P holds the coefficients of ``x^0`` to
+``x^(M-1)`` of a primitive polynomial of degree M. Spare-column bits are never
+compacted. At the end of the prediction pass the MISR is copied into the
+predicted signature, and at the end of the test pass the MISR is compared
+with it. The polynomials are listed below, and the package ``kz_misr_pkg``
+holds the same table.
+
+=====  ====================  ==================================
+M      P (hexadecimal)       Polynomial
+=====  ====================  ==================================
+32     40_0007               x^32 + x^22 + x^2 + x + 1
+33     2001                  x^33 + x^13 + 1
+34     800_0007              x^34 + x^27 + x^2 + x + 1
+35     5                     x^35 + x^2 + 1
+36     801                   x^36 + x^11 + 1
+37     207                   x^37 + x^9 + x^2 + x + 1
+38     200B                  x^38 + x^13 + x^3 + x + 1
+39     11                    x^39 + x^4 + 1
+40     8_0000_0007           x^40 + x^35 + x^2 + x + 1
+41     9                     x^41 + x^3 + 1
+42     2000_0007             x^42 + x^29 + x^2 + x + 1
+43     1007                  x^43 + x^12 + x^2 + x + 1
+44     40_0000_000B          x^44 + x^38 + x^3 + x + 1
+45     1B                    x^45 + x^4 + x^3 + x + 1
+46     20B                   x^46 + x^9 + x^3 + x + 1
+47     21                    x^47 + x^5 + 1
+48     1000_000B             x^48 + x^28 + x^3 + x + 1
+49     201                   x^49 + x^9 + 1
+50     1_0007                x^50 + x^16 + x^2 + x + 1
+51     1000_0007             x^51 + x^28 + x^2 + x + 1
+52     9                     x^52 + x^3 + 1
+53     47                    x^53 + x^6 + x^2 + x + 1
+54     2_0007                x^54 + x^17 + x^2 + x + 1
+55     100_0001              x^55 + x^24 + 1
+56     400_0000_0007         x^56 + x^42 + x^2 + x + 1
+57     81                    x^57 + x^7 + 1
+58     8_0001                x^58 + x^19 + 1
+59     100_0007              x^59 + x^24 + x^2 + x + 1
+60     3                     x^60 + x + 1
+61     27                    x^61 + x^5 + x^2 + x + 1
+62     1000_000B             x^62 + x^28 + x^3 + x + 1
+63     3                     x^63 + x + 1
+64     807                   x^64 + x^11 + x^2 + x + 1
+65     4_0001                x^65 + x^18 + 1
+66     2_0007                x^66 + x^17 + x^2 + x + 1
+67     27                    x^67 + x^5 + x^2 + x + 1
+68     201                   x^68 + x^9 + 1
+69     4_0000_0007           x^69 + x^34 + x^2 + x + 1
+70     2B                    x^70 + x^5 + x^3 + x + 1
+71     41                    x^71 + x^6 + 1
+72     80_0000_0000_0000_0013  x^72 + x^71 + x^4 + x + 1
+=====  ====================  ==================================
+
+Verdict and status
+------------------
+
+At the end of each test pass, every memory of the session whose signatures
+differ sets its ``fail_mask`` bit. The bit is in FAIL_MASK and KZ_STATUS
+at most 12 cycles after the last operation of the test pass and before the
+run ends. ``go`` is set at the end of the run when no memory of the run has set
+its bit and the run was not aborted. ``fail_count``, ``record_count``,
+``stop_point``, ``stopped`` and ``frozen_cycles`` stay 0, and KZ_DIAG finds
+no record.
+
+The run clears ``solution_valid`` of every memory in its mask before its
+first operation is issued, because the analyzers hold a solution for a
+content that may have changed. Soft repair and KZ_FUSE_PGM then treat those
+memories as having no solution (sections 18 and 19) until a raw run
+analyses them again. ``repairable`` follows from the remaining solutions.
+
+A memory whose signatures differ has undefined content, because a corrupted
+first read is written back through the base register. Its bit of
+``content_lost`` is set together with its ``fail_mask`` bit. The content of
+a memory that passes equals its content before the run. ``content_lost`` is
+sticky. The clear command clears it with the error bits, a bit set in the
+same cycle stays set, and ``rst_ni`` clears it. An accepted run does not
+clear it. ``transparent`` in KZ_STATUS shows whether the current or last
+accepted run is transparent.
+
+Abort, external test and reset
+------------------------------
+
+The outcome of an abort, of a WS_EXTEST or WS_INTEST_RING update while busy
+and of ``rst_ni`` is listed below for each pass. A transparent run that ends
+by any of them reports no verdict for the session in which it ends. Verdicts
+of earlier sessions stay in ``fail_mask``.
+
+=====================================  ==============  ==================================================
+Event                                  Pass            Outcome
+=====================================  ==============  ==================================================
+Abort from either port                 Prediction, or  Issue stops at once, the run ends within 40 cycles
+                                       between passes  with ``aborted`` set. Content unchanged.
+Abort from either port                 Test            ``abort_pending`` is set, and issue goes on to the
+                                                       end of the next element with the restore mark
+                                                       (the current one if it has the mark). Issue then
+                                                       stops, the run ends within 40 cycles with
+                                                       ``aborted`` set, and ``abort_pending`` clears.
+                                                       Content unchanged.
+Abort while ``abort_pending`` is set   Test            No further effect
+WS_EXTEST or WS_INTEST_RING update     Prediction, or  As section 12: issue stops at once, the run ends
+while busy                             between passes  with ``aborted`` and KZ_ERR_SERIAL_ABORT. Content
+                                                       unchanged.
+WS_EXTEST or WS_INTEST_RING update     Test            As above, even with ``abort_pending`` set, and
+while busy                                             ``content_lost`` is set for every memory of the
+                                                       session. Content undefined.
+``rst_ni``                             Any             Any run stops at once (section 2). In the test
+                                                       pass the content of the session's memories is
+                                                       undefined, which ``content_risk_o`` shows
+                                                       (section 21.8).
+=====================================  ==============  ==================================================
+
+The test pass of a session lasts from the issue of its first operation to
+the issue of its last. With the built-in programs, a deferred abort in March
+C- takes effect at most two elements after the element in which it arrives.
+
+Content risk output
+-------------------
+
+``content_risk_o`` is high while the memories of a transparent test pass may
+hold a word that differs from its original value, so that the integration
+can treat a ``rst_ni`` in that time as a loss of the memories' content. It
+rises no later than the cycle in which the first write of a test pass, or
+the first write after an element with the restore mark, drives the memory
+pins. It falls no earlier than the cycle after the last write of an element
+with the restore mark drives the memory pins, and at most 8 cycles after that
+write was issued. It is also low from the cycle after the run ends, and
+``rst_ni`` clears it. ``content_risk`` in KZ_STATUS and APB STATUS bit 27
+show the same level.
+
+Run timing
+----------
+
+With no pause and no freeze, the issue cycles of each pass over depth n are
+those listed below. A run of S sessions ends within the sum of its passes'
+issue cycles, plus ``12 * S - 6`` cycles of the gaps of section 21.4, plus
+40 cycles, of ``run_cycles``.
+
+===  ===========  ==========  ===================  ===========
+Alg  Name         Prediction  Test                 Total
+===  ===========  ==========  ===================  ===========
+1    March C-     5n          4(2+B)n + n = 25n    30n
+2    MATS+        2n          2(2+B)n = 12n        14n
+3    March RAW    17n         4(6+B)n + n = 41n    58n
+4    Byte mask    6n          2(5+B)n = 18n        24n
+===  ===========  ==========  ===================  ===========
+
+A transparent March C- on one memory of 4,096 words therefore ends within
+30n + 100 cycles of ``run_cycles``.

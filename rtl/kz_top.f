@@ -7,6 +7,7 @@
 // -----------------------------------------------------------------------------
 // Package and wrappers
 // -----------------------------------------------------------------------------
+rtl/pkg/kz_misr_pkg.sv
 rtl/pkg/kz_pkg.sv
 rtl/fuse/kz_fuse_pkg.sv
 rtl/common/kz_sync.sv

@@ -58,6 +58,7 @@ module tb_top;
   logic [KZ_NUM_MEMS-1:0][KZ_DATA_W-1:0]  sys_rdata;
   logic [KZ_NUM_MEMS-1:0]                 lock;
   kz_mem_req_t [KZ_NUM_MEMS-1:0]          mem_req;
+  logic                                   content_risk;
   logic [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] mem_rdata;
   kz_repair_t [KZ_NUM_MEMS-1:0]           mem_repair;
 
@@ -154,37 +155,38 @@ module tb_top;
       .MEM_CFG     (MEM_CFG),
       .POWER_BUDGET(KZ_DEFAULT_BUDGET)
   ) u_dut (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .wrck_i      (wrck_i),
-      .wrstn_i     (wrstn),
-      .selectwir_i (selectwir),
-      .shiftwr_i   (shiftwr),
-      .capturewr_i (capturewr),
-      .updatewr_i  (updatewr),
-      .wsi_i       (wsi),
-      .wso_o       (wso),
-      .psel_i      (psel),
-      .penable_i   (penable),
-      .pwrite_i    (pwrite),
-      .paddr_i     (paddr),
-      .pwdata_i    (pwdata),
-      .prdata_o    (prdata),
-      .pready_o    (pready),
-      .pslverr_o   (pslverr),
-      .irq_o       (irq),
-      .otp_rd_o    (otp_rd),
-      .otp_pgm_o   (otp_pgm),
-      .otp_addr_o  (otp_addr),
-      .otp_wdata_o (otp_wdata),
-      .otp_rdata_i (otp_rdata),
-      .otp_busy_i  (otp_busy),
-      .sys_req_i   (sys_req),
-      .sys_rdata_o (sys_rdata),
-      .lock_o      (lock),
-      .mem_req_o   (mem_req),
-      .mem_rdata_i (mem_rdata),
-      .mem_repair_o(mem_repair)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .wrck_i        (wrck_i),
+      .wrstn_i       (wrstn),
+      .selectwir_i   (selectwir),
+      .shiftwr_i     (shiftwr),
+      .capturewr_i   (capturewr),
+      .updatewr_i    (updatewr),
+      .wsi_i         (wsi),
+      .wso_o         (wso),
+      .psel_i        (psel),
+      .penable_i     (penable),
+      .pwrite_i      (pwrite),
+      .paddr_i       (paddr),
+      .pwdata_i      (pwdata),
+      .prdata_o      (prdata),
+      .pready_o      (pready),
+      .pslverr_o     (pslverr),
+      .irq_o         (irq),
+      .otp_rd_o      (otp_rd),
+      .otp_pgm_o     (otp_pgm),
+      .otp_addr_o    (otp_addr),
+      .otp_wdata_o   (otp_wdata),
+      .otp_rdata_i   (otp_rdata),
+      .otp_busy_i    (otp_busy),
+      .sys_req_i     (sys_req),
+      .sys_rdata_o   (sys_rdata),
+      .lock_o        (lock),
+      .mem_req_o     (mem_req),
+      .mem_rdata_i   (mem_rdata),
+      .mem_repair_o  (mem_repair),
+      .content_risk_o(content_risk)
   );
 
   // ---------------------------------------------------------------------------
@@ -472,6 +474,8 @@ module tb_top;
   `include "review_tests.svh"
   `include "cov_tests.svh"
   `include "meet_tests.svh"
+  `include "tm_tests.svh"
+  `include "tmctl_tests.svh"
 
   // One out-of-line function per group, so that no group is compiled into
   // the dispatch process
@@ -603,6 +607,8 @@ module tb_top;
     if (!known) dispatch_bira(test_name, known);
     if (!known) dispatch_cov(test_name, known);
     if (!known) dispatch_meet(test_name, known);
+    if (!known) dispatch_tm(test_name, known);
+    if (!known) dispatch_tmctl(test_name, known);
     if (!known) end_test($sformatf("unknown test %s", test_name));
     end_test();
   end

@@ -78,10 +78,12 @@ module kz_bira
   logic                    verdict_spare_q;
   logic                    verdict_complete_q;
   logic                    verdict_start;
+  logic                    transparent_start;
 
   assign main_start    = ctl_i.start && ctl_i.raw && ctl_i.mask[INDEX] && !ctl_i.spare_region;
   assign spare_start   = ctl_i.start && ctl_i.raw && ctl_i.mask[INDEX] && ctl_i.spare_region;
   assign verdict_start = ctl_i.finish && member_q;
+  assign transparent_start = ctl_i.start && ctl_i.transparent && ctl_i.mask[INDEX];
 
   always_comb begin
     step_d = step_q;
@@ -428,7 +430,9 @@ module kz_bira
       valid_q         <= 1'b0;
       spares_tested_q <= 1'b0;
     end else begin
-      if (main_start) begin
+      // A transparent run leaves the analyzer idle but makes its solution
+      // stale, so soft repair and burns wait for the next raw run.
+      if (main_start || transparent_start) begin
         valid_q <= 1'b0;
       end
       if (spare_start) begin

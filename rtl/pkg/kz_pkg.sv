@@ -66,6 +66,24 @@ package kz_pkg;
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
+  // Transparent marches
+  // ---------------------------------------------------------------------------
+  // B, the idle cycles between an element's first read and its first write in
+  // the test pass. A read at S3 has its word in the base register at
+  // KZ_CMP_CYCLE, and the write must not reach S3 before that cycle.
+  // verilog_format: off  Verible does not align localparam values
+  localparam int unsigned KZ_TM_BUBBLES    = KZ_CMP_CYCLE - KZ_AGEN_CYCLE - 1;
+  // verilog_format: on
+
+  // Built-in algorithms that may run transparently, bit a for algorithm a
+  localparam logic [15:0] KZ_ALG_TRANSPARENT = 16'b0000_0000_0001_1110;
+
+  typedef enum logic {
+    KZ_PASS_PREDICT = 1'b0,
+    KZ_PASS_TEST    = 1'b1
+  } kz_pass_e;
+
+  // ---------------------------------------------------------------------------
   // Memory configuration
   // ---------------------------------------------------------------------------
   // Physical row bit i is taken from logical row bit row_perm[i] and then
@@ -227,11 +245,13 @@ package kz_pkg;
   } kz_dir_e;
 
   // Element: ops[0] runs first. Loop: ops[0][KZ_UCODE_ADDR_W-1:0] is the label.
+  // restore marks an element after which a transparent test pass has given
+  // every word its original value again.
   typedef struct packed {
     kz_insn_kind_e                 kind;
     kz_dir_e                       dir;
     logic [2:0]                    count;
-    logic                          reserved;
+    logic                          restore;
     kz_uop_t [KZ_OPS_PER_ELEM-1:0] ops;
   } kz_insn_t;
 
@@ -265,6 +285,7 @@ package kz_pkg;
 
   // KZ_SETUP data register, bit 0 shifted out first
   typedef struct packed {
+    logic                   transparent;
     logic [KZ_BUDGET_W-1:0] budget;        // 0 selects POWER_BUDGET
     logic [KZ_PAUSE_W-1:0]  pause_cycles;
     logic [KZ_COUNT_W-1:0]  stop_count;
@@ -282,6 +303,7 @@ package kz_pkg;
 
   // Static for the whole run, broadcast beside the op stream
   typedef struct packed {
+    logic                    transparent;
     kz_order_e               order;
     logic                    raw;
     logic                    spare_region;
@@ -308,14 +330,19 @@ package kz_pkg;
   // ---------------------------------------------------------------------------
   // Broadcast op and its central context
   // ---------------------------------------------------------------------------
+  // A transparent pass ends with one op that has valid low and pass_end
+  // high. first marks the first read of an element at its address.
   typedef struct packed {
     logic                 valid;
     logic                 write;
-    logic [1:0]           pol;    // [0] even byte lanes, [1] odd byte lanes
-    kz_lanes_e            lanes;  // write lanes
+    logic [1:0]           pol;       // [0] even byte lanes, [1] odd byte lanes
+    kz_lanes_e            lanes;     // write lanes
     logic                 down;
     kz_bg_e               bg;
     logic [KZ_STEP_W-1:0] step;
+    kz_pass_e             pass;
+    logic                 first;
+    logic                 pass_end;
   } kz_op_t;
 
   typedef struct packed {
@@ -362,7 +389,8 @@ package kz_pkg;
     KZ_ERR_OTP_CRC         = 10,
     KZ_ERR_OTP_NONE        = 11,
     KZ_ERR_REPAIR_REFUSED  = 12,
-    KZ_ERR_CMD_REFUSED     = 13
+    KZ_ERR_CMD_REFUSED     = 13,
+    KZ_ERR_START_TRANSP    = 14
   } kz_err_e;
 
   localparam int unsigned KZ_ERR_W = 16;
@@ -386,6 +414,10 @@ package kz_pkg;
   // Status snapshot, bit 0 shifted out first
   // ---------------------------------------------------------------------------
   typedef struct packed {
+    logic [KZ_NUM_MEMS-1:0]                 content_lost;
+    logic                                   content_risk;
+    logic                                   abort_pending;
+    logic                                   transparent;
     logic [KZ_NUM_MEMS-1:0][KZ_COUNT_W-1:0] fail_count;
     kz_fuse_status_t                        fuse;
     logic [6:0]                             reserved;
@@ -502,6 +534,7 @@ package kz_pkg;
     logic                   start;
     logic                   finish;
     logic                   complete;
+    logic                   transparent;
     logic                   raw;
     logic                   spare_region;
     logic [KZ_NUM_MEMS-1:0] mask;
@@ -807,12 +840,13 @@ package kz_pkg;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_SOFT_REPAIR   = 12'h034;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_STOP_COUNT    = 12'h038;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_OWNED         = 12'h03C;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_CONTENT_LOST  = 12'h040;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_FAIL_COUNT    = 12'h100;  // 16 words
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_UCODE         = 12'h200;  // 32 words
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_REPAIR        = 12'h300;  // 4 words per memory
   // verilog_format: on
 
-  localparam logic [31:0] KZ_ID_VALUE = 32'h4B5A_0100;  // KZ, version 1.0
+  localparam logic [31:0] KZ_ID_VALUE = 32'h4B5A_0101;  // KZ, version 1.1
 
   // verilog_format: off  Verible does not align localparam values
   localparam int unsigned KZ_APB_DATA_W      = 32;
@@ -830,8 +864,14 @@ package kz_pkg;
   localparam int unsigned KZ_APB_SETUP_ORDER  = 4;
   localparam int unsigned KZ_APB_SETUP_RAW    = 5;
   localparam int unsigned KZ_APB_SETUP_SPARE  = 6;
+  localparam int unsigned KZ_APB_SETUP_TRANSP = 7;
   localparam int unsigned KZ_APB_SETUP_STOP   = 8;
   localparam int unsigned KZ_APB_SETUP_BUDGET = 16;
+
+  // STATUS bits above the session fields
+  localparam int unsigned KZ_APB_STATUS_TRANSP  = 25;
+  localparam int unsigned KZ_APB_STATUS_PENDING = 26;
+  localparam int unsigned KZ_APB_STATUS_RISK    = 27;
 
   // IRQ_STATUS and IRQ_ENABLE
   localparam int unsigned KZ_IRQ_W     = 2;

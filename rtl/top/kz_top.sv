@@ -50,7 +50,10 @@ module kz_top
     // Memory pins
     output kz_mem_req_t [KZ_NUM_MEMS-1:0]                 mem_req_o,
     input  logic        [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] mem_rdata_i,
-    output kz_repair_t  [KZ_NUM_MEMS-1:0]                 mem_repair_o
+    output kz_repair_t  [KZ_NUM_MEMS-1:0]                 mem_repair_o,
+
+    // Transparent test pass with memory content at risk
+    output logic content_risk_o
 );
 
   // ---------------------------------------------------------------------------
@@ -437,6 +440,7 @@ module kz_top
   );
 
   assign mem_repair_o = segment;
+  assign content_risk_o = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Assertions
