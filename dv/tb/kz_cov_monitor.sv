@@ -45,8 +45,16 @@ module kz_cov_monitor
     CORNER_FIFO_FULL_DOWN_LAST,
     CORNER_RESET_MID_MARCH,
     CORNER_FAULTY_SPARE_ROW,
-    CORNER_CHAIN_BYPASS
+    CORNER_CHAIN_BYPASS,
+    CORNER_TM_FAILING_VERDICT,
+    CORNER_TM_DEFERRED_ABORT
   } corner_e;
+
+  typedef enum int unsigned {
+    TM_ABORT,
+    TM_EXTEST,
+    TM_INTEST_RING
+  } tm_event_e;
 
   typedef enum int unsigned {
     SLOT_BLANK,
@@ -56,9 +64,12 @@ module kz_cov_monitor
   } slot_state_e;
 
   // verilog_format: off  Verible does not align localparam values
-  localparam int unsigned RegUnmapped  = 19;
-  localparam int unsigned SlotsFull    = KZ_OTP_SLOTS;
-  localparam int unsigned RunCeWindow  = 16;
+  localparam int unsigned RegContentLost = 19;
+  localparam int unsigned RegUnmapped    = 20;
+  localparam int unsigned SlotsFull      = KZ_OTP_SLOTS;
+  localparam int unsigned RunCeWindow    = 16;
+  localparam int unsigned TmPassGap      = 5;    // idle cycles between the passes of a session
+  localparam int unsigned TmAbortReach   = 48;   // cycles an abort that is not deferred may run on
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -123,6 +134,7 @@ module kz_cov_monitor
       bins otp_none        = {KZ_ERR_OTP_NONE};
       bins repair_refused  = {KZ_ERR_REPAIR_REFUSED};
       bins cmd_refused     = {KZ_ERR_CMD_REFUSED};
+      bins start_transp    = {KZ_ERR_START_TRANSP};
     }
   endgroup
 
@@ -169,6 +181,7 @@ module kz_cov_monitor
       bins fail_count    = {16};
       bins ucode         = {17};
       bins repair        = {18};
+      bins content_lost  = {RegContentLost};
       bins unmapped      = {RegUnmapped};
     }
     cp_write: coverpoint write {
@@ -227,7 +240,24 @@ module kz_cov_monitor
       bins reset_mid_march     = {CORNER_RESET_MID_MARCH};
       bins faulty_spare_row    = {CORNER_FAULTY_SPARE_ROW};
       bins chain_bypass        = {CORNER_CHAIN_BYPASS};
+      bins tm_failing_verdict  = {CORNER_TM_FAILING_VERDICT};
+      bins tm_deferred_abort   = {CORNER_TM_DEFERRED_ABORT};
     }
+  endgroup
+
+  // Aborts and serial loads during a transparent run, by the pass seen at
+  // the memory pins
+  covergroup cg_transparent with function sample (int unsigned kind, bit test_pass);
+    cp_event: coverpoint kind {
+      bins abort       = {TM_ABORT};
+      bins extest      = {TM_EXTEST};
+      bins intest_ring = {TM_INTEST_RING};
+    }
+    cp_pass: coverpoint test_pass {
+      bins prediction = {0};
+      bins test       = {1};
+    }
+    x_transparent: cross cp_event, cp_pass;
   endgroup
   // verilog_format: on
 
@@ -242,6 +272,7 @@ module kz_cov_monitor
   cg_otp_load    load_cov     = new();
   cg_sessions    sessions_cov = new();
   cg_corner      corner_cov   = new();
+  cg_transparent tm_cov       = new();
 
   // ---------------------------------------------------------------------------
   // Tracked state
@@ -265,6 +296,14 @@ module kz_cov_monitor
   logic [KZ_SEQ_W-1:0]        fill_seq;
   bit                         record_held;
   kz_record_t                 held_record;
+
+  // Pass of a transparent run, and an abort deferred in its test pass
+  longint unsigned            clk_count;
+  bit                         tm_test_pass;
+  int unsigned                tm_idle;
+  bit                         tm_abort_deferred;
+  longint unsigned            tm_abort_cycle;
+  bit                         tm_issue_went_on;
 
   // Reset during a march
   bit                         reset_in_march;
@@ -296,6 +335,7 @@ module kz_cov_monitor
     since_test_access = RunCeWindow;
     reset_in_march    = 1'b0;
     spurious_write    = 1'b0;
+    clk_count         = 0;
     read_pending      = 1'b0;
     read_issued       = 1'b0;
     scan_bits         = '0;
@@ -314,7 +354,16 @@ module kz_cov_monitor
     record_held   = 1'b0;
     start_pending = 1'b0;
     run_active    = 1'b0;
+    tm_clear();
     foreach (slot_read[i]) slot_read[i] = '0;
+  endfunction
+
+  function automatic void tm_clear();
+    tm_test_pass      = 1'b0;
+    tm_idle           = 0;
+    tm_abort_deferred = 1'b0;
+    tm_abort_cycle    = 0;
+    tm_issue_went_on  = 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -416,6 +465,59 @@ module kz_cov_monitor
     // verilog_format: on
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Transparent runs
+  // ---------------------------------------------------------------------------
+  // A transparent run counts as busy while its memories saw a test access
+  // in the last RunCeWindow cycles
+  function automatic bit tm_active();
+    return run_active && run_setup.transparent && since_test_access < RunCeWindow;
+  endfunction
+
+  function automatic void tm_abort();
+    if (!tm_active()) return;
+    tm_cov.sample(TM_ABORT, tm_test_pass);
+    if (tm_test_pass && !tm_abort_deferred) begin
+      tm_abort_deferred = 1'b1;
+      tm_abort_cycle    = clk_count;
+      tm_issue_went_on  = 1'b0;
+    end
+  endfunction
+
+  // A serial load ends the run at once, also with an abort pending
+  function automatic void tm_serial_load(input logic [KZ_WIR_W-1:0] code);
+    if (!tm_active()) return;
+    if (code == KZ_WIR_EXTEST) tm_cov.sample(TM_EXTEST, tm_test_pass);
+    if (code == KZ_WIR_INTEST_RING) tm_cov.sample(TM_INTEST_RING, tm_test_pass);
+    tm_abort_deferred = 1'b0;
+  endfunction
+
+  // Called before status_seen, while the run is still tracked
+  function automatic void tm_status(input bit busy, input bit done, input bit go,
+                                    input bit aborted);
+    if (!run_active || !run_setup.transparent || busy || !done) return;
+    if (!go && !aborted) corner_cov.sample(CORNER_TM_FAILING_VERDICT);
+    if (aborted && tm_abort_deferred && tm_issue_went_on) begin
+      corner_cov.sample(CORNER_TM_DEFERRED_ABORT);
+    end
+    tm_abort_deferred = 1'b0;
+  endfunction
+
+  // The prediction pass only reads, so its first write opens the test pass.
+  // B idle cycles follow the first read of a write element, and one more
+  // separates the passes and the sessions.
+  function automatic void tm_cycle(input bit access, input bit write);
+    if (!run_active || !run_setup.transparent) return;
+    if (access) begin
+      tm_idle = 0;
+      if (write) tm_test_pass = 1'b1;
+      if (tm_abort_deferred && clk_count > tm_abort_cycle + TmAbortReach) tm_issue_went_on = 1'b1;
+    end else if (tm_idle < TmPassGap) begin
+      tm_idle++;
+      if (tm_idle == TmPassGap) tm_test_pass = 1'b0;
+    end
+  endfunction
+
   function automatic void status_seen(input bit busy, input bit done,
                                       input int unsigned session_count);
     if (!busy) run_active = 1'b0;
@@ -443,6 +545,7 @@ module kz_cov_monitor
           fill_seq   = next_seq + KZ_SEQ_W'(31);
         end
         if (count >= 96) sample_errors(bits[95:80]);
+        if (count >= 8) tm_status(bits[0], bits[1], bits[2], bits[7]);
         if (count >= 242) status_seen(bits[0], bits[1], int'(bits[241:237]));
         else if (count >= 1 && bits[0] === 1'b0) run_active = 1'b0;
       end
@@ -490,6 +593,7 @@ module kz_cov_monitor
           start_pending = 1'b1;
           start_setup   = wsp_setup;
         end
+        if (bits[KZ_RUN_DR_W-1:0] == KZ_CMD_ABORT) tm_abort();
       end
       KZ_WIR_UCODE: begin
         if (bits[0] && !run_active) ucode[bits[5:1]] = bits[37:6];
@@ -527,7 +631,10 @@ module kz_cov_monitor
     event_bits = wsp.step(wrstn_i, selectwir_i, shiftwr_i, capturewr_i, updatewr_i, wsi_i, wso_i);
     if (wrstn_i !== 1'b1) wsp_setup = '0;
     if (event_bits.scan_end) wsp_scan_end();
-    if (event_bits.wir_update) wir_cov.sample(int'(wsp.wir), run_active);
+    if (event_bits.wir_update) begin
+      wir_cov.sample(int'(wsp.wir), run_active);
+      tm_serial_load(wsp.wir);
+    end
     if (event_bits.dr_update) wsp_dr_update();
   end
 
@@ -546,6 +653,7 @@ module kz_cov_monitor
   function automatic int unsigned apb_register(input logic [KZ_APB_ADDR_W-1:0] addr);
     if (addr[1:0] != 2'b00) return RegUnmapped;
     if (addr < 12'h040) return int'(addr[5:2]);
+    if (addr == KZ_REG_CONTENT_LOST) return RegContentLost;
     if (addr >= 12'h100 && addr < 12'h140) return 16;
     if (addr >= 12'h200 && addr < 12'h280) return 17;
     if (addr >= 12'h300 && addr < 12'h400) return 18;
@@ -567,12 +675,14 @@ module kz_cov_monitor
             start_setup.alg        = pwdata_i[19:16];
             start_setup.record_en  = 1'b0;
           end
+          if (pwdata_i[KZ_CTRL_ABORT]) tm_abort();
         end
         2: begin
           apb_setup.bg_set       = pwdata_i[3:0];
           apb_setup.order        = kz_order_e'(pwdata_i[4]);
           apb_setup.raw          = pwdata_i[5];
           apb_setup.spare_region = pwdata_i[6];
+          apb_setup.transparent  = pwdata_i[KZ_APB_SETUP_TRANSP];
           apb_setup.stop_mode    = kz_stop_e'(pwdata_i[9:8]);
           apb_setup.budget       = pwdata_i[21:16];
         end
@@ -583,7 +693,10 @@ module kz_cov_monitor
       endcase
     end else begin
       case (reg_index)
-        4:       status_seen(prdata_i[0], prdata_i[1], int'(prdata_i[24:20]));
+        4: begin
+          tm_status(prdata_i[0], prdata_i[1], prdata_i[2], prdata_i[7]);
+          status_seen(prdata_i[0], prdata_i[1], int'(prdata_i[24:20]));
+        end
         5:       sample_errors(prdata_i[15:0]);
         18: begin
           if (paddr_i[3:2] == 2'd0 && prdata_i[0]) begin
@@ -676,19 +789,23 @@ module kz_cov_monitor
   function automatic void memory_cycle();
     bit serial;
     bit test_access;
+    bit test_write;
     serial      = (wsp.wir == KZ_WIR_EXTEST || wsp.wir == KZ_WIR_INTEST_RING);
     test_access = 1'b0;
+    test_write  = 1'b0;
     for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
       if (lock_i[mem] !== 1'b1 || mem_req_i[mem].ce !== 1'b1) continue;
       if (reset_in_march && mem_req_i[mem].we === 1'b1) spurious_write = 1'b1;
       if (serial) continue;
       test_access = 1'b1;
+      if (mem_req_i[mem].we === 1'b1) test_write = 1'b1;
       if (start_pending) begin
         start_pending = 1'b0;
         run_active    = 1'b1;
         run_setup     = start_setup;
         run_tested    = '0;
         fill_known    = 1'b0;
+        tm_clear();
         sample_march(run_setup);
       end
       if (run_active && !run_tested[mem]) begin
@@ -701,6 +818,7 @@ module kz_cov_monitor
         corner_cov.sample(CORNER_FAULTY_SPARE_ROW);
       end
     end
+    tm_cycle(test_access, test_write);
     if (test_access) begin
       test_accesses++;
       since_test_access = 0;
@@ -722,6 +840,7 @@ module kz_cov_monitor
       read_pending = 1'b0;
       read_issued  = 1'b0;
     end else begin
+      clk_count++;
       if (psel_i === 1'b1 && penable_i === 1'b1 && pready_i === 1'b1) apb_transfer();
       otp_cycle();
       memory_cycle();
