@@ -203,3 +203,67 @@ The findings are listed below.
      - The visited depth of a spare-region run rounds the spare-row count up
        to a power of two, and CE stays low for spare indices at or above Rs.
      - ``dv/unit/agen`` (Rs = 3, mux 4, both orders)
+
+Transparent marches
+===================
+
+The design of transparent marches was reviewed in the same way before its
+RTL was written, by one reviewer who had the requirements and the plan's
+section on transparent runs. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 19
+     - WS_EXTEST is loaded early in the test pass of a transparent March RAW
+       on 16,384 words. An abort deferred to the next restore point keeps the
+       boundary register in parallel test for about 327,000 cycles, so every
+       capture, shift and update of the tester acts in the wrong mode.
+     - high
+     - A WS_EXTEST or WS_INTEST_RING load ends a transparent run at once in
+       either pass, sets ``content_lost`` for the session in the test pass
+       and leaves the content undefined. Abort commands keep the deferred
+       restore.
+     - ``tmctl_extest_test``, ``tmctl_extest_predict``
+   * - 20
+     - A raw run finds memory 2 clean and repairable. A later transparent run
+       fails it while the analyzer keeps its solution, so soft repair applies
+       the empty solution and KZ_FUSE_PGM burns a record that misses the new
+       fault.
+     - medium
+     - A transparent run clears ``solution_valid`` of every memory in its
+       mask, so soft repair and KZ_FUSE_PGM are refused for them until a
+       raw run.
+     - ``tmctl_solution_stale``
+   * - 21
+     - An intermittent read error in the first read of an element is written
+       back through the base register. The memory fails, but a retest
+       predicts the corrupted word and passes.
+     - medium
+     - A failing signature sets ``content_lost``, and the specification
+       states that the content of a failing memory is undefined and must be
+       reloaded.
+     - ``tm_fault_disturb``
+   * - 22
+     - ``rst_ni`` pulsed in the middle of test-pass element 1 leaves half the
+       words inverted, and the reset clears every trace of the run, so
+       function resumes on corrupted data.
+     - medium
+     - The block output ``content_risk_o`` is high from the first write of a
+       test pass until the pass ends or reaches a restore point, so the
+       integration can treat a reset in that window as a loss of content.
+     - ``tmctl_rst_test``, ``tmctl_risk_window``
+   * - 23
+     - A transparent run on a memory with a stuck cell records and counts
+       nothing, against the rule that every failing read is recorded or
+       counted.
+     - low
+     - The rule applies to the other runs. A transparent run reports one
+       verdict per memory in ``fail_mask``.
+     - ``tmctl_faulty_no_records``
