@@ -2203,8 +2203,8 @@ of earlier sessions stay in ``fail_mask``.
 =====================================  ==============  ==================================================
 Event                                  Pass            Outcome
 =====================================  ==============  ==================================================
-Abort from either port                 Prediction, or  Issue stops at once, the run ends within 40 cycles
-                                       between passes  with ``aborted`` set. Content unchanged.
+Abort from either port                 Prediction      Issue stops at once, the run ends within 40 cycles
+                                                       with ``aborted`` set. Content unchanged.
 Abort from either port                 Test            ``abort_pending`` is set, and issue goes on to the
                                                        end of the next element with the restore mark
                                                        (the current one if it has the mark). Issue then
@@ -2212,8 +2212,8 @@ Abort from either port                 Test            ``abort_pending`` is set,
                                                        ``aborted`` set, and ``abort_pending`` clears.
                                                        Content unchanged.
 Abort while ``abort_pending`` is set   Test            No further effect
-WS_EXTEST or WS_INTEST_RING update     Prediction, or  As section 12: issue stops at once, the run ends
-while busy                             between passes  with ``aborted`` and KZ_ERR_SERIAL_ABORT. Content
+WS_EXTEST or WS_INTEST_RING update     Prediction      As section 12: issue stops at once, the run ends
+while busy                                             with ``aborted`` and KZ_ERR_SERIAL_ABORT. Content
                                                        unchanged.
 WS_EXTEST or WS_INTEST_RING update     Test            As above, even with ``abort_pending`` set, and
 while busy                                             ``content_lost`` is set for every memory of the
@@ -2224,8 +2224,13 @@ while busy                                             ``content_lost`` is set f
                                                        (section 21.8).
 =====================================  ==============  ==================================================
 
-The test pass of a session lasts from the issue of its first operation to
-the issue of its last. With the built-in programs, a deferred abort in March
+For these events a prediction pass begins when the run is accepted or in
+the cycle after the last operation of the session before it, and a test pass
+begins in the cycle after the last read of its prediction pass. A pass ends
+with the cycle after its last operation. An abort in the cycles before the
+first write of a test pass is therefore deferred as well, and a WS_EXTEST or
+WS_INTEST_RING update in those cycles sets ``content_lost`` although nothing
+has been written yet. With the built-in programs, a deferred abort in March
 C- takes effect at most two elements after the element in which it arrives.
 
 Content risk output
