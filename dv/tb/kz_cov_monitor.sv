@@ -68,7 +68,7 @@ module kz_cov_monitor
   localparam int unsigned RegUnmapped    = 20;
   localparam int unsigned SlotsFull      = KZ_OTP_SLOTS;
   localparam int unsigned RunCeWindow    = 16;
-  localparam int unsigned TmPassGap      = 5;    // idle cycles between the passes of a session
+  localparam int unsigned TmPassGap      = 5;    // idle cycles after a test pass
   localparam int unsigned TmAbortReach   = 48;   // cycles an abort that is not deferred may run on
   // verilog_format: on
 
@@ -503,18 +503,18 @@ module kz_cov_monitor
     tm_abort_deferred = 1'b0;
   endfunction
 
-  // The prediction pass only reads, so its first write opens the test pass.
-  // B idle cycles follow the first read of a write element, and one more
-  // separates the passes and the sessions.
-  function automatic void tm_cycle(input bit access, input bit write);
+  // A prediction pass issues a read in every cycle, so its first idle cycle
+  // at the pins opens the test pass. B idle cycles follow the first read of
+  // a write element, and the test pass ends with the idle cycle after them.
+  function automatic void tm_cycle(input bit access);
     if (!run_active || !run_setup.transparent) return;
     if (access) begin
       tm_idle = 0;
-      if (write) tm_test_pass = 1'b1;
       if (tm_abort_deferred && clk_count > tm_abort_cycle + TmAbortReach) tm_issue_went_on = 1'b1;
     end else if (tm_idle < TmPassGap) begin
       tm_idle++;
-      if (tm_idle == TmPassGap) tm_test_pass = 1'b0;
+      if (!tm_test_pass) tm_test_pass = 1'b1;
+      else if (tm_idle == TmPassGap) tm_test_pass = 1'b0;
     end
   endfunction
 
@@ -789,16 +789,13 @@ module kz_cov_monitor
   function automatic void memory_cycle();
     bit serial;
     bit test_access;
-    bit test_write;
     serial      = (wsp.wir == KZ_WIR_EXTEST || wsp.wir == KZ_WIR_INTEST_RING);
     test_access = 1'b0;
-    test_write  = 1'b0;
     for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
       if (lock_i[mem] !== 1'b1 || mem_req_i[mem].ce !== 1'b1) continue;
       if (reset_in_march && mem_req_i[mem].we === 1'b1) spurious_write = 1'b1;
       if (serial) continue;
       test_access = 1'b1;
-      if (mem_req_i[mem].we === 1'b1) test_write = 1'b1;
       if (start_pending) begin
         start_pending = 1'b0;
         run_active    = 1'b1;
@@ -818,7 +815,7 @@ module kz_cov_monitor
         corner_cov.sample(CORNER_FAULTY_SPARE_ROW);
       end
     end
-    tm_cycle(test_access, test_write);
+    tm_cycle(test_access);
     if (test_access) begin
       test_accesses++;
       since_test_access = 0;
