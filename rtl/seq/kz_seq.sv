@@ -15,7 +15,10 @@ module kz_seq
     input  logic    [     KZ_PAUSE_W-1:0] pause_cycles_i,
     input  logic    [      KZ_LOG2_W-1:0] depth_log2_i,
     input  logic    [   KZ_SESSION_W-1:0] session_i,
+    input  logic                          transparent_i,
+    input  kz_pass_e                      pass_i,
     input  logic                          abort_i,
+    input  logic                          abort_now_i,
     input  logic                          stop_i,
     input  logic                          credit_i,
     input  logic                          ucode_we_i,
@@ -27,7 +30,9 @@ module kz_seq
     output logic                          done_o,
     output logic                          no_end_o,
     output logic                          pausing_o,
-    output logic                          frozen_o
+    output logic                          frozen_o,
+    output logic                          abort_pending_o,
+    output logic                          risk_o
 );
 
   `include "kz_assert.svh"
@@ -41,6 +46,9 @@ module kz_seq
   localparam int unsigned          PC_W        = KZ_UCODE_ADDR_W + 1;
   localparam int unsigned          MAX_OP_IDX  = KZ_OPS_PER_ELEM - 1;
   localparam int unsigned          BG_W        = $bits(kz_bg_e);
+  localparam logic [BG_SET_W-1:0]  BG_SOLID    = BG_SET_W'(KZ_BG_SOLID);
+  localparam int unsigned          BUBBLE_W    = $clog2(KZ_TM_BUBBLES + 1);
+  localparam int unsigned          RISK_W      = $clog2(KZ_MEM_CYCLE + 1);
 
   // Pauses collected between two elements. Each of at most four background
   // passes walks at most 31 pause entries, so 124 fits in seven bits.
@@ -88,13 +96,28 @@ module kz_seq
   logic [   KZ_STEP_W-1:0] step_penult_q;
   logic                    single_step_q;
   logic [KZ_SESSION_W-1:0] session_q;
+  logic                    transparent_q;
+  kz_pass_e                pass_q;
   logic [   KZ_LOG2_W-1:0] depth_log2;
   logic [     KZ_STEP_W:0] depth;
   logic [   KZ_STEP_W-1:0] step_max;
+  logic                    start_transparent;
+  logic [    BG_SET_W-1:0] start_bg_set;
+  logic                    predict;
+  logic                    test_pass;
 
   assign depth_log2 = (depth_log2_i > LOG2_MAX) ? LOG2_MAX : depth_log2_i;
   assign depth      = (KZ_STEP_W + 1)'(1) << depth_log2;
   assign step_max   = KZ_STEP_W'(depth - (KZ_STEP_W + 1)'(1));
+
+  // A transparent start with an algorithm that cannot run transparently
+  // starts a normal run, so the walker never meets an element that opens with
+  // a write. A transparent run uses the solid background alone.
+  assign start_transparent = transparent_i && KZ_ALG_TRANSPARENT[alg_i];
+  assign start_bg_set      = start_transparent ? BG_SOLID : bg_set_i;
+
+  assign predict   = transparent_q && (pass_q == KZ_PASS_PREDICT);
+  assign test_pass = transparent_q && (pass_q == KZ_PASS_TEST);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,13 +127,17 @@ module kz_seq
       step_penult_q <= '0;
       single_step_q <= 1'b0;
       session_q     <= '0;
+      transparent_q <= 1'b0;
+      pass_q        <= KZ_PASS_PREDICT;
     end else if (start_i && !run_q) begin
       alg_q         <= alg_i;
-      bg_set_q      <= bg_set_i;
+      bg_set_q      <= start_bg_set;
       pause_len_q   <= pause_cycles_i;
       step_penult_q <= step_max - KZ_STEP_W'(1);
       single_step_q <= (depth_log2 == '0);
       session_q     <= session_i;
+      transparent_q <= start_transparent;
+      pass_q        <= start_transparent ? pass_i : KZ_PASS_PREDICT;
     end
   end
 
@@ -120,10 +147,7 @@ module kz_seq
   logic     [PC_W-1:0] pc_q;
   kz_insn_t            ram_insn;
   kz_insn_t            rom_insn;
-  // The reserved bit of an instruction is ignored
-  /* verilator lint_off UNUSEDSIGNAL */
   kz_insn_t            insn;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                past_end;
 
   kz_ram_1r1w #(
@@ -154,51 +178,69 @@ module kz_seq
   // credit check only gates the load of the issue register. The next element
   // waits in the slot and is taken in the same cycle as the last op of the
   // current one.
-  logic                             cand_valid_q;
-  kz_uop_t                          cand_uop_q;
-  logic       [    KZ_OP_IDX_W-1:0] cand_idx_q;
-  logic       [      KZ_STEP_W-1:0] cand_step_q;
-  logic                             cand_last_op_q;
-  logic                             cand_last_step_q;
-  kz_uop_t    [KZ_OPS_PER_ELEM-1:0] elem_ops_q;
-  logic       [    KZ_OP_IDX_W-1:0] elem_last_idx_q;
-  logic                             elem_down_q;
-  logic       [KZ_UCODE_ADDR_W-1:0] elem_addr_q;
-  kz_bg_e                           elem_bg_q;
+  logic                                                 cand_valid_q;
+  kz_uop_t                                              cand_uop_q;
+  logic       [                        KZ_OP_IDX_W-1:0] cand_idx_q;
+  logic       [                        KZ_OP_IDX_W-1:0] cand_op_idx_q;
+  logic       [                          KZ_STEP_W-1:0] cand_step_q;
+  logic                                                 cand_last_op_q;
+  logic                                                 cand_last_step_q;
+  kz_uop_t    [                    KZ_OPS_PER_ELEM-1:0] elem_ops_q;
+  logic       [KZ_OPS_PER_ELEM-1:0][    KZ_OP_IDX_W-1:0] elem_op_idx_q;
+  logic       [                        KZ_OP_IDX_W-1:0] elem_last_idx_q;
+  logic                                                 elem_down_q;
+  logic       [                    KZ_UCODE_ADDR_W-1:0] elem_addr_q;
+  kz_bg_e                                               elem_bg_q;
+  logic                                                 elem_bubble_q;
+  logic                                                 elem_restore_q;
 
-  logic                             slot_valid_q;
-  slot_kind_e                       slot_kind_q;
-  kz_uop_t    [KZ_OPS_PER_ELEM-1:0] slot_ops_q;
-  logic       [    KZ_OP_IDX_W-1:0] slot_last_idx_q;
-  logic                             slot_down_q;
-  logic       [KZ_UCODE_ADDR_W-1:0] slot_addr_q;
-  kz_bg_e                           slot_bg_q;
-  logic       [    PAUSE_CNT_W-1:0] slot_pauses_q;
+  logic                                                 slot_valid_q;
+  slot_kind_e                                           slot_kind_q;
+  kz_uop_t    [                    KZ_OPS_PER_ELEM-1:0] slot_ops_q;
+  logic       [KZ_OPS_PER_ELEM-1:0][    KZ_OP_IDX_W-1:0] slot_op_idx_q;
+  logic       [                        KZ_OP_IDX_W-1:0] slot_last_idx_q;
+  logic                                                 slot_down_q;
+  logic       [                    KZ_UCODE_ADDR_W-1:0] slot_addr_q;
+  kz_bg_e                                               slot_bg_q;
+  logic       [                        PAUSE_CNT_W-1:0] slot_pauses_q;
+  logic                                                 slot_bubble_q;
+  logic                                                 slot_restore_q;
 
-  logic                             pause_active_q;
-  logic       [     KZ_PAUSE_W-1:0] pause_left_q;
-  logic       [    PAUSE_CNT_W-1:0] pause_insns_q;
+  logic                                                 pause_active_q;
+  logic       [                         KZ_PAUSE_W-1:0] pause_left_q;
+  logic       [                        PAUSE_CNT_W-1:0] pause_insns_q;
+  logic       [                           BUBBLE_W-1:0] bubble_left_q;
+  logic                                                 restore_end_q;
+  logic                                                 pending_q;
 
-  logic                             stopping;
-  logic                             live;
-  logic                             issue;
-  logic                             hold;
-  logic                             elem_done;
-  logic                             waiting;
-  logic                             pause_last;
-  logic                             take_point;
-  logic                             slot_pause_due;
-  logic                             start_pause;
-  logic                             take_elem;
-  logic                             finish_prog;
-  logic                             finish;
-  logic                             start;
+  logic                                                 abort_at_once;
+  logic                                                 stopping;
+  logic                                                 live;
+  logic                                                 ready;
+  logic                                                 issue;
+  logic                                                 hold;
+  logic                                                 elem_done;
+  logic                                                 waiting;
+  logic                                                 pause_last;
+  logic                                                 take_point;
+  logic                                                 slot_pause_due;
+  logic                                                 start_pause;
+  logic                                                 take_elem;
+  logic                                                 finish_prog;
+  logic                                                 finish;
+  logic                                                 start;
+  logic                                                 pass_end;
 
+  // A command abort in a test pass waits for the end of an element with the
+  // restore mark, because the memories hold their own content only there.
+  assign abort_at_once  = abort_i && !test_pass;
   assign start          = start_i && !run_q;
-  assign stopping       = run_q && (stop_i || abort_i);
+  assign stopping       = run_q && (stop_i || abort_now_i || abort_at_once ||
+                                    (pending_q && restore_end_q));
   assign live           = run_q && !stopping;
-  assign issue          = live && cand_valid_q && (cand_uop_q.write || credit_i);
-  assign hold           = live && cand_valid_q && !cand_uop_q.write && !credit_i;
+  assign ready          = live && cand_valid_q && (bubble_left_q == '0);
+  assign issue          = ready && (cand_uop_q.write || credit_i);
+  assign hold           = ready && !cand_uop_q.write && !credit_i;
   assign elem_done      = issue && cand_last_op_q && cand_last_step_q;
   assign waiting        = live && !cand_valid_q && !pause_active_q;
   assign pause_last     = live && pause_active_q && (pause_left_q == KZ_PAUSE_W'(1)) &&
@@ -215,24 +257,33 @@ module kz_seq
                           (slot_kind_q != SLOT_ELEM);
   assign finish         = stopping || finish_prog;
 
+  // An abort taken in the cycle of the END still ends the pass without a
+  // verdict.
+  assign pass_end       = finish_prog && (slot_kind_q == SLOT_END) && transparent_q &&
+                          !pending_q && !abort_i;
+
   // ---------------------------------------------------------------------------
   // Walker
   // ---------------------------------------------------------------------------
   // Runs ahead of issue one instruction per cycle. Pauses and loops are
   // resolved here, and the walker stops only on an element or an end that
   // finds the slot full.
-  kz_bg_e                       walk_bg_q;
-  logic                         walk_active_q;
-  logic       [PAUSE_CNT_W-1:0] walk_pauses_q;
-  logic                         slot_free;
-  logic       [   BG_SET_W-1:0] walk_bgs_above;
-  logic                         fill;
-  slot_kind_e                   fill_kind;
-  logic       [KZ_OP_IDX_W-1:0] fill_last_idx;
-  logic                         walk_stop;
-  logic                         walk_pause;
-  logic                         walk_jump;
-  logic                         walk_next;
+  kz_bg_e                                               walk_bg_q;
+  logic                                                 walk_active_q;
+  logic       [                        PAUSE_CNT_W-1:0] walk_pauses_q;
+  logic                                                 slot_free;
+  logic       [                           BG_SET_W-1:0] walk_bgs_above;
+  logic                                                 fill;
+  slot_kind_e                                           fill_kind;
+  logic       [                        KZ_OP_IDX_W-1:0] elem_last_idx;
+  kz_uop_t    [                    KZ_OPS_PER_ELEM-1:0] fill_ops;
+  logic       [KZ_OPS_PER_ELEM-1:0][    KZ_OP_IDX_W-1:0] fill_op_idx;
+  logic       [                        KZ_OP_IDX_W-1:0] fill_last_idx;
+  logic                                                 fill_write;
+  logic                                                 walk_stop;
+  logic                                                 walk_pause;
+  logic                                                 walk_jump;
+  logic                                                 walk_next;
 
   assign slot_free      = !slot_valid_q || take_elem;
   assign walk_bgs_above = bgs_above(bg_set_q, walk_bg_q);
@@ -278,11 +329,41 @@ module kz_seq
   // element without ops.
   always_comb begin
     if (insn.count == '0) begin
-      fill_last_idx = '0;
+      elem_last_idx = '0;
     end else if (insn.count > KZ_OP_IDX_W'(KZ_OPS_PER_ELEM)) begin
-      fill_last_idx = KZ_OP_IDX_W'(MAX_OP_IDX);
+      elem_last_idx = KZ_OP_IDX_W'(MAX_OP_IDX);
     end else begin
-      fill_last_idx = insn.count - KZ_OP_IDX_W'(1);
+      elem_last_idx = insn.count - KZ_OP_IDX_W'(1);
+    end
+  end
+
+  // Prediction keeps only the reads of an element. They are packed here, when
+  // the slot is filled, so issue needs no cycle and no logic for the writes.
+  // Unused places read as 0000, which issues as R0.
+  always_comb begin
+    logic [KZ_OP_IDX_W-1:0] reads;
+
+    reads         = '0;
+    fill_ops      = insn.ops;
+    fill_last_idx = elem_last_idx;
+    fill_write    = 1'b0;
+    for (int op = 0; op < KZ_OPS_PER_ELEM; op++) begin
+      fill_op_idx[op] = KZ_OP_IDX_W'(op);
+      if (KZ_OP_IDX_W'(op) <= elem_last_idx && insn.ops[op].write) begin
+        fill_write = 1'b1;
+      end
+    end
+
+    if (predict) begin
+      fill_ops = '0;
+      for (int op = 0; op < KZ_OPS_PER_ELEM; op++) begin
+        if (KZ_OP_IDX_W'(op) <= elem_last_idx && !insn.ops[op].write) begin
+          fill_ops[reads]    = insn.ops[op];
+          fill_op_idx[reads] = KZ_OP_IDX_W'(op);
+          reads              = reads + KZ_OP_IDX_W'(1);
+        end
+      end
+      fill_last_idx = (reads == '0) ? '0 : reads - KZ_OP_IDX_W'(1);
     end
   end
 
@@ -293,8 +374,8 @@ module kz_seq
       walk_active_q <= 1'b0;
       walk_pauses_q <= '0;
     end else if (start) begin
-      pc_q          <= '0;
-      walk_bg_q     <= first_bg(bg_set_i);
+      pc_q          <= start_transparent ? PC_W'(1) : '0;
+      walk_bg_q     <= first_bg(start_bg_set);
       walk_active_q <= 1'b1;
       walk_pauses_q <= '0;
     end else if (finish || walk_stop) begin
@@ -323,23 +404,29 @@ module kz_seq
       slot_valid_q    <= 1'b0;
       slot_kind_q     <= SLOT_ELEM;
       slot_ops_q      <= '0;
+      slot_op_idx_q   <= '0;
       slot_last_idx_q <= '0;
       slot_down_q     <= 1'b0;
       slot_addr_q     <= '0;
       slot_bg_q       <= KZ_BGI_SOLID;
       slot_pauses_q   <= '0;
+      slot_bubble_q   <= 1'b0;
+      slot_restore_q  <= 1'b0;
     end else if (start || finish) begin
       slot_valid_q  <= 1'b0;
       slot_pauses_q <= '0;
     end else if (fill) begin
       slot_valid_q    <= 1'b1;
       slot_kind_q     <= fill_kind;
-      slot_ops_q      <= insn.ops;
+      slot_ops_q      <= fill_ops;
+      slot_op_idx_q   <= fill_op_idx;
       slot_last_idx_q <= fill_last_idx;
       slot_down_q     <= (insn.dir == KZ_DIR_DOWN);
       slot_addr_q     <= pc_q[KZ_UCODE_ADDR_W-1:0];
       slot_bg_q       <= walk_bg_q;
       slot_pauses_q   <= walk_pauses_q;
+      slot_bubble_q   <= test_pass && fill_write;
+      slot_restore_q  <= test_pass && insn.restore;
     end else if (take_elem) begin
       slot_valid_q <= 1'b0;
     end else if (start_pause) begin
@@ -374,6 +461,35 @@ module kz_seq
   end
 
   // ---------------------------------------------------------------------------
+  // Test pass bubbles and deferred abort
+  // ---------------------------------------------------------------------------
+  // The bubbles follow op index 0 at every step of an element with a write,
+  // so its first read reaches the base register before the write leaves S3.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bubble_left_q <= '0;
+      restore_end_q <= 1'b0;
+      pending_q     <= 1'b0;
+    end else begin
+      if (start || finish) begin
+        bubble_left_q <= '0;
+      end else if (issue && (cand_idx_q == '0) && elem_bubble_q) begin
+        bubble_left_q <= BUBBLE_W'(KZ_TM_BUBBLES);
+      end else if (bubble_left_q != '0) begin
+        bubble_left_q <= bubble_left_q - BUBBLE_W'(1);
+      end
+
+      restore_end_q <= elem_done && elem_restore_q;
+
+      if (start || finish) begin
+        pending_q <= 1'b0;
+      end else if (run_q && abort_i && test_pass) begin
+        pending_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Element and step counters
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -381,41 +497,87 @@ module kz_seq
       cand_valid_q     <= 1'b0;
       cand_uop_q       <= KZ_UOP_NONE;
       cand_idx_q       <= '0;
+      cand_op_idx_q    <= '0;
       cand_step_q      <= '0;
       cand_last_op_q   <= 1'b0;
       cand_last_step_q <= 1'b0;
       elem_ops_q       <= '0;
+      elem_op_idx_q    <= '0;
       elem_last_idx_q  <= '0;
       elem_down_q      <= 1'b0;
       elem_addr_q      <= '0;
       elem_bg_q        <= KZ_BGI_SOLID;
+      elem_bubble_q    <= 1'b0;
+      elem_restore_q   <= 1'b0;
     end else if (start || finish) begin
       cand_valid_q <= 1'b0;
     end else if (take_elem) begin
       cand_valid_q     <= 1'b1;
       cand_uop_q       <= slot_ops_q[0];
       cand_idx_q       <= '0;
+      cand_op_idx_q    <= slot_op_idx_q[0];
       cand_step_q      <= '0;
       cand_last_op_q   <= (slot_last_idx_q == '0);
       cand_last_step_q <= single_step_q;
       elem_ops_q       <= slot_ops_q;
+      elem_op_idx_q    <= slot_op_idx_q;
       elem_last_idx_q  <= slot_last_idx_q;
       elem_down_q      <= slot_down_q;
       elem_addr_q      <= slot_addr_q;
       elem_bg_q        <= slot_bg_q;
+      elem_bubble_q    <= slot_bubble_q;
+      elem_restore_q   <= slot_restore_q;
     end else if (elem_done) begin
       cand_valid_q <= 1'b0;
     end else if (issue) begin
       if (!cand_last_op_q) begin
         cand_uop_q     <= elem_ops_q[cand_idx_q+KZ_OP_IDX_W'(1)];
         cand_idx_q     <= cand_idx_q + KZ_OP_IDX_W'(1);
+        cand_op_idx_q  <= elem_op_idx_q[cand_idx_q+KZ_OP_IDX_W'(1)];
         cand_last_op_q <= (cand_idx_q + KZ_OP_IDX_W'(1) == elem_last_idx_q);
       end else begin
         cand_uop_q       <= elem_ops_q[0];
         cand_idx_q       <= '0;
+        cand_op_idx_q    <= elem_op_idx_q[0];
         cand_step_q      <= cand_step_q + KZ_STEP_W'(1);
         cand_last_op_q   <= (elem_last_idx_q == '0);
         cand_last_step_q <= (cand_step_q == step_penult_q);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Content risk
+  // ---------------------------------------------------------------------------
+  // The risk falls KZ_MEM_CYCLE + 1 cycles after op_o shows the last op of an
+  // element with the restore mark, once its write has reached the pins. The
+  // end of the pass and the next start do not cut that count short, so a
+  // reset in the meantime is still reported.
+  logic              risk_q;
+  logic [RISK_W-1:0] risk_count_q;
+  logic              risk_write;
+
+  assign risk_write = issue && cand_uop_q.write && test_pass;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      risk_q       <= 1'b0;
+      risk_count_q <= '0;
+    end else begin
+      if (risk_write) begin
+        risk_count_q <= '0;
+      end else if (restore_end_q && (risk_count_q == '0)) begin
+        risk_count_q <= RISK_W'(KZ_MEM_CYCLE);
+      end else if (risk_count_q != '0) begin
+        risk_count_q <= risk_count_q - RISK_W'(1);
+      end
+
+      if (risk_write) begin
+        risk_q <= 1'b1;
+      end else if (risk_count_q == RISK_W'(1)) begin
+        risk_q <= 1'b0;
+      end else if ((start || done_o) && (risk_count_q == '0)) begin
+        risk_q <= 1'b0;
       end
     end
   end
@@ -433,15 +595,18 @@ module kz_seq
   kz_ctx_t ctx_d;
 
   always_comb begin
-    op_d       = op_q;
-    op_d.valid = 1'b0;
-    ctx_d      = ctx_q;
+    op_d          = op_q;
+    op_d.valid    = 1'b0;
+    op_d.pass_end = pass_end;
+    ctx_d         = ctx_q;
     if (issue) begin
       op_d.valid = 1'b1;
       op_d.write = cand_uop_q.write;
       op_d.down  = elem_down_q;
       op_d.bg    = elem_bg_q;
       op_d.step  = cand_step_q;
+      op_d.pass  = pass_q;
+      op_d.first = transparent_q && (cand_idx_q == '0);
       if (cand_uop_q.write) begin
         op_d.pol = {2{cand_uop_q.arg[2]}};
         op_d.lanes = (cand_uop_q.arg[1:0] == 2'b11) ? KZ_LANES_ALL
@@ -454,7 +619,7 @@ module kz_seq
       ctx_d.session = session_q;
       ctx_d.bg      = elem_bg_q;
       ctx_d.elem    = elem_addr_q;
-      ctx_d.op_idx  = cand_idx_q;
+      ctx_d.op_idx  = cand_op_idx_q;
       ctx_d.uop     = cand_uop_q;
       ctx_d.down    = elem_down_q;
       ctx_d.step    = cand_step_q;
@@ -489,6 +654,9 @@ module kz_seq
   assign pausing_o = pausing_q;
   assign frozen_o  = frozen_q;
 
+  assign abort_pending_o = pending_q;
+  assign risk_o          = risk_q;
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -507,6 +675,14 @@ module kz_seq
   `KZ_ASSERT(done_ends_run_a, done_o |-> !run_q, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(pause_count_wrap_a, walk_pause && walk_pauses_q == '1, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(take_empty_slot_a, take_elem && !slot_valid_q, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(predict_write_a, op_o.valid && op_o.write && predict, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(first_on_write_a, op_o.first && op_o.write, clk_i, rst_ni)
+  `KZ_ASSERT(pass_end_idle_a, op_o.pass_end |-> done_o && !op_o.valid, clk_i, rst_ni)
+  `KZ_ASSERT(pass_end_transparent_a, op_o.pass_end |-> transparent_q, clk_i, rst_ni)
+  `KZ_ASSERT(normal_op_fields_a, op_o.valid && !transparent_q |-> !op_o.first &&
+             op_o.pass == KZ_PASS_PREDICT, clk_i, rst_ni)
+  `KZ_ASSERT(pending_in_test_a, abort_pending_o |-> test_pass && busy_o, clk_i, rst_ni)
+  `KZ_ASSERT(bubble_in_test_a, bubble_left_q != '0 |-> test_pass, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(op_valid_known_a, op_o.valid, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(busy_known_a, busy_o, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(done_known_a, done_o, clk_i, rst_ni)

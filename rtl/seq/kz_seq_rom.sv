@@ -28,16 +28,23 @@ module kz_seq_rom
   // ---------------------------------------------------------------------------
   // Instruction builders
   // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
+  localparam logic RESTORE    = 1'b1;
+  localparam logic NO_RESTORE = 1'b0;
+  // verilog_format: on
+
   // The op count is taken from the leading non-empty nibbles.
   function automatic kz_insn_t elem(
-      input kz_dir_e dir, input kz_uop_t op0, input kz_uop_t op1 = KZ_UOP_NONE,
-      input kz_uop_t op2 = KZ_UOP_NONE, input kz_uop_t op3 = KZ_UOP_NONE,
-      input kz_uop_t op4 = KZ_UOP_NONE, input kz_uop_t op5 = KZ_UOP_NONE);
+      input kz_dir_e dir, input logic restore, input kz_uop_t op0,
+      input kz_uop_t op1 = KZ_UOP_NONE, input kz_uop_t op2 = KZ_UOP_NONE,
+      input kz_uop_t op3 = KZ_UOP_NONE, input kz_uop_t op4 = KZ_UOP_NONE,
+      input kz_uop_t op5 = KZ_UOP_NONE);
     kz_insn_t insn;
-    insn      = '0;
-    insn.kind = KZ_INSN_ELEM;
-    insn.dir  = dir;
-    insn.ops  = {op5, op4, op3, op2, op1, op0};
+    insn         = '0;
+    insn.kind    = KZ_INSN_ELEM;
+    insn.dir     = dir;
+    insn.restore = restore;
+    insn.ops     = {op5, op4, op3, op2, op1, op0};
     for (int op = 0; op < KZ_OPS_PER_ELEM; op++) begin
       if (insn.ops[op] != KZ_UOP_NONE && insn.count == 3'(op)) begin
         insn.count = 3'(op + 1);
@@ -64,75 +71,113 @@ module kz_seq_rom
   // Unlisted entries and algorithms 6 to 15 read as END, so a stray number
   // ends the run at once instead of running off the table.
   // verilog_format: off  Verible does not align the arguments of the microcode table
-  always_comb begin
-    unique case (alg_i)
+  function automatic kz_insn_t program_word(input logic [KZ_ALG_W-1:0] alg,
+                                            input logic [KZ_UCODE_ADDR_W-1:0] addr);
+    kz_insn_t word;
+    unique case (alg)
       ALG_MARCH_C: begin
-        unique case (addr_i)
-          5'd0:    insn_o = elem(KZ_DIR_ANY,  KZ_UOP_W0);
-          5'd1:    insn_o = elem(KZ_DIR_UP,   KZ_UOP_R0, KZ_UOP_W1);
-          5'd2:    insn_o = elem(KZ_DIR_UP,   KZ_UOP_R1, KZ_UOP_W0);
-          5'd3:    insn_o = elem(KZ_DIR_DOWN, KZ_UOP_R0, KZ_UOP_W1);
-          5'd4:    insn_o = elem(KZ_DIR_DOWN, KZ_UOP_R1, KZ_UOP_W0);
-          5'd5:    insn_o = elem(KZ_DIR_ANY,  KZ_UOP_R0);
-          5'd6:    insn_o = control(KZ_INSN_LOOP, 5'd0);
-          default: insn_o = END;
+        unique case (addr)
+          5'd0:    word = elem(KZ_DIR_ANY,  NO_RESTORE, KZ_UOP_W0);
+          5'd1:    word = elem(KZ_DIR_UP,   NO_RESTORE, KZ_UOP_R0, KZ_UOP_W1);
+          5'd2:    word = elem(KZ_DIR_UP,   RESTORE,    KZ_UOP_R1, KZ_UOP_W0);
+          5'd3:    word = elem(KZ_DIR_DOWN, NO_RESTORE, KZ_UOP_R0, KZ_UOP_W1);
+          5'd4:    word = elem(KZ_DIR_DOWN, RESTORE,    KZ_UOP_R1, KZ_UOP_W0);
+          5'd5:    word = elem(KZ_DIR_ANY,  RESTORE,    KZ_UOP_R0);
+          5'd6:    word = control(KZ_INSN_LOOP, 5'd0);
+          default: word = END;
         endcase
       end
 
       ALG_MATS_PLUS: begin
-        unique case (addr_i)
-          5'd0:    insn_o = elem(KZ_DIR_ANY,  KZ_UOP_W0);
-          5'd1:    insn_o = elem(KZ_DIR_UP,   KZ_UOP_R0, KZ_UOP_W1);
-          5'd2:    insn_o = elem(KZ_DIR_DOWN, KZ_UOP_R1, KZ_UOP_W0);
-          5'd3:    insn_o = control(KZ_INSN_LOOP, 5'd0);
-          default: insn_o = END;
+        unique case (addr)
+          5'd0:    word = elem(KZ_DIR_ANY,  NO_RESTORE, KZ_UOP_W0);
+          5'd1:    word = elem(KZ_DIR_UP,   NO_RESTORE, KZ_UOP_R0, KZ_UOP_W1);
+          5'd2:    word = elem(KZ_DIR_DOWN, RESTORE,    KZ_UOP_R1, KZ_UOP_W0);
+          5'd3:    word = control(KZ_INSN_LOOP, 5'd0);
+          default: word = END;
         endcase
       end
 
       ALG_MARCH_RAW: begin
-        unique case (addr_i)
-          5'd0:    insn_o = elem(KZ_DIR_ANY,  KZ_UOP_W0);
-          5'd1:    insn_o = elem(KZ_DIR_UP,   KZ_UOP_R0, KZ_UOP_W0, KZ_UOP_R0,
-                                              KZ_UOP_R0, KZ_UOP_W1, KZ_UOP_R1);
-          5'd2:    insn_o = elem(KZ_DIR_UP,   KZ_UOP_R1, KZ_UOP_W1, KZ_UOP_R1,
-                                              KZ_UOP_R1, KZ_UOP_W0, KZ_UOP_R0);
-          5'd3:    insn_o = elem(KZ_DIR_DOWN, KZ_UOP_R0, KZ_UOP_W0, KZ_UOP_R0,
-                                              KZ_UOP_R0, KZ_UOP_W1, KZ_UOP_R1);
-          5'd4:    insn_o = elem(KZ_DIR_DOWN, KZ_UOP_R1, KZ_UOP_W1, KZ_UOP_R1,
-                                              KZ_UOP_R1, KZ_UOP_W0, KZ_UOP_R0);
-          5'd5:    insn_o = elem(KZ_DIR_ANY,  KZ_UOP_R0);
-          5'd6:    insn_o = control(KZ_INSN_LOOP, 5'd0);
-          default: insn_o = END;
+        unique case (addr)
+          5'd0:    word = elem(KZ_DIR_ANY,  NO_RESTORE, KZ_UOP_W0);
+          5'd1:    word = elem(KZ_DIR_UP,   NO_RESTORE, KZ_UOP_R0, KZ_UOP_W0, KZ_UOP_R0,
+                                                        KZ_UOP_R0, KZ_UOP_W1, KZ_UOP_R1);
+          5'd2:    word = elem(KZ_DIR_UP,   RESTORE,    KZ_UOP_R1, KZ_UOP_W1, KZ_UOP_R1,
+                                                        KZ_UOP_R1, KZ_UOP_W0, KZ_UOP_R0);
+          5'd3:    word = elem(KZ_DIR_DOWN, NO_RESTORE, KZ_UOP_R0, KZ_UOP_W0, KZ_UOP_R0,
+                                                        KZ_UOP_R0, KZ_UOP_W1, KZ_UOP_R1);
+          5'd4:    word = elem(KZ_DIR_DOWN, RESTORE,    KZ_UOP_R1, KZ_UOP_W1, KZ_UOP_R1,
+                                                        KZ_UOP_R1, KZ_UOP_W0, KZ_UOP_R0);
+          5'd5:    word = elem(KZ_DIR_ANY,  RESTORE,    KZ_UOP_R0);
+          5'd6:    word = control(KZ_INSN_LOOP, 5'd0);
+          default: word = END;
         endcase
       end
 
       ALG_BYTE_MASK: begin
-        unique case (addr_i)
-          5'd0:    insn_o = elem(KZ_DIR_ANY,  KZ_UOP_W0);
-          5'd1:    insn_o = elem(KZ_DIR_UP,   KZ_UOP_R0, KZ_UOP_W1E, KZ_UOP_R10,
-                                              KZ_UOP_W1O, KZ_UOP_R1);
-          5'd2:    insn_o = elem(KZ_DIR_DOWN, KZ_UOP_R1, KZ_UOP_W0O, KZ_UOP_R10,
-                                              KZ_UOP_W0E, KZ_UOP_R0);
-          5'd3:    insn_o = control(KZ_INSN_LOOP, 5'd0);
-          default: insn_o = END;
+        unique case (addr)
+          5'd0:    word = elem(KZ_DIR_ANY,  NO_RESTORE, KZ_UOP_W0);
+          5'd1:    word = elem(KZ_DIR_UP,   NO_RESTORE, KZ_UOP_R0, KZ_UOP_W1E, KZ_UOP_R10,
+                                                        KZ_UOP_W1O, KZ_UOP_R1);
+          5'd2:    word = elem(KZ_DIR_DOWN, RESTORE,    KZ_UOP_R1, KZ_UOP_W0O, KZ_UOP_R10,
+                                                        KZ_UOP_W0E, KZ_UOP_R0);
+          5'd3:    word = control(KZ_INSN_LOOP, 5'd0);
+          default: word = END;
         endcase
       end
 
       ALG_RETENTION: begin
-        unique case (addr_i)
-          5'd0:    insn_o = elem(KZ_DIR_ANY,  KZ_UOP_W0);
-          5'd1:    insn_o = PAUSE;
-          5'd2:    insn_o = elem(KZ_DIR_ANY,  KZ_UOP_R0, KZ_UOP_W1);
-          5'd3:    insn_o = PAUSE;
-          5'd4:    insn_o = elem(KZ_DIR_ANY,  KZ_UOP_R1);
-          5'd5:    insn_o = control(KZ_INSN_LOOP, 5'd0);
-          default: insn_o = END;
+        unique case (addr)
+          5'd0:    word = elem(KZ_DIR_ANY,  NO_RESTORE, KZ_UOP_W0);
+          5'd1:    word = PAUSE;
+          5'd2:    word = elem(KZ_DIR_ANY,  NO_RESTORE, KZ_UOP_R0, KZ_UOP_W1);
+          5'd3:    word = PAUSE;
+          5'd4:    word = elem(KZ_DIR_ANY,  NO_RESTORE, KZ_UOP_R1);
+          5'd5:    word = control(KZ_INSN_LOOP, 5'd0);
+          default: word = END;
         endcase
       end
 
-      default: insn_o = END;
+      default: word = END;
     endcase
-  end
+    return word;
+  endfunction
   // verilog_format: on
+
+  assign insn_o = program_word(alg_i, addr_i);
+
+  // ---------------------------------------------------------------------------
+  // Transparent programs
+  // ---------------------------------------------------------------------------
+  // A transparent run skips entry 0 and needs a read at the head of every
+  // other element to load the base register.
+  function automatic bit reads_first();
+    for (int alg = 0; alg < KZ_NUM_ALGS; alg++) begin
+      for (int addr = 1; addr < KZ_UCODE_DEPTH; addr++) begin
+        if (KZ_ALG_TRANSPARENT[alg] &&
+            program_word(KZ_ALG_W'(alg), KZ_UCODE_ADDR_W'(addr)).kind == KZ_INSN_ELEM &&
+            program_word(KZ_ALG_W'(alg), KZ_UCODE_ADDR_W'(addr)).ops[0].write) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit marks_transparent_only();
+    for (int alg = 0; alg < KZ_NUM_ALGS; alg++) begin
+      for (int addr = 0; addr < KZ_UCODE_DEPTH; addr++) begin
+        if (!KZ_ALG_TRANSPARENT[alg] &&
+            program_word(KZ_ALG_W'(alg), KZ_UCODE_ADDR_W'(addr)).restore) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  `KZ_ASSERT_INIT(transparent_reads_first_a, reads_first())
+  `KZ_ASSERT_INIT(restore_transparent_only_a, marks_transparent_only())
 
 endmodule

@@ -10,6 +10,11 @@ module kz_seq_tb;
   // ---------------------------------------------------------------------------
   localparam int unsigned PROG_LEN = 32;
 
+  // Transparent timing from the interface specification: B idle cycles in the
+  // test pass, and the memory pins driven at S4
+  localparam int SPEC_BUBBLES = 4;
+  localparam int SPEC_PINS_CYCLE = 4;
+
   logic                          clk;
   logic                          rst_n;
   logic                          start;
@@ -18,7 +23,10 @@ module kz_seq_tb;
   logic    [     KZ_PAUSE_W-1:0] pause_cycles;
   logic    [      KZ_LOG2_W-1:0] depth_log2;
   logic    [   KZ_SESSION_W-1:0] session;
+  logic                          transparent;
+  kz_pass_e                      pass;
   logic                          abort;
+  logic                          abort_now;
   logic                          stop;
   logic                          credit;
   logic                          ucode_we;
@@ -31,6 +39,8 @@ module kz_seq_tb;
   logic                          no_end;
   logic                          pausing;
   logic                          frozen;
+  logic                          abort_pending;
+  logic                          risk;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -44,7 +54,10 @@ module kz_seq_tb;
       .pause_cycles_i(pause_cycles),
       .depth_log2_i  (depth_log2),
       .session_i     (session),
+      .transparent_i (transparent),
+      .pass_i        (pass),
       .abort_i       (abort),
+      .abort_now_i   (abort_now),
       .stop_i        (stop),
       .credit_i      (credit),
       .ucode_we_i    (ucode_we),
@@ -56,7 +69,9 @@ module kz_seq_tb;
       .done_o        (done),
       .no_end_o      (no_end),
       .pausing_o     (pausing),
-      .frozen_o      (frozen)
+      .frozen_o      (frozen),
+      .abort_pending_o(abort_pending),
+      .risk_o        (risk)
   );
 
   // ---------------------------------------------------------------------------
@@ -159,6 +174,10 @@ module kz_seq_tb;
     return word;
   endfunction
 
+  function automatic word_t w_restore(input word_t word);
+    return word | 32'h0100_0000;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Built-in algorithm listing
   // ---------------------------------------------------------------------------
@@ -168,34 +187,34 @@ module kz_seq_tb;
       1: begin
         prog[0] = w_elem("any", "W0");
         prog[1] = w_elem("up", "R0,W1");
-        prog[2] = w_elem("up", "R1,W0");
+        prog[2] = w_restore(w_elem("up", "R1,W0"));
         prog[3] = w_elem("down", "R0,W1");
-        prog[4] = w_elem("down", "R1,W0");
-        prog[5] = w_elem("any", "R0");
+        prog[4] = w_restore(w_elem("down", "R1,W0"));
+        prog[5] = w_restore(w_elem("any", "R0"));
         prog[6] = w_loop(0);
         prog[7] = W_END;
       end
       2: begin
         prog[0] = w_elem("any", "W0");
         prog[1] = w_elem("up", "R0,W1");
-        prog[2] = w_elem("down", "R1,W0");
+        prog[2] = w_restore(w_elem("down", "R1,W0"));
         prog[3] = w_loop(0);
         prog[4] = W_END;
       end
       3: begin
         prog[0] = w_elem("any", "W0");
         prog[1] = w_elem("up", "R0,W0,R0,R0,W1,R1");
-        prog[2] = w_elem("up", "R1,W1,R1,R1,W0,R0");
+        prog[2] = w_restore(w_elem("up", "R1,W1,R1,R1,W0,R0"));
         prog[3] = w_elem("down", "R0,W0,R0,R0,W1,R1");
-        prog[4] = w_elem("down", "R1,W1,R1,R1,W0,R0");
-        prog[5] = w_elem("any", "R0");
+        prog[4] = w_restore(w_elem("down", "R1,W1,R1,R1,W0,R0"));
+        prog[5] = w_restore(w_elem("any", "R0"));
         prog[6] = w_loop(0);
         prog[7] = W_END;
       end
       4: begin
         prog[0] = w_elem("any", "W0");
         prog[1] = w_elem("up", "R0,W1E,R10,W1O,R1");
-        prog[2] = w_elem("down", "R1,W0O,R10,W0E,R0");
+        prog[2] = w_restore(w_elem("down", "R1,W0O,R10,W0E,R0"));
         prog[3] = w_loop(0);
         prog[4] = W_END;
       end
@@ -215,8 +234,12 @@ module kz_seq_tb;
   // ---------------------------------------------------------------------------
   // Reference expansion
   // ---------------------------------------------------------------------------
+  // An item is one expected cycle: an op, a pausing cycle or an idle cycle of
+  // a transparent test pass.
   typedef struct {
     bit      pause;
+    bit      idle;
+    bit      restore_last;
     kz_op_t  op;
     kz_ctx_t ctx;
   } item_t;
@@ -226,6 +249,7 @@ module kz_seq_tb;
   int    exp_lead;
   int    exp_bound;
   int    exp_ops;
+  int    exp_idle;
   int    exp_pause_cycles;
 
   function automatic int max0(input int value);
@@ -236,14 +260,16 @@ module kz_seq_tb;
       input logic [3:0] uop, input logic [1:0] bg, input bit down, input logic [KZ_STEP_W-1:0] step,
       input logic [KZ_UCODE_ADDR_W-1:0] elem, input logic [KZ_OP_IDX_W-1:0] index);
     item_t item;
-    item.pause    = 1'b0;
-    item.op       = '0;
-    item.ctx      = '0;
-    item.op.valid = 1'b1;
-    item.op.write = uop[3];
-    item.op.down  = down;
-    item.op.bg    = kz_bg_e'(bg);
-    item.op.step  = step;
+    item.pause        = 1'b0;
+    item.idle         = 1'b0;
+    item.restore_last = 1'b0;
+    item.op           = '0;
+    item.ctx          = '0;
+    item.op.valid     = 1'b1;
+    item.op.write     = uop[3];
+    item.op.down      = down;
+    item.op.bg        = kz_bg_e'(bg);
+    item.op.step      = step;
     if (uop[3]) begin
       item.op.pol = {uop[2], uop[2]};
       item.op.lanes = (uop[1:0] == 2'd1) ? KZ_LANES_EVEN :
@@ -266,9 +292,12 @@ module kz_seq_tb;
   // Walks the program as the instruction format describes and queues every
   // op and pause cycle. exp_bound is the documented worst-case number of
   // bubble cycles, which is zero unless some element issues for fewer cycles
-  // than the control instructions behind it need.
+  // than the control instructions behind it need. A transparent run starts at
+  // entry 1 with the solid background. Its prediction pass keeps the reads
+  // only, and its test pass idles for B cycles after the first op of every
+  // step of an element that holds a write.
   function automatic void expand(input prog_t prog, input logic [3:0] set, input int pause,
-                                 input int log2);
+                                 input int log2, input bit transp, input kz_pass_e run_pass);
     int    pc;
     int    bg;
     int    depth;
@@ -278,25 +307,28 @@ module kz_seq_tb;
     bit    seen;
     bit    ended;
     item_t pause_item;
+    item_t idle_item;
 
     exp_q.delete();
-    exp_no_end       = 1'b0;
-    exp_lead         = 0;
-    exp_bound        = 0;
-    exp_ops          = 0;
-    exp_pause_cycles = 0;
-    pause_item.pause = 1'b1;
-    pause_item.op    = '0;
-    pause_item.ctx   = '0;
+    exp_no_end        = 1'b0;
+    exp_lead          = 0;
+    exp_bound         = 0;
+    exp_ops           = 0;
+    exp_idle          = 0;
+    exp_pause_cycles  = 0;
+    pause_item        = '{default: '0};
+    pause_item.pause  = 1'b1;
+    idle_item         = '{default: '0};
+    idle_item.idle    = 1'b1;
 
-    pc               = 0;
-    depth            = 1 << log2;
-    control          = 0;
-    pauses           = 0;
-    last_cycles      = 0;
-    seen             = 1'b0;
-    ended            = 1'b0;
-    bg               = 0;
+    pc                = transp ? 1 : 0;
+    depth             = 1 << log2;
+    control           = 0;
+    pauses            = 0;
+    last_cycles       = 0;
+    seen              = 1'b0;
+    ended             = 1'b0;
+    bg                = 0;
     for (int b = 3; b >= 0; b--) begin
       if (set[b]) bg = b;
     end
@@ -309,29 +341,53 @@ module kz_seq_tb;
         case (prog[pc][31:30])
           2'd0: begin
             int count;
+            int first_read;
+            int cycles;
             bit down;
+            bit has_write;
+            bit restore;
             count = int'(prog[pc][27:25]);
             if (count == 0) count = 1;
             if (count > 6) count = 6;
-            down = (prog[pc][29:28] == 2'd1);
+            down       = (prog[pc][29:28] == 2'd1);
+            restore    = transp && run_pass == KZ_PASS_TEST && prog[pc][24];
+            has_write  = 1'b0;
+            first_read = -1;
+            for (int j = count - 1; j >= 0; j--) begin
+              if (prog[pc][4*j+3]) has_write = 1'b1;
+              else first_read = j;
+            end
             if (!seen) exp_lead = control;
             else exp_bound += max0(control + 1 - last_cycles);
             repeat (pauses * pause) exp_q.push_back(pause_item);
             exp_pause_cycles += pauses * pause;
+            cycles = 0;
             for (int k = 0; k < depth; k++) begin
               for (int j = 0; j < count; j++) begin
-                exp_q.push_back(op_item(
-                                prog[pc][4*j+:4],
-                                2'(bg),
-                                down,
-                                KZ_STEP_W'(k),
-                                KZ_UCODE_ADDR_W'(pc),
-                                KZ_OP_IDX_W'(j)
-                                ));
+                item_t item;
+                if (transp && run_pass == KZ_PASS_PREDICT && prog[pc][4*j+3]) continue;
+                item = op_item(
+                    prog[pc][4*j+:4],
+                    2'(bg),
+                    down,
+                    KZ_STEP_W'(k),
+                    KZ_UCODE_ADDR_W'(pc),
+                    KZ_OP_IDX_W'(j)
+                );
+                item.op.pass         = transp ? run_pass : KZ_PASS_PREDICT;
+                item.op.first        = transp && j == first_read;
+                item.restore_last    = restore && k == depth - 1 && j == count - 1;
+                exp_q.push_back(item);
+                exp_ops++;
+                cycles++;
+                if (transp && run_pass == KZ_PASS_TEST && j == 0 && has_write) begin
+                  repeat (SPEC_BUBBLES) exp_q.push_back(idle_item);
+                  exp_idle += SPEC_BUBBLES;
+                  cycles   += SPEC_BUBBLES;
+                end
               end
             end
-            exp_ops += count * depth;
-            last_cycles = count * depth;
+            last_cycles = cycles;
             control     = 0;
             pauses      = 0;
             seen        = 1'b1;
@@ -384,7 +440,10 @@ module kz_seq_tb;
     pause_cycles = '0;
     depth_log2   = '0;
     session      = '0;
+    transparent  = 1'b0;
+    pass         = KZ_PASS_PREDICT;
     abort        = 1'b0;
+    abort_now    = 1'b0;
     stop         = 1'b0;
     credit       = 1'b1;
     ucode_we     = 1'b0;
@@ -442,7 +501,15 @@ module kz_seq_tb;
     int         low_pct;
     int         seed;
     end_e       ending;
-    int         end_at;   // cycles after start for abort, stop or reset
+    int         end_at;       // cycles after start for abort, stop or reset
+    bit         transparent;
+    kz_pass_e   pass;
+    bit         abort_last;   // abort in the cycle that shows the last op
+    int         abort2_at;    // second abort, 0 for none
+    int         now_at;       // abort_now, 0 for none
+    int         expect_done;  // hand-computed done cycle, 0 for none
+    int         risk_rise;    // hand-computed risk_o edges, 0 for none
+    int         risk_fall;
     string      heading;
     bit         load;
     prog_t      prog;
@@ -460,11 +527,25 @@ module kz_seq_tb;
     int    frozen_cycles;
     int    pausing_cycles;
     int    ops_seen;
+    int    idle_seen;
     int    last_item_cycle;
     int    end_cycle;
+    int    done_cycle;
     bit    prev_credit;
     bit    done_seen;
     bit    ended_early;
+    bit    transp;
+    bit    test_run;
+    bit    deferred;
+    bit    abort_fired;
+    int    pending_from;
+    bit    risk_exp;
+    int    risk_clear_at;
+    int    risk_rise;
+    int    risk_fall;
+    bit    done_prev;
+    bit    pass_end_exp;
+    bit    pending_exp;
     item_t head;
 
     case_name = tc.name;
@@ -474,9 +555,14 @@ module kz_seq_tb;
     burst_left     = 0;
     session        = KZ_SESSION_W'(rnd());
 
+    // The built-in programs of algorithms 1 to 4 are the ones that run
+    // transparently
+    transp         = tc.transparent && tc.alg >= 1 && tc.alg <= 4;
+    test_run       = transp && tc.pass == KZ_PASS_TEST;
+
     if (tc.alg == 0) prog = ram_image;
     else builtin(tc.alg, prog);
-    expand(prog, tc.bg_set, tc.pause, tc.log2);
+    expand(prog, transp ? 4'b0001 : tc.bg_set, tc.pause, tc.log2, transp, tc.pass);
 
     // Start pulse, in the first cycle after a reset when one was just released
     if (!start_now) @(negedge clk);
@@ -486,12 +572,16 @@ module kz_seq_tb;
     bg_set       = tc.bg_set;
     pause_cycles = KZ_PAUSE_W'(tc.pause);
     depth_log2   = KZ_LOG2_W'(tc.log2);
+    transparent  = tc.transparent;
+    pass         = tc.pass;
     credit       = next_credit();
     prev_credit  = credit;
     @(negedge clk);
     start           = 1'b0;
     alg             = KZ_ALG_W'(rnd());
     bg_set          = 4'(rnd());
+    transparent     = 1'(rnd());
+    pass            = kz_pass_e'(rnd());
 
     first           = 4 + exp_lead;
     limit           = first + 64 + exp_bound + 40 * (exp_q.size() + 1);
@@ -499,10 +589,20 @@ module kz_seq_tb;
     frozen_cycles   = 0;
     pausing_cycles  = 0;
     ops_seen        = 0;
+    idle_seen       = 0;
     last_item_cycle = 0;
     end_cycle       = -1;
+    done_cycle      = -1;
     done_seen       = 1'b0;
     ended_early     = 1'b0;
+    deferred        = 1'b0;
+    abort_fired     = 1'b0;
+    pending_from    = -1;
+    risk_exp        = 1'b0;
+    risk_clear_at   = -1;
+    risk_rise       = -1;
+    risk_fall       = -1;
+    done_prev       = 1'b0;
 
     last_run_cycles = -1;
     for (t = 1; t <= limit; t++) begin
@@ -511,31 +611,65 @@ module kz_seq_tb;
         rst_n = 1'b0;
         repeat (3) begin
           @(negedge clk);
-          if (busy || done || op.valid || pausing || frozen || no_end) begin
+          if (busy || done || op.valid || pausing || frozen || no_end || abort_pending || risk) begin
             error("outputs active during reset");
           end
         end
         rst_n = 1'b1;
-        if (busy || done || op.valid || pausing || frozen || no_end) begin
+        if (busy || done || op.valid || pausing || frozen || no_end || abort_pending || risk) begin
           error("outputs active at reset release");
         end
         stop      = 1'b0;
         abort     = 1'b0;
+        abort_now = 1'b0;
         start_now = 1'b1;
         break;
       end
 
+      // Content risk: up with a shown test write, down PINS + 1 cycles after
+      // the first restore element end that follows it unless a write is shown
+      // meanwhile, and down after done when no such count runs
+      if (t == risk_clear_at) begin
+        risk_exp      = 1'b0;
+        risk_clear_at = -1;
+      end
+      if (done_prev && risk_clear_at < 0) risk_exp = 1'b0;
+      if (test_run && op.valid && op.write) begin
+        risk_exp      = 1'b1;
+        risk_clear_at = -1;
+      end
+      if (risk !== risk_exp) error($sformatf("risk_o %0b in cycle %0d, expected %0b", risk, t,
+                                             risk_exp));
+      if (risk && risk_rise < 0) risk_rise = t;
+      if (!risk && risk_rise >= 0 && risk_fall < 0) risk_fall = t;
+      done_prev = done;
+
+      // Deferred abort
+      pending_exp = deferred && pending_from > 0 && t >= pending_from && !done && !done_seen;
+      if (abort_pending !== pending_exp) begin
+        error($sformatf("abort_pending_o %0b in cycle %0d", abort_pending, t));
+      end
+
       // Checks for cycle t
       if (done_seen) begin
-        if (busy || done || op.valid || pausing || frozen) error("activity after done");
-        break;
+        if (busy || done || op.valid || pausing || frozen || op.pass_end) begin
+          error("activity after done");
+        end
+        if (!transp || t > done_cycle + SPEC_PINS_CYCLE + 2) break;
+        @(negedge clk);
+        continue;
       end
 
       if (!busy) error($sformatf("busy low in cycle %0d", t));
 
       if (done) begin
-        done_seen = 1'b1;
+        done_seen    = 1'b1;
+        done_cycle   = t;
+        pass_end_exp = transp && !ended_early && !deferred && !exp_no_end;
         if (op.valid || pausing || frozen) error("done together with issue activity");
+        if (op.pass_end !== pass_end_exp) begin
+          error($sformatf("pass_end %0b, expected %0b", op.pass_end, pass_end_exp));
+        end
         if (ended_early) begin
           if (t != end_cycle + 1) error($sformatf("done %0d cycles after stop", t - end_cycle));
           if (no_end) error("no_end after abort or stop");
@@ -550,16 +684,26 @@ module kz_seq_tb;
           if (bubbles > exp_bound) begin
             error($sformatf("%0d bubble cycles, documented bound %0d", bubbles, exp_bound));
           end
-          if (ops_seen + pausing_cycles != 0 && exp_bound == 0 &&
-              t != first + exp_ops + exp_pause_cycles + frozen_cycles) begin
+          if (deferred) begin
+            if (t != last_item_cycle + 1) begin
+              error($sformatf("done in cycle %0d, last op in cycle %0d", t, last_item_cycle));
+            end
+          end else if (ops_seen + pausing_cycles != 0 && exp_bound == 0 &&
+                       t != first + exp_ops + exp_idle + exp_pause_cycles + frozen_cycles) begin
             error($sformatf(
                   "done in cycle %0d, expected %0d",
                   t,
-                  first + exp_ops + exp_pause_cycles + frozen_cycles
+                  first + exp_ops + exp_idle + exp_pause_cycles + frozen_cycles
                   ));
           end
         end
+        if (tc.expect_done != 0 && t != tc.expect_done) begin
+          error($sformatf("done in cycle %0d, expected from the specification %0d", t,
+                          tc.expect_done));
+        end
         last_run_cycles = t;
+      end else if (op.pass_end) begin
+        error($sformatf("pass_end without done in cycle %0d", t));
       end else if (no_end) begin
         error("no_end without done");
       end else if (ended_early && t > end_cycle) begin
@@ -567,7 +711,7 @@ module kz_seq_tb;
       end else if (t < first) begin
         if (op.valid || pausing || frozen) error($sformatf("activity in cycle %0d", t));
       end else if (op.valid) begin
-        if (exp_q.size() == 0 || exp_q[0].pause) begin
+        if (exp_q.size() == 0 || exp_q[0].pause || exp_q[0].idle) begin
           error($sformatf("unexpected op in cycle %0d", t));
         end else begin
           head = exp_q.pop_front();
@@ -583,13 +727,15 @@ module kz_seq_tb;
           end
           if (!op.write && !prev_credit) error("read issued without credit");
           if (frozen || pausing) error("op together with frozen or pausing");
+          if (head.restore_last && risk_clear_at < 0) risk_clear_at = t + SPEC_PINS_CYCLE + 1;
         end
         ops_seen++;
         last_item_cycle = t;
       end else if (frozen) begin
         frozen_cycles++;
         if (pausing) error("frozen and pausing together");
-        if (exp_q.size() == 0 || exp_q[0].pause || exp_q[0].op.write || prev_credit) begin
+        if (exp_q.size() == 0 || exp_q[0].pause || exp_q[0].idle || exp_q[0].op.write ||
+            prev_credit) begin
           error($sformatf("frozen in cycle %0d without a waiting read", t));
         end
         last_item_cycle = t;
@@ -601,6 +747,10 @@ module kz_seq_tb;
         end
         pausing_cycles++;
         last_item_cycle = t;
+      end else if (exp_q.size() != 0 && exp_q[0].idle) begin
+        void'(exp_q.pop_front());
+        idle_seen++;
+        last_item_cycle = t;
       end else if (exp_q.size() != 0) begin
         bubbles++;
         if (exp_bound == 0) error($sformatf("bubble in cycle %0d", t));
@@ -609,9 +759,38 @@ module kz_seq_tb;
       // Inputs for cycle t
       credit = next_credit();
       prev_credit = credit;
-      abort = (tc.ending == END_ABORT && t == tc.end_at);
+      abort = 1'b0;
+      if (tc.ending == END_ABORT && !abort_fired &&
+          (tc.abort_last ? (ops_seen != 0 && exp_q.size() == 0) : t == tc.end_at)) begin
+        abort       = 1'b1;
+        abort_fired = 1'b1;
+        if (test_run) begin
+          // Issue goes on to the end of the first element with the restore
+          // mark whose last op is still to come
+          int last;
+          last = -1;
+          foreach (exp_q[i]) begin
+            if (last < 0 && exp_q[i].restore_last) last = i;
+          end
+          if (last >= 0) begin
+            exp_q        = exp_q[0:last];
+            pending_from = t + 1;
+          end
+          exp_no_end = 1'b0;
+          deferred   = 1'b1;
+        end else if (!done_seen) begin
+          ended_early = 1'b1;
+          end_cycle   = t;
+        end
+      end
+      if (tc.abort2_at != 0 && t == tc.abort2_at) abort = 1'b1;
+      abort_now = (tc.now_at != 0 && t == tc.now_at);
+      if (abort_now && !ended_early) begin
+        ended_early = 1'b1;
+        end_cycle   = t;
+      end
       if (tc.ending == END_STOP && t == tc.end_at) stop = 1'b1;
-      if ((tc.ending == END_ABORT || tc.ending == END_STOP) && t == tc.end_at && !done_seen) begin
+      if (tc.ending == END_STOP && t == tc.end_at && !done_seen) begin
         ended_early = 1'b1;
         end_cycle   = t;
       end
@@ -620,19 +799,27 @@ module kz_seq_tb;
 
     if (t > limit) error("time-out");
     if (tc.ending != END_RESET && !done_seen) error("no done");
+    if (tc.ending != END_RESET && (risk || risk_exp)) error("risk_o high after the run");
     if (pausing_cycles != exp_pause_cycles && !ended_early && tc.ending != END_RESET) begin
       error($sformatf("%0d pausing cycles, expected %0d", pausing_cycles, exp_pause_cycles));
     end
     if (ended_early && ops_seen == 0 && exp_ops != 0 && tc.end_at > first) begin
       error("nothing issued before abort or stop");
     end
+    if (tc.risk_rise != 0 && risk_rise != tc.risk_rise) begin
+      error($sformatf("risk_o rose in cycle %0d, expected %0d", risk_rise, tc.risk_rise));
+    end
+    if (tc.risk_fall != 0 && risk_fall != tc.risk_fall) begin
+      error($sformatf("risk_o fell in cycle %0d, expected %0d", risk_fall, tc.risk_fall));
+    end
 
-    abort = 1'b0;
-    stop  = 1'b0;
+    abort     = 1'b0;
+    abort_now = 1'b0;
+    stop      = 1'b0;
     if (errors == 0) begin
       passed++;
-      $display("  pass %-30s ops %6d  frozen %5d  pausing %4d  bubbles %0d of %0d  %s %0d",
-               tc.name, ops_seen, frozen_cycles, pausing_cycles, bubbles, exp_bound,
+      $display("  pass %-30s ops %6d  frozen %5d  pausing %4d  idle %4d  bubbles %0d of %0d  %s %0d",
+               tc.name, ops_seen, frozen_cycles, pausing_cycles, idle_seen, bubbles, exp_bound,
                (tc.ending == END_RESET) ? "reset" : "done",
                (tc.ending == END_RESET) ? t : last_run_cycles);
     end else begin
@@ -646,18 +833,49 @@ module kz_seq_tb;
                                input int seed_value, input end_e ending = END_NORMAL,
                                input int end_at = 0);
     case_t tc;
-    tc.name    = name;
-    tc.alg     = number;
-    tc.bg_set  = set;
-    tc.pause   = pause;
-    tc.log2    = log2;
-    tc.low_pct = low_pct;
-    tc.seed    = seed_value;
-    tc.ending  = ending;
-    tc.end_at  = end_at;
-    tc.heading = "";
-    tc.load    = 1'b0;
+    tc.name        = name;
+    tc.alg         = number;
+    tc.bg_set      = set;
+    tc.pause       = pause;
+    tc.log2        = log2;
+    tc.low_pct     = low_pct;
+    tc.seed        = seed_value;
+    tc.ending      = ending;
+    tc.end_at      = end_at;
+    tc.transparent = 1'b0;
+    tc.pass        = KZ_PASS_PREDICT;
+    tc.abort_last  = 1'b0;
+    tc.abort2_at   = 0;
+    tc.now_at      = 0;
+    tc.expect_done = 0;
+    tc.risk_rise   = 0;
+    tc.risk_fall   = 0;
+    tc.heading     = "";
+    tc.load        = 1'b0;
     return tc;
+  endfunction
+
+  // Transparent pass of a built-in algorithm
+  function automatic case_t mk_pass(input string name, input int number, input kz_pass_e run_pass,
+                                    input int log2, input int low_pct, input int seed_value,
+                                    input end_e ending = END_NORMAL, input int end_at = 0);
+    case_t tc;
+    tc             = mk(name, number, 4'b0001, 0, log2, low_pct, seed_value, ending, end_at);
+    tc.transparent = 1'b1;
+    tc.pass        = run_pass;
+    return tc;
+  endfunction
+
+  // Issue cycles per address of each pass, from the run timing table of the
+  // transparent marches
+  function automatic int spec_cycles(input int number, input kz_pass_e run_pass);
+    case (number)
+      1: return (run_pass == KZ_PASS_PREDICT) ? 5 : 25;
+      2: return (run_pass == KZ_PASS_PREDICT) ? 2 : 12;
+      3: return (run_pass == KZ_PASS_PREDICT) ? 17 : 41;
+      4: return (run_pass == KZ_PASS_PREDICT) ? 6 : 18;
+      default: return 0;
+    endcase
   endfunction
 
   // The list is built first and run from one call site, which keeps the
@@ -709,8 +927,12 @@ module kz_seq_tb;
   // ---------------------------------------------------------------------------
   // Test list
   // ---------------------------------------------------------------------------
+  localparam string ALG_NAMES[5] = '{"ram", "march_c", "mats_plus", "march_raw", "byte_mask"};
+  localparam string PASS_NAMES[2] = '{"predict", "test"};
+
   initial begin
     prog_t prog;
+    case_t tc;
     int    march_c_cycles;
 
     passed    = 0;
@@ -763,6 +985,10 @@ module kz_seq_tb;
     add(mk("ram_loops_four_bg", 0, 4'b1111, 5, 4, 25, 33));
     add(mk("ram_loops_pause0", 0, 4'b1111, 0, 4, 0, 34));
     add(mk("ram_loops_d1", 0, 4'b1111, 1, 0, 30, 35));
+    tc             = mk("ram_transparent_runs_normal", 0, 4'b0011, 4, 3, 0, 41);
+    tc.transparent = 1'b1;
+    tc.pass        = KZ_PASS_TEST;
+    add(tc);
 
     foreach (prog[i]) prog[i] = w_elem("up", "W0,R0");
     prog[30] = W_PAUSE;
@@ -783,7 +1009,6 @@ module kz_seq_tb;
     // Random microcode, every eighth program without END
     next_heading = "Random microcode";
     for (int i = 0; i < 40; i++) begin
-      case_t tc;
       seed(100 + i);
       prog = random_program(i % 8 != 7);
       tc = mk(
@@ -799,6 +1024,106 @@ module kz_seq_tb;
       );
       add_with_program(tc, prog);
     end
+
+    // Transparent passes, done cycle from the transparent run timing table
+    next_heading = "Transparent passes";
+    for (int number = 1; number <= 4; number++) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int i = 0; i < 2; i++) begin
+          int log2;
+          log2 = 3 * i;
+          tc = mk_pass(
+              $sformatf(
+                  "%s_%s_d%0d", ALG_NAMES[number], PASS_NAMES[p], 1 << log2
+              ),
+              number,
+              kz_pass_e'(p),
+              log2,
+              0,
+              300 + 10 * number + 2 * p + i
+          );
+          tc.expect_done = 4 + spec_cycles(number, kz_pass_e'(p)) * (1 << log2);
+          add(tc);
+        end
+        add(mk_pass($sformatf("%s_%s_d64_credit", ALG_NAMES[number], PASS_NAMES[p]), number,
+                    kz_pass_e'(p), 6, 30, 340 + 10 * number + p));
+      end
+    end
+
+    tc             = mk_pass("march_c_predict_d4096", 1, KZ_PASS_PREDICT, 12, 0, 360);
+    tc.expect_done = 4 + 5 * 4096;
+    add(tc);
+    tc             = mk_pass("march_c_test_d4096", 1, KZ_PASS_TEST, 12, 0, 361);
+    tc.expect_done = 4 + 25 * 4096;
+    add(tc);
+
+    // First write shown in cycle 9, last W0 of element 2 in cycle 99
+    tc             = mk_pass("march_c_test_d8_risk", 1, KZ_PASS_TEST, 3, 0, 362);
+    tc.expect_done = 4 + 25 * 8;
+    tc.risk_rise   = 9;
+    tc.risk_fall   = 99 + 5;
+    add(tc);
+
+    // Last W0 of element 2 in cycle 27
+    tc             = mk_pass("mats_plus_test_d2_risk", 2, KZ_PASS_TEST, 1, 0, 363);
+    tc.expect_done = 4 + 12 * 2;
+    tc.risk_rise   = 9;
+    tc.risk_fall   = 27 + 5;
+    add(tc);
+
+    tc             = mk_pass("transparent_bg_set_solid_only", 1, KZ_PASS_TEST, 3, 0, 364);
+    tc.bg_set      = 4'b1111;
+    tc.expect_done = 4 + 25 * 8;
+    add(tc);
+    tc             = mk_pass("transparent_empty_bg_set", 4, KZ_PASS_PREDICT, 3, 0, 365);
+    tc.bg_set      = 4'b0000;
+    tc.expect_done = 4 + 6 * 8;
+    add(tc);
+    tc             = mk_pass("transparent_retention_runs_normal", 5, KZ_PASS_TEST, 3, 0, 366);
+    tc.bg_set      = 4'b0011;
+    tc.pause       = 3;
+    add(tc);
+
+    // Aborts in a March C- test pass over 8 words. Element 2 issues in
+    // cycles 52 to 99 and element 4 in cycles 148 to 195.
+    next_heading = "Transparent abort";
+    add(mk_pass("abort_predict_at_once", 1, KZ_PASS_PREDICT, 3, 0, 370, END_ABORT, 20));
+    tc        = mk_pass("abort_now_predict", 1, KZ_PASS_PREDICT, 3, 0, 371);
+    tc.now_at = 20;
+    add(tc);
+    tc             = mk_pass("defer_in_first_element", 1, KZ_PASS_TEST, 3, 0, 372, END_ABORT, 20);
+    tc.abort2_at   = 60;
+    tc.expect_done = 100;
+    add(tc);
+    tc             = mk_pass("defer_with_last_op", 1, KZ_PASS_TEST, 3, 0, 373, END_ABORT, 98);
+    tc.expect_done = 100;
+    add(tc);
+    tc             = mk_pass("defer_after_last_op", 1, KZ_PASS_TEST, 3, 0, 374, END_ABORT, 99);
+    tc.expect_done = 196;
+    add(tc);
+    tc             = mk_pass("defer_in_last_element", 1, KZ_PASS_TEST, 3, 0, 375, END_ABORT, 198);
+    tc.expect_done = 204;
+    add(tc);
+    tc             = mk_pass("defer_at_end", 1, KZ_PASS_TEST, 3, 0, 376, END_ABORT);
+    tc.abort_last  = 1'b1;
+    tc.expect_done = 204;
+    add(tc);
+    tc             = mk_pass("abort_now_test", 1, KZ_PASS_TEST, 3, 0, 377);
+    tc.now_at      = 70;
+    tc.expect_done = 71;
+    add(tc);
+    tc             = mk_pass("abort_now_while_pending", 1, KZ_PASS_TEST, 3, 0, 378, END_ABORT, 20);
+    tc.now_at      = 60;
+    tc.expect_done = 61;
+    add(tc);
+    tc             = mk_pass("defer_mats_plus", 2, KZ_PASS_TEST, 3, 0, 379, END_ABORT, 10);
+    tc.expect_done = 100;
+    add(tc);
+    add(mk_pass("defer_march_raw_credit", 3, KZ_PASS_TEST, 4, 30, 380, END_ABORT, 150));
+    add(mk_pass("defer_byte_mask_credit", 4, KZ_PASS_TEST, 5, 20, 381, END_ABORT, 200));
+    add(mk_pass("stop_in_test", 1, KZ_PASS_TEST, 3, 0, 382, END_STOP, 30));
+    add(mk_pass("reset_in_test", 1, KZ_PASS_TEST, 3, 0, 383, END_RESET, 50));
+    add(mk_pass("test_right_after_reset", 3, KZ_PASS_TEST, 2, 0, 384));
 
     // Abort, stop and reset in mid-run
     next_heading = "Abort, stop and reset";
