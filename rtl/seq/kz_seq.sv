@@ -7,32 +7,32 @@ module kz_seq
 #(
     localparam int unsigned BG_SET_W = $bits(kz_bg_set_e)
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          start_i,
-    input  logic    [       KZ_ALG_W-1:0] alg_i,
-    input  logic    [       BG_SET_W-1:0] bg_set_i,
-    input  logic    [     KZ_PAUSE_W-1:0] pause_cycles_i,
-    input  logic    [      KZ_LOG2_W-1:0] depth_log2_i,
-    input  logic    [   KZ_SESSION_W-1:0] session_i,
-    input  logic                          transparent_i,
-    input  kz_pass_e                      pass_i,
-    input  logic                          abort_i,
-    input  logic                          abort_now_i,
-    input  logic                          stop_i,
-    input  logic                          credit_i,
-    input  logic                          ucode_we_i,
-    input  logic    [KZ_UCODE_ADDR_W-1:0] ucode_addr_i,
-    input  logic    [     KZ_UCODE_W-1:0] ucode_data_i,
-    output kz_op_t                        op_o,
-    output kz_ctx_t                       ctx_o,
-    output logic                          busy_o,
-    output logic                          done_o,
-    output logic                          no_end_o,
-    output logic                          pausing_o,
-    output logic                          frozen_o,
-    output logic                          abort_pending_o,
-    output logic                          risk_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           start_i,
+    input  logic     [       KZ_ALG_W-1:0] alg_i,
+    input  logic     [       BG_SET_W-1:0] bg_set_i,
+    input  logic     [     KZ_PAUSE_W-1:0] pause_cycles_i,
+    input  logic     [      KZ_LOG2_W-1:0] depth_log2_i,
+    input  logic     [   KZ_SESSION_W-1:0] session_i,
+    input  logic                           transparent_i,
+    input  kz_pass_e                       pass_i,
+    input  logic                           abort_i,
+    input  logic                           abort_now_i,
+    input  logic                           stop_i,
+    input  logic                           credit_i,
+    input  logic                           ucode_we_i,
+    input  logic     [KZ_UCODE_ADDR_W-1:0] ucode_addr_i,
+    input  logic     [     KZ_UCODE_W-1:0] ucode_data_i,
+    output kz_op_t                         op_o,
+    output kz_ctx_t                        ctx_o,
+    output logic                           busy_o,
+    output logic                           done_o,
+    output logic                           no_end_o,
+    output logic                           pausing_o,
+    output logic                           frozen_o,
+    output logic                           abort_pending_o,
+    output logic                           risk_o
 );
 
   `include "kz_assert.svh"
@@ -550,9 +550,10 @@ module kz_seq
   // Content risk
   // ---------------------------------------------------------------------------
   // The risk falls KZ_MEM_CYCLE + 1 cycles after op_o shows the last op of an
-  // element with the restore mark, once its write has reached the pins. The
-  // end of the pass and the next start do not cut that count short, so a
-  // reset in the meantime is still reported.
+  // element with the restore mark, unless a write is issued in between. A
+  // running count is neither restarted by the next restore element nor cut
+  // short by done_o or start_i, because the last write of the element reaches
+  // the pins only at its end.
   logic              risk_q;
   logic [RISK_W-1:0] risk_count_q;
   logic              risk_write;
@@ -679,8 +680,9 @@ module kz_seq
   `KZ_ASSERT_NEVER(first_on_write_a, op_o.first && op_o.write, clk_i, rst_ni)
   `KZ_ASSERT(pass_end_idle_a, op_o.pass_end |-> done_o && !op_o.valid, clk_i, rst_ni)
   `KZ_ASSERT(pass_end_transparent_a, op_o.pass_end |-> transparent_q, clk_i, rst_ni)
-  `KZ_ASSERT(normal_op_fields_a, op_o.valid && !transparent_q |-> !op_o.first &&
-             op_o.pass == KZ_PASS_PREDICT, clk_i, rst_ni)
+  `KZ_ASSERT(normal_op_fields_a,
+             op_o.valid && !transparent_q |-> !op_o.first && op_o.pass == KZ_PASS_PREDICT, clk_i,
+             rst_ni)
   `KZ_ASSERT(pending_in_test_a, abort_pending_o |-> test_pass && busy_o, clk_i, rst_ni)
   `KZ_ASSERT(bubble_in_test_a, bubble_left_q != '0 |-> test_pass, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(op_valid_known_a, op_o.valid, clk_i, rst_ni)

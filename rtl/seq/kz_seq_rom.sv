@@ -35,10 +35,9 @@ module kz_seq_rom
 
   // The op count is taken from the leading non-empty nibbles.
   function automatic kz_insn_t elem(
-      input kz_dir_e dir, input logic restore, input kz_uop_t op0,
-      input kz_uop_t op1 = KZ_UOP_NONE, input kz_uop_t op2 = KZ_UOP_NONE,
-      input kz_uop_t op3 = KZ_UOP_NONE, input kz_uop_t op4 = KZ_UOP_NONE,
-      input kz_uop_t op5 = KZ_UOP_NONE);
+      input kz_dir_e dir, input logic restore, input kz_uop_t op0, input kz_uop_t op1 = KZ_UOP_NONE,
+      input kz_uop_t op2 = KZ_UOP_NONE, input kz_uop_t op3 = KZ_UOP_NONE,
+      input kz_uop_t op4 = KZ_UOP_NONE, input kz_uop_t op5 = KZ_UOP_NONE);
     kz_insn_t insn;
     insn         = '0;
     insn.kind    = KZ_INSN_ELEM;
@@ -151,33 +150,25 @@ module kz_seq_rom
   // Transparent programs
   // ---------------------------------------------------------------------------
   // A transparent run skips entry 0 and needs a read at the head of every
-  // other element to load the base register.
-  function automatic bit reads_first();
-    for (int alg = 0; alg < KZ_NUM_ALGS; alg++) begin
-      for (int addr = 1; addr < KZ_UCODE_DEPTH; addr++) begin
-        if (KZ_ALG_TRANSPARENT[alg] &&
-            program_word(KZ_ALG_W'(alg), KZ_UCODE_ADDR_W'(addr)).kind == KZ_INSN_ELEM &&
-            program_word(KZ_ALG_W'(alg), KZ_UCODE_ADDR_W'(addr)).ops[0].write) begin
-          return 1'b0;
-        end
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  function automatic bit marks_transparent_only();
+  // other element to load the base register. Only the programs that may run
+  // transparently carry restore marks. Direction and count are not checked,
+  // hence the waiver.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit transparent_table_ok();
+    kz_insn_t word;
     for (int alg = 0; alg < KZ_NUM_ALGS; alg++) begin
       for (int addr = 0; addr < KZ_UCODE_DEPTH; addr++) begin
-        if (!KZ_ALG_TRANSPARENT[alg] &&
-            program_word(KZ_ALG_W'(alg), KZ_UCODE_ADDR_W'(addr)).restore) begin
-          return 1'b0;
+        word = program_word(KZ_ALG_W'(alg), KZ_UCODE_ADDR_W'(addr));
+        if (word.kind == KZ_INSN_ELEM) begin
+          if (KZ_ALG_TRANSPARENT[alg] && addr != 0 && word.ops[0].write) return 1'b0;
+          if (!KZ_ALG_TRANSPARENT[alg] && word.restore) return 1'b0;
         end
       end
     end
     return 1'b1;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  `KZ_ASSERT_INIT(transparent_reads_first_a, reads_first())
-  `KZ_ASSERT_INIT(restore_transparent_only_a, marks_transparent_only())
+  `KZ_ASSERT_INIT(transparent_table_a, transparent_table_ok())
 
 endmodule

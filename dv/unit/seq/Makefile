@@ -13,6 +13,7 @@ SOURCES := $(CURDIR)/kz_seq_tb.vlt            \
            $(ROOT)/rtl/common/kz_ram_1r1w.sv   \
            $(ROOT)/rtl/seq/kz_seq_rom.sv       \
            $(ROOT)/rtl/seq/kz_seq.sv           \
+           $(ROOT)/dv/formal/kz_seq_props.sv   \
            $(CURDIR)/kz_seq_tb.sv
 
 VFLAGS := --binary --timing --assert -Wall --timescale 1ns/1ps -j 2 \

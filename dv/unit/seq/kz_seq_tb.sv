@@ -46,32 +46,32 @@ module kz_seq_tb;
   always #5 clk = ~clk;
 
   kz_seq dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .start_i       (start),
-      .alg_i         (alg),
-      .bg_set_i      (bg_set),
-      .pause_cycles_i(pause_cycles),
-      .depth_log2_i  (depth_log2),
-      .session_i     (session),
-      .transparent_i (transparent),
-      .pass_i        (pass),
-      .abort_i       (abort),
-      .abort_now_i   (abort_now),
-      .stop_i        (stop),
-      .credit_i      (credit),
-      .ucode_we_i    (ucode_we),
-      .ucode_addr_i  (ucode_addr),
-      .ucode_data_i  (ucode_data),
-      .op_o          (op),
-      .ctx_o         (ctx),
-      .busy_o        (busy),
-      .done_o        (done),
-      .no_end_o      (no_end),
-      .pausing_o     (pausing),
-      .frozen_o      (frozen),
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .start_i        (start),
+      .alg_i          (alg),
+      .bg_set_i       (bg_set),
+      .pause_cycles_i (pause_cycles),
+      .depth_log2_i   (depth_log2),
+      .session_i      (session),
+      .transparent_i  (transparent),
+      .pass_i         (pass),
+      .abort_i        (abort),
+      .abort_now_i    (abort_now),
+      .stop_i         (stop),
+      .credit_i       (credit),
+      .ucode_we_i     (ucode_we),
+      .ucode_addr_i   (ucode_addr),
+      .ucode_data_i   (ucode_data),
+      .op_o           (op),
+      .ctx_o          (ctx),
+      .busy_o         (busy),
+      .done_o         (done),
+      .no_end_o       (no_end),
+      .pausing_o      (pausing),
+      .frozen_o       (frozen),
       .abort_pending_o(abort_pending),
-      .risk_o        (risk)
+      .risk_o         (risk)
   );
 
   // ---------------------------------------------------------------------------
@@ -383,7 +383,7 @@ module kz_seq_tb;
                 if (transp && run_pass == KZ_PASS_TEST && j == 0 && has_write) begin
                   repeat (SPEC_BUBBLES) exp_q.push_back(idle_item);
                   exp_idle += SPEC_BUBBLES;
-                  cycles   += SPEC_BUBBLES;
+                  cycles += SPEC_BUBBLES;
                 end
               end
             end
@@ -638,8 +638,8 @@ module kz_seq_tb;
         risk_exp      = 1'b1;
         risk_clear_at = -1;
       end
-      if (risk !== risk_exp) error($sformatf("risk_o %0b in cycle %0d, expected %0b", risk, t,
-                                             risk_exp));
+      if (risk !== risk_exp)
+        error($sformatf("risk_o %0b in cycle %0d, expected %0b", risk, t, risk_exp));
       if (risk && risk_rise < 0) risk_rise = t;
       if (!risk && risk_rise >= 0 && risk_fall < 0) risk_fall = t;
       done_prev = done;
@@ -698,8 +698,8 @@ module kz_seq_tb;
           end
         end
         if (tc.expect_done != 0 && t != tc.expect_done) begin
-          error($sformatf("done in cycle %0d, expected from the specification %0d", t,
-                          tc.expect_done));
+          error($sformatf(
+                "done in cycle %0d, expected from the specification %0d", t, tc.expect_done));
         end
         last_run_cycles = t;
       end else if (op.pass_end) begin
@@ -818,10 +818,11 @@ module kz_seq_tb;
     stop      = 1'b0;
     if (errors == 0) begin
       passed++;
-      $display("  pass %-30s ops %6d  frozen %5d  pausing %4d  idle %4d  bubbles %0d of %0d  %s %0d",
-               tc.name, ops_seen, frozen_cycles, pausing_cycles, idle_seen, bubbles, exp_bound,
-               (tc.ending == END_RESET) ? "reset" : "done",
-               (tc.ending == END_RESET) ? t : last_run_cycles);
+      $display(
+          "  pass %-30s ops %6d  frozen %5d  pausing %4d  idle %4d  bubbles %0d of %0d  %s %0d",
+          tc.name, ops_seen, frozen_cycles, pausing_cycles, idle_seen, bubbles, exp_bound,
+          (tc.ending == END_RESET) ? "reset" : "done",
+          (tc.ending == END_RESET) ? t : last_run_cycles);
     end else begin
       failed++;
       $display("  FAIL %-34s (%0d errors)", tc.name, errors);
@@ -870,10 +871,10 @@ module kz_seq_tb;
   // transparent marches
   function automatic int spec_cycles(input int number, input kz_pass_e run_pass);
     case (number)
-      1: return (run_pass == KZ_PASS_PREDICT) ? 5 : 25;
-      2: return (run_pass == KZ_PASS_PREDICT) ? 2 : 12;
-      3: return (run_pass == KZ_PASS_PREDICT) ? 17 : 41;
-      4: return (run_pass == KZ_PASS_PREDICT) ? 6 : 18;
+      1:       return (run_pass == KZ_PASS_PREDICT) ? 5 : 25;
+      2:       return (run_pass == KZ_PASS_PREDICT) ? 2 : 12;
+      3:       return (run_pass == KZ_PASS_PREDICT) ? 17 : 41;
+      4:       return (run_pass == KZ_PASS_PREDICT) ? 6 : 18;
       default: return 0;
     endcase
   endfunction
@@ -1045,8 +1046,16 @@ module kz_seq_tb;
           tc.expect_done = 4 + spec_cycles(number, kz_pass_e'(p)) * (1 << log2);
           add(tc);
         end
-        add(mk_pass($sformatf("%s_%s_d64_credit", ALG_NAMES[number], PASS_NAMES[p]), number,
-                    kz_pass_e'(p), 6, 30, 340 + 10 * number + p));
+        add(mk_pass(
+            $sformatf(
+                "%s_%s_d64_credit", ALG_NAMES[number], PASS_NAMES[p]
+            ),
+            number,
+            kz_pass_e'(p),
+            6,
+            30,
+            340 + 10 * number + p
+            ));
       end
     end
 
