@@ -14,7 +14,10 @@ algorithms. It is built from three parts that run concurrently:
 - The walker fetches one instruction per cycle, resolves pauses and loops,
   and writes the next element (or the end of the program) into a one-entry
   slot. It runs ahead of issue and stops only when it reaches an element or
-  an end while the slot is full.
+  an end while the slot is full. Whatever depends on the element alone is
+  settled here: in a prediction pass the writes are removed from the op
+  list, and flags record whether the element holds a write and whether it
+  carries the restore mark.
 - The element counters hold the op that is issued next, with its op index and
   step, and flags that tell whether it is the last op of the step and the last
   step of the element. The slot is taken in the same cycle as the last op of
@@ -24,7 +27,9 @@ algorithms. It is built from three parts that run concurrently:
 
 The instruction RAM is a ``kz_ram_1r1w`` flop array of 32 words of 32 bits.
 It is written through ``ucode_we_i`` and keeps its contents through
-``rst_ni``. The ROM is the constant table in ``kz_seq_rom``.
+``rst_ni``. The ROM is the constant table in ``kz_seq_rom``. A transparent
+run is executed as two separate runs of the sequencer, a prediction pass and
+a test pass, which the scheduler starts one after the other.
 
 Ports
 =====
@@ -42,7 +47,10 @@ bg_set_i          in   4                Background set, latched at start
 pause_cycles_i    in   KZ_PAUSE_W       Length of one pause, latched at start
 depth_log2_i      in   KZ_LOG2_W        log2 of D_max, latched at start
 session_i         in   KZ_SESSION_W     Session number for ``ctx_o``, latched at start
-abort_i           in   1                Ends issue at once
+transparent_i     in   1                Transparent pass, latched at start
+pass_i            in   kz_pass_e        Prediction or test pass, latched at start
+abort_i           in   1                Ends issue at once, in a test pass at a restore mark
+abort_now_i       in   1                Ends issue at once in any pass
 stop_i            in   1                Ends issue at once (stop-on-nth reached)
 credit_i          in   1                A read may be issued in this cycle
 ucode_we_i        in   1                Instruction RAM write strobe
@@ -55,6 +63,9 @@ done_o            out  1                One-cycle pulse at the end of a run
 no_end_o          out  1                With ``done_o`` when the program ran past entry 31
 pausing_o         out  1                Cycle spent in a retention pause
 frozen_o          out  1                Cycle lost because a read waited for credit
+abort_pending_o   out  1                A deferred abort waits for a restore mark
+risk_o            out  1                The memories may differ from their content
+                                        before the pass
 ================  ===  ===============  =============================================
 
 Operation
@@ -82,6 +93,9 @@ op.lanes (read)     KZ_LANES_ALL
 op.down, ctx.down   High in a down element
 op.bg, ctx.bg       Current background
 op.step, ctx.step   k
+op.pass             ``pass_i`` latched at start, KZ_PASS_PREDICT in a normal run
+op.first            High on op index 0 of every step in a transparent pass
+op.pass_end         Low on every issued op (section 3.4)
 ctx.elem            Program address of the element
 ctx.op_idx          Index of the op within the element
 ctx.uop             The op nibble
@@ -89,7 +103,8 @@ ctx.session         ``session_i`` latched at start
 ==================  ==========================================================
 
 When ``op_o.valid`` is low the other fields of ``op_o`` and ``ctx_o`` keep
-the values of the last issued op.
+the values of the last issued op, and ``op_o.pass_end`` is low outside the
+cycle given in section 3.4.
 
 Control instructions
 --------------------
@@ -112,9 +127,80 @@ produces a cycle with ``frozen_o`` high and ``op_o.valid`` low, and the next
 cycle retries the same op. Every cycle of a run therefore shows at most one
 of ``op_o.valid``, ``pausing_o`` and ``frozen_o``.
 
-``abort_i`` or ``stop_i`` high in cycle c stops issue at once. The op on
-``op_o`` in cycle c was issued before and stays valid, no op follows, and
-``done_o`` is high in cycle c+1.
+``abort_i``, ``abort_now_i`` or ``stop_i`` high in cycle c stops issue at
+once. The op on ``op_o`` in cycle c was issued before and stays valid, no op
+follows, and ``done_o`` is high in cycle c+1. In the test pass of a
+transparent run ``abort_i`` is deferred (section 3.5).
+
+Transparent passes
+------------------
+
+A start with ``transparent_i`` high and an algorithm of KZ_ALG_TRANSPARENT
+(1 to 4) runs one pass of a transparent march, chosen by ``pass_i``. With
+any other algorithm both inputs are ignored and a normal run starts. A
+transparent pass starts at program entry 1, because element 0 only
+initializes the memory, and it uses the solid background whatever
+``bg_set_i`` holds, so the loop instruction falls through. The two passes
+issue as listed below.
+
+==========  ====================================================================
+Pass        Issue
+==========  ====================================================================
+Prediction  The reads of every element in program order, one per cycle. Writes
+            take no cycle and no bubble is added.
+Test        Every op. After op index 0 at each step of an element that holds a
+            write, KZ_TM_BUBBLES (4) cycles pass without issue.
+==========  ====================================================================
+
+Every element that a transparent pass executes begins with a read, which an
+initial assertion in ``kz_seq_rom`` checks. ``op_o.first`` therefore marks
+the first read of an element at its address in both passes. Credit, frozen
+cycles and the element timing of section 4 apply as in a normal run, and the
+bubble cycles show neither ``frozen_o`` nor ``pausing_o``.
+
+A pass that ends at its END instruction gives ``op_o.pass_end`` high for one
+cycle, together with ``done_o`` and with ``op_o.valid`` low. A pass that
+ends by ``abort_i``, ``abort_now_i``, ``stop_i`` or a missing end gives no
+``pass_end``, and neither does a pass in which ``abort_i`` is high in the
+cycle the END is reached.
+
+Restore marks
+-------------
+
+An element with the restore mark leaves every word with its original value
+once it has been applied at every address. The marks of the ROM are listed
+below. Algorithm 5 carries none, and the mark is ignored in the instruction
+RAM and in every run other than a test pass.
+
+===  ===========  ================
+Alg  Name         Restore marks
+===  ===========  ================
+1    March C-     Elements 2, 4, 5
+2    MATS+        Element 2
+3    March RAW    Elements 2, 4, 5
+4    Byte mask    Element 2
+===  ===========  ================
+
+In the test pass ``abort_i`` is held pending, and ``abort_pending_o`` rises
+in the cycle after the abort. Issue goes on to the end of the first element
+with the restore mark whose last op (at its last step) appears on ``op_o``
+after the abort cycle, which can be the element in progress. Issue then
+stops as on an abort: ``done_o`` is high in the cycle after ``op_o`` shows
+that op, and ``abort_pending_o`` is low from the ``done_o`` cycle on. A
+second ``abort_i`` while the abort is pending has no effect, while
+``abort_now_i`` and ``stop_i`` still end the pass at once.
+
+Content risk
+------------
+
+``risk_o`` rises in the cycle in which ``op_o`` shows a write of a test
+pass. It falls KZ_MEM_CYCLE + 1 (5) cycles after ``op_o`` shows the last op
+of an element with the restore mark, when no write has been issued since,
+so the last write of the element has reached the memory pins. The count is
+started by the first restore element after a write and is not restarted by
+the next one. ``done_o`` and ``start_i`` clear ``risk_o`` in the following
+cycle when no count is running, and a running count ends as timed. ``rst_ni``
+clears it at once.
 
 Timing
 ======
@@ -123,7 +209,7 @@ Cycle counts are given in the table below, with ``start_i`` high in cycle 0.
 ``c`` is the number of control instructions (pause and loop, counting each
 fetch) that the walker passes between two elements, or before the first
 element, and T is the number of cycles in which an element issues (E*D_max
-plus its frozen cycles).
+plus its frozen and bubble cycles).
 
 =======================================  ===================================================
 Event                                    Cycle
@@ -135,7 +221,10 @@ Extra cycles before the next element     At most max(0, c + 1 - T)
 ``done_o`` after the last op or pause    Next cycle, when T >= c
 Extra cycles before ``done_o``           At most max(0, c - T), or max(0, c + 1 - T) after
                                          pauses
-``done_o`` after ``abort_i``/``stop_i``  Next cycle
+``done_o`` after an abort or stop        Next cycle
+``done_o`` after a deferred abort        Cycle after ``op_o`` shows the last op of the
+                                         restore element
+First op of a transparent pass           4
 ``busy_o``                               From cycle 1 up to and including the done cycle
 =======================================  ===================================================
 
@@ -146,6 +235,19 @@ cycles, and an element of one cycle (D_max = 1 and a single op) costs at most
 one cycle. A March C- run over D_max = 4096 with full credit gives ``done_o``
 in cycle 10n + 4.
 
+With full credit a transparent pass over D_max = n issues for the number of
+cycles listed below and gives ``done_o`` in the cycle after its last op,
+which is cycle 4 plus that number.
+
+===  ===========  ==========  ==========
+Alg  Name         Prediction  Test
+===  ===========  ==========  ==========
+1    March C-     5n          25n
+2    MATS+        2n          12n
+3    March RAW    17n         41n
+4    Byte mask    6n          18n
+===  ===========  ==========  ==========
+
 Special cases
 =============
 
@@ -153,7 +255,8 @@ The following cases are handled as listed:
 
 - An element count of 0 runs one op and a count of 7 runs six ops. Nibbles
   within the count are issued as they are, and 0000 is issued as a read.
-- The reserved instruction bit is ignored.
+- A transparent start with algorithm 0 or 5 runs as a normal run, with
+  ``op.pass`` and ``op.first`` low.
 - Algorithm numbers 6 to 15 read as END at every address, so ``done_o``
   comes in cycle 3.
 - A ``start_i`` while a run is active is ignored and flagged by an assertion.
@@ -169,7 +272,13 @@ format and the algorithm listing, and checks each cycle against it: every op
 and context in order, every frozen cycle against the credit of the previous
 cycle, every pausing cycle, bubbles (none allowed unless the timing table
 permits them, and never above its bound), ``no_end_o`` and the cycle of
-``done_o``.
+``done_o``. For transparent passes the walker starts at entry 1, drops the
+writes of a prediction pass, adds the idle cycles of a test pass and marks
+the restore points from the listing of the interface specification. The
+testbench then also checks ``pass``, ``first`` and ``pass_end`` of every
+cycle, ``abort_pending_o``, and ``risk_o`` against a model of its rise and
+fall that runs past ``done_o``. Several done cycles and ``risk_o`` edges are
+compared with values worked out by hand from the specification.
 
 The cases run are summarized below.
 
@@ -183,8 +292,38 @@ Microcode RAM          Loops over 1 to 4 backgrounds with forward and backward
                        labels, consecutive pauses, pause before end, leading pause,
                        missing end, end at entry 0, a program of pauses and loops
                        only, 40 random programs with random credit
+Transparent passes     Both passes of algorithms 1 to 4 at D_max 1, 8 and 64 (with
+                       random credit), March C- at 4096, ``risk_o`` edges, a
+                       background set other than solid, transparent starts of
+                       algorithms 0 and 5
+Transparent abort      Abort and ``abort_now_i`` in a prediction pass, deferred
+                       abort in the first element, with and after the last op of
+                       a restore element, in the last element and in the cycle
+                       of the END, a second abort while pending, ``abort_now_i``
+                       with and without a pending abort, stop and reset in a test
+                       pass
 Abort, stop, reset     Abort in an element, in the first cycle, in a pause and while
                        frozen, stop in up and down elements, reset in an element
                        and in a pause followed by a start in the first cycle after
                        reset
+=====================  ===========================================================
+
+The proof ``dv/formal/kz_seq.sby`` runs k-induction on ``kz_seq`` with all
+inputs unconstrained, so it covers any algorithm, program, credit pattern and
+abort.
+Its properties are in ``kz_seq_props.sv``, which the unit testbench binds as
+well. They are listed below.
+
+=====================  ===========================================================
+Property               Statement
+=====================  ===========================================================
+a_predict_write        No write is issued in a prediction pass
+a_pass_end_valid       ``op_o.pass_end`` is never high with ``op_o.valid``
+a_first_write          ``op_o.first`` is never set on a write
+a_pass_end_done        ``op_o.pass_end`` comes only with ``done_o`` of a
+                       transparent pass
+a_pass_end_aborted     No ``pass_end`` after an abort or stop of the same run
+a_at_once              ``abort_now_i``, ``stop_i`` and an undeferred ``abort_i``
+                       give ``done_o`` and no op in the next cycle
+a_pending_test         ``abort_pending_o`` is high only during a test pass
 =====================  ===========================================================
