@@ -28,6 +28,7 @@ rtl/wsp/kz_wsp_view.sv
 rtl/wsp/kz_wsp_wbr.sv
 rtl/sched/kz_sched.sv
 rtl/sched/kz_sched_plan.sv
+rtl/sched/kz_sched_status.sv
 rtl/apb/kz_apb.sv
 rtl/seq/kz_seq.sv
 rtl/seq/kz_seq_rom.sv

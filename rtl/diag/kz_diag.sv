@@ -33,6 +33,7 @@ module kz_diag
     output logic [KZ_MEM_IDX_W-1:0] grant_mem_o,
     input  logic [ KZ_NUM_MEMS-1:0] fail_i,
     input  logic [  KZ_TDATA_W-1:0] syndrome_i,
+    input  logic [ KZ_NUM_MEMS-1:0] verdict_i,
 
     // Scheduler
     output logic idle_o,
@@ -72,6 +73,7 @@ module kz_diag
       .seq_pausing_i    (seq_pausing_i),
       .seq_frozen_i     (seq_frozen_i),
       .fail_i           (fail_i),
+      .verdict_i        (verdict_i),
       .push_valid_o     (push_valid),
       .push_ctx_o       (push_ctx),
       .push_bits_o      (push_bits),
@@ -147,12 +149,13 @@ module kz_diag
   // Collar fail buffers are bounded by the same count. A retired entry pops
   // its last buffer 3 cycles after retiring, before any read admitted later
   // can push (9 cycles after its credit), so retired entries need no credit.
+  // A pass end is tracked like a read until its verdict has arrived.
   logic               read_issued;
   logic [TRACK_W-1:0] tracked;
   logic [TRACK_W-1:0] credit_load;
   logic               credit_q;
 
-  assign read_issued = op_i.valid && !op_i.write;
+  assign read_issued = (op_i.valid && !op_i.write) || op_i.pass_end;
   assign tracked     = TRACK_W'(reads_in_flight) + TRACK_W'(pending_count);
   assign credit_load = tracked + TRACK_W'(read_issued) + TRACK_W'(credit_q);
 
@@ -172,7 +175,8 @@ module kz_diag
   // After abort_i the queue is empty one cycle later and the last grant has
   // written its record six cycles later, so the last read sets the bound.
   // With no op issued after the abort cycle, idle_o is high no later than
-  // KZ_FAIL_LAT + 1 = 11 cycles after it.
+  // KZ_FAIL_LAT + 1 = 11 cycles after it. The same bound follows a pass end,
+  // whose verdicts have then set fail_mask.
   assign idle_o   = (tracked == '0) && !grant_valid_o && !record_busy && !read_issued;
 
   // ---------------------------------------------------------------------------

@@ -15,7 +15,7 @@ module kz_diag_intake
     input kz_stop_e                  stop_mode_i,
     input logic     [KZ_COUNT_W-1:0] stop_count_i,
 
-    // Sequencer issue register, of whose op only valid and write matter
+    // Sequencer issue register, read for valid, write and pass_end only
     /* verilator lint_off UNUSEDSIGNAL */
     input kz_op_t  op_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -23,8 +23,9 @@ module kz_diag_intake
     input logic    seq_pausing_i,
     input logic    seq_frozen_i,
 
-    // Fail vector of the op issued KZ_FAIL_LAT cycles ago
+    // Fails and failing signatures, KZ_FAIL_LAT cycles after their op
     input logic [KZ_NUM_MEMS-1:0] fail_i,
+    input logic [KZ_NUM_MEMS-1:0] verdict_i,
 
     // Counted fails towards the pending-op queue
     output logic                      push_valid_o,
@@ -55,13 +56,15 @@ module kz_diag_intake
   // ---------------------------------------------------------------------------
   // Read tracking
   // ---------------------------------------------------------------------------
+  // A pass end takes a slot like a read, so its verdicts arrive with
+  // intake_valid.
   logic                        read_issued;
   logic [     KZ_FAIL_LAT-1:0] read_pipe_q;
   logic                        intake_valid;
   logic [KZ_PENDING_CNT_W-1:0] in_flight_q;
   logic [KZ_PENDING_CNT_W-1:0] in_flight_d;
 
-  assign read_issued  = op_i.valid && !op_i.write;
+  assign read_issued  = (op_i.valid && !op_i.write) || op_i.pass_end;
   assign intake_valid = read_pipe_q[KZ_FAIL_LAT-1];
 
   always_comb begin
@@ -210,6 +213,8 @@ module kz_diag_intake
   // ---------------------------------------------------------------------------
   // Fail counters
   // ---------------------------------------------------------------------------
+  // A failing signature only marks its memory. It is never counted, so it
+  // cannot reach the queue, the stop count or a saturated counter.
   logic [KZ_NUM_MEMS-1:0][KZ_COUNT_W-1:0] fail_count_q;
   logic [KZ_NUM_MEMS-1:0]                 fail_mask_q;
   logic [KZ_NUM_MEMS-1:0]                 saturated;
@@ -222,7 +227,7 @@ module kz_diag_intake
       fail_count_q <= '0;
       fail_mask_q  <= '0;
     end else begin
-      fail_mask_q <= fail_mask_q | counted;
+      fail_mask_q <= fail_mask_q | counted | verdict_i;
       for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
         if (counted[m] && !saturated[m]) begin
           fail_count_q[m] <= fail_count_q[m] + 1'b1;
@@ -272,6 +277,7 @@ module kz_diag_intake
   // ---------------------------------------------------------------------------
   `KZ_ASSERT_NEVER(a_flight_over, in_flight_q > KZ_PENDING_CNT_W'(KZ_FAIL_LAT), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_stale_fail, !intake_valid && (fail_i != '0), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_stale_verdict, !intake_valid && (verdict_i != '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_remaining_zero, stop_enabled && !stopped_q && (remaining_q == '0), clk_i,
                    rst_ni)
   `KZ_ASSERT_KNOWN(a_stop_known, stop_o, clk_i, rst_ni)

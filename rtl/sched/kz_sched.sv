@@ -48,18 +48,23 @@ module kz_sched
     input  kz_fuse_status_t                   fuse_status_i,
 
     // Sequencer
-    output logic                       seq_start_o,
-    output logic [       KZ_ALG_W-1:0] seq_alg_o,
-    output logic [                3:0] seq_bg_set_o,
-    output logic [     KZ_PAUSE_W-1:0] seq_pause_cycles_o,
-    output logic [      KZ_LOG2_W-1:0] seq_depth_log2_o,
-    output logic                       seq_abort_o,
-    output logic                       seq_ucode_we_o,
-    output logic [KZ_UCODE_ADDR_W-1:0] seq_ucode_addr_o,
-    output logic [     KZ_UCODE_W-1:0] seq_ucode_data_o,
-    input  logic                       seq_busy_i,
-    input  logic                       seq_done_i,
-    input  logic                       seq_no_end_i,
+    output logic                           seq_start_o,
+    output logic     [       KZ_ALG_W-1:0] seq_alg_o,
+    output logic     [                3:0] seq_bg_set_o,
+    output logic     [     KZ_PAUSE_W-1:0] seq_pause_cycles_o,
+    output logic     [      KZ_LOG2_W-1:0] seq_depth_log2_o,
+    output logic                           seq_transparent_o,
+    output kz_pass_e                       seq_pass_o,
+    output logic                           seq_abort_o,
+    output logic                           seq_abort_now_o,
+    output logic                           seq_ucode_we_o,
+    output logic     [KZ_UCODE_ADDR_W-1:0] seq_ucode_addr_o,
+    output logic     [     KZ_UCODE_W-1:0] seq_ucode_data_o,
+    input  logic                           seq_busy_i,
+    input  logic                           seq_done_i,
+    input  logic                           seq_no_end_i,
+    input  logic                           seq_abort_pending_i,
+    input  logic                           seq_risk_i,
 
     // Run configuration
     output kz_run_cfg_t run_cfg_o,
@@ -84,8 +89,9 @@ module kz_sched
   // ---------------------------------------------------------------------------
   // A RUN accepted in cycle 0 raises diag_start_o in cycle 1 (PLAN, while the
   // first session is closed and its depth computed) and seq_start_o in cycle
-  // 2, so kz_diag is cleared before the first op. RUN covers every session
-  // and DRAIN waits for the fail pipeline after the last one.
+  // 2, so kz_diag is cleared before the first op. RUN covers every session,
+  // and both passes of each session of a transparent run, and DRAIN waits
+  // for the fail pipeline after the last one.
   typedef enum logic [2:0] {
     SCHED_IDLE    = 3'd0,
     SCHED_PLAN    = 3'd1,
@@ -123,6 +129,10 @@ module kz_sched
   logic                               seq_start_d;
   logic                               seq_abort_q;
   logic                               seq_abort_d;
+  logic                               seq_abort_now_q;
+  logic                               seq_abort_now_d;
+  kz_pass_e                           pass_q;
+  kz_pass_e                           pass_d;
   logic                               diag_start_q;
   logic                               diag_start_d;
   logic                               diag_abort_q;
@@ -211,6 +221,7 @@ module kz_sched
     logic alg;
     logic not_ready;
     logic owner;
+    logic transp;
   } refuse_t;
 
   refuse_t   wsp_refuse;
@@ -220,18 +231,25 @@ module kz_sched
   logic      accept;
   kz_setup_t start_setup;
   logic      abort_run;
+  logic      abort_now;
 
-  function automatic refuse_t start_checks(input logic [KZ_NUM_MEMS-1:0] mask,
-                                           input logic [KZ_ALG_W-1:0] alg, input logic busy_now,
+  // The checks read only part of the setup
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic refuse_t start_checks(input kz_setup_t setup, input logic busy_now,
                                            input logic not_ready, input logic other_owns);
     refuse_t refuse;
     refuse.busy      = busy_now;
-    refuse.mask      = (mask == '0);
-    refuse.alg       = (alg >= KZ_ALG_W'(KZ_NUM_ALGS));
+    refuse.mask      = (setup.mem_mask == '0);
+    refuse.alg       = (setup.alg >= KZ_ALG_W'(KZ_NUM_ALGS));
     refuse.not_ready = not_ready;
     refuse.owner     = other_owns;
+    refuse.transp    = setup.transparent & (~KZ_ALG_TRANSPARENT[setup.alg] |
+                                            (setup.bg_set[3:1] != '0) | setup.raw |
+                                            setup.spare_region | setup.record_en |
+                                            (setup.stop_mode != KZ_STOP_NONE));
     return refuse;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     logic not_ready;
@@ -239,10 +257,8 @@ module kz_sched
     // cycle late to keep it off the APB response path. The WIR level already
     // refuses every start before the mux leaves clk_i.
     not_ready = ~ready_i | wbr_on_wrck_q | serial_mode;
-    wsp_refuse = start_checks(wsp_setup_i.mem_mask, wsp_setup_i.alg, busy | fuse_busy_i, not_ready,
-                              apb_owns);
-    apb_refuse = start_checks(apb_setup_i.mem_mask, apb_setup_i.alg, busy | fuse_busy_i | wsp_run,
-                              not_ready, wsp_owns);
+    wsp_refuse = start_checks(wsp_setup_i, busy | fuse_busy_i, not_ready, apb_owns);
+    apb_refuse = start_checks(apb_setup_i, busy | fuse_busy_i | wsp_run, not_ready, wsp_owns);
   end
 
   assign wsp_accept = wsp_run & (wsp_refuse == '0);
@@ -250,8 +266,10 @@ module kz_sched
   assign accept = wsp_accept | apb_accept;
   assign start_setup = wsp_run ? wsp_setup_i : apb_setup_i;
 
-  // Abort causes
+  // Abort causes. The sequencer defers a command abort in the test pass of a
+  // transparent run, but a serial abort or a missing end stops issue at once.
   assign abort_run = busy & (abort_request | serial_rise | seq_no_end_i);
+  assign abort_now = abort_run & (serial_rise | seq_no_end_i);
 
   // ---------------------------------------------------------------------------
   // Session planning
@@ -317,34 +335,45 @@ module kz_sched
   logic seq_finished;
   logic fails_in;
   logic run_end;
+  logic restart;
+  logic next_pass;
   logic next_session;
+  logic test_pass;
 
   assign seq_finished = (skip_q == '0) & ~seq_busy_i & diag_idle_i;
   assign fails_in = (state_q == SCHED_DRAIN) & seq_finished;
   assign run_end = fails_in & ~run_cfg_q.raw | (state_q == SCHED_VERDICT) & (verdict_wait_q == '0);
 
-  // The next session starts from the done cycle of the sequencer without
-  // waiting for the fails of the last one, which kz_diag keeps in order.
-  assign next_session = (state_q == SCHED_RUN) & seq_done_i & plan_exists & ~abort_run &
-                        ~aborted_q & ~diag_status_i.stopped;
+  // The next pass or session starts from the done cycle of the sequencer
+  // without waiting for the fails of the last one, which kz_diag keeps in
+  // order. A transparent session restarts once for its test pass.
+  assign restart = (state_q == SCHED_RUN) & seq_done_i & ~abort_run & ~aborted_q &
+                   ~diag_status_i.stopped;
+  assign next_pass = restart & setup_q.transparent & (pass_q == KZ_PASS_PREDICT);
+  assign next_session = restart & ~next_pass & plan_exists;
+  assign test_pass = (state_q == SCHED_RUN) & (pass_q == KZ_PASS_TEST);
 
   always_comb begin
-    state_d        = state_q;
-    skip_d         = skip_q;
-    verdict_wait_d = verdict_wait_q;
-    setup_d        = setup_q;
-    run_cfg_d      = run_cfg_q;
-    depth_log2_d   = depth_log2_q;
-    seq_start_d    = 1'b0;
-    seq_abort_d    = 1'b0;
-    diag_start_d   = 1'b0;
-    diag_abort_d   = abort_run;
+    state_d         = state_q;
+    skip_d          = skip_q;
+    verdict_wait_d  = verdict_wait_q;
+    setup_d         = setup_q;
+    run_cfg_d       = run_cfg_q;
+    depth_log2_d    = depth_log2_q;
+    pass_d          = pass_q;
+    seq_start_d     = 1'b0;
+    seq_abort_d     = 1'b0;
+    seq_abort_now_d = 1'b0;
+    diag_start_d    = 1'b0;
+    diag_abort_d    = abort_run;
 
     unique case (state_q)
       SCHED_IDLE: begin
         if (accept) begin
           state_d                = SCHED_PLAN;
           setup_d                = start_setup;
+          pass_d                 = KZ_PASS_PREDICT;
+          run_cfg_d.transparent  = start_setup.transparent;
           run_cfg_d.order        = start_setup.order;
           run_cfg_d.raw          = start_setup.raw;
           run_cfg_d.spare_region = start_setup.spare_region;
@@ -370,11 +399,16 @@ module kz_sched
       end
 
       SCHED_RUN: begin
-        seq_abort_d = abort_run & ~seq_done_i;
-        if (next_session) begin
+        seq_abort_d     = abort_run & ~abort_now & ~seq_done_i;
+        seq_abort_now_d = abort_now & ~seq_done_i;
+        if (next_pass) begin
+          pass_d      = KZ_PASS_TEST;
+          seq_start_d = 1'b1;
+        end else if (next_session) begin
           run_cfg_d.session_mask = plan_mask;
           run_cfg_d.session      = plan_index[KZ_SESSION_W-1:0];
           depth_log2_d           = g_depth[DEPTH_LEVELS].node[0];
+          pass_d                 = KZ_PASS_PREDICT;
           seq_start_d            = 1'b1;
         end else if (seq_done_i) begin
           state_d = SCHED_DRAIN;
@@ -415,6 +449,7 @@ module kz_sched
     bira_ctl_d.complete = fails_in & ~aborted_q & ~abort_run & ~diag_status_i.stopped;
     if (accept) begin
       bira_ctl_d.start        = 1'b1;
+      bira_ctl_d.transparent  = start_setup.transparent;
       bira_ctl_d.raw          = start_setup.raw;
       bira_ctl_d.spare_region = start_setup.spare_region;
       bira_ctl_d.mask         = start_setup.mem_mask;
@@ -505,6 +540,7 @@ module kz_sched
     errors_set[KZ_ERR_SERIAL_ABORT]    = busy & serial_rise;
     errors_set[KZ_ERR_SATURATED]       = diag_status_i.saturated & ~saturated_q;
     errors_set[KZ_ERR_CMD_REFUSED]     = refused.owner | release_refused;
+    errors_set[KZ_ERR_START_TRANSP]    = refused.transp;
   end
 
   assign errors_in = errors_set | fuse_err_set_i | apb_err_set_i;
@@ -524,6 +560,8 @@ module kz_sched
       depth_log2_q      <= '0;
       seq_start_q       <= 1'b0;
       seq_abort_q       <= 1'b0;
+      seq_abort_now_q   <= 1'b0;
+      pass_q            <= KZ_PASS_PREDICT;
       diag_start_q      <= 1'b0;
       diag_abort_q      <= 1'b0;
       ucode_we_q        <= 1'b0;
@@ -551,6 +589,8 @@ module kz_sched
       depth_log2_q      <= depth_log2_d;
       seq_start_q       <= seq_start_d;
       seq_abort_q       <= seq_abort_d;
+      seq_abort_now_q   <= seq_abort_now_d;
+      pass_q            <= pass_d;
       diag_start_q      <= diag_start_d;
       diag_abort_q      <= diag_abort_d;
       ucode_we_q        <= wsp_ucode_write | apb_ucode_write;
@@ -579,7 +619,10 @@ module kz_sched
   assign seq_bg_set_o = setup_q.bg_set;
   assign seq_pause_cycles_o = setup_q.pause_cycles;
   assign seq_depth_log2_o = depth_log2_q;
+  assign seq_transparent_o = setup_q.transparent;
+  assign seq_pass_o = pass_q;
   assign seq_abort_o = seq_abort_q;
+  assign seq_abort_now_o = seq_abort_now_q;
   assign seq_ucode_we_o = ucode_we_q;
   assign seq_ucode_addr_o = ucode_addr_q;
   assign seq_ucode_data_o = ucode_data_q;
@@ -612,38 +655,36 @@ module kz_sched
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
-  // Diagnosis fields are taken straight from the kz_diag registers to avoid
-  // a second copy of the fail counters.
-  always_comb begin
-    status_o                 = '0;
-    status_o.busy            = busy;
-    status_o.done            = done_q;
-    status_o.go              = go_q;
-    status_o.records_waiting = (diag_status_i.record_count != '0);
-    status_o.frozen          = diag_status_i.frozen;
-    status_o.stopped         = diag_status_i.stopped;
-    status_o.aborted         = aborted_q;
-    status_o.ready           = ready_i;
-    status_o.wbr_on_wrck     = wbr_on_wrck_q;
-    status_o.record_count    = diag_status_i.record_count;
-    status_o.fail_mask       = diag_status_i.fail_mask;
-    status_o.owned           = owned_q;
-    status_o.errors          = errors_q;
-    status_o.stop_point      = diag_status_i.stop_point;
-    status_o.frozen_cycles   = diag_status_i.frozen_cycles;
-    status_o.pause_cycles    = diag_status_i.pause_cycles;
-    status_o.run_cycles      = run_cycles_q;
-    status_o.session         = run_cfg_q.session;
-    status_o.session_count   = plan_count;
-    status_o.fail_count      = diag_status_i.fail_count;
-    status_o.fuse            = fuse_status_i;
-    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
-      status_o.solution_valid[m]  = bira_sol_i[m].valid;
-      status_o.repairable_mask[m] = bira_sol_i[m].valid & bira_sol_i[m].repairable;
-    end
-    status_o.repairable = (status_o.solution_valid != '0) &&
-                          (status_o.repairable_mask == status_o.solution_valid);
-  end
+  // A serial abort of a test pass leaves the session's memories undefined
+  logic [KZ_NUM_MEMS-1:0] lost_set;
+
+  assign lost_set = (serial_rise & test_pass) ? run_cfg_q.session_mask : '0;
+
+  kz_sched_status u_status (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .owned_i        (owned_q),
+      .busy_i         (busy),
+      .done_i         (done_q),
+      .go_i           (go_q),
+      .aborted_i      (aborted_q),
+      .ready_i        (ready_i),
+      .wbr_on_wrck_i  (wbr_on_wrck_q),
+      .errors_i       (errors_q),
+      .run_cycles_i   (run_cycles_q),
+      .session_i      (run_cfg_q.session),
+      .session_count_i(plan_count),
+      .transparent_i  (setup_q.transparent),
+      .abort_pending_i(seq_abort_pending_i),
+      .content_risk_i (seq_risk_i),
+      .clear_i        (clear_request),
+      .run_mask_i     (setup_q.mem_mask),
+      .lost_set_i     (lost_set),
+      .diag_status_i  (diag_status_i),
+      .fuse_status_i  (fuse_status_i),
+      .bira_sol_i     (bira_sol_i),
+      .status_o       (status_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -653,8 +694,10 @@ module kz_sched
   `KZ_ASSERT_NEVER(a_start_seq_busy, seq_start_q & seq_busy_i, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_start_state, seq_start_d & ~(state_q inside {SCHED_PLAN, SCHED_RUN}), clk_i,
                    rst_ni)
-  `KZ_ASSERT_NEVER(a_plan_late, seq_start_d & ~plan_ready, clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_session_empty, seq_start_d & (plan_mask == '0), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_plan_late, seq_start_d & ~next_pass & ~plan_ready, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_session_empty, seq_start_d & ~next_pass & (plan_mask == '0), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_pass_normal, (pass_q == KZ_PASS_TEST) & ~setup_q.transparent, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_two_aborts, seq_abort_q & seq_abort_now_q, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_ucode_busy, ucode_we_q & seq_busy_i, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_two_starts, wsp_accept & apb_accept, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_two_owners, accept & (owned_q != '0) & (owner_apb_q != apb_accept), clk_i,
@@ -662,9 +705,12 @@ module kz_sched
   `KZ_ASSERT(a_end_drained, ~(busy & (state_d == SCHED_IDLE)) | ~seq_busy_i & diag_idle_i, clk_i,
              rst_ni)
   `KZ_ASSERT(a_testing_busy, (testing_q == '0) | busy, clk_i, rst_ni)
-  `KZ_ASSERT_KNOWN(a_outputs_known, {seq_start_o, seq_abort_o, diag_start_o, diag_abort_o, owned_o,
-                                     testing_o, run_end_o}, clk_i, rst_ni)
+  `KZ_ASSERT_KNOWN(a_outputs_known, {seq_start_o, seq_abort_o, seq_abort_now_o, seq_pass_o,
+                                     diag_start_o, diag_abort_o, owned_o, testing_o, run_end_o},
+                   clk_i, rst_ni)
   `KZ_COVER(c_next_session, next_session, clk_i, rst_ni)
+  `KZ_COVER(c_next_pass, next_pass, clk_i, rst_ni)
+  `KZ_COVER(c_test_lost, lost_set != '0, clk_i, rst_ni)
   `KZ_COVER(c_apb_start, apb_accept, clk_i, rst_ni)
 
 endmodule
