@@ -1,5 +1,5 @@
 // =============================================================================
-// kz_diag_props.sv : record FIFO and grant properties of kz_diag
+// kz_diag_props.sv : record FIFO, grant and verdict properties of kz_diag
 // =============================================================================
 
 `include "kz_assert.svh"
@@ -13,6 +13,7 @@ module kz_diag_props
     input logic rst_ni,
 
     // Ports of kz_diag
+    input logic                     start_i,
     input logic                     session_start_i,
     input logic                     abort_i,
     input logic                     record_en,
@@ -21,6 +22,8 @@ module kz_diag_props
     input logic                     grant_valid_o,
     input logic [  KZ_NUM_MEMS-1:0] fail_i,
     input logic [   KZ_TDATA_W-1:0] syndrome_i,
+    input logic                     pass_end,
+    input logic [  KZ_NUM_MEMS-1:0] verdict_i,
     input logic                     idle_o,
     input logic                     rec_valid_o,
     input logic                     rec_pop_i,
@@ -29,6 +32,7 @@ module kz_diag_props
     // Read tracking of the intake
     input logic [     KZ_FAIL_LAT-1:0] read_pipe,
     input logic [KZ_PENDING_CNT_W-1:0] in_flight,
+    input logic [     KZ_NUM_MEMS-1:0] fail_mask,
     input logic                        stopped,
     input logic [      KZ_COUNT_W-1:0] stop_remaining,
 
@@ -65,6 +69,9 @@ module kz_diag_props
   // Reference delay lines and counters
   // ---------------------------------------------------------------------------
   logic [  KZ_FAIL_LAT-1:0] read_delay_q;
+  logic [  KZ_FAIL_LAT-1:0] end_delay_q;
+  logic [  KZ_NUM_MEMS-1:0] verdict_q;
+  logic                     start_q;
   logic [ KZ_GRANT_LAT-1:0] grant_delay_q;
   logic [      LEVEL_W-1:0] level_q;
   logic [  KZ_NUM_MEMS-1:0] entry_grants_q;
@@ -80,6 +87,9 @@ module kz_diag_props
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_delay_q   <= '0;
+      end_delay_q    <= '0;
+      verdict_q      <= '0;
+      start_q        <= 1'b0;
       grant_delay_q  <= '0;
       level_q        <= '0;
       entry_grants_q <= '0;
@@ -87,6 +97,9 @@ module kz_diag_props
     end else begin
       credit_past_q <= credit_o;
       read_delay_q  <= {read_delay_q[KZ_FAIL_LAT-2:0], read_issued};
+      end_delay_q   <= {end_delay_q[KZ_FAIL_LAT-2:0], pass_end};
+      verdict_q     <= verdict_i;
+      start_q       <= start_i;
       grant_delay_q <= {grant_delay_q[KZ_GRANT_LAT-2:0], grant_valid_o};
       level_q       <= level_q + LEVEL_W'(write) - LEVEL_W'(popped);
       if (abort_i || retire) begin
@@ -102,6 +115,7 @@ module kz_diag_props
   // ---------------------------------------------------------------------------
   `KZ_ASSUME(e_read_credit, !(record_en && read_issued) || $past(credit_o), clk_i, rst_ni)
   `KZ_ASSUME(e_fail_late, read_delay_q[KZ_FAIL_LAT-1] || (fail_i == '0), clk_i, rst_ni)
+  `KZ_ASSUME(e_verdict_late, end_delay_q[KZ_FAIL_LAT-1] || (verdict_i == '0), clk_i, rst_ni)
   `KZ_ASSUME(e_syndrome_late, grant_delay_q[KZ_GRANT_LAT-1] == (syndrome_i != '0), clk_i, rst_ni)
   `KZ_ASSUME(e_pop_valid, !rec_pop_i || rec_valid_o, clk_i, rst_ni)
   `KZ_ASSUME(e_session_idle, !session_start_i || idle_o, clk_i, rst_ni)
@@ -138,6 +152,14 @@ module kz_diag_props
   `KZ_ASSERT(a_stop_remaining, stopped || (stop_remaining != '0), clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
+  // Verdicts
+  // ---------------------------------------------------------------------------
+  // A pass end holds idle_o low up to its verdict slot, and the verdicts are
+  // in fail_mask one cycle later
+  `KZ_ASSERT(a_end_busy, !(pass_end || (end_delay_q != '0)) || !idle_o, clk_i, rst_ni)
+  `KZ_ASSERT(a_verdict_mask, start_q || ((verdict_q & ~fail_mask) == '0), clk_i, rst_ni)
+
+  // ---------------------------------------------------------------------------
   // Pending-op queue
   // ---------------------------------------------------------------------------
   `KZ_ASSERT(a_queue_bound, queue_count <= KZ_PENDING_CNT_W'(KZ_PENDING_DEPTH), clk_i, rst_ni)
@@ -163,6 +185,7 @@ endmodule
 bind kz_diag kz_diag_props u_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .start_i        (start_i),
     .session_start_i(session_start_i),
     .abort_i        (abort_i),
     .record_en      (run_cfg_i.record_en),
@@ -171,12 +194,15 @@ bind kz_diag kz_diag_props u_props (
     .grant_valid_o  (grant_valid_o),
     .fail_i         (fail_i),
     .syndrome_i     (syndrome_i),
+    .pass_end       (op_i.pass_end),
+    .verdict_i      (verdict_i),
     .idle_o         (idle_o),
     .rec_valid_o    (rec_valid_o),
     .rec_pop_i      (rec_pop_i),
     .record_count   (record_count),
     .read_pipe      (u_intake.read_pipe_q),
     .in_flight      (u_intake.in_flight_q),
+    .fail_mask      (u_intake.fail_mask_q),
     .stopped        (u_intake.stopped_q),
     .stop_remaining (u_intake.remaining_q),
     .entries        (u_queue.u_pending.mem_q),

@@ -6,7 +6,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top kz_sched_formal kz_pkg.sv kz_sched_plan.sv kz_sched.sv kz_sched_props.sv kz_sched_formal.sv
+read_slang -D FORMAL --top kz_sched_formal kz_pkg.sv kz_sched_plan.sv kz_sched_status.sv kz_sched.sv kz_sched_props.sv kz_sched_formal.sv
 prep -top kz_sched_formal
 chformal -remove c:*a_plan_late c:*a_session_empty
 select -assert-none c:*a_plan_late c:*a_session_empty
@@ -15,6 +15,7 @@ select -assert-none c:*a_plan_late c:*a_session_empty
 ../../rtl/pkg/kz_pkg.sv
 ../../rtl/common/kz_assert.svh
 ../../rtl/sched/kz_sched_plan.sv
+../../rtl/sched/kz_sched_status.sv
 ../../rtl/sched/kz_sched.sv
 kz_sched_props.sv
 kz_sched_formal.sv

@@ -30,6 +30,8 @@ module kz_sched_formal
     input logic                                  seq_busy_i,
     input logic                                  seq_done_i,
     input logic                                  seq_no_end_i,
+    input logic                                  seq_abort_pending_i,
+    input logic                                  seq_risk_i,
     input logic                                  diag_idle_i,
     input kz_diag_status_t                       diag_status_i
 );
@@ -67,6 +69,8 @@ module kz_sched_formal
       .seq_busy_i          (seq_busy_i),
       .seq_done_i          (seq_done_i),
       .seq_no_end_i        (seq_no_end_i),
+      .seq_abort_pending_i (seq_abort_pending_i),
+      .seq_risk_i          (seq_risk_i),
       .diag_idle_i         (diag_idle_i),
       .diag_status_i       (diag_status_i),
       .apb_cmd_refused_o   (),
@@ -81,7 +85,10 @@ module kz_sched_formal
       .seq_bg_set_o        (),
       .seq_pause_cycles_o  (),
       .seq_depth_log2_o    (),
+      .seq_transparent_o   (),
+      .seq_pass_o          (),
       .seq_abort_o         (),
+      .seq_abort_now_o     (),
       .seq_ucode_we_o      (),
       .seq_ucode_addr_o    (),
       .seq_ucode_data_o    (),

@@ -73,6 +73,8 @@ module kz_diag_tb;
   logic            [ KZ_NUM_MEMS-1:0]                 slot_grant;
   logic            [ KZ_NUM_MEMS-1:0]                 slot_fail;
   logic            [ KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] slot_syndrome;
+  logic            [ KZ_NUM_MEMS-1:0]                 slot_verdict;
+  logic            [ KZ_NUM_MEMS-1:0]                 verdict_vec;
 
   kz_diag #(
       .MEM_CFG(MEM_CFG)
@@ -95,6 +97,7 @@ module kz_diag_tb;
       .grant_mem_o    (grant_mem),
       .fail_i         (fail_vec),
       .syndrome_i     (grant_syndrome),
+      .verdict_i      (verdict_vec),
       .idle_o         (idle),
       .rec_valid_o    (rec_valid),
       .rec_o          (rec),
@@ -149,6 +152,9 @@ module kz_diag_tb;
   // Fails are numbered in issue order, then memory index
   function automatic void ref_issue(input stream_op_t item);
     kz_record_t record;
+    if (item.op.pass_end) begin
+      ref_mask = ref_mask | item.verdict;
+    end
     if (!item.op.valid || item.op.write) begin
       return;
     end
@@ -199,6 +205,7 @@ module kz_diag_tb;
   int unsigned tb_pause_cycles;
   int unsigned credit_low_cycles;
   longint      last_read_cycle;
+  longint      last_end_cycle;
   longint      last_grant_cycle;
   longint      abort_cycle;
   longint      idle_cycle;
@@ -210,9 +217,10 @@ module kz_diag_tb;
       seq_pausing <= 1'b0;
       seq_frozen  <= 1'b0;
     end else begin
-      seq_op.valid <= 1'b0;
-      seq_pausing  <= 1'b0;
-      seq_frozen   <= 1'b0;
+      seq_op.valid    <= 1'b0;
+      seq_op.pass_end <= 1'b0;
+      seq_pausing     <= 1'b0;
+      seq_frozen      <= 1'b0;
       if (run_cfg.record_en && !credit) begin
         credit_low_cycles++;
       end
@@ -231,8 +239,11 @@ module kz_diag_tb;
           seq_ctx <= stream[0].ctx;
           ref_issue(stream[0]);
           collar_issue(stream[0]);
-          if (!stream[0].op.write) begin
+          if (stream[0].op.valid && !stream[0].op.write) begin
             last_read_cycle = cycle + 1;
+          end
+          if (stream[0].op.pass_end) begin
+            last_end_cycle = cycle + 1;
           end
           void'(stream.pop_front());
         end
@@ -247,18 +258,40 @@ module kz_diag_tb;
   // cycle N+8, so six stages follow the bus.
   localparam int unsigned COLLAR_STAGES = KZ_CMP_CYCLE - KZ_BUS_STAGES;
 
-  stream_op_t                   forward     [            $];
-  collar_op_t                   collar_pipe [COLLAR_STAGES];
-  logic        [KZ_TDATA_W-1:0] fail_buffer [  KZ_NUM_MEMS] [$];
-  int unsigned                  buffer_peak;
+  stream_op_t                    forward      [            $];
+  logic        [KZ_NUM_MEMS-1:0] end_forward  [            $];
+  collar_op_t                    collar_pipe  [COLLAR_STAGES];
+  logic        [ KZ_TDATA_W-1:0] fail_buffer  [  KZ_NUM_MEMS] [$];
+  logic        [KZ_NUM_MEMS-1:0] verdict_pipe [KZ_BUS_STAGES];
+  int unsigned                   buffer_peak;
 
   function automatic void collar_issue(input stream_op_t item);
-    forward.push_back(item);
+    if (item.op.pass_end) begin
+      end_forward.push_back(item.verdict);
+    end else begin
+      forward.push_back(item);
+    end
   endfunction
 
   always_comb begin
-    slot_fail = collar_pipe[COLLAR_STAGES-1].valid ? collar_pipe[COLLAR_STAGES-1].fails : '0;
+    slot_fail    = collar_pipe[COLLAR_STAGES-1].valid ? collar_pipe[COLLAR_STAGES-1].fails : '0;
+    slot_verdict = collar_pipe[COLLAR_STAGES-1].pass_end ? collar_pipe[COLLAR_STAGES-1].verdict
+                                                         : '0;
   end
+
+  // Signatures return to kz_diag over two reset stages, as the fails do
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (verdict_pipe[s]) verdict_pipe[s] <= '0;
+    end else begin
+      verdict_pipe[0] <= slot_verdict;
+      for (int unsigned s = 1; s < KZ_BUS_STAGES; s++) begin
+        verdict_pipe[s] <= verdict_pipe[s-1];
+      end
+    end
+  end
+
+  assign verdict_vec = verdict_pipe[KZ_BUS_STAGES-1];
 
   always @(posedge clk or negedge rst_n) begin
     collar_op_t entry;
@@ -266,6 +299,7 @@ module kz_diag_tb;
       foreach (collar_pipe[s]) collar_pipe[s] <= '{default: '0};
       foreach (fail_buffer[m]) fail_buffer[m].delete();
       forward.delete();
+      end_forward.delete();
       slot_syndrome <= '0;
     end else begin
       // Ops arriving from the bus
@@ -281,6 +315,13 @@ module kz_diag_tb;
           entry.fails    = forward[0].fails;
           entry.syndrome = forward[0].syndrome;
           void'(forward.pop_front());
+        end
+      end else if (slot_op.pass_end) begin
+        if (end_forward.size() == 0) begin
+          error("bus delivered a pass end that was never issued");
+        end else begin
+          entry.pass_end = 1'b1;
+          entry.verdict  = end_forward.pop_front();
         end
       end
 
@@ -364,6 +405,9 @@ module kz_diag_tb;
         if (last_read_cycle + longint'(KZ_FAIL_LAT) >= cycle) begin
           error("idle_o high with a read in the fail pipeline");
         end
+        if (last_end_cycle + longint'(KZ_FAIL_LAT) >= cycle) begin
+          error("idle_o high before the verdicts of a pass end");
+        end
         if (last_grant_cycle + longint'(KZ_GRANT_LAT) >= cycle) begin
           error("idle_o high with a grant in flight");
         end
@@ -403,6 +447,41 @@ module kz_diag_tb;
     end else begin
       write_run = 0;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Verdict monitor
+  // ---------------------------------------------------------------------------
+  // In a run without failing reads, fail_mask may only gain the verdicts of
+  // the cycle before, and every other diagnosis output stays at rest.
+  bit                     verdict_watch;
+  int unsigned            verdicts_seen;
+  logic [KZ_NUM_MEMS-1:0] watch_mask;
+  logic [KZ_NUM_MEMS-1:0] watch_verdict;
+
+  always @(negedge clk) begin
+    if (rst_n && verdict_watch) begin
+      if (status.fail_mask != (watch_mask | watch_verdict)) begin
+        error($sformatf(
+              "fail_mask %h after mask %h and verdicts %h",
+              status.fail_mask,
+              watch_mask,
+              watch_verdict
+              ));
+      end
+      if (status.fail_count != '0 || status.record_count != '0 || status.stopped ||
+          status.saturated || status.stop_point != '0 || status.frozen_cycles != '0) begin
+        error("a verdict changed a counter, a record or the stop state");
+      end
+      if (grant_valid || rec_valid || stop) begin
+        error("a verdict raised a grant, a record or a stop");
+      end
+      if (verdict_vec != '0) begin
+        verdicts_seen++;
+      end
+    end
+    watch_mask    = status.fail_mask;
+    watch_verdict = verdict_vec;
   end
 
   // ---------------------------------------------------------------------------
@@ -515,6 +594,22 @@ module kz_diag_tb;
         end
       end
     end
+  endtask
+
+  // Pass end with a random set of failing signatures among the session's
+  // memories, none at one time in four
+  task automatic add_pass_end();
+    stream_op_t item;
+    item             = '{default: '0};
+    item.op.pass_end = 1'b1;
+    item.op.pass     = KZ_PASS_TEST;
+    item.ctx.session = run_cfg.session;
+    if ($urandom_range(3) != 0) begin
+      for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
+        item.verdict[m] = run_cfg.session_mask[m] && ($urandom_range(2) == 0);
+      end
+    end
+    stream.push_back(item);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -632,6 +727,7 @@ module kz_diag_tb;
     seq_enable       = 1'b0;
     seq_halted       = 1'b0;
     last_read_cycle  = -100;
+    last_end_cycle   = -100;
     last_grant_cycle = -100;
   endtask
 
@@ -831,6 +927,59 @@ module kz_diag_tb;
     report($sformatf("abort frozen=%0d idle after %0d cycles", frozen, took), errors_before);
   endtask
 
+  // Go/no-go passes that end with verdicts only. Every pass end must hold
+  // idle_o low up to its verdict slot and release it in the cycle after.
+  task automatic test_verdict_only();
+    int unsigned errors_before;
+    longint      expected_idle;
+    errors_before = errors;
+    verdicts_seen = 0;
+    drain_enable  = 1'b1;
+    stall_enable  = 1'b0;
+    begin_run(1'b0, 16'($urandom_range(16'hFFFF, 1)));
+    verdict_watch = 1'b1;
+    for (int unsigned pass = 0; pass < 8; pass++) begin
+      add_ops($urandom_range(300, 1), 600, 0);
+      add_pass_end();
+      if (pass % 3 == 2) begin
+        add_pass_end();
+      end
+    end
+    end_session();
+    expected_idle = last_end_cycle + longint'(KZ_FAIL_LAT) + 1;
+    if (idle_cycle != expected_idle) begin
+      error($sformatf("idle_o rose in cycle %0d, expected %0d", idle_cycle, expected_idle));
+    end
+    verdict_watch = 1'b0;
+    check_status(1'b1);
+    if (verdicts_seen == 0) begin
+      error("no verdict reached kz_diag");
+    end
+    report($sformatf("verdict_only mask=%h", ref_mask), errors_before);
+  endtask
+
+  // Verdicts among failing reads with records and stop on the nth fail. The
+  // reference model adds the verdicts to fail_mask only.
+  task automatic test_verdict_mixed();
+    int unsigned errors_before;
+    errors_before  = errors;
+    drain_enable   = 1'b1;
+    drain_permille = 400;
+    stall_enable   = 1'b1;
+    begin_run(1'b1, 16'hFFFF, KZ_STOP_NTH, 400);
+    for (int unsigned pass = 0; pass < 12; pass++) begin
+      add_ops($urandom_range(400, 50), 700, 60);
+      add_pass_end();
+    end
+    end_session();
+    drain_all();
+    check_status(1'b1);
+    if (!ref_stopped) begin
+      error("stream ended before the stop point");
+    end
+    report($sformatf("verdict_mixed frozen=%0d", tb_frozen_cycles), errors_before);
+  endtask
+
   // Reset in mid-traffic, then a start in the first cycle after reset
   task automatic test_reset_mid_traffic();
     int unsigned errors_before;
@@ -885,6 +1034,10 @@ module kz_diag_tb;
     stall_left       = 0;
     stall_enable     = 1'b0;
     drain_enable     = 1'b0;
+    verdict_watch    = 1'b0;
+    verdicts_seen    = 0;
+    watch_mask       = '0;
+    watch_verdict    = '0;
     drain_permille   = 0;
     pause_permille   = 0;
     idle_cycle       = -1;
@@ -914,6 +1067,9 @@ module kz_diag_tb;
     test_stop(KZ_STOP_NTH, 211, 1'b0);
     test_abort(1'b1);
     test_abort(1'b0);
+    test_verdict_only();
+    test_verdict_only();
+    test_verdict_mixed();
     test_reset_mid_traffic();
     test_saturation();
     test_go_nogo();

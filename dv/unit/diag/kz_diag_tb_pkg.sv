@@ -11,12 +11,14 @@ package kz_diag_tb_pkg;
 
   localparam int unsigned COUNT_MAX = (1 << KZ_COUNT_W) - 1;
 
-  // One op of the sequencer stream with the fails its collars will report
+  // One op of the sequencer stream with the fails its collars will report,
+  // or a pass end with the failing signatures of the pass
   typedef struct {
     kz_op_t                                 op;
     kz_ctx_t                                ctx;
     logic [KZ_NUM_MEMS-1:0]                 fails;
     logic [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] syndrome;
+    logic [KZ_NUM_MEMS-1:0]                 verdict;
   } stream_op_t;
 
   // Collar-side copy of an op on its way to the compare stage
@@ -24,6 +26,8 @@ package kz_diag_tb_pkg;
     logic                                   valid;
     logic [KZ_NUM_MEMS-1:0]                 fails;
     logic [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] syndrome;
+    logic                                   pass_end;
+    logic [KZ_NUM_MEMS-1:0]                 verdict;
   } collar_op_t;
 
   // ---------------------------------------------------------------------------
