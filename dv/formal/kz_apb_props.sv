@@ -11,23 +11,28 @@ module kz_apb_props
     input logic rst_ni,
 
     // Ports of kz_apb
-    input logic                        psel_i,
-    input logic                        penable_i,
-    input logic                        pwrite_i,
-    input logic    [KZ_APB_ADDR_W-1:0] paddr_i,
-    input logic    [KZ_APB_DATA_W-1:0] pwdata_i,
-    input logic    [KZ_APB_DATA_W-1:0] prdata_o,
-    input logic                        pready_o,
-    input logic                        pslverr_o,
-    input logic                        cmd_valid_o,
-    input kz_cmd_e                     cmd_o,
-    input logic                        ucode_we_o,
-    input logic                        cmd_refused_i,
-    input logic                        ucode_refused_i,
+    input logic                           psel_i,
+    input logic                           penable_i,
+    input logic                           pwrite_i,
+    input logic       [KZ_APB_ADDR_W-1:0] paddr_i,
+    input logic       [KZ_APB_DATA_W-1:0] pwdata_i,
+    input logic       [KZ_APB_DATA_W-1:0] prdata_o,
+    input logic                           pready_o,
+    input logic                           pslverr_o,
+    input logic                           cmd_valid_o,
+    input kz_cmd_e                        cmd_o,
+    input logic                           ucode_we_o,
+    input logic                           cmd_refused_i,
+    input logic                           ucode_refused_i,
+    input kz_setup_t                      setup_o,
+    input kz_status_t                     status_i,
 
     // CTRL register
     input logic [KZ_NUM_MEMS-1:0] ctrl_mask_q,
-    input logic [   KZ_ALG_W-1:0] ctrl_alg_q
+    input logic [   KZ_ALG_W-1:0] ctrl_alg_q,
+
+    // SETUP register
+    input logic setup_transparent_q
 );
 
   localparam int unsigned CMD_W = KZ_CTRL_SOFT_REPAIR - KZ_CTRL_START + 1;
@@ -46,6 +51,15 @@ module kz_apb_props
   logic    [KZ_APB_DATA_W-1:0] ctrl_written;
   logic                         setup_seen_q;
   logic    [KZ_APB_DATA_W-1:0] ctrl_setup_q;
+  logic                         setup_write;
+  logic                         setup_read;
+  logic                         transparent_setup_q;
+  logic                         status_read;
+  logic    [              2:0] status_flags;
+  logic    [              2:0] status_flags_q;
+  logic                         lost_write;
+  logic                         lost_read;
+  logic    [  KZ_NUM_MEMS-1:0] lost_setup_q;
 
   assign setup         = psel_i && !penable_i;
   assign access        = psel_i && penable_i;
@@ -54,6 +68,12 @@ module kz_apb_props
   assign last          = access && pready_o;
   assign command_bits  = pwdata_i[KZ_CTRL_SOFT_REPAIR:KZ_CTRL_START];
   assign command_multi = $countones(command_bits) > 1;
+  assign setup_write   = access && pwrite_i && (paddr_i == KZ_REG_SETUP);
+  assign setup_read    = access && !pwrite_i && (paddr_i == KZ_REG_SETUP);
+  assign status_read   = access && !pwrite_i && (paddr_i == KZ_REG_STATUS);
+  assign lost_write    = access && pwrite_i && (paddr_i == KZ_REG_CONTENT_LOST);
+  assign lost_read     = access && !pwrite_i && (paddr_i == KZ_REG_CONTENT_LOST);
+  assign status_flags  = {status_i.content_risk, status_i.abort_pending, status_i.transparent};
 
   // Writes that no check refuses
   assign plain_write = pwrite_i && ((paddr_i inside {KZ_REG_SETUP, KZ_REG_PAUSE, KZ_REG_IRQ_STATUS,
@@ -80,14 +100,20 @@ module kz_apb_props
   assign ctrl_written = pwdata_i & (KZ_APB_DATA_W'((1 << KZ_NUM_MEMS) - 1) |
                                     (KZ_APB_DATA_W'((1 << KZ_ALG_W) - 1) << KZ_CTRL_ALG_LSB));
 
-  // CTRL at the last setup phase since reset
+  // Register values at the last setup phase since reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      setup_seen_q <= 1'b0;
-      ctrl_setup_q <= '0;
+      setup_seen_q        <= 1'b0;
+      ctrl_setup_q        <= '0;
+      transparent_setup_q <= 1'b0;
+      status_flags_q      <= '0;
+      lost_setup_q        <= '0;
     end else if (setup) begin
-      setup_seen_q <= 1'b1;
-      ctrl_setup_q <= ctrl_value;
+      setup_seen_q        <= 1'b1;
+      ctrl_setup_q        <= ctrl_value;
+      transparent_setup_q <= setup_transparent_q;
+      status_flags_q      <= status_flags;
+      lost_setup_q        <= status_i.content_lost;
     end
   end
 
@@ -152,24 +178,53 @@ module kz_apb_props
   `KZ_ASSERT(a_ctrl_taken_stores,
              !(ctrl_write && last && !pslverr_o) || (ctrl_value == ctrl_written), clk_i, rst_ni)
 
+  // ---------------------------------------------------------------------------
+  // Transparent run fields
+  // ---------------------------------------------------------------------------
+  logic transp_written;
+  logic transp_read_back;
+  logic status_flags_read;
+  logic lost_read_back;
+
+  assign transp_written    = setup_transparent_q == pwdata_i[KZ_APB_SETUP_TRANSP];
+  assign transp_read_back  = prdata_o[KZ_APB_SETUP_TRANSP] == transparent_setup_q;
+  assign status_flags_read = prdata_o[KZ_APB_DATA_W-1:KZ_APB_STATUS_TRANSP] ==
+                             (KZ_APB_DATA_W - KZ_APB_STATUS_TRANSP)'(status_flags_q);
+  assign lost_read_back    = prdata_o == KZ_APB_DATA_W'(lost_setup_q);
+
+  `KZ_ASSERT(a_transp_stores, !(setup_write && last && !pslverr_o) || transp_written, clk_i, rst_ni)
+  `KZ_ASSERT(a_transp_read,
+             !(setup_read && last && setup_seen_q) || (!pslverr_o && transp_read_back), clk_i,
+             rst_ni)
+  `KZ_ASSERT(a_transp_forward, setup_o.transparent == setup_transparent_q, clk_i, rst_ni)
+  `KZ_ASSERT(a_status_flags,
+             !(status_read && last && setup_seen_q) || (!pslverr_o && status_flags_read), clk_i,
+             rst_ni)
+  `KZ_ASSERT(a_lost_read, !(lost_read && last && setup_seen_q) || (!pslverr_o && lost_read_back),
+             clk_i, rst_ni)
+  `KZ_ASSERT(a_lost_refused, !(lost_write && last) || pslverr_o, clk_i, rst_ni)
+
 endmodule
 
 bind kz_apb kz_apb_props u_props (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .psel_i         (psel_i),
-    .penable_i      (penable_i),
-    .pwrite_i       (pwrite_i),
-    .paddr_i        (paddr_i),
-    .pwdata_i       (pwdata_i),
-    .prdata_o       (prdata_o),
-    .pready_o       (pready_o),
-    .pslverr_o      (pslverr_o),
-    .cmd_valid_o    (cmd_valid_o),
-    .cmd_o          (cmd_o),
-    .ucode_we_o     (ucode_we_o),
-    .cmd_refused_i  (cmd_refused_i),
-    .ucode_refused_i(ucode_refused_i),
-    .ctrl_mask_q    (ctrl_mask_q),
-    .ctrl_alg_q     (ctrl_alg_q)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .psel_i             (psel_i),
+    .penable_i          (penable_i),
+    .pwrite_i           (pwrite_i),
+    .paddr_i            (paddr_i),
+    .pwdata_i           (pwdata_i),
+    .prdata_o           (prdata_o),
+    .pready_o           (pready_o),
+    .pslverr_o          (pslverr_o),
+    .cmd_valid_o        (cmd_valid_o),
+    .cmd_o              (cmd_o),
+    .ucode_we_o         (ucode_we_o),
+    .cmd_refused_i      (cmd_refused_i),
+    .ucode_refused_i    (ucode_refused_i),
+    .setup_o            (setup_o),
+    .status_i           (status_i),
+    .ctrl_mask_q        (ctrl_mask_q),
+    .ctrl_alg_q         (ctrl_alg_q),
+    .setup_transparent_q(setup_q.transparent)
 );

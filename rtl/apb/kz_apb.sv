@@ -76,6 +76,7 @@ module kz_apb
     REG_SOFT_REPAIR,
     REG_STOP_COUNT,
     REG_OWNED,
+    REG_CONTENT_LOST,
     REG_FAIL_COUNT,
     REG_UCODE,
     REG_REPAIR
@@ -84,6 +85,7 @@ module kz_apb
   typedef struct packed {
     logic [KZ_BUDGET_W-1:0] budget;
     kz_stop_e               stop_mode;
+    logic                   transparent;
     logic                   spare_region;
     logic                   raw;
     kz_order_e              order;
@@ -125,6 +127,7 @@ module kz_apb
       KZ_REG_SOFT_REPAIR:   decode_reg = REG_SOFT_REPAIR;
       KZ_REG_STOP_COUNT:    decode_reg = REG_STOP_COUNT;
       KZ_REG_OWNED:         decode_reg = REG_OWNED;
+      KZ_REG_CONTENT_LOST:  decode_reg = REG_CONTENT_LOST;
       default: begin
         if (paddr_i[1:0] != 2'b00) begin
           decode_reg = REG_NONE;
@@ -180,6 +183,7 @@ module kz_apb
         read_value[KZ_APB_SETUP_ORDER]               = setup_q.order;
         read_value[KZ_APB_SETUP_RAW]                 = setup_q.raw;
         read_value[KZ_APB_SETUP_SPARE]               = setup_q.spare_region;
+        read_value[KZ_APB_SETUP_TRANSP]              = setup_q.transparent;
         read_value[KZ_APB_SETUP_STOP+:2]             = setup_q.stop_mode;
         read_value[KZ_APB_SETUP_BUDGET+:KZ_BUDGET_W] = setup_q.budget;
       end
@@ -188,6 +192,9 @@ module kz_apb
         read_value[STATUS_SESSION-1:0]           = status_i[STATUS_SESSION-1:0];
         read_value[STATUS_SESSION+:KZ_SESSION_W] = status_i.session;
         read_value[STATUS_COUNT+:KZ_SESSION_W+1] = status_i.session_count;
+        read_value[KZ_APB_STATUS_TRANSP]         = status_i.transparent;
+        read_value[KZ_APB_STATUS_PENDING]        = status_i.abort_pending;
+        read_value[KZ_APB_STATUS_RISK]           = status_i.content_risk;
       end
       REG_ERRORS:        read_value[KZ_ERR_W-1:0] = status_i.errors;
       REG_FAIL_MASK:     read_value[KZ_NUM_MEMS-1:0] = status_i.fail_mask;
@@ -206,6 +213,7 @@ module kz_apb
         read_value[KZ_NUM_MEMS-1:0] = status_i.owned;
         read_value[KZ_NUM_MEMS]     = apb_owner_i;
       end
+      REG_CONTENT_LOST:  read_value[KZ_NUM_MEMS-1:0] = status_i.content_lost;
       REG_FAIL_COUNT:    read_value[KZ_COUNT_W-1:0] = status_i.fail_count[decode_index[3:0]];
       REG_REPAIR: begin
         unique case (decode_index[1:0])
@@ -363,6 +371,7 @@ module kz_apb
     setup_o.record_en    = 1'b0;
     setup_o.raw          = setup_q.raw;
     setup_o.spare_region = setup_q.spare_region;
+    setup_o.transparent  = setup_q.transparent;
     setup_o.stop_mode    = setup_q.stop_mode;
     setup_o.stop_count   = stop_count_q;
     setup_o.pause_cycles = pause_q;
@@ -395,6 +404,7 @@ module kz_apb
           setup_q.order        <= kz_order_e'(req_wdata_q[KZ_APB_SETUP_ORDER]);
           setup_q.raw          <= req_wdata_q[KZ_APB_SETUP_RAW];
           setup_q.spare_region <= req_wdata_q[KZ_APB_SETUP_SPARE];
+          setup_q.transparent  <= req_wdata_q[KZ_APB_SETUP_TRANSP];
           setup_q.stop_mode    <= kz_stop_e'(req_wdata_q[KZ_APB_SETUP_STOP+:2]);
           setup_q.budget       <= req_wdata_q[KZ_APB_SETUP_BUDGET+:KZ_BUDGET_W];
         end
