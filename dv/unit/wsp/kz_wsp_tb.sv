@@ -131,6 +131,12 @@ module kz_wsp_tb;
     status.run_cycles = clk_count;
     status.busy       = 1'b1;
     status.snapshot   = 8'hA5;  // must be replaced by the port's own counter
+
+    // Fields at the top of the register
+    status.content_lost  = 16'hC3A5;
+    status.content_risk  = 1'b1;
+    status.abort_pending = 1'b0;
+    status.transparent   = 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -402,12 +408,14 @@ module kz_wsp_tb;
     check(out[3:0] == 4'b0100, "unused code routes WBY");
 
     // Setup and a run command
-    write_setup('{budget: 6'h2A, pause_cycles: 24'h123456, stop_count: 24'hABCDEF,
-                stop_mode: KZ_STOP_NTH, spare_region: 1'b0, raw: 1'b1, record_en: 1'b1,
-                order: KZ_ORDER_FAST_ROW, bg_set: 4'b0110, alg: 4'd1, mem_mask: 16'hF00D});
-    write_setup('{budget: 6'h00, pause_cycles: 24'h000010, stop_count: 24'h000003,
-                stop_mode: KZ_STOP_FIRST, spare_region: 1'b1, raw: 1'b0, record_en: 1'b0,
-                order: KZ_ORDER_FAST_COLUMN, bg_set: 4'b1001, alg: 4'd2, mem_mask: 16'h0421});
+    write_setup('{transparent: 1'b1, budget: 6'h2A, pause_cycles: 24'h123456,
+                stop_count: 24'hABCDEF, stop_mode: KZ_STOP_NTH, spare_region: 1'b0, raw: 1'b1,
+                record_en: 1'b1, order: KZ_ORDER_FAST_ROW, bg_set: 4'b0110, alg: 4'd1,
+                mem_mask: 16'hF00D});
+    write_setup('{transparent: 1'b1, budget: 6'h00, pause_cycles: 24'h000010,
+                stop_count: 24'h000003, stop_mode: KZ_STOP_FIRST, spare_region: 1'b1, raw: 1'b0,
+                record_en: 1'b0, order: KZ_ORDER_FAST_COLUMN, bg_set: 4'b1001, alg: 4'd2,
+                mem_mask: 16'h0421});
     send_run(3'd1);
     wait_quiet();
     send_run(3'd0);
@@ -482,6 +490,8 @@ module kz_wsp_tb;
       age = now - int'(s.run_cycles);
       if (age > max_age) max_age = age;
       check(s.busy, "status busy bit");
+      check(s.content_lost == 16'hC3A5, "status content_lost");
+      check(s.content_risk && !s.abort_pending && s.transparent, "status transparent run flags");
       check(s.snapshot != 8'hA5 || i > 0, "snapshot field replaced");
       check(int'(s.snapshot) != last_snapshot, "snapshot counter advances");
       last_snapshot = s.snapshot;
