@@ -146,6 +146,11 @@ module kz_top
   logic [KZ_PAUSE_W-1:0]      seq_pause_cycles;
   logic [KZ_LOG2_W-1:0]       seq_depth_log2;
   logic                       seq_abort;
+  logic                       seq_abort_now;
+  logic                       seq_transparent;
+  kz_pass_e                   seq_pass;
+  logic                       seq_abort_pending;
+  logic                       seq_risk;
   logic                       seq_ucode_we;
   logic [KZ_UCODE_ADDR_W-1:0] seq_ucode_addr;
   logic [KZ_UCODE_W-1:0]      seq_ucode_data;
@@ -225,6 +230,11 @@ module kz_top
       .seq_pause_cycles_o  (seq_pause_cycles),
       .seq_depth_log2_o    (seq_depth_log2),
       .seq_abort_o         (seq_abort),
+      .seq_abort_now_o     (seq_abort_now),
+      .seq_transparent_o   (seq_transparent),
+      .seq_pass_o          (seq_pass),
+      .seq_abort_pending_i (seq_abort_pending),
+      .seq_risk_i          (seq_risk),
       .seq_ucode_we_o      (seq_ucode_we),
       .seq_ucode_addr_o    (seq_ucode_addr),
       .seq_ucode_data_o    (seq_ucode_data),
@@ -284,27 +294,32 @@ module kz_top
   logic    diag_stop;
 
   kz_seq u_seq (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_clk_n),
-      .start_i       (seq_start),
-      .alg_i         (seq_alg),
-      .bg_set_i      (seq_bg_set),
-      .pause_cycles_i(seq_pause_cycles),
-      .depth_log2_i  (seq_depth_log2),
-      .session_i     (run_cfg.session),
-      .abort_i       (seq_abort),
-      .stop_i        (diag_stop),
-      .credit_i      (diag_credit),
-      .ucode_we_i    (seq_ucode_we),
-      .ucode_addr_i  (seq_ucode_addr),
-      .ucode_data_i  (seq_ucode_data),
-      .op_o          (seq_op),
-      .ctx_o         (seq_ctx),
-      .busy_o        (seq_busy),
-      .done_o        (seq_done),
-      .no_end_o      (seq_no_end),
-      .pausing_o     (seq_pausing),
-      .frozen_o      (seq_frozen)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_clk_n),
+      .start_i        (seq_start),
+      .alg_i          (seq_alg),
+      .bg_set_i       (seq_bg_set),
+      .pause_cycles_i (seq_pause_cycles),
+      .depth_log2_i   (seq_depth_log2),
+      .session_i      (run_cfg.session),
+      .transparent_i  (seq_transparent),
+      .pass_i         (seq_pass),
+      .abort_i        (seq_abort),
+      .abort_now_i    (seq_abort_now),
+      .stop_i         (diag_stop),
+      .credit_i       (diag_credit),
+      .ucode_we_i     (seq_ucode_we),
+      .ucode_addr_i   (seq_ucode_addr),
+      .ucode_data_i   (seq_ucode_data),
+      .op_o           (seq_op),
+      .ctx_o          (seq_ctx),
+      .busy_o         (seq_busy),
+      .done_o         (seq_done),
+      .no_end_o       (seq_no_end),
+      .pausing_o      (seq_pausing),
+      .frozen_o       (seq_frozen),
+      .abort_pending_o(seq_abort_pending),
+      .risk_o         (seq_risk)
   );
 
   // ---------------------------------------------------------------------------
@@ -313,6 +328,7 @@ module kz_top
   logic                    grant_valid;
   logic [KZ_MEM_IDX_W-1:0] grant_mem;
   logic [KZ_NUM_MEMS-1:0]  fail_vec;
+  logic [KZ_NUM_MEMS-1:0]  verdict_vec;
   logic [KZ_TDATA_W-1:0]   grant_syndrome;
 
   kz_diag #(
@@ -335,6 +351,7 @@ module kz_top
       .grant_valid_o  (grant_valid),
       .grant_mem_o    (grant_mem),
       .fail_i         (fail_vec),
+      .verdict_i      (verdict_vec),
       .syndrome_i     (grant_syndrome),
       .idle_o         (diag_idle),
       .rec_valid_o    (rec_valid),
@@ -351,6 +368,7 @@ module kz_top
   logic                                   slot_flush;
   logic [KZ_NUM_MEMS-1:0]                 slot_grant;
   logic [KZ_NUM_MEMS-1:0]                 slot_fail;
+  logic [KZ_NUM_MEMS-1:0]                 slot_verdict;
   logic [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] slot_syndrome;
 
   kz_bus u_bus (
@@ -367,8 +385,10 @@ module kz_top
       .grant_o      (slot_grant),
       .fail_i       (slot_fail),
       .syndrome_i   (slot_syndrome),
+      .verdict_i    (slot_verdict),
       .fail_o       (fail_vec),
-      .syndrome_o   (grant_syndrome)
+      .syndrome_o   (grant_syndrome),
+      .verdict_o    (verdict_vec)
   );
 
   // ---------------------------------------------------------------------------
@@ -390,6 +410,7 @@ module kz_top
         .testing_i        (testing[m]),
         .fail_o           (slot_fail[m]),
         .syndrome_o       (slot_syndrome[m]),
+        .verdict_o        (slot_verdict[m]),
         .sys_req_i        (sys_req_i[m]),
         .sys_rdata_o      (sys_rdata_o[m]),
         .lock_o           (lock_o[m]),
@@ -439,13 +460,14 @@ module kz_top
       .status_o        (fuse_status)
   );
 
-  assign mem_repair_o = segment;
-  assign content_risk_o = 1'b0;
+  assign mem_repair_o   = segment;
+  assign content_risk_o = seq_risk;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `KZ_ASSERT_KNOWN(a_lock_known, lock_o, clk_i, rst_clk_n)
+  `KZ_ASSERT_KNOWN(a_content_risk_known, content_risk_o, clk_i, rst_clk_n)
   `KZ_ASSERT_NEVER(a_test_unowned, |(testing & ~owned), clk_i, rst_clk_n)
 
 endmodule
