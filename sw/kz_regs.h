@@ -24,6 +24,7 @@
 #define KZ_REG_SOFT_REPAIR        0x034u
 #define KZ_REG_STOP_COUNT         0x038u
 #define KZ_REG_OWNED              0x03Cu
+#define KZ_REG_CONTENT_LOST       0x040u
 #define KZ_REG_FAIL_COUNT_BASE    0x100u
 #define KZ_REG_UCODE_BASE         0x200u
 #define KZ_REG_REPAIR_BASE        0x300u
@@ -38,7 +39,7 @@
 #define KZ_NUM_MEMS               16u
 #define KZ_UCODE_DEPTH            32u
 #define KZ_REPAIR_WORDS           4u
-#define KZ_ID_VALUE               0x4B5A0100u
+#define KZ_ID_VALUE               0x4B5A0101u
 #define KZ_ID_CODE_SHIFT          16u
 #define KZ_ID_MAJOR_SHIFT         8u
 #define KZ_ID_MINOR_SHIFT         0u
@@ -74,6 +75,8 @@
 #define KZ_SETUP_RAW_MASK           0x00000020u
 #define KZ_SETUP_SPARE_REGION_SHIFT 6u
 #define KZ_SETUP_SPARE_REGION_MASK  0x00000040u
+#define KZ_SETUP_TRANSPARENT_SHIFT  7u
+#define KZ_SETUP_TRANSPARENT_MASK   0x00000080u
 #define KZ_SETUP_STOP_MODE_SHIFT    8u
 #define KZ_SETUP_STOP_MODE_MASK     0x00000300u
 #define KZ_SETUP_BUDGET_SHIFT       16u
@@ -140,6 +143,12 @@
 #define KZ_STATUS_SESSION_MASK          0x000F0000u
 #define KZ_STATUS_SESSION_COUNT_SHIFT   20u
 #define KZ_STATUS_SESSION_COUNT_MASK    0x01F00000u
+#define KZ_STATUS_TRANSPARENT_SHIFT     25u
+#define KZ_STATUS_TRANSPARENT_MASK      0x02000000u
+#define KZ_STATUS_ABORT_PENDING_SHIFT   26u
+#define KZ_STATUS_ABORT_PENDING_MASK    0x04000000u
+#define KZ_STATUS_CONTENT_RISK_SHIFT    27u
+#define KZ_STATUS_CONTENT_RISK_MASK     0x08000000u
 
 // -----------------------------------------------------------------------------
 // Masks, counters and readouts
@@ -161,6 +170,9 @@
 #define KZ_OWNED_MEMS_MASK              0x0000FFFFu
 #define KZ_OWNED_APB_SHIFT              16u
 #define KZ_OWNED_APB_MASK               0x00010000u
+
+#define KZ_CONTENT_LOST_SHIFT           0u
+#define KZ_CONTENT_LOST_MASK            0x0000FFFFu
 
 // REPAIR word 0
 #define KZ_REPAIR_VALID_SHIFT           0u
@@ -209,6 +221,7 @@
 #define KZ_ERR_OTP_NONE_SHIFT           11u
 #define KZ_ERR_REPAIR_REFUSED_SHIFT     12u
 #define KZ_ERR_CMD_REFUSED_SHIFT        13u
+#define KZ_ERR_START_TRANSP_SHIFT       14u
 
 #define KZ_ERR_START_BUSY_MASK          (1u << KZ_ERR_START_BUSY_SHIFT)
 #define KZ_ERR_START_MASK_MASK          (1u << KZ_ERR_START_MASK_SHIFT)
@@ -224,5 +237,6 @@
 #define KZ_ERR_OTP_NONE_MASK            (1u << KZ_ERR_OTP_NONE_SHIFT)
 #define KZ_ERR_REPAIR_REFUSED_MASK      (1u << KZ_ERR_REPAIR_REFUSED_SHIFT)
 #define KZ_ERR_CMD_REFUSED_MASK         (1u << KZ_ERR_CMD_REFUSED_SHIFT)
+#define KZ_ERR_START_TRANSP_MASK        (1u << KZ_ERR_START_TRANSP_SHIFT)
 
 #endif

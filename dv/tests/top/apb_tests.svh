@@ -605,7 +605,7 @@ task automatic apb_regs_header();
   apb_expect_field("ERR_CMD_REFUSED", KZ_ERR_CMD_REFUSED, KZ_ERR_CMD_REFUSED);
 
   // Constants
-  check(apb_const("ID_VALUE") == 32'h4B5A_0100, "kz_regs.h: KZ_ID_VALUE");
+  check(apb_const("ID_VALUE") == 32'h4B5A_0101, "kz_regs.h: KZ_ID_VALUE");
   check(apb_const("NUM_MEMS") == KZ_NUM_MEMS, "kz_regs.h: KZ_NUM_MEMS");
   check(apb_const("UCODE_DEPTH") == KZ_UCODE_DEPTH, "kz_regs.h: KZ_UCODE_DEPTH");
   check(apb_const("FAIL_COUNT_MAX") == KZ_REF_COUNT_MAX, "kz_regs.h: KZ_FAIL_COUNT_MAX");
