@@ -50,7 +50,10 @@ module kz_top
     // Memory pins
     output kz_mem_req_t [KZ_NUM_MEMS-1:0]                 mem_req_o,
     input  logic        [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] mem_rdata_i,
-    output kz_repair_t  [KZ_NUM_MEMS-1:0]                 mem_repair_o
+    output kz_repair_t  [KZ_NUM_MEMS-1:0]                 mem_repair_o,
+
+    // Transparent test pass with memory content at risk
+    output logic content_risk_o
 );
 
   // The netlist is built from KZ_PNR_CFG and the default budget. A testbench
@@ -106,37 +109,38 @@ module kz_top
   // Netlist
   // ---------------------------------------------------------------------------
   kz_top_netlist u_netlist (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .wrck_i      (wrck_i),
-      .wrstn_i     (wrstn_i),
-      .selectwir_i (selectwir_i),
-      .shiftwr_i   (shiftwr_i),
-      .capturewr_i (capturewr_i),
-      .updatewr_i  (updatewr_i),
-      .wsi_i       (wsi_i),
-      .wso_o       (wso_o),
-      .psel_i      (psel_i),
-      .penable_i   (penable_i),
-      .pwrite_i    (pwrite_i),
-      .paddr_i     (paddr_i),
-      .pwdata_i    (pwdata_i),
-      .prdata_o    (prdata_o),
-      .pready_o    (pready_o),
-      .pslverr_o   (pslverr_o),
-      .irq_o       (irq_o),
-      .otp_rd_o    (otp_rd_o),
-      .otp_pgm_o   (otp_pgm_o),
-      .otp_addr_o  (otp_addr_o),
-      .otp_wdata_o (otp_wdata_o),
-      .otp_rdata_i (otp_rdata_i),
-      .otp_busy_i  (otp_busy_i),
-      .sys_req_i   (netlist_sys_req),
-      .sys_rdata_o (netlist_sys_rdata),
-      .lock_o      (lock_o),
-      .mem_req_o   (netlist_mem_req),
-      .mem_rdata_i (netlist_mem_rdata),
-      .mem_repair_o(netlist_mem_repair)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .wrck_i        (wrck_i),
+      .wrstn_i       (wrstn_i),
+      .selectwir_i   (selectwir_i),
+      .shiftwr_i     (shiftwr_i),
+      .capturewr_i   (capturewr_i),
+      .updatewr_i    (updatewr_i),
+      .wsi_i         (wsi_i),
+      .wso_o         (wso_o),
+      .psel_i        (psel_i),
+      .penable_i     (penable_i),
+      .pwrite_i      (pwrite_i),
+      .paddr_i       (paddr_i),
+      .pwdata_i      (pwdata_i),
+      .prdata_o      (prdata_o),
+      .pready_o      (pready_o),
+      .pslverr_o     (pslverr_o),
+      .irq_o         (irq_o),
+      .otp_rd_o      (otp_rd_o),
+      .otp_pgm_o     (otp_pgm_o),
+      .otp_addr_o    (otp_addr_o),
+      .otp_wdata_o   (otp_wdata_o),
+      .otp_rdata_i   (otp_rdata_i),
+      .otp_busy_i    (otp_busy_i),
+      .sys_req_i     (netlist_sys_req),
+      .sys_rdata_o   (netlist_sys_rdata),
+      .lock_o        (lock_o),
+      .mem_req_o     (netlist_mem_req),
+      .mem_rdata_i   (netlist_mem_rdata),
+      .mem_repair_o  (netlist_mem_repair),
+      .content_risk_o(content_risk_o)
   );
 
   // The testbench build does not flag port width mismatches, so a netlist from
