@@ -262,7 +262,8 @@ task automatic apb_write_setup(input string label, input kz_setup_t setup);
   apb_word_t word;
   word = apb_put("SETUP_BG_SET", setup.bg_set) | apb_put("SETUP_ORDER", setup.order) |
       apb_put("SETUP_RAW", setup.raw) | apb_put("SETUP_SPARE_REGION", setup.spare_region) | apb_put(
-      "SETUP_STOP_MODE", setup.stop_mode) | apb_put("SETUP_BUDGET", kz_ref_setup_budget(setup));
+      "SETUP_STOP_MODE", setup.stop_mode) | apb_put("SETUP_BUDGET", kz_ref_setup_budget(setup)) |
+      apb_put("SETUP_TRANSPARENT", setup.transparent);
   apb_store(label, apb_reg("SETUP"), word);
   apb_store(label, apb_reg("PAUSE"), apb_put("PAUSE_CYCLES", setup.pause_cycles));
   apb_store(label, apb_reg("STOP_COUNT"), apb_put("STOP_COUNT", setup.stop_count));
@@ -525,6 +526,7 @@ task automatic apb_regs_header();
   apb_expect_reg("SOFT_REPAIR", 'h034);
   apb_expect_reg("STOP_COUNT", 'h038);
   apb_expect_reg("OWNED", 'h03C);
+  apb_expect_reg("CONTENT_LOST", 'h040);
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     check(apb_array("FAIL_COUNT", mem) == apb_addr_t'('h100 + 4 * mem), $sformatf(
           "kz_regs.h: FAIL_COUNT[%0d] at 0x%03h", mem, apb_array("FAIL_COUNT", mem)));
@@ -557,6 +559,7 @@ task automatic apb_regs_header();
   apb_expect_field("SETUP_ORDER", 4, 4);
   apb_expect_field("SETUP_RAW", 5, 5);
   apb_expect_field("SETUP_SPARE_REGION", 6, 6);
+  apb_expect_field("SETUP_TRANSPARENT", 7, 7);
   apb_expect_field("SETUP_STOP_MODE", 9, 8);
   apb_expect_field("SETUP_BUDGET", 21, 16);
   apb_expect_field("PAUSE_CYCLES", 23, 0);
@@ -574,6 +577,9 @@ task automatic apb_regs_header();
   apb_expect_field("STATUS_RECORD_COUNT", 15, 10);
   apb_expect_field("STATUS_SESSION", 19, 16);
   apb_expect_field("STATUS_SESSION_COUNT", 24, 20);
+  apb_expect_field("STATUS_TRANSPARENT", 25, 25);
+  apb_expect_field("STATUS_ABORT_PENDING", 26, 26);
+  apb_expect_field("STATUS_CONTENT_RISK", 27, 27);
   apb_expect_field("FAIL_MASK", 15, 0);
   apb_expect_field("REPAIRABLE", 15, 0);
   apb_expect_field("FAIL_COUNT", 23, 0);
@@ -581,6 +587,7 @@ task automatic apb_regs_header();
   apb_expect_field("SOFT_REPAIR_FUSE", 31, 16);
   apb_expect_field("OWNED_MEMS", 15, 0);
   apb_expect_field("OWNED_APB", 16, 16);
+  apb_expect_field("CONTENT_LOST", 15, 0);
   apb_expect_field("REPAIR_VALID", 0, 0);
   apb_expect_field("REPAIR_REPAIRABLE", 1, 1);
   apb_expect_field("REPAIR_SPARES_TESTED", 2, 2);
@@ -603,6 +610,7 @@ task automatic apb_regs_header();
   apb_expect_field("ERR_SATURATED", KZ_ERR_SATURATED, KZ_ERR_SATURATED);
   apb_expect_field("ERR_REPAIR_REFUSED", KZ_ERR_REPAIR_REFUSED, KZ_ERR_REPAIR_REFUSED);
   apb_expect_field("ERR_CMD_REFUSED", KZ_ERR_CMD_REFUSED, KZ_ERR_CMD_REFUSED);
+  apb_expect_field("ERR_START_TRANSP", 14, 14);
 
   // Constants
   check(apb_const("ID_VALUE") == 32'h4B5A_0101, "kz_regs.h: KZ_ID_VALUE");
@@ -659,7 +667,8 @@ task automatic apb_regs_header();
   apb_load("CTRL", apb_reg("CTRL"), word);
   check(word == apb_ctrl(16'h1234, 5), $sformatf("CTRL reads 0x%08h", word));
   expected = apb_mask("SETUP_BG_SET") | apb_mask("SETUP_ORDER") | apb_mask("SETUP_RAW") |
-      apb_mask("SETUP_SPARE_REGION") | apb_mask("SETUP_STOP_MODE") | apb_mask("SETUP_BUDGET");
+      apb_mask("SETUP_SPARE_REGION") | apb_mask("SETUP_STOP_MODE") | apb_mask("SETUP_BUDGET") |
+      apb_mask("SETUP_TRANSPARENT");
   apb_store("SETUP", apb_reg("SETUP"), '1);
   apb_load("SETUP", apb_reg("SETUP"), word);
   check(word == expected, $sformatf("SETUP reads 0x%08h after writing ones", word));
@@ -700,7 +709,8 @@ typedef enum int unsigned {
 function automatic apb_access_e apb_class(input apb_addr_t addr);
   if (addr[1:0] != 2'b00) return APB_UNMAPPED;
   case (addr)
-    12'h000, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h028, 12'h02C, 12'h030, 12'h034, 12'h03C:
+    12'h000, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h028, 12'h02C, 12'h030, 12'h034, 12'h03C,
+        12'h040:
     return APB_READ_ONLY;
     12'h004, 12'h008, 12'h00C, 12'h020, 12'h024, 12'h038: return APB_READ_WRITE;
     default: ;
@@ -715,7 +725,7 @@ endfunction
 function automatic apb_addr_t apb_random_mapped();
   // verilog_format: off  Verible splits a case expression in braces or parentheses
   case ($urandom_range(3))
-    0:       return apb_addr_t'(4 * $urandom_range(15));
+    0:       return apb_addr_t'(4 * $urandom_range(16));
     1:       return apb_addr_t'('h100 + 4 * $urandom_range(KZ_NUM_MEMS - 1));
     2:       return apb_addr_t'('h200 + 4 * $urandom_range(KZ_UCODE_DEPTH - 1));
     default: return apb_addr_t'('h300 + 4 * $urandom_range(4 * KZ_NUM_MEMS - 1));
