@@ -467,21 +467,6 @@ task automatic tmctl_wsp_update();
   wait_clk(2);
 endtask
 
-// The register header has no field for the transparent bit, so its position
-// is taken from the package
-function automatic apb_word_t tmctl_apb_setup_word(input kz_setup_t setup);
-  return apb_put("SETUP_BG_SET", setup.bg_set) | apb_put("SETUP_ORDER", setup.order) |
-      apb_put("SETUP_RAW", setup.raw) | apb_put("SETUP_SPARE_REGION", setup.spare_region) |
-      apb_put("SETUP_STOP_MODE", setup.stop_mode) | apb_put("SETUP_BUDGET", setup.budget) |
-      (apb_word_t'(setup.transparent) << KZ_APB_SETUP_TRANSP);
-endfunction
-
-task automatic tmctl_apb_setup(input string label, input kz_setup_t setup);
-  /* verilator no_inline_task */
-  apb_store(label, apb_reg("SETUP"), tmctl_apb_setup_word(setup));
-  apb_store(label, apb_reg("STOP_COUNT"), apb_put("STOP_COUNT", setup.stop_count));
-endtask
-
 task automatic tmctl_apb_word(input string label, input apb_addr_t addr, output apb_word_t data);
   /* verilator no_inline_task */
   apb_load(label, addr, data);
@@ -504,7 +489,7 @@ task automatic tmctl_start(input string label, input kz_setup_t setup, input bit
   tmctl_unsettle(setup.mem_mask);
   expect_no_access = ~(setup.mem_mask);
   if (apb) begin
-    tmctl_apb_setup(label, setup);
+    apb_write_setup(label, setup);
     apb_store(label, apb_reg("CTRL"), apb_ctrl(setup.mem_mask, setup.alg, "START"));
   end else begin
     tmctl_wsp_setup(setup);
@@ -676,7 +661,7 @@ task automatic tmctl_clear(input string label, input bit apb);
   march_model.clear_errors();
   tmctl_apb_word(label, apb_reg("ERRORS"), word);
   check(word == '0, $sformatf("%s: ERRORS 0x%08h after the clear", label, word));
-  tmctl_apb_word(label, KZ_REG_CONTENT_LOST, word);
+  tmctl_apb_word(label, apb_reg("CONTENT_LOST"), word);
   check(word == '0, $sformatf("%s: CONTENT_LOST 0x%08h after the clear", label, word));
 endtask
 
@@ -712,7 +697,7 @@ task automatic tmctl_refused(input string label, input kz_setup_t setup, input b
   kz_op_check.arm_quiet('1);
   expect_no_access = '1;
   if (apb) begin
-    tmctl_apb_setup(label, setup);
+    apb_write_setup(label, setup);
     apb_store(label, apb_reg("CTRL"), apb_ctrl(setup.mem_mask, setup.alg, "START"), 1'b1);
     tmctl_apb_word(label, apb_reg("CTRL"), ctrl_after);
     check(ctrl_after == ctrl_before, $sformatf(
@@ -862,7 +847,7 @@ task automatic tmctl_check_pending(input string label, input bit apb);
   apb_word_t  word;
   if (apb) begin
     apb_read_status(label, word);
-    check(apb_flag("STATUS_BUSY", word) && word[KZ_APB_STATUS_PENDING], $sformatf(
+    check(apb_flag("STATUS_BUSY", word) && apb_flag("STATUS_ABORT_PENDING", word), $sformatf(
           "%s: STATUS 0x%08h, expected busy and abort_pending", label, word));
   end else begin
     tmctl_wsp_idle(KZ_TB_STATUS_AGE + 2);
@@ -1225,10 +1210,9 @@ task automatic tmctl_serial_case(input string label, input kz_wir_e code, input 
   apb_readout(label);
   ended = apb_flag("STATUS_DONE", apb_status) && apb_flag("STATUS_ABORTED", apb_status) &&
       !apb_flag("STATUS_GO", apb_status);
-  check(
-      ended && apb_status[KZ_APB_STATUS_TRANSP] && !apb_status[KZ_APB_STATUS_PENDING] &&
-        !apb_status[KZ_APB_STATUS_RISK],
-      $sformatf("%s: STATUS 0x%08h", label, apb_status));
+  check(ended && apb_flag("STATUS_TRANSPARENT", apb_status) && !apb_flag(
+        "STATUS_ABORT_PENDING", apb_status) && !apb_flag("STATUS_CONTENT_RISK", apb_status),
+        $sformatf("%s: STATUS 0x%08h", label, apb_status));
   check(apb_seen_errors == tmctl_errors && apb_seen_fail_mask == '0, $sformatf(
         "%s: ERRORS 0x%04h FAIL_MASK 0x%04h, expected 0x%04h and 0",
         label,
@@ -1238,7 +1222,7 @@ task automatic tmctl_serial_case(input string label, input kz_wir_e code, input 
         ));
   check(apb_seen_owned == (tmctl_owned | setup.mem_mask) && !apb_seen_owner_apb, $sformatf(
         "%s: OWNED 0x%04h apb=%b", label, apb_seen_owned, apb_seen_owner_apb));
-  tmctl_apb_word(label, KZ_REG_CONTENT_LOST, word);
+  tmctl_apb_word(label, apb_reg("CONTENT_LOST"), word);
   check(word == 32'(tmctl_lost), $sformatf(
         "%s: CONTENT_LOST 0x%08h, expected 0x%04h", label, word, tmctl_lost));
   if (!test_pass) tmctl_check_content(label, setup.mem_mask);
@@ -1309,9 +1293,9 @@ task automatic tmctl_after_reset(input string label);
   bit        idle;
   apb_read_status(label, word);
   idle = !apb_flag("STATUS_BUSY", word) && !apb_flag("STATUS_DONE", word);
-  check(idle && !word[KZ_APB_STATUS_RISK] && !word[KZ_APB_STATUS_PENDING], $sformatf(
-        "%s: STATUS 0x%08h after rst_ni", label, word));
-  tmctl_apb_word(label, KZ_REG_CONTENT_LOST, word);
+  check(idle && !apb_flag("STATUS_CONTENT_RISK", word) && !apb_flag("STATUS_ABORT_PENDING", word),
+        $sformatf("%s: STATUS 0x%08h after rst_ni", label, word));
+  tmctl_apb_word(label, apb_reg("CONTENT_LOST"), word);
   check(word == '0, $sformatf("%s: CONTENT_LOST 0x%08h after rst_ni", label, word));
   check(content_risk === 1'b0 && lock === '0, $sformatf(
         "%s: content_risk_o=%b lock_o 0x%04h after the load", label, content_risk, lock));
@@ -1621,14 +1605,13 @@ task automatic tmctl_check_lost(input string label, input bit transparent);
         tmctl_lost,
         transparent
         ));
-  tmctl_apb_word(label, KZ_REG_CONTENT_LOST, word);
+  tmctl_apb_word(label, apb_reg("CONTENT_LOST"), word);
   check(word == 32'(tmctl_lost), $sformatf(
         "%s: CONTENT_LOST 0x%08h, expected 0x%04h", label, word, tmctl_lost));
   apb_read_status(label, word);
-  check(
-      word[KZ_APB_STATUS_TRANSP] == transparent && !word[KZ_APB_STATUS_PENDING] &&
-        !word[KZ_APB_STATUS_RISK],
-      $sformatf("%s: STATUS 0x%08h, transparent %b", label, word, transparent));
+  check(apb_flag("STATUS_TRANSPARENT", word) == transparent && !apb_flag(
+        "STATUS_ABORT_PENDING", word) && !apb_flag("STATUS_CONTENT_RISK", word), $sformatf(
+        "%s: STATUS 0x%08h, transparent %b", label, word, transparent));
 endtask
 
 task automatic tmctl_content_lost_clear();
@@ -1660,8 +1643,8 @@ task automatic tmctl_content_lost_clear();
   // Again over APB, cleared through CTRL
   tmctl_run("APB faulty", tmctl_setup(TmctlMask), 1'b1, TmctlMask, status);
   tmctl_check_lost("APB faulty", 1'b1);
-  apb_store("CONTENT_LOST write", KZ_REG_CONTENT_LOST, '0, 1'b1);
-  tmctl_apb_word("CONTENT_LOST write", KZ_REG_CONTENT_LOST, word);
+  apb_store("CONTENT_LOST write", apb_reg("CONTENT_LOST"), '0, 1'b1);
+  tmctl_apb_word("CONTENT_LOST write", apb_reg("CONTENT_LOST"), word);
   check(word == 32'(TmctlMask), $sformatf("CONTENT_LOST 0x%08h after a refused write", word));
   tmctl_clear("APB clear", 1'b1);
   tmctl_check_lost("APB clear", 1'b1);
@@ -1711,8 +1694,8 @@ task automatic tmctl_race_trial(input string label, input int k, output meet_obs
           meet_apb_latency
           ));
   end
-  check(apb_flag("STATUS_DONE", status) && apb_flag("STATUS_GO", status
-        ) && status[KZ_APB_STATUS_TRANSP], $sformatf(
+  check(apb_flag("STATUS_DONE", status) && apb_flag("STATUS_GO", status) && apb_flag(
+        "STATUS_TRANSPARENT", status), $sformatf(
         "%s: run not done with go and transparent, STATUS 0x%08h", label, status));
   tmctl_check_content(label, (wsp_taken ? MeetWspMask : '0) | (obs.start_taken ? MeetApbMask : '0));
   apb_race_cleanup(wsp_taken, obs.start_taken);
@@ -1733,7 +1716,7 @@ task automatic tmctl_both_ports_start();
   meet_trials        = 0;
   meet_arrival       = 0;
   meet_arrival_known = 1'b0;
-  tmctl_apb_setup("setup", tmctl_setup(MeetApbMask, TmctlMats));
+  apb_write_setup("setup", tmctl_setup(MeetApbMask, TmctlMats));
   u_wsp.write_setup(tmctl_setup(MeetWspMask, TmctlMats));
 
   // Lock latency of a lone APB start
