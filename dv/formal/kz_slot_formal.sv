@@ -48,6 +48,7 @@ module kz_slot_formal
       .grant_i          (grant_i),
       .fail_o           (),
       .syndrome_o       (),
+      .verdict_o        (),
       .ready_i          (ready_i),
       .owned_i          (owned_i),
       .testing_i        (testing_i),

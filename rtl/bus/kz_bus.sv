@@ -26,10 +26,12 @@ module kz_bus
     // Slot side, return
     input logic [KZ_NUM_MEMS-1:0]                 fail_i,
     input logic [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] syndrome_i,
+    input logic [KZ_NUM_MEMS-1:0]                 verdict_i,
 
     // Diagnosis side, return
     output logic [KZ_NUM_MEMS-1:0] fail_o,
-    output logic [ KZ_TDATA_W-1:0] syndrome_o
+    output logic [ KZ_TDATA_W-1:0] syndrome_o,
+    output logic [KZ_NUM_MEMS-1:0] verdict_o
 );
 
   // verilog_format: off  Verible does not align localparam values
@@ -58,7 +60,7 @@ module kz_bus
     end
   end
 
-  // Op payload carries no reset, only its valid bit does
+  // Op payload carries no reset, only its valid and pass_end bits do
   always_ff @(posedge clk_i) begin
     op_q[0] <= op_i;
     for (int unsigned s = 1; s < KZ_BUS_STAGES; s++) begin
@@ -84,18 +86,22 @@ module kz_bus
   end
 
   logic [KZ_BUS_STAGES-1:0] op_valid_q;
+  logic [KZ_BUS_STAGES-1:0] op_pass_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      op_valid_q <= '0;
+      op_valid_q    <= '0;
+      op_pass_end_q <= '0;
     end else begin
-      op_valid_q <= {op_valid_q[LAST-1:0], op_i.valid};
+      op_valid_q    <= {op_valid_q[LAST-1:0], op_i.valid};
+      op_pass_end_q <= {op_pass_end_q[LAST-1:0], op_i.pass_end};
     end
   end
 
   always_comb begin
-    op_o       = op_q[LAST];
-    op_o.valid = op_valid_q[LAST];
+    op_o          = op_q[LAST];
+    op_o.valid    = op_valid_q[LAST];
+    op_o.pass_end = op_pass_end_q[LAST];
   end
 
   assign run_cfg_o = run_cfg_q[LAST];
@@ -106,16 +112,20 @@ module kz_bus
   // Return stages
   // ---------------------------------------------------------------------------
   logic [KZ_BUS_STAGES-1:0][KZ_NUM_MEMS-1:0] fail_q;
+  logic [KZ_BUS_STAGES-1:0][KZ_NUM_MEMS-1:0] verdict_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fail_q <= '0;
+      fail_q    <= '0;
+      verdict_q <= '0;
     end else begin
-      fail_q <= {fail_q[LAST-1:0], fail_i};
+      fail_q    <= {fail_q[LAST-1:0], fail_i};
+      verdict_q <= {verdict_q[LAST-1:0], verdict_i};
     end
   end
 
-  assign fail_o = fail_q[LAST];
+  assign fail_o    = fail_q[LAST];
+  assign verdict_o = verdict_q[LAST];
 
   // Only the granted collar drives a non-zero syndrome, so an OR selects it.
   // Groups of four are merged in the first stage and the groups in the second.
@@ -160,6 +170,8 @@ module kz_bus
 
   `KZ_ASSERT_KNOWN(a_grant_known, grant_o, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(a_fail_known, fail_o, clk_i, rst_ni)
+  `KZ_ASSERT_KNOWN(a_verdict_known, verdict_o, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_pass_end_valid, op_i.pass_end && op_i.valid, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_grant_onehot, !$onehot0(grant_o), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_one_syndrome, !$onehot0(syndrome_nonzero), clk_i, rst_ni)
 

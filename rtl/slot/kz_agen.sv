@@ -22,7 +22,12 @@ module kz_agen
     output logic        [1:0] pol_o,
     output kz_bg_e            bg_o,
     output logic              row_o,
-    output logic              col_o
+    output logic              col_o,
+
+    // Transparent-run markers (S3)
+    output logic     first_o,
+    output kz_pass_e pass_o,
+    output logic     pass_end_o
 );
 
   `include "kz_assert.svh"
@@ -64,6 +69,7 @@ module kz_agen
   logic                      in_range;
   logic                      spare_ok;
   logic                      active;
+  logic                      pass_end;
   logic                      row_bit;
   logic                      col_bit;
 
@@ -75,6 +81,7 @@ module kz_agen
   assign spare_index = logical[MUX_LOG2+:KZ_SPARE_IDX_W];
   assign spare_ok = !spare_region_i || SPARE_ROWS[spare_index];
   assign active = testing_i && op_i.valid && in_range && spare_ok;
+  assign pass_end = testing_i && op_i.pass_end;
 
   // A permutation entry that points past the memory's own row or column bits
   // reads a zero from the extended field instead of a neighbouring field.
@@ -125,6 +132,9 @@ module kz_agen
   kz_bg_e            bg_q;
   logic              row_q;
   logic              col_q;
+  logic              first_q;
+  kz_pass_e          pass_q;
+  logic              pass_end_q;
 
   always_comb begin
     req_d    = req_q;
@@ -147,9 +157,20 @@ module kz_agen
       bg_q   <= KZ_BGI_SOLID;
       row_q  <= 1'b0;
       col_q  <= 1'b0;
+
+      first_q    <= 1'b0;
+      pass_q     <= KZ_PASS_PREDICT;
+      pass_end_q <= 1'b0;
     end else begin
       req_q  <= req_d;
       read_q <= active && !op_i.write;
+
+      first_q    <= active && op_i.first;
+      pass_end_q <= pass_end;
+      if (active || pass_end) begin
+        pass_q <= op_i.pass;
+      end
+
       if (active) begin
         pol_q <= op_i.pol;
         bg_q  <= op_i.bg;
@@ -165,6 +186,10 @@ module kz_agen
   assign bg_o   = bg_q;
   assign row_o  = row_q;
   assign col_o  = col_q;
+
+  assign first_o    = first_q;
+  assign pass_o     = pass_q;
+  assign pass_end_o = pass_end_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

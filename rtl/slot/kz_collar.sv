@@ -4,6 +4,7 @@
 
 module kz_collar
   import kz_pkg::*;
+  import kz_misr_pkg::*;
 #(
     parameter kz_mem_cfg_t CFG = KZ_DEFAULT_CFG[0]
 ) (
@@ -11,16 +12,20 @@ module kz_collar
     input logic rst_ni,
 
     input logic record_en_i,
+    input logic transparent_i,
     input logic flush_i,
     input logic grant_i,
 
     // Expected-data descriptor from kz_agen (S3)
-    input logic         read_i,
-    input logic         raw_i,
-    input logic   [1:0] pol_i,
-    input kz_bg_e       bg_i,
-    input logic         row_i,
-    input logic         col_i,
+    input logic           read_i,
+    input logic           raw_i,
+    input logic     [1:0] pol_i,
+    input kz_bg_e         bg_i,
+    input logic           row_i,
+    input logic           col_i,
+    input logic           first_i,
+    input kz_pass_e       pass_i,
+    input logic           pass_end_i,
 
     // Row field of the pin address (S3)
     input logic [KZ_ROW_W-1:0] row_addr_i,
@@ -33,7 +38,11 @@ module kz_collar
 
     // Every failing read for the analyzer (S8)
     output logic [KZ_TDATA_W-1:0] cmp_syndrome_o,
-    output logic [  KZ_ROW_W-1:0] cmp_row_o
+    output logic [  KZ_ROW_W-1:0] cmp_row_o,
+
+    // Transparent run, failing signature (S8) and base word
+    output logic                  verdict_o,
+    output logic [KZ_TDATA_W-1:0] base_o
 );
 
   `include "kz_assert.svh"
@@ -47,13 +56,16 @@ module kz_collar
   localparam int unsigned PTR_W         = $clog2(KZ_PENDING_DEPTH);
   localparam int unsigned MAIN_ROW_W    = 32'(CFG.depth_log2) - 32'(CFG.mux_log2);
   localparam int unsigned ROW_W         = (MAIN_ROW_W > KZ_SPARE_IDX_W) ? MAIN_ROW_W : KZ_SPARE_IDX_W;
+  localparam int unsigned MISR_W        = (WIDTH > KZ_MISR_MIN_W) ? WIDTH : KZ_MISR_MIN_W;
 
   localparam logic [KZ_TDATA_W-1:0] WIDTH_MASK = KZ_TDATA_W'((77'd1 << WIDTH) - 77'd1);
   localparam logic [KZ_TDATA_W-1:0] TEST_MASK  = KZ_TDATA_W'((77'd1 << TEST_W) - 77'd1);
+  localparam logic [    MISR_W-1:0] MISR_POLY  = MISR_W'(kz_misr_poly(MISR_W));
   // verilog_format: on
 
   `KZ_ASSERT_INIT(a_latency, LATENCY >= 1 && LATENCY <= MAX_LATENCY)
   `KZ_ASSERT_INIT(a_depth_pow2, KZ_PENDING_DEPTH == (1 << PTR_W))
+  `KZ_ASSERT_INIT(a_misr_poly, MISR_W <= KZ_MISR_MAX_W && MISR_POLY[0])
 
   // ---------------------------------------------------------------------------
   // Expected-data pipeline (S4 to S7)
@@ -65,6 +77,10 @@ module kz_collar
     kz_bg_e     bg;
     logic       row;
     logic       col;
+    logic       transparent;
+    logic       first;
+    kz_pass_e   pass;
+    logic       pass_end;
   } expect_t;
 
   expect_t [EXPECT_STAGES-1:0] expect_q;
@@ -80,7 +96,11 @@ module kz_collar
           pol: pol_i,
           bg: bg_i,
           row: row_i,
-          col: col_i
+          col: col_i,
+          transparent: transparent_i,
+          first: first_i,
+          pass: pass_i,
+          pass_end: pass_end_i
       };
       for (int unsigned s = 1; s < EXPECT_STAGES; s++) begin
         expect_q[s] <= expect_q[s-1];
@@ -129,7 +149,8 @@ module kz_collar
   // Compare (S7)
   // ---------------------------------------------------------------------------
   // Spare-column bits are only visible in raw mode, so without raw they are
-  // left out of the compare.
+  // left out of the compare. A transparent run compares signatures instead of
+  // words and raises no fail.
   logic [KZ_TDATA_W-1:0] expected;
   logic [KZ_TDATA_W-1:0] syndrome;
   logic                  fail_d;
@@ -146,7 +167,7 @@ module kz_collar
   );
 
   assign syndrome = (read_data ^ expected) & (compare.raw ? TEST_MASK : WIDTH_MASK);
-  assign fail_d   = compare.read && (syndrome != '0);
+  assign fail_d   = compare.read && !compare.transparent && (syndrome != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,6 +261,69 @@ module kz_collar
   assign syndrome_o = syndrome_q;
 
   // ---------------------------------------------------------------------------
+  // Base word and signature (S7)
+  // ---------------------------------------------------------------------------
+  // The prediction pass compacts what a fault-free test pass will read, which
+  // is the read data with the lane values of the read applied. Spare columns
+  // are never compacted.
+  logic                 sample;
+  logic                 closing;
+  logic [    WIDTH-1:0] restored;
+  logic [    WIDTH-1:0] compacted;
+  logic [    WIDTH-1:0] base_q;
+  logic [   MISR_W-1:0] misr_next;
+  logic [   MISR_W-1:0] misr_q;
+  logic [   MISR_W-1:0] predicted_q;
+  logic                 verdict_q;
+
+  assign sample    = compare.read && compare.transparent;
+  assign closing   = compare.pass_end && compare.transparent;
+  assign restored  = read_data[WIDTH-1:0] ^ expected[WIDTH-1:0];
+  assign compacted = (compare.pass == KZ_PASS_PREDICT) ? restored : read_data[WIDTH-1:0];
+  assign misr_next = {misr_q[MISR_W-2:0], 1'b0} ^ (misr_q[MISR_W-1] ? MISR_POLY : '0)
+                     ^ MISR_W'(compacted);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q <= '0;
+    end else if (sample && compare.first) begin
+      base_q <= restored;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      misr_q <= '0;
+    end else if (flush_i || closing) begin
+      misr_q <= '0;
+    end else if (sample) begin
+      misr_q <= misr_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pass end and verdict (S8)
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      predicted_q <= '0;
+    end else if (closing && (compare.pass == KZ_PASS_PREDICT)) begin
+      predicted_q <= misr_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verdict_q <= 1'b0;
+    end else begin
+      verdict_q <= closing && (compare.pass == KZ_PASS_TEST) && (misr_q != predicted_q);
+    end
+  end
+
+  assign verdict_o = verdict_q;
+  assign base_o    = KZ_TDATA_W'(base_q);
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `KZ_ASSERT_KNOWN(a_grant_known, grant_i, clk_i, rst_ni)
@@ -250,5 +334,7 @@ module kz_collar
   `KZ_ASSERT(a_syndrome_idle, $past(grant_i) || (syndrome_o == '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_row_range, (row_addr_i >> ROW_W) != '0, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_count_range, count_q > KZ_PENDING_CNT_W'(KZ_PENDING_DEPTH), clk_i, rst_ni)
+  `KZ_ASSERT_KNOWN(a_verdict_known, verdict_q, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_read_at_pass_end, compare.read && compare.pass_end, clk_i, rst_ni)
 
 endmodule

@@ -21,6 +21,7 @@ module kz_slot
     input  logic                         grant_i,
     output logic                         fail_o,
     output logic        [KZ_TDATA_W-1:0] syndrome_o,
+    output logic                         verdict_o,
 
     // Ownership
     input logic ready_i,
@@ -99,6 +100,9 @@ module kz_slot
   kz_bg_e            bg;
   logic              row;
   logic              col;
+  logic              first;
+  kz_pass_e          pass;
+  logic              pass_end;
 
   kz_agen #(
       .CFG(CFG)
@@ -115,8 +119,27 @@ module kz_slot
       .pol_o         (pol),
       .bg_o          (bg),
       .row_o         (row),
-      .col_o         (col)
+      .col_o         (col),
+      .first_o       (first),
+      .pass_o        (pass),
+      .pass_end_o    (pass_end)
   );
+
+  // ---------------------------------------------------------------------------
+  // Transparent write data (S3)
+  // ---------------------------------------------------------------------------
+  // The base word of an element's first read is in the collar by the time its
+  // first write leaves kz_agen, because the sequencer holds the write back by
+  // KZ_TM_BUBBLES cycles.
+  kz_mem_req_t           cell_req;
+  logic [KZ_TDATA_W-1:0] base;
+
+  always_comb begin
+    cell_req = test_req;
+    if (run_cfg_i.transparent) begin
+      cell_req.wdata = test_req.wdata ^ base;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Boundary register (S4 and S7)
@@ -141,7 +164,7 @@ module kz_slot
       .so_o         (wbr_so_o),
       .sys_req_i    (sys_req_i),
       .sys_rdata_o  (sys_rdata_o),
-      .test_req_i   (test_req),
+      .test_req_i   (cell_req),
       .test_rdata_o (test_rdata),
       .mem_req_o    (mem_req_o),
       .mem_rdata_i  (mem_rdata_i)
@@ -164,6 +187,7 @@ module kz_slot
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .record_en_i   (run_cfg_i.record_en),
+      .transparent_i (run_cfg_i.transparent),
       .flush_i       (flush_i),
       .grant_i       (grant_i),
       .read_i        (read),
@@ -172,12 +196,17 @@ module kz_slot
       .bg_i          (bg),
       .row_i         (row),
       .col_i         (col),
+      .first_i       (first),
+      .pass_i        (pass),
+      .pass_end_i    (pass_end),
       .row_addr_i    (test_row),
       .rdata_i       (test_rdata),
       .fail_o        (fail_o),
       .syndrome_o    (syndrome_o),
       .cmp_syndrome_o(cmp_syndrome),
-      .cmp_row_o     (cmp_row)
+      .cmp_row_o     (cmp_row),
+      .verdict_o     (verdict_o),
+      .base_o        (base)
   );
 
   // ---------------------------------------------------------------------------

@@ -8,7 +8,8 @@ BUILD ?= $(ROOT)/build/unit_agen
 # -----------------------------------------------------------------------------
 # Sources
 # -----------------------------------------------------------------------------
-RTL := $(ROOT)/rtl/pkg/kz_pkg.sv \
+RTL := $(ROOT)/rtl/pkg/kz_misr_pkg.sv \
+       $(ROOT)/rtl/pkg/kz_pkg.sv \
        $(ROOT)/rtl/slot/kz_pattern.sv \
        $(ROOT)/rtl/slot/kz_agen.sv
 

@@ -47,6 +47,9 @@ module kz_agen_check
   kz_bg_e            bg;
   logic              row;
   logic              col;
+  logic              first;
+  kz_pass_e          pass;
+  logic              pass_end;
 
   kz_agen #(
       .CFG(CFG)
@@ -63,7 +66,10 @@ module kz_agen_check
       .pol_o         (pol),
       .bg_o          (bg),
       .row_o         (row),
-      .col_o         (col)
+      .col_o         (col),
+      .first_o       (first),
+      .pass_o        (pass),
+      .pass_end_o    (pass_end)
   );
 
   // ---------------------------------------------------------------------------
@@ -180,6 +186,9 @@ module kz_agen_check
   kz_bg_e                            expect_bg;
   logic                              expect_row;
   logic                              expect_col;
+  logic                              expect_first;
+  kz_pass_e                          expect_pass;
+  logic                              expect_pass_end;
   logic        [$clog2(MAX_OPS)-1:0] op_idx_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -191,6 +200,10 @@ module kz_agen_check
       expect_row  <= 1'b0;
       expect_col  <= 1'b0;
       op_idx_q    <= '0;
+
+      expect_first    <= 1'b0;
+      expect_pass     <= KZ_PASS_PREDICT;
+      expect_pass_end <= 1'b0;
     end else begin
       model_t model;
       model = predict(op_i, order_i, spare_region_i, testing_i);
@@ -210,6 +223,13 @@ module kz_agen_check
         expect_col           <= model.col_bit;
       end
       op_idx_q <= $bits(op_idx_q)'(op_idx_i);
+
+      // The pass is kept from the last active step or pass end
+      expect_first    <= model.active && op_i.first;
+      expect_pass_end <= testing_i && op_i.pass_end;
+      if (model.active || (testing_i && op_i.pass_end)) begin
+        expect_pass <= op_i.pass;
+      end
     end
   end
 
@@ -270,6 +290,20 @@ module kz_agen_check
              expect_bg,
              expect_row,
              expect_col
+             ));
+    end else begin
+      passed++;
+    end
+
+    if (first !== expect_first || pass !== expect_pass || pass_end !== expect_pass_end) begin
+      report($sformatf(
+             "got first %b pass %0d pass_end %b, expected first %b pass %0d pass_end %b",
+             first,
+             pass,
+             pass_end,
+             expect_first,
+             expect_pass,
+             expect_pass_end
              ));
     end else begin
       passed++;

@@ -124,10 +124,11 @@ module kz_agen_tb;
     end
   endtask
 
-  // One march element: every op of the list at step k before step k+1
+  // One march element: every op of the list at step k before step k+1. The
+  // first op of a step is marked first, and a pass end follows the element.
   task automatic run_element(input bit spare, input kz_order_e element_order, input bit down,
                              input kz_bg_e background, input kz_op_t ops[MAX_OPS],
-                             input int unsigned count);
+                             input int unsigned count, input kz_pass_e pass);
     int unsigned depth = session_depth(spare);
     @(negedge clk);
     spare_region = spare;
@@ -141,10 +142,16 @@ module kz_agen_tb;
         op.down  = down;
         op.bg    = background;
         op.step  = KZ_STEP_W'(k);
+        op.first = (j == 0);
+        op.pass  = pass;
         op_idx   = j;
         @(negedge clk);
       end
     end
+    op          = idle_op();
+    op.pass     = pass;
+    op.pass_end = 1'b1;
+    @(negedge clk);
     op = idle_op();
     idle(DRAIN_CYCLES);
     check_visits = 1'b1;
@@ -219,7 +226,7 @@ module kz_agen_tb;
             ops[1] = read_op(1'($urandom), 1'($urandom));
             raw    = 1'($urandom);
             run_element(1'(spare), kz_order_e'(o), 1'(down), kz_bg_e'(b), ops,
-                        (elements % 3 == 2) ? 1 : 2);
+                        (elements % 3 == 2) ? 1 : 2, kz_pass_e'(elements / 2 % 2));
             elements++;
           end
         end
