@@ -26,5 +26,6 @@ dv/formal/kz_diag_props.sv
 dv/formal/kz_fuse_props.sv
 dv/formal/kz_handshake_props.sv
 dv/formal/kz_sched_props.sv
+dv/formal/kz_seq_props.sv
 dv/formal/kz_slot_props.sv
 dv/tb/kz_apb_dpi.c

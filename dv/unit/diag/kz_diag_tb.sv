@@ -120,7 +120,9 @@ module kz_diag_tb;
       .fail_i       (slot_fail),
       .syndrome_i   (slot_syndrome),
       .fail_o       (fail_vec),
-      .syndrome_o   (grant_syndrome)
+      .syndrome_o   (grant_syndrome),
+      .verdict_i    (slot_verdict),
+      .verdict_o    (verdict_vec)
   );
 
   // ---------------------------------------------------------------------------
@@ -262,7 +264,6 @@ module kz_diag_tb;
   logic        [KZ_NUM_MEMS-1:0] end_forward  [            $];
   collar_op_t                    collar_pipe  [COLLAR_STAGES];
   logic        [ KZ_TDATA_W-1:0] fail_buffer  [  KZ_NUM_MEMS] [$];
-  logic        [KZ_NUM_MEMS-1:0] verdict_pipe [KZ_BUS_STAGES];
   int unsigned                   buffer_peak;
 
   function automatic void collar_issue(input stream_op_t item);
@@ -278,20 +279,6 @@ module kz_diag_tb;
     slot_verdict = collar_pipe[COLLAR_STAGES-1].pass_end ? collar_pipe[COLLAR_STAGES-1].verdict
                                                          : '0;
   end
-
-  // Signatures return to kz_diag over two reset stages, as the fails do
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      foreach (verdict_pipe[s]) verdict_pipe[s] <= '0;
-    end else begin
-      verdict_pipe[0] <= slot_verdict;
-      for (int unsigned s = 1; s < KZ_BUS_STAGES; s++) begin
-        verdict_pipe[s] <= verdict_pipe[s-1];
-      end
-    end
-  end
-
-  assign verdict_vec = verdict_pipe[KZ_BUS_STAGES-1];
 
   always @(posedge clk or negedge rst_n) begin
     collar_op_t entry;
