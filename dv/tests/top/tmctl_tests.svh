@@ -494,6 +494,7 @@ task automatic tmctl_start(input string label, input kz_setup_t setup, input bit
   end else begin
     tmctl_wsp_setup(setup);
     tmctl_wsp_command(KZ_CMD_RUN);
+    wait_clk(TmctlCrossing + 1);
   end
   if (tmctl_owned == '0) tmctl_owner_apb = apb;
   tmctl_ran |= setup.mem_mask;
@@ -1188,12 +1189,13 @@ task automatic tmctl_serial_case(input string label, input kz_wir_e code, input 
         ExtestBusySwitch,
         tmctl_access_cycles
         ));
-  check(tmctl_irq_seen && tmctl_irq_rise > loaded, $sformatf(
-        "%s: irq_o rise %0d (seen %b), WIR update at cycle %0d",
+  check(tmctl_irq_seen && tmctl_irq_rise > loaded && tmctl_irq_rise > tmctl_last_access, $sformatf(
+        "%s: irq_o rise %0d (seen %b), WIR update at cycle %0d, last access at %0d",
         label,
         tmctl_irq_rise,
         tmctl_irq_seen,
-        loaded
+        loaded,
+        tmctl_last_access
         ));
   if (test_pass) begin
     check(tmctl_write_cycles.size() > 0 && tmctl_write_cycles.size() < depth, $sformatf(
@@ -1239,8 +1241,10 @@ task automatic tmctl_serial_case(input string label, input kz_wir_e code, input 
   check(lock === tmctl_owned, $sformatf("%s: lock_o 0x%04h after leaving the mode", label, lock));
   tmctl_wsp_status(status);
   tmctl_check_end(label, status, setup.mem_mask, 1'b1, '0);
-  $display("%t %s: %0d accesses and %0d write cycles before the run ended", $realtime, label,
-           tmctl_access_cycles, tmctl_write_cycles.size());
+  $display(
+      "%t %s: WIR update at cycle %0d, %0d accesses and %0d write cycles up to cycle %0d, run end at %0d",
+      $realtime, label, loaded, tmctl_access_cycles, tmctl_write_cycles.size(), tmctl_last_access,
+      tmctl_irq_rise);
   tmctl_clear({label, " clear"}, 1'b0);
 endtask
 
@@ -1267,11 +1271,11 @@ task automatic tmctl_reset(input string label);
   /* verilator no_inline_task */
   longint unsigned released;
   longint unsigned ready_edge;
+  @(negedge clk_i);
+  drive_rst_n(1'b0);
   kz_func_state.run_mask    = '0;
   kz_func_state.owned       = '0;
   kz_func_state.owned_known = 1'b0;
-  @(negedge clk_i);
-  drive_rst_n(1'b0);
   #1;
   check(content_risk === 1'b0, $sformatf("%s: content_risk_o=%b in reset", label, content_risk));
   repeat (ResetCycles) @(negedge clk_i);
@@ -1395,12 +1399,25 @@ endtask
 // -----------------------------------------------------------------------------
 // content_risk_o window
 // -----------------------------------------------------------------------------
+// First cycle from first to last with the output low, or -1
+function automatic longint tmctl_first_low(input longint first, input longint last);
+  if (tmctl_risk_at(first) === 1'b0) return first;
+  foreach (tmctl_risk_cycles[i]) begin
+    if (longint'(tmctl_risk_cycles[i]) > last) break;
+    if (longint'(tmctl_risk_cycles[i]) > first && tmctl_risk_levels[i] === 1'b0) begin
+      return longint'(tmctl_risk_cycles[i]);
+    end
+  end
+  return -1;
+endfunction
+
 // The output must be high at every write, which the pin watch checks, and
-// low by TmctlRiskFall cycles after the last write of an element with the
-// restore mark reaches the pins. It must then stay low until the next
-// element with writes, except that it may rise with the issue of that
-// element's first read, up to TmctlRiskLead cycles before the read reaches
-// the pins and B + 1 cycles before the first write.
+// fall within TmctlRiskFall cycles after the last write of an element with
+// the restore mark reaches the pins. The write is issued before it reaches
+// the pins, so the bound holds with room. The output may rise again for the
+// next element with writes, but not earlier than the issue of that
+// element's first read, which is up to TmctlRiskLead cycles before the read
+// reaches the pins and B + 1 cycles before the first write.
 function automatic void tmctl_check_risk(input string label, input kz_setup_t setup);
   tmctl_elem_t     elems[$];
   int unsigned     depths[$];
@@ -1438,18 +1455,15 @@ function automatic void tmctl_check_risk(input string label, input kz_setup_t se
       end
       low_from = -1;
       if (elems[e].restore) begin
-        check(tmctl_risk_at(last + TmctlRiskFall) === 1'b0, $sformatf(
-              "%s: content_risk_o=%b %0d cycles after the last write of session %0d element %0d (cycle %0d)",
+        low_from = tmctl_first_low(last + 1, last + TmctlRiskFall);
+        check(low_from >= 0, $sformatf(
+              "%s: content_risk_o high from cycle %0d to %0d, after the last write of session %0d element %0d",
               label,
-              tmctl_risk_at(
-                  last + TmctlRiskFall
-              ),
-              TmctlRiskFall,
+              last + 1,
+              last + TmctlRiskFall,
               s,
-              e + 1,
-              last
+              e + 1
               ));
-        low_from = last + TmctlRiskFall;
       end
     end
   end
@@ -1566,6 +1580,8 @@ task automatic tmctl_faulty_no_records();
   setup = tmctl_setup(TmctlPairMask, TmctlCminus, 1);
   tmctl_prepare(setup.mem_mask);
   tmctl_start("two sessions", setup, 1'b1);
+  tmctl_apb_word("two sessions", apb_reg("FAIL_MASK"), word);
+  check(word == '0, $sformatf("two sessions: FAIL_MASK 0x%08h once the run is accepted", word));
   tmctl_wait_accesses("two sessions", tmctl_session_accesses(setup, 0) + 20);
   tmctl_apb_word("two sessions", apb_reg("FAIL_MASK"), word);
   apb_read_status("two sessions", apb_status);
