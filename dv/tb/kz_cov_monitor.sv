@@ -486,9 +486,8 @@ module kz_cov_monitor
 
   // A serial load ends the run at once, also with an abort pending
   function automatic void tm_serial_load(input logic [KZ_WIR_W-1:0] code);
-    if (!tm_active()) return;
-    if (code == KZ_WIR_EXTEST) tm_cov.sample(TM_EXTEST, tm_test_pass);
-    if (code == KZ_WIR_INTEST_RING) tm_cov.sample(TM_INTEST_RING, tm_test_pass);
+    if (!tm_active() || (code != KZ_WIR_EXTEST && code != KZ_WIR_INTEST_RING)) return;
+    tm_cov.sample(code == KZ_WIR_EXTEST ? TM_EXTEST : TM_INTEST_RING, tm_test_pass);
     tm_abort_deferred = 1'b0;
   endfunction
 
