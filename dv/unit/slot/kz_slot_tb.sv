@@ -37,18 +37,19 @@ module kz_slot_tb;
   localparam int unsigned RING_ADDR   = 77;
 
   // Transparent runs, slots 0 and 1 and the short slot
-  localparam int unsigned TM_SLOTS    = 3;
-  localparam int unsigned SHORT       = 2;
-  localparam int unsigned BUBBLES     = 4;
-  localparam int unsigned PASS_GAP    = 6;
-  localparam int unsigned MISR_MAX_W  = 72;
-  localparam int unsigned IDLE_MARGIN = 8;
+  localparam int unsigned TM_SLOTS     = 3;
+  localparam int unsigned SHORT        = 2;
+  localparam int unsigned BUBBLES      = 4;
+  localparam int unsigned PASS_GAP     = 6;
+  localparam int unsigned MISR_MAX_W   = 72;
+  localparam int unsigned IDLE_MARGIN  = 8;
   localparam int unsigned CORRUPT_ADDR = 100;
   localparam int unsigned CORRUPT_BIT  = 37;
   // verilog_format: on
 
-  // Wider than 32 bits, so its MISR is as wide as the word, and half as deep
-  // as the session, so it idles through the second half of every element
+  // The short slot is 40 bits wide, which makes its MISR as wide as the word.
+  // It is half as deep as the session and idles through the second half of
+  // every element.
   localparam kz_mem_cfg_t SHORT_CFG = kz_mem(7, 40, 1, 2, 1, 1, 1, KZ_SCRAMBLE_SWAP);
 
   // ---------------------------------------------------------------------------
@@ -135,7 +136,7 @@ module kz_slot_tb;
     );
   end
 
-  // Never granted, because it is left out of the fail checks of normal runs
+  // Its fail buffer stays empty, and it is never granted
   kz_slot #(
       .CFG(SHORT_CFG)
   ) u_short (
@@ -1062,12 +1063,13 @@ module kz_slot_tb;
 
     // Byte mask with a stuck-at-1 cell in slot 1 through both passes, and a
     // read of the short memory corrupted in the test pass
-    word                = memory_word(1, STUCK_ADDR);
-    word[STUCK_BIT]     = 1'b0;
+    word            = memory_word(1, STUCK_ADDR);
+    word[STUCK_BIT] = 1'b0;
     memory_load(1, STUCK_ADDR, word);
     memory_stuck(1, STUCK_ADDR, KZ_TDATA_W'(1) << STUCK_BIT, '0);
-    word                = memory_word(SHORT, CORRUPT_ADDR);
-    word[CORRUPT_BIT]   = 1'b1;
+
+    word              = memory_word(SHORT, CORRUPT_ADDR);
+    word[CORRUPT_BIT] = 1'b1;
     memory_load(SHORT, CORRUPT_ADDR, word);
     march_byte_mask(march);
     tm_session(march, 1'b1, '0, 3'b110);
@@ -1077,9 +1079,8 @@ module kz_slot_tb;
     march_raw(march);
     tm_session(march, 1'b0, '0, 3'b000);
 
-    // March RAW with one read of slot 0 corrupted after the element's first
-    // write, so that only a base word taken from the first read keeps the
-    // second write right
+    // March RAW with one read of slot 0 corrupted in the test pass, the third
+    // op of its element and not a first read
     flip       = '0;
     flip.valid = 1'b1;
     flip.slot  = 2'd0;
