@@ -70,6 +70,8 @@ module kz_collar
   // ---------------------------------------------------------------------------
   // Expected-data pipeline (S4 to S7)
   // ---------------------------------------------------------------------------
+  // A transparent run compacts its reads into the signature instead of
+  // comparing them, so they travel as sign and never as read.
   typedef struct packed {
     logic       read;
     logic       raw;
@@ -77,7 +79,7 @@ module kz_collar
     kz_bg_e     bg;
     logic       row;
     logic       col;
-    logic       transparent;
+    logic       sign;
     logic       first;
     kz_pass_e   pass;
     logic       pass_end;
@@ -91,16 +93,16 @@ module kz_collar
       expect_q <= '0;
     end else begin
       expect_q[0] <= '{
-          read: read_i,
+          read: read_i && !transparent_i,
           raw: raw_i,
           pol: pol_i,
           bg: bg_i,
           row: row_i,
           col: col_i,
-          transparent: transparent_i,
+          sign: read_i && transparent_i,
           first: first_i,
           pass: pass_i,
-          pass_end: pass_end_i
+          pass_end: pass_end_i && transparent_i
       };
       for (int unsigned s = 1; s < EXPECT_STAGES; s++) begin
         expect_q[s] <= expect_q[s-1];
@@ -149,8 +151,7 @@ module kz_collar
   // Compare (S7)
   // ---------------------------------------------------------------------------
   // Spare-column bits are only visible in raw mode, so without raw they are
-  // left out of the compare. A transparent run compares signatures instead of
-  // words and raises no fail.
+  // left out of the compare.
   logic [KZ_TDATA_W-1:0] expected;
   logic [KZ_TDATA_W-1:0] syndrome;
   logic                  fail_d;
@@ -167,7 +168,7 @@ module kz_collar
   );
 
   assign syndrome = (read_data ^ expected) & (compare.raw ? TEST_MASK : WIDTH_MASK);
-  assign fail_d   = compare.read && !compare.transparent && (syndrome != '0);
+  assign fail_d   = compare.read && (syndrome != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,8 +267,6 @@ module kz_collar
   // The prediction pass compacts what a fault-free test pass will read, which
   // is the read data with the lane values of the read applied. Spare columns
   // are never compacted.
-  logic                 sample;
-  logic                 closing;
   logic [    WIDTH-1:0] restored;
   logic [    WIDTH-1:0] compacted;
   logic [    WIDTH-1:0] base_q;
@@ -276,8 +275,6 @@ module kz_collar
   logic [   MISR_W-1:0] predicted_q;
   logic                 verdict_q;
 
-  assign sample    = compare.read && compare.transparent;
-  assign closing   = compare.pass_end && compare.transparent;
   assign restored  = read_data[WIDTH-1:0] ^ expected[WIDTH-1:0];
   assign compacted = (compare.pass == KZ_PASS_PREDICT) ? restored : read_data[WIDTH-1:0];
   assign misr_next = {misr_q[MISR_W-2:0], 1'b0} ^ (misr_q[MISR_W-1] ? MISR_POLY : '0)
@@ -286,7 +283,7 @@ module kz_collar
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       base_q <= '0;
-    end else if (sample && compare.first) begin
+    end else if (compare.sign && compare.first) begin
       base_q <= restored;
     end
   end
@@ -294,9 +291,9 @@ module kz_collar
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       misr_q <= '0;
-    end else if (flush_i || closing) begin
+    end else if (flush_i || compare.pass_end) begin
       misr_q <= '0;
-    end else if (sample) begin
+    end else if (compare.sign) begin
       misr_q <= misr_next;
     end
   end
@@ -307,7 +304,7 @@ module kz_collar
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       predicted_q <= '0;
-    end else if (closing && (compare.pass == KZ_PASS_PREDICT)) begin
+    end else if (compare.pass_end && (compare.pass == KZ_PASS_PREDICT)) begin
       predicted_q <= misr_q;
     end
   end
@@ -316,7 +313,7 @@ module kz_collar
     if (!rst_ni) begin
       verdict_q <= 1'b0;
     end else begin
-      verdict_q <= closing && (compare.pass == KZ_PASS_TEST) && (misr_q != predicted_q);
+      verdict_q <= compare.pass_end && (compare.pass == KZ_PASS_TEST) && (misr_q != predicted_q);
     end
   end
 
@@ -335,6 +332,7 @@ module kz_collar
   `KZ_ASSERT_NEVER(a_row_range, (row_addr_i >> ROW_W) != '0, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_count_range, count_q > KZ_PENDING_CNT_W'(KZ_PENDING_DEPTH), clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(a_verdict_known, verdict_q, clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_read_at_pass_end, compare.read && compare.pass_end, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_read_and_sign, compare.read && compare.sign, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_sign_at_pass_end, compare.sign && compare.pass_end, clk_i, rst_ni)
 
 endmodule
