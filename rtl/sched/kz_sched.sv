@@ -126,6 +126,7 @@ module kz_sched
   logic         [      KZ_LOG2_W-1:0] depth_log2_q;
   logic         [      KZ_LOG2_W-1:0] depth_log2_d;
   logic                               seq_start_q;
+  logic                               mask_apply_q;
   logic                               seq_start_d;
   logic                               seq_abort_q;
   logic                               seq_abort_d;
@@ -475,14 +476,15 @@ module kz_sched
     end
   end
 
-  // A session's mask is applied to the slots one cycle after its sequencer
-  // start. The last op of the previous session has then left the bus, and
-  // the first op of the new one is still four cycles from the slots.
+  // A session's mask is applied to the slots two cycles after its sequencer
+  // start. The pass-end op that follows the last op of the previous session
+  // by one cycle must still find that session's memories testing, and the
+  // first op of the new one is then still four cycles from the slots.
   always_comb begin
     testing_d = testing_q;
     if (state_d == SCHED_IDLE) begin
       testing_d = '0;
-    end else if (seq_start_q) begin
+    end else if (mask_apply_q) begin
       testing_d = run_cfg_q.session_mask;
     end
   end
@@ -559,6 +561,7 @@ module kz_sched
       run_cfg_q         <= '0;
       depth_log2_q      <= '0;
       seq_start_q       <= 1'b0;
+      mask_apply_q      <= 1'b0;
       seq_abort_q       <= 1'b0;
       seq_abort_now_q   <= 1'b0;
       pass_q            <= KZ_PASS_PREDICT;
@@ -588,6 +591,7 @@ module kz_sched
       run_cfg_q         <= run_cfg_d;
       depth_log2_q      <= depth_log2_d;
       seq_start_q       <= seq_start_d;
+      mask_apply_q      <= seq_start_q;
       seq_abort_q       <= seq_abort_d;
       seq_abort_now_q   <= seq_abort_now_d;
       pass_q            <= pass_d;
