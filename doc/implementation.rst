@@ -387,6 +387,85 @@ checked in simulation and proved as described in section Formal proofs.
 
 The reworked column of the synthesis results includes the chain.
 
+Transparent marches
+===================
+
+A transparent run reuses the op stream, the bus and the collars of every
+other run. The units share its work as listed below.
+
+==========  ==================================================================
+Unit        Transparent work
+==========  ==================================================================
+kz_sched    Start checks, two sequencer starts per session (prediction and
+            test), abort routing, ``content_lost`` and the new status fields
+            (``kz_sched_status``)
+kz_seq      Skipped element 0, read-only prediction pass, test-pass bubbles,
+            deferred abort, pass-end op, ``risk_o``
+kz_bus      ``pass`` and ``first`` in the op payload, ``pass_end`` beside
+            ``valid``, verdict return stages
+kz_agen     ``first``, ``pass`` and ``pass_end`` at S3
+kz_collar   Base register, MISR, predicted signature and verdict at S8
+kz_slot     Write data from the base register for the input cells
+kz_diag     Verdicts into ``fail_mask``, pass-end op counted in flight
+kz_bira     ``valid`` cleared on a transparent start
+==========  ==================================================================
+
+Sequencer
+---------
+
+The prediction pass removes the write nibbles of an element when the element
+is taken into the slot register, so the issue path sees a packed list of
+reads and loses no cycle. The slot register also holds two flags computed at
+fill time, "element holds a write" and "restore". In the test pass a 3-bit
+counter holds issue for ``KZ_TM_BUBBLES`` cycles after op index 0 of an
+element with a write. A command abort in the test pass is kept in a pending
+flag and acts as a stop when the last op of an element with the restore mark
+is issued. ``abort_now_i`` and ``stop_i`` act at once.
+
+The pass-end op leaves the issue register with ``valid`` low in the cycle
+after the last op of a pass that ended at its end instruction. It is not
+issued after an abort, so an aborted session gives no verdict. ``risk_o`` is
+set by the first write of a test pass and falls ``KZ_MEM_CYCLE + 1`` cycles
+after the last op of an element with the restore mark, one cycle after that
+op's write has been applied at the pins. A start or done in the middle of
+that count does not cut it short.
+
+Scheduler
+---------
+
+The scheduler starts the test pass in the done cycle of the prediction pass
+through the path that starts a new session, so both passes of a session are
+6 cycles apart like two sessions. A session's memory mask reaches the slots
+two cycles after the sequencer start. The pass-end op of the previous pass
+arrives at the address generators one cycle after its last op and must still
+find the memories of its own session testing.
+
+Command aborts go to the sequencer's ``abort_i``, which defers them in a test
+pass. Serial aborts (WS_EXTEST or WS_INTEST_RING loaded while busy) go to
+``abort_now_i``. ``content_lost`` is a sticky register beside the status. It
+takes every ``fail_mask`` bit that rises during a transparent run and the
+session mask when a serial abort arrives in a test pass, counted from the
+sequencer start of the test pass to its done cycle.
+
+Collar
+------
+
+The expected-data descriptor carries a compared read (``read``) in other
+runs and a compacted read (``sign``) in transparent runs, so the compare,
+the fail buffer and the analyzer intake see no read of a transparent run. At
+S7 a first read loads the base register with the read data XOR the solid
+pattern of its lane values, and every read of the memory advances the MISR
+by one step of the polynomial of ``kz_misr_pkg``. The MISR is cleared by the
+run's flush and after every pass end. The predicted register is reset only,
+because every prediction pass writes it before its test pass compares it.
+The verdict is registered at S8 beside ``fail_o``, crosses the two return
+stages of the bus and sets ``fail_mask`` in ``kz_diag`` one cycle later.
+
+The slot XORs the base register into the write data of the address
+generator, which for a solid background is ``D(v)``, before the input cells
+take it at S4. With B = 4 a write reaches S3 in the cycle after its first
+read has loaded the base register.
+
 Formal proofs
 =============
 
