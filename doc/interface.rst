@@ -2243,8 +2243,9 @@ rises no later than the cycle in which the first write of a test pass, or
 the first write after an element with the restore mark, drives the memory
 pins. It falls no earlier than the cycle after the last write of an element
 with the restore mark drives the memory pins, and at most 8 cycles after that
-write was issued. It is also low from the cycle after the run ends, and
-``rst_ni`` clears it. ``content_risk`` in KZ_STATUS and APB STATUS bit 27
+write was issued. When a WS_EXTEST or WS_INTEST_RING update ends a test pass
+between two restore marks, it stays high until the run ends. It is low from
+the cycle after the run ends, and ``rst_ni`` clears it. ``content_risk`` in KZ_STATUS and APB STATUS bit 27
 show the same level.
 
 Run timing

@@ -81,6 +81,7 @@ module kz_sched
     output logic       [KZ_NUM_MEMS-1:0] owned_o,
     output logic       [KZ_NUM_MEMS-1:0] testing_o,
     output logic                         busy_o,
+    output logic                         content_risk_o,
     output kz_status_t                   status_o
 );
 
@@ -127,6 +128,7 @@ module kz_sched
   logic         [      KZ_LOG2_W-1:0] depth_log2_d;
   logic                               seq_start_q;
   logic                               mask_apply_q;
+  logic                               content_risk_q;
   logic                               seq_start_d;
   logic                               seq_abort_q;
   logic                               seq_abort_d;
@@ -562,6 +564,7 @@ module kz_sched
       depth_log2_q      <= '0;
       seq_start_q       <= 1'b0;
       mask_apply_q      <= 1'b0;
+      content_risk_q    <= 1'b0;
       seq_abort_q       <= 1'b0;
       seq_abort_now_q   <= 1'b0;
       pass_q            <= KZ_PASS_PREDICT;
@@ -592,6 +595,7 @@ module kz_sched
       depth_log2_q      <= depth_log2_d;
       seq_start_q       <= seq_start_d;
       mask_apply_q      <= seq_start_q;
+      content_risk_q    <= seq_risk_i & (state_d != SCHED_IDLE);
       seq_abort_q       <= seq_abort_d;
       seq_abort_now_q   <= seq_abort_now_d;
       pass_q            <= pass_d;
@@ -638,6 +642,7 @@ module kz_sched
   assign owned_o = owned_q;
   assign testing_o = testing_q;
   assign busy_o = busy;
+  assign content_risk_o = content_risk_q;
   assign bira_ctl_o = bira_ctl_q;
   assign soft_repair_o = repair_request;
   assign apb_owner_o = apb_owns;
@@ -680,7 +685,7 @@ module kz_sched
       .session_count_i(plan_count),
       .transparent_i  (setup_q.transparent),
       .abort_pending_i(seq_abort_pending_i),
-      .content_risk_i (seq_risk_i),
+      .content_risk_i (content_risk_q),
       .clear_i        (clear_request),
       .run_mask_i     (setup_q.mem_mask),
       .lost_set_i     (lost_set),

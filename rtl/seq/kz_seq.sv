@@ -552,8 +552,9 @@ module kz_seq
   // The risk falls KZ_MEM_CYCLE + 1 cycles after op_o shows the last op of an
   // element with the restore mark, unless a write is issued in between. A
   // running count is neither restarted by the next restore element nor cut
-  // short by done_o or start_i, because the last write of the element reaches
-  // the pins only at its end.
+  // short by start_i, because the last write of the element reaches the pins
+  // only at its end. A run that stops between restore marks leaves the risk
+  // high, and the scheduler masks it once the run has ended.
   logic              risk_q;
   logic [RISK_W-1:0] risk_count_q;
   logic              risk_write;
@@ -577,7 +578,7 @@ module kz_seq
         risk_q <= 1'b1;
       end else if (risk_count_q == RISK_W'(1)) begin
         risk_q <= 1'b0;
-      end else if ((start || done_o) && (risk_count_q == '0)) begin
+      end else if (start && (risk_count_q == '0)) begin
         risk_q <= 1'b0;
       end
     end

@@ -151,6 +151,7 @@ module kz_top
   kz_pass_e                   seq_pass;
   logic                       seq_abort_pending;
   logic                       seq_risk;
+  logic                       sched_content_risk;
   logic                       seq_ucode_we;
   logic [KZ_UCODE_ADDR_W-1:0] seq_ucode_addr;
   logic [KZ_UCODE_W-1:0]      seq_ucode_data;
@@ -235,6 +236,7 @@ module kz_top
       .seq_pass_o          (seq_pass),
       .seq_abort_pending_i (seq_abort_pending),
       .seq_risk_i          (seq_risk),
+      .content_risk_o      (sched_content_risk),
       .seq_ucode_we_o      (seq_ucode_we),
       .seq_ucode_addr_o    (seq_ucode_addr),
       .seq_ucode_data_o    (seq_ucode_data),
@@ -461,7 +463,7 @@ module kz_top
   );
 
   assign mem_repair_o   = segment;
-  assign content_risk_o = seq_risk;
+  assign content_risk_o = sched_content_risk;
 
   // ---------------------------------------------------------------------------
   // Assertions
