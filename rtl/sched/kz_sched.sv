@@ -81,6 +81,7 @@ module kz_sched
     output logic       [KZ_NUM_MEMS-1:0] owned_o,
     output logic       [KZ_NUM_MEMS-1:0] testing_o,
     output logic                         busy_o,
+    output logic                         content_risk_o,
     output kz_status_t                   status_o
 );
 
@@ -126,6 +127,8 @@ module kz_sched
   logic         [      KZ_LOG2_W-1:0] depth_log2_q;
   logic         [      KZ_LOG2_W-1:0] depth_log2_d;
   logic                               seq_start_q;
+  logic                               mask_apply_q;
+  logic                               content_risk_q;
   logic                               seq_start_d;
   logic                               seq_abort_q;
   logic                               seq_abort_d;
@@ -475,14 +478,15 @@ module kz_sched
     end
   end
 
-  // A session's mask is applied to the slots one cycle after its sequencer
-  // start. The last op of the previous session has then left the bus, and
-  // the first op of the new one is still four cycles from the slots.
+  // A session's mask is applied to the slots two cycles after its sequencer
+  // start. The pass-end op that follows the last op of the previous session
+  // by one cycle must still find that session's memories testing, and the
+  // first op of the new one is then still four cycles from the slots.
   always_comb begin
     testing_d = testing_q;
     if (state_d == SCHED_IDLE) begin
       testing_d = '0;
-    end else if (seq_start_q) begin
+    end else if (mask_apply_q) begin
       testing_d = run_cfg_q.session_mask;
     end
   end
@@ -559,6 +563,8 @@ module kz_sched
       run_cfg_q         <= '0;
       depth_log2_q      <= '0;
       seq_start_q       <= 1'b0;
+      mask_apply_q      <= 1'b0;
+      content_risk_q    <= 1'b0;
       seq_abort_q       <= 1'b0;
       seq_abort_now_q   <= 1'b0;
       pass_q            <= KZ_PASS_PREDICT;
@@ -588,6 +594,8 @@ module kz_sched
       run_cfg_q         <= run_cfg_d;
       depth_log2_q      <= depth_log2_d;
       seq_start_q       <= seq_start_d;
+      mask_apply_q      <= seq_start_q;
+      content_risk_q    <= seq_risk_i & (state_d != SCHED_IDLE);
       seq_abort_q       <= seq_abort_d;
       seq_abort_now_q   <= seq_abort_now_d;
       pass_q            <= pass_d;
@@ -634,6 +642,7 @@ module kz_sched
   assign owned_o = owned_q;
   assign testing_o = testing_q;
   assign busy_o = busy;
+  assign content_risk_o = content_risk_q;
   assign bira_ctl_o = bira_ctl_q;
   assign soft_repair_o = repair_request;
   assign apb_owner_o = apb_owns;
@@ -676,7 +685,7 @@ module kz_sched
       .session_count_i(plan_count),
       .transparent_i  (setup_q.transparent),
       .abort_pending_i(seq_abort_pending_i),
-      .content_risk_i (seq_risk_i),
+      .content_risk_i (content_risk_q),
       .clear_i        (clear_request),
       .run_mask_i     (setup_q.mem_mask),
       .lost_set_i     (lost_set),
