@@ -196,6 +196,20 @@ def shuffled(items, seed):
     return [items[int(index)] for index in order]
 
 
+def changed_lines(files, revision):
+    """(file, line) pairs that the working tree adds or changes since revision."""
+    changed = set()
+    for path in files:
+        relative = Path(path).resolve().relative_to(ROOT).as_posix()
+        diff = subprocess.run(["git", "-C", str(ROOT), "diff", "--unified=0", revision, "--",
+                               relative], capture_output=True, text=True, check=True).stdout
+        for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+            first = int(match.group(1))
+            count = 1 if match.group(2) is None else int(match.group(2))
+            changed.update((relative, number) for number in range(first, first + count))
+    return changed
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("unit", help=f"one of {', '.join(UNITS)}, or a new name with files")
@@ -205,6 +219,8 @@ def main():
                         "comma-separated")
     parser.add_argument("--seed", help="defaults to the unit name")
     parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants" / "mutants.tsv")
+    parser.add_argument("--since", help="draw only from lines added or changed since this "
+                        "git revision")
     args = parser.parse_args()
 
     globs, default_test = UNITS.get(args.unit, ([], f"unit/{args.unit}"))
@@ -222,6 +238,9 @@ def main():
     rows = read_table(args.table)
     taken = {(row["file"], row["line"]) for row in rows}
     pool = [line for line in candidates(files) if (line[0], str(line[1])) not in taken]
+    if args.since:
+        changed = changed_lines(files, args.since)
+        pool = [line for line in pool if (line[0], line[1]) in changed]
     control = shuffled([line for line in pool if line[3]], f"{seed}:control")
     other = shuffled([line for line in pool if not line[3]], f"{seed}:other")
 

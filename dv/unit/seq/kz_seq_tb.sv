@@ -543,7 +543,6 @@ module kz_seq_tb;
     int    risk_clear_at;
     int    risk_rise;
     int    risk_fall;
-    bit    done_prev;
     bit    pass_end_exp;
     bit    pending_exp;
     item_t head;
@@ -602,7 +601,6 @@ module kz_seq_tb;
     risk_clear_at   = -1;
     risk_rise       = -1;
     risk_fall       = -1;
-    done_prev       = 1'b0;
 
     last_run_cycles = -1;
     for (t = 1; t <= limit; t++) begin
@@ -628,12 +626,12 @@ module kz_seq_tb;
 
       // Content risk: up with a shown test write, down PINS + 1 cycles after
       // the first restore element end that follows it unless a write is shown
-      // meanwhile, and down after done when no such count runs
+      // meanwhile. A run that stops between restore marks leaves it high until
+      // the next start.
       if (t == risk_clear_at) begin
         risk_exp      = 1'b0;
         risk_clear_at = -1;
       end
-      if (done_prev && risk_clear_at < 0) risk_exp = 1'b0;
       if (test_run && op.valid && op.write) begin
         risk_exp      = 1'b1;
         risk_clear_at = -1;
@@ -642,7 +640,6 @@ module kz_seq_tb;
         error($sformatf("risk_o %0b in cycle %0d, expected %0b", risk, t, risk_exp));
       if (risk && risk_rise < 0) risk_rise = t;
       if (!risk && risk_rise >= 0 && risk_fall < 0) risk_fall = t;
-      done_prev = done;
 
       // Deferred abort
       pending_exp = deferred && pending_from > 0 && t >= pending_from && !done && !done_seen;
@@ -799,7 +796,9 @@ module kz_seq_tb;
 
     if (t > limit) error("time-out");
     if (tc.ending != END_RESET && !done_seen) error("no done");
-    if (tc.ending != END_RESET && (risk || risk_exp)) error("risk_o high after the run");
+    if (tc.ending != END_RESET && risk !== risk_exp) begin
+      error($sformatf("risk_o %0b after the run, expected %0b", risk, risk_exp));
+    end
     if (pausing_cycles != exp_pause_cycles && !ended_early && tc.ending != END_RESET) begin
       error($sformatf("%0d pausing cycles, expected %0d", pausing_cycles, exp_pause_cycles));
     end
