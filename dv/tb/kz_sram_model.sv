@@ -135,6 +135,16 @@ module kz_sram_model
     store(place, value);
   endfunction
 
+  // Backdoor write of one main-array word. Stuck cells keep their value, so
+  // the word reads back as the array holds it.
+  function automatic void poke(input int index, input word_t value);
+    place_t place;
+    place.spare = 1'b0;
+    place.index = index;
+    store(place, value);
+    force_stuck(place);
+  endfunction
+
   // Cells decay when they hold the weak value longer than their hold time
   function automatic void decay();
     foreach (kz_fault_list[INDEX][f]) begin

@@ -232,6 +232,30 @@ module tb_top;
     endcase
   endfunction
 
+  // Backdoor write of a main-array word, the counterpart of mem_peek
+  function automatic void mem_poke(input int unsigned mem, input int unsigned index,
+                                   input logic [KZ_TDATA_W-1:0] value);
+    case (mem)
+      0:       g_mem[0].u_mem.poke(index, value);
+      1:       g_mem[1].u_mem.poke(index, value);
+      2:       g_mem[2].u_mem.poke(index, value);
+      3:       g_mem[3].u_mem.poke(index, value);
+      4:       g_mem[4].u_mem.poke(index, value);
+      5:       g_mem[5].u_mem.poke(index, value);
+      6:       g_mem[6].u_mem.poke(index, value);
+      7:       g_mem[7].u_mem.poke(index, value);
+      8:       g_mem[8].u_mem.poke(index, value);
+      9:       g_mem[9].u_mem.poke(index, value);
+      10:      g_mem[10].u_mem.poke(index, value);
+      11:      g_mem[11].u_mem.poke(index, value);
+      12:      g_mem[12].u_mem.poke(index, value);
+      13:      g_mem[13].u_mem.poke(index, value);
+      14:      g_mem[14].u_mem.poke(index, value);
+      15:      g_mem[15].u_mem.poke(index, value);
+      default: ;
+    endcase
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Bus-functional models
   // ---------------------------------------------------------------------------
@@ -458,6 +482,70 @@ module tb_top;
 
   task automatic clear_faults(input int unsigned mem);
     kz_clear_faults(mem);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main-array snapshots
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SnapshotReports = 4;  // mismatches listed per memory
+
+  logic [KZ_TDATA_W-1:0] tm_snapshot[KZ_NUM_MEMS][$];
+
+  function automatic logic [KZ_TDATA_W-1:0] tm_random_word(input int unsigned mem);
+    logic [KZ_TDATA_W-1:0] word;
+    int unsigned           width;
+    width = int'(MEM_CFG[mem].width) + int'(MEM_CFG[mem].spare_cols);
+    word  = KZ_TDATA_W'({$urandom(), $urandom(), $urandom()});
+    return word & ~({KZ_TDATA_W{1'b1}} << width);
+  endfunction
+
+  // Spare-column cells are filled too. The system driver forgets what it
+  // wrote, because its read check would see the new words as corrupted.
+  task automatic tm_fill_random(input logic [KZ_NUM_MEMS-1:0] mask);
+    /* verilator no_inline_task */
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      if (!mask[mem]) continue;
+      tm_snapshot[mem].delete();
+      for (int unsigned index = 0; index < (1 << MEM_CFG[mem].depth_log2); index++) begin
+        mem_poke(mem, index, tm_random_word(mem));
+        tm_snapshot[mem].push_back(mem_peek(mem, index));
+      end
+      u_sys.forget(mem);
+    end
+  endtask
+
+  task automatic tm_check_content(input logic [KZ_NUM_MEMS-1:0] mask, input string label);
+    /* verilator no_inline_task */
+    int unsigned           words;
+    int unsigned           differ;
+    logic [KZ_TDATA_W-1:0] seen;
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      if (!mask[mem]) continue;
+      words = 1 << MEM_CFG[mem].depth_log2;
+      if (tm_snapshot[mem].size() != words) begin
+        error($sformatf("%s: mem %0d has no snapshot to compare with", label, mem));
+        continue;
+      end
+      differ = 0;
+      for (int unsigned index = 0; index < words; index++) begin
+        seen = mem_peek(mem, index);
+        if (seen === tm_snapshot[mem][index]) continue;
+        differ++;
+        if (differ <= SnapshotReports) begin
+          error($sformatf(
+                "%s: mem %0d word 0x%0h holds 0x%0h, snapshot 0x%0h",
+                label,
+                mem,
+                index,
+                seen,
+                tm_snapshot[mem][index]
+                ));
+        end
+      end
+      if (differ > SnapshotReports) begin
+        error($sformatf("%s: mem %0d has %0d words changed in all", label, mem, differ));
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
