@@ -369,45 +369,8 @@ task automatic tmctl_wait_accesses(input string label, input longint unsigned co
 endtask
 
 // -----------------------------------------------------------------------------
-// Contents
+// Faults
 // -----------------------------------------------------------------------------
-logic [KZ_TDATA_W-1:0] tmctl_image[KZ_NUM_MEMS][$];
-
-function automatic void tmctl_snapshot(input logic [KZ_NUM_MEMS-1:0] mask);
-  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-    tmctl_image[mem].delete();
-    if (!mask[mem]) continue;
-    for (int unsigned i = 0; i < (1 << MEM_CFG[mem].depth_log2); i++) begin
-      tmctl_image[mem].push_back(mem_peek(mem, i));
-    end
-  end
-endfunction
-
-function automatic void tmctl_check_content(input string label, input logic [KZ_NUM_MEMS-1:0] mask);
-  int unsigned changed;
-  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-    if (!mask[mem]) continue;
-    changed = 0;
-    foreach (tmctl_image[mem][i]) begin
-      if (mem_peek(mem, i) === tmctl_image[mem][i]) continue;
-      changed++;
-      if (changed <= 3) begin
-        error($sformatf(
-              "%s: mem %0d word 0x%0h is 0x%0h, held 0x%0h before the run",
-              label,
-              mem,
-              i,
-              mem_peek(
-                  mem, i
-              ),
-              tmctl_image[mem][i]
-              ));
-      end
-    end
-    if (changed > 3) error($sformatf("%s: mem %0d has %0d changed words", label, mem, changed));
-  end
-endfunction
-
 task automatic tmctl_stuck(input int unsigned mem);
   /* verilator no_inline_task */
   logic [KZ_TDATA_W-1:0] word;
@@ -480,7 +443,7 @@ endtask
 task automatic tmctl_prepare(input logic [KZ_NUM_MEMS-1:0] mask);
   /* verilator no_inline_task */
   apb_store("irq clear", apb_reg("IRQ_STATUS"), apb_mask("IRQ_DONE") | apb_mask("IRQ_ERROR"));
-  tmctl_snapshot(mask);
+  tm_fill_random(mask);
   tmctl_watch(mask);
 endtask
 
@@ -632,7 +595,7 @@ task automatic tmctl_run(input string label, input kz_setup_t setup, input bit a
   tmctl_lost |= faulty & setup.mem_mask;
   tmctl_check_end(label, status, setup.mem_mask, 1'b0, faulty & setup.mem_mask);
   tmctl_check_time(label, status, setup);
-  tmctl_check_content(label, setup.mem_mask & ~faulty);
+  tm_check_content(setup.mem_mask & ~faulty, label);
   check(tmctl_risk_errors == 0, $sformatf(
         "%s: %0d writes with content_risk_o low", label, tmctl_risk_errors));
   $display("%t %s: run_cycles=%0d fail_mask=0x%04h content_lost=0x%04h go=%b", $realtime, label,
@@ -921,7 +884,7 @@ task automatic tmctl_predict_abort(input string label, input kz_setup_t setup, i
         ));
   tmctl_check_end(label, status, setup.mem_mask, 1'b1, '0);
   check(status.session == '0, $sformatf("%s: session %0d", label, status.session));
-  tmctl_check_content(label, setup.mem_mask);
+  tm_check_content(setup.mem_mask, label);
   tmctl_check_later(label, setup, reads_before, writes_before);
   $display("%t %s: abort at cycle %0d after %0d of %0d reads, run end %0d cycles later", $realtime,
            label, arrival, accesses, prediction, longint'(tmctl_irq_rise) - longint'(arrival));
@@ -1051,7 +1014,7 @@ task automatic tmctl_test_abort(input string label, input kz_setup_t setup, inpu
         ));
   tmctl_check_end(label, status, setup.mem_mask, 1'b1, '0);
   check(status.session == '0, $sformatf("%s: session %0d", label, status.session));
-  tmctl_check_content(label, setup.mem_mask);
+  tm_check_content(setup.mem_mask, label);
   tmctl_check_later(label, setup, reads_before, writes_before);
   $display(
       "%t %s: abort in element %0d at cycle %0d, element %0d ended at %0d, run end %0d cycles after the abort (bound %0d)",
@@ -1227,7 +1190,7 @@ task automatic tmctl_serial_case(input string label, input kz_wir_e code, input 
   tmctl_apb_word(label, apb_reg("CONTENT_LOST"), word);
   check(word == 32'(tmctl_lost), $sformatf(
         "%s: CONTENT_LOST 0x%08h, expected 0x%04h", label, word, tmctl_lost));
-  if (!test_pass) tmctl_check_content(label, setup.mem_mask);
+  if (!test_pass) tm_check_content(setup.mem_mask, label);
 
   // The boundary register in the mode
   if (code == KZ_WIR_EXTEST) tmctl_extest_cells({label, " cells"}, tmctl_ran == setup.mem_mask);
@@ -1345,7 +1308,7 @@ task automatic tmctl_rst_test();
   check(inverted > 0 && inverted < depth, $sformatf(
         "test pass: %0d writes of element 1 before rst_ni", inverted));
   foreach (tmctl_writes[i]) begin
-    expected = (tmctl_image[TmctlMem][i] ^ data_bits) & data_bits;
+    expected = (tm_snapshot[TmctlMem][i] ^ data_bits) & data_bits;
     if (tmctl_writes[i].addr != KZ_ADDR_W'(i) || (tmctl_writes[i].wdata & data_bits) !== expected ||
         (tmctl_writes[i].wmask & data_bits) !== data_bits) begin
       error($sformatf(
@@ -1361,8 +1324,8 @@ task automatic tmctl_rst_test();
     end
   end
   wrong = 0;
-  foreach (tmctl_image[TmctlMem][i]) begin
-    expected = tmctl_image[TmctlMem][i] ^ (i < inverted ? data_bits : '0);
+  foreach (tm_snapshot[TmctlMem][i]) begin
+    expected = tm_snapshot[TmctlMem][i] ^ (i < inverted ? data_bits : '0);
     if (mem_peek(TmctlMem, i) !== expected) begin
       wrong++;
       if (wrong <= 3) begin
@@ -1393,7 +1356,7 @@ task automatic tmctl_rst_test();
         "prediction pass: %0d write cycles", tmctl_write_cycles.size()));
   tmctl_expect_low("prediction pass", longint'(tmctl_watch_first), longint'(tmctl_watch_last),
                    "in a run reset in its prediction pass");
-  tmctl_check_content("prediction pass", setup.mem_mask);
+  tm_check_content(setup.mem_mask, "prediction pass");
 endtask
 
 // -----------------------------------------------------------------------------
@@ -1591,7 +1554,7 @@ task automatic tmctl_faulty_no_records();
   tmctl_lost |= TmctlShortMask;
   tmctl_check_end("two sessions", status, setup.mem_mask, 1'b0, TmctlShortMask);
   tmctl_check_time("two sessions", status, setup);
-  tmctl_check_content("two sessions", TmctlMask);
+  tm_check_content(TmctlMask, "two sessions");
   apb_readout("two sessions");
   foreach (apb_seen_fail_count[mem]) begin
     check(apb_seen_fail_count[mem] == 0, $sformatf(
@@ -1677,7 +1640,7 @@ task automatic tmctl_race_trial(input string label, input int k, output meet_obs
   bit              wsp_taken;
   longint unsigned write_cycle;
 
-  tmctl_snapshot(MeetWspMask | MeetApbMask);
+  tm_fill_random(MeetWspMask | MeetApbMask);
   kz_func_state.owned_known = 1'b0;
   kz_func_state.run_mask    = MeetWspMask | MeetApbMask;
   u_wsp.select(KZ_WIR_RUN);
@@ -1713,7 +1676,7 @@ task automatic tmctl_race_trial(input string label, input int k, output meet_obs
   check(apb_flag("STATUS_DONE", status) && apb_flag("STATUS_GO", status) && apb_flag(
         "STATUS_TRANSPARENT", status), $sformatf(
         "%s: run not done with go and transparent, STATUS 0x%08h", label, status));
-  tmctl_check_content(label, (wsp_taken ? MeetWspMask : '0) | (obs.start_taken ? MeetApbMask : '0));
+  tm_check_content((wsp_taken ? MeetWspMask : '0) | (obs.start_taken ? MeetApbMask : '0), label);
   apb_race_cleanup(wsp_taken, obs.start_taken);
 
   meet_trials++;
