@@ -11,7 +11,7 @@ WAIVERS  := rtl/lint/kz_top.vlt
 BUILD    := build
 
 .PHONY: lint format format-check format-tool elab test coverage coverage-report coverage-toggle \
-        mutants formal synth pnr gls bira-rates \
+        mutants formal synth pnr pnr-units gls bira-rates \
         filelist-check clean
 
 # -----------------------------------------------------------------------------
@@ -171,15 +171,20 @@ synth: filelist-check
 	@echo "synth: clean"
 
 # -----------------------------------------------------------------------------
-# Layout of the reduced cluster
+# Layout of the reduced cluster or of one unit
 # -----------------------------------------------------------------------------
-PNR_BUILD   = $(abspath $(BUILD))/pnr
-PNR_RESULTS = $(PNR_BUILD)/results/ihp-sg13g2/$(TOP)/base
+KZ_UNIT    ?=
+PNR_DESIGN  = $(if $(KZ_UNIT),$(KZ_UNIT),$(TOP))
+PNR_BUILD   = $(abspath $(BUILD))/pnr$(if $(KZ_UNIT),_$(KZ_UNIT))
+PNR_RESULTS = $(PNR_BUILD)/results/ihp-sg13g2/$(PNR_DESIGN)/base
+PNR_SELECT  = $(if $(KZ_UNIT),KZ_UNIT=$(KZ_UNIT),KZ_CLUSTER=pnr KZ_UNIT=)
 PNR_CORES  ?= $(shell nproc)
 
 # The default cluster is too large to route here, so the layout takes
 # KZ_PNR_CFG through the same config.mk and SDC and runs from synthesis to
-# the final report after detailed routing.
+# the final report after detailed routing. KZ_UNIT lays out one unit of the
+# default cluster instead, in a folder of its own, so units can run side by
+# side with PNR_CORES shared out between them.
 pnr: filelist-check
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@case "$(PNR_BUILD)/" in "$(CURDIR)/"*) \
@@ -187,19 +192,28 @@ pnr: filelist-check
 	rm -rf $(PNR_BUILD)
 	@mkdir -p $(PNR_BUILD)
 	@date +%s > $(PNR_BUILD)/start_time
-	@echo "pnr: ORFS layout of $(TOP) with KZ_PNR_CFG in $(PNR_BUILD)"
+	@echo "pnr: ORFS layout of $(PNR_DESIGN) ($(PNR_SELECT)) in $(PNR_BUILD)"
 	@MAKEFLAGS= make -C $(PNR_BUILD) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk KZ_CLUSTER=pnr NUM_CORES=$(PNR_CORES) \
-	  route logs/ihp-sg13g2/$(TOP)/base/6_report.log > $(PNR_BUILD)/flow.log 2>&1 || \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk $(PNR_SELECT) NUM_CORES=$(PNR_CORES) \
+	  route logs/ihp-sg13g2/$(PNR_DESIGN)/base/6_report.log > $(PNR_BUILD)/flow.log 2>&1 || \
 	  { tail -n 30 $(PNR_BUILD)/flow.log; echo "pnr: flow failed"; exit 1; }
 	@printf "%-28s %d\n" run_time_s $$(( $$(date +%s) - $$(cat $(PNR_BUILD)/start_time) )) \
 	  > $(PNR_BUILD)/run_time.txt
-	KZ_RESULTS=$(PNR_RESULTS) KZ_REPORTS=$(PNR_BUILD)/reports/ihp-sg13g2/$(TOP)/base \
-	KZ_LOGS=$(PNR_BUILD)/logs/ihp-sg13g2/$(TOP)/base KZ_SUMMARY=$(PNR_BUILD)/summary.txt \
+	KZ_RESULTS=$(PNR_RESULTS) KZ_REPORTS=$(PNR_BUILD)/reports/ihp-sg13g2/$(PNR_DESIGN)/base \
+	KZ_LOGS=$(PNR_BUILD)/logs/ihp-sg13g2/$(PNR_DESIGN)/base KZ_SUMMARY=$(PNR_BUILD)/summary.txt \
 	KZ_SLOW_LIBERTY=$(SLOW_LIBERTY) KZ_FAST_LIBERTY=$(FAST_LIBERTY) \
 	  openroad -no_splash -exit syn/pnr_report.tcl
 	@cat $(PNR_BUILD)/run_time.txt >> $(PNR_BUILD)/summary.txt
 	@echo "pnr: clean"
+
+# Every unit of syn/config.mk, each by make pnr. make -j4 pnr-units
+# PNR_CORES=2 runs four at a time, and -k goes on past a failed unit.
+PNR_UNITS ?= $(shell sed -n 's/^KZ_UNITS *:= *//p' syn/config.mk)
+
+pnr-units: $(addprefix pnr-unit-,$(PNR_UNITS))
+
+pnr-unit-%:
+	@$(MAKE) --no-print-directory pnr KZ_UNIT=$*
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation of the reduced cluster
@@ -211,8 +225,10 @@ CELL_MODELS  = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 
 # Takes the routed netlist of make pnr, or its synthesized netlist while the
 # layout is still running. The reset check runs in Icarus, which starts every
-# flop unknown, and the tests in Verilator.
+# flop unknown, and the tests in Verilator. Both drive the ports of kz_top,
+# so a unit netlist cannot be simulated here.
 gls:
+	@test -z "$(KZ_UNIT)" || { echo "gls: the tests need the whole instance, not $(KZ_UNIT)"; exit 1; }
 	@test -n "$(GLS_NETLIST)" || { echo "gls: no netlist, run make pnr with this BUILD first"; exit 1; }
 	@test -n "$${PDK_ROOT:-}" || { echo "gls: PDK_ROOT is not set"; exit 1; }
 	rm -rf $(GLS_BUILD)

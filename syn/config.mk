@@ -9,7 +9,7 @@ REPO_DIR := $(abspath $(SYN_DIR)/..)
 # Design
 # -----------------------------------------------------------------------------
 export DESIGN_NAME     = $(KZ_TOP)
-export DESIGN_NICKNAME = kz_top
+export DESIGN_NICKNAME = $(KZ_NICKNAME)
 export PLATFORM        = ihp-sg13g2
 
 export VERILOG_FILES       = $(addprefix $(REPO_DIR)/,$(shell sed -e 's\#//.*\#\#' $(REPO_DIR)/rtl/kz_top.f | awk '/\.sv$$/ {print $$1}'))
@@ -36,6 +36,39 @@ else
 $(error KZ_CLUSTER must be default or pnr)
 endif
 
+KZ_NICKNAME := kz_top
+
+# -----------------------------------------------------------------------------
+# Unit
+# -----------------------------------------------------------------------------
+# KZ_UNIT lays out one unit of kz_top on its own, with the parameters that
+# kz_top gives it in the default cluster. The top is then the unit module and
+# the nickname is its name, so every unit has result folders of its own. The
+# SDC finds the unit from the top module (syn/kz_top.sdc). An empty KZ_UNIT
+# keeps the whole instance.
+KZ_UNIT  ?=
+KZ_UNITS := kz_slot kz_diag kz_wsp kz_fuse kz_seq kz_sched kz_apb kz_bus
+
+# The slot carries memory 3, the largest analyzer of the cluster
+KZ_PARAMS_kz_slot  := CFG kz_pkg::KZ_DEFAULT_CFG[3] INDEX 3
+KZ_PARAMS_kz_diag  := MEM_CFG kz_pkg::KZ_DEFAULT_CFG
+KZ_PARAMS_kz_fuse  := MEM_CFG kz_pkg::KZ_DEFAULT_CFG
+KZ_PARAMS_kz_sched := MEM_CFG kz_pkg::KZ_DEFAULT_CFG POWER_BUDGET kz_pkg::KZ_DEFAULT_BUDGET
+
+ifneq ($(KZ_UNIT),)
+ifeq ($(filter $(KZ_UNIT),$(KZ_UNITS)),)
+$(error KZ_UNIT must be empty or one of $(KZ_UNITS))
+endif
+ifneq ($(KZ_CLUSTER),default)
+$(error KZ_UNIT lays out units of the default cluster only)
+endif
+KZ_TOP      := $(KZ_UNIT)
+KZ_NICKNAME := $(KZ_UNIT)
+
+# slang takes these as -G overrides of the top parameters
+export VERILOG_TOP_PARAMS = $(KZ_PARAMS_$(KZ_UNIT))
+endif
+
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
@@ -53,7 +86,7 @@ KZ_TOP_UNITS  := $(foreach unit,wsp sched apb seq bus diag fuse,kz_$(unit)$$$(KZ
 # The layout netlist is synthesized flat. A kept module is optimized alone,
 # so the constant inputs that the reduced memories leave at the unit ports
 # would each keep a tie cell and the logic behind them.
-ifeq ($(KZ_CLUSTER),default)
+ifeq ($(KZ_CLUSTER)$(KZ_UNIT),default)
 export SYNTH_KEEP_MODULES = $(KZ_TOP_UNITS) $(KZ_SLOT_UNITS)
 endif
 
@@ -70,6 +103,9 @@ export HOLD_SLACK_MARGIN = 0.05
 # to leave room for the power ring.
 export CORE_UTILIZATION = 40
 export CORE_MARGIN      = 20
+
+# A unit with many ports is sized by its pins instead (syn/kz_floorplan.tcl)
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)/kz_floorplan.tcl
 
 # Placement spreads the cells over the core instead of packing them at the
 # platform density of 0.65, which left the first rows short of Metal2 tracks

@@ -8,15 +8,50 @@
 set clk_period  12.5
 set wrck_period 50.0
 
-create_clock -name clk_i  -period $clk_period  [get_ports clk_i]
-create_clock -name wrck_i -period $wrck_period [get_ports wrck_i]
+# -----------------------------------------------------------------------------
+# Unit
+# -----------------------------------------------------------------------------
+# The same constraints time the whole instance (kz_top, or the layout top
+# kz_top_pnr) and each unit of kz_top laid out on its own (KZ_UNIT in
+# syn/config.mk). The unit is told by the top module and is empty for the
+# whole instance.
+set top  [current_design]
+set unit [expr {$top in {kz_top kz_top_pnr} ? "" : $top}]
+
+# True for the whole instance and for the units listed. A lookup that
+# applies must match, and one that does not is never made.
+proc applies_to {units} {
+  return [expr {$::unit eq "" || $::unit in $units}]
+}
+
+# -----------------------------------------------------------------------------
+# Clock sources
+# -----------------------------------------------------------------------------
+# kz_slot takes the WBR clock from the mux of kz_wsp at wbr_clk_i. Like the
+# mux output in the block it carries clk_i or wrck_i, so both clocks are
+# defined on it.
+set clk_sources  {clk_i}
+set wrck_sources {}
+if {[applies_to kz_wsp]} {
+  set wrck_sources {wrck_i}
+}
+if {$unit eq "kz_slot"} {
+  set clk_sources  {clk_i wbr_clk_i}
+  set wrck_sources {wbr_clk_i}
+}
+set both_clocks [expr {[llength $wrck_sources] > 0}]
+
+create_clock -name clk_i -period $clk_period [get_ports $clk_sources]
+if {$both_clocks} {
+  create_clock -name wrck_i -period $wrck_period -add [get_ports $wrck_sources]
+}
 
 # -----------------------------------------------------------------------------
 # Object lookup
 # -----------------------------------------------------------------------------
 # An exception that matches nothing is dropped with a mere warning, so every
 # lookup goes through these procedures and a miss is listed in
-# sdc_unmatched, which the timing script turns into a failure.
+# sdc_unmatched, which fails the run at the end of this file.
 set sdc_unmatched {}
 
 proc ports_except {ports names} {
@@ -63,6 +98,56 @@ proc crossing_max_delay {label pattern from_clock to_clock} {
   }
 }
 
+# Non-clock ports of a unit whose registers are all on wrck_i, found from the
+# netlist. An output with no register behind it is a feedthrough and follows
+# the inputs that reach it.
+proc wrck_unit_ports {} {
+  set reached [dict create]
+  foreach clock {clk_i wrck_i} {
+    set pins [concat \
+        [get_fanout -from [all_registers -clock [get_clocks $clock] -output_pins] \
+             -flat -endpoints_only] \
+        [get_fanin -to [all_registers -clock [get_clocks $clock] -data_pins] \
+             -flat -startpoints_only]]
+    foreach pin $pins {
+      if {[get_property $pin is_port]} {
+        dict lappend reached [get_full_name $pin] $clock
+      }
+    }
+  }
+
+  set wrck_ports {}
+  foreach port [all_inputs -no_clocks] {
+    set name [get_full_name $port]
+    if {[dict exists $reached $name] && [dict get $reached $name] eq "wrck_i"} {
+      lappend wrck_ports $name
+    }
+  }
+  foreach port [all_outputs] {
+    set name [get_full_name $port]
+    if {[dict exists $reached $name]} {
+      set wrck_only [expr {[dict get $reached $name] eq "wrck_i"}]
+    } else {
+      set sources {}
+      foreach pin [get_fanin -to $port -flat -startpoints_only] {
+        if {[get_property $pin is_port]} {
+          lappend sources [get_full_name $pin]
+        }
+      }
+      set wrck_only [expr {[llength $sources] > 0}]
+      foreach source $sources {
+        if {[lsearch -exact [concat $wrck_ports $::wrck_inputs] $source] < 0} {
+          set wrck_only 0
+        }
+      }
+    }
+    if {$wrck_only} {
+      lappend wrck_ports $name
+    }
+  }
+  return $wrck_ports
+}
+
 proc required_ports {label pattern} {
   set ports [get_ports -quiet $pattern]
   if {[llength $ports] == 0} {
@@ -85,9 +170,11 @@ proc required_ports {label pattern} {
 # data and output pins of the cell registers.
 # The reset pins count as inputs. Either reset clears the WRCK side of the
 # mux, so the cell reset is released with the cells on clk_i or on no clock.
-set wbr_inputs  [matching_registers "WBR cell inputs"  {*u_wbr?g_*} {clk_i wrck_i} \
-                     {-data_pins -async_pins}]
-set wbr_outputs [matching_registers "WBR cell outputs" {*u_wbr?g_*} {clk_i wrck_i} {-output_pins}]
+if {[applies_to kz_slot]} {
+  set wbr_inputs  [matching_registers "WBR cell inputs"  {*u_wbr?g_*} {clk_i wrck_i} \
+                       {-data_pins -async_pins}]
+  set wbr_outputs [matching_registers "WBR cell outputs" {*u_wbr?g_*} {clk_i wrck_i} {-output_pins}]
+}
 
 # -----------------------------------------------------------------------------
 # Clock relations
@@ -100,13 +187,19 @@ set_clock_uncertainty -hold  0.05 [all_clocks]
 # in the analysis, because a plain asynchronous group would also cancel the
 # max-delay exceptions on the crossings below. Every crossing path therefore
 # has an exception of its own, and hold is never checked across.
-set_clock_groups -asynchronous -allow_paths -group {clk_i} -group {wrck_i}
-set_false_path -hold -from [get_clocks clk_i]  -to [get_clocks wrck_i]
-set_false_path -hold -from [get_clocks wrck_i] -to [get_clocks clk_i]
+if {$both_clocks} {
+  set_clock_groups -asynchronous -allow_paths -group {clk_i} -group {wrck_i}
+  set_false_path -hold -from [get_clocks clk_i]  -to [get_clocks wrck_i]
+  set_false_path -hold -from [get_clocks wrck_i] -to [get_clocks clk_i]
+}
 
 # -----------------------------------------------------------------------------
 # Port budgets (ns)
 # -----------------------------------------------------------------------------
+# A unit laid out alone takes the block budget at every port, also where it
+# meets another unit. Each side of a path between units may use the max
+# delays, 40 % of the period, and a path through a unit from port to port
+# keeps the remaining 20 %.
 set clk_input_max    5.0
 set clk_input_min    0.5
 set clk_output_max   5.0
@@ -118,24 +211,56 @@ set wrck_output_min -1.0
 set feedthrough_max  2.0
 set crossing_max    $clk_period
 
-set wrck_inputs  {selectwir_i shiftwr_i capturewr_i updatewr_i wsi_i wrstn_i}
-set wrck_outputs {wso_o}
+set wrck_inputs  {}
+set wrck_outputs {}
+if {[applies_to kz_wsp]} {
+  set wrck_inputs  {selectwir_i shiftwr_i capturewr_i updatewr_i wsi_i wrstn_i}
+  set wrck_outputs {wso_o}
+}
 
 # -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
+# In a unit with both clocks, a port whose registers are all on wrck_i is a
+# WRCK port too (the chain and shift controls of kz_wsp). A clock output such
+# as wbr_clk_o of kz_wsp gets no delay, because kz_slot defines its clocks at
+# the other end.
+set clock_outputs {}
+if {$unit ne ""} {
+  if {$both_clocks} {
+    foreach name [wrck_unit_ports] {
+      if {[lsearch -exact [concat $wrck_inputs $wrck_outputs] $name] < 0} {
+        if {[get_property [get_ports $name] direction] eq "input"} {
+          lappend wrck_inputs $name
+        } else {
+          lappend wrck_outputs $name
+        }
+      }
+    }
+  }
+  foreach port [all_outputs] {
+    if {[sta::is_clock [sta::find_pin [get_full_name $port]]]} {
+      lappend clock_outputs [get_full_name $port]
+    }
+  }
+}
+
 set clk_inputs  [ports_except [all_inputs -no_clocks] $wrck_inputs]
-set clk_outputs [ports_except [all_outputs] $wrck_outputs]
+set clk_outputs [ports_except [all_outputs] [concat $wrck_outputs $clock_outputs]]
 
 set_input_delay  -max $clk_input_max  -clock clk_i $clk_inputs
 set_input_delay  -min $clk_input_min  -clock clk_i $clk_inputs
 set_output_delay -max $clk_output_max -clock clk_i $clk_outputs
 set_output_delay -min $clk_output_min -clock clk_i $clk_outputs
 
-set_input_delay  -max $wrck_input_max  -clock wrck_i [get_ports $wrck_inputs]
-set_input_delay  -min $wrck_input_min  -clock wrck_i [get_ports $wrck_inputs]
-set_output_delay -max $wrck_output_max -clock wrck_i [get_ports $wrck_outputs]
-set_output_delay -min $wrck_output_min -clock wrck_i [get_ports $wrck_outputs]
+if {[llength $wrck_inputs] > 0} {
+  set_input_delay  -max $wrck_input_max  -clock wrck_i [get_ports $wrck_inputs]
+  set_input_delay  -min $wrck_input_min  -clock wrck_i [get_ports $wrck_inputs]
+}
+if {[llength $wrck_outputs] > 0} {
+  set_output_delay -max $wrck_output_max -clock wrck_i [get_ports $wrck_outputs]
+  set_output_delay -min $wrck_output_min -clock wrck_i [get_ports $wrck_outputs]
+}
 
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X [all_inputs -no_clocks]
 set_load 0.02 [all_outputs]
@@ -146,7 +271,12 @@ set_load 0.02 [all_outputs]
 # Both resets are asserted asynchronously and released through kz_rst_sync,
 # and wrstn_i also clears the WRCK side of the crossings without a clock.
 # No path from the reset pins is synchronous to either clock.
-set_false_path -from [get_ports {rst_ni wrstn_i}]
+# kz_wsp is the one unit that takes rst_ni from the block. Every other unit
+# takes it from kz_rst_sync in kz_top, a register on clk_i, so its reset port
+# is timed like its other ports.
+if {[applies_to kz_wsp]} {
+  set_false_path -from [get_ports {rst_ni wrstn_i}]
+}
 
 # -----------------------------------------------------------------------------
 # Functional path through the WBR
@@ -157,12 +287,14 @@ set_false_path -from [get_ports {rst_ni wrstn_i}]
 # count inside a port-to-port max delay, so the share is added to them.
 set feedthrough_total [expr {$clk_input_max + $feedthrough_max + $clk_output_max}]
 
-set_max_delay $feedthrough_total \
-    -from [required_ports "system request" sys_req_i*] \
-    -to   [required_ports "memory request" mem_req_o*]
-set_max_delay $feedthrough_total \
-    -from [required_ports "memory read data" mem_rdata_i*] \
-    -to   [required_ports "system read data" sys_rdata_o*]
+if {[applies_to kz_slot]} {
+  set_max_delay $feedthrough_total \
+      -from [required_ports "system request" sys_req_i*] \
+      -to   [required_ports "memory request" mem_req_o*]
+  set_max_delay $feedthrough_total \
+      -from [required_ports "memory read data" mem_rdata_i*] \
+      -to   [required_ports "system read data" sys_rdata_o*]
+}
 
 # -----------------------------------------------------------------------------
 # Handshake crossings
@@ -173,10 +305,13 @@ set_max_delay $feedthrough_total \
 # one clk_i period lets it settle with a cycle to spare. Synthesis renames a
 # register after the port it drives, so a crossing is found by its instance
 # and source clock rather than by the register name.
-crossing_max_delay "command word"    {*u_wsp?u_cmd?u_handshake?*}      wrck_i clk_i
-crossing_max_delay "view selection"  {*u_wsp?u_view?u_handshake?*}     wrck_i clk_i
-crossing_max_delay "status mailbox"  {*u_wsp?u_mailbox?u_handshake?*}  clk_i  wrck_i
-crossing_max_delay "record prefetch" {*u_wsp?u_prefetch?u_handshake?*} clk_i  wrck_i
+if {[applies_to kz_wsp]} {
+  set wsp [expr {$unit eq "kz_wsp" ? "" : "*u_wsp?"}]
+  crossing_max_delay "command word"    ${wsp}u_cmd?u_handshake?*      wrck_i clk_i
+  crossing_max_delay "view selection"  ${wsp}u_view?u_handshake?*     wrck_i clk_i
+  crossing_max_delay "status mailbox"  ${wsp}u_mailbox?u_handshake?*  clk_i  wrck_i
+  crossing_max_delay "record prefetch" ${wsp}u_prefetch?u_handshake?* clk_i  wrck_i
+}
 
 # -----------------------------------------------------------------------------
 # Synchronizers
@@ -184,10 +319,12 @@ crossing_max_delay "record prefetch" {*u_wsp?u_prefetch?u_handshake?*} clk_i  wr
 # The first stage of every kz_sync samples an asynchronous level and may go
 # metastable by design. The second stage resolves it, so the path into the
 # first stage has no timing requirement.
-set_false_path -from [get_clocks clk_i] \
-    -to [crossing_registers "clk_i to wrck_i synchronizers" {*sync*stage_q*} wrck_i]
-set_false_path -from [get_clocks wrck_i] \
-    -to [crossing_registers "wrck_i to clk_i synchronizers" {*sync*stage_q*} clk_i]
+if {[applies_to kz_wsp]} {
+  set_false_path -from [get_clocks clk_i] \
+      -to [crossing_registers "clk_i to wrck_i synchronizers" {*sync*stage_q*} wrck_i]
+  set_false_path -from [get_clocks wrck_i] \
+      -to [crossing_registers "wrck_i to clk_i synchronizers" {*sync*stage_q*} clk_i]
+}
 
 # -----------------------------------------------------------------------------
 # WBR cells between the two clocks
@@ -198,13 +335,25 @@ set_false_path -from [get_clocks wrck_i] \
 # mux states, which never hold at once: the WSP controls and the chain output
 # are gated by the mux state, so the WRCK side never meets the cells while
 # they run on clk_i.
-set_false_path -from [get_clocks wrck_i] -through $wbr_inputs  -to [get_clocks clk_i]
-set_false_path -from [get_clocks clk_i]  -through $wbr_outputs -to [get_clocks wrck_i]
+if {[applies_to kz_slot]} {
+  set_false_path -from [get_clocks wrck_i] -through $wbr_inputs  -to [get_clocks clk_i]
+  set_false_path -from [get_clocks clk_i]  -through $wbr_outputs -to [get_clocks wrck_i]
 
-# The cells run on wrck_i only in WS_EXTEST and WS_INTEST_RING with no run
-# active. Every clk_i signal that meets the cells is then a level, the system
-# pins are static, and a ring access reaches the memory through a
-# synchronized pulse after the cells have settled, so these paths get the
-# crossing limit. Within the cells the false paths above take precedence.
-set_max_delay $crossing_max -from [get_clocks clk_i]  -through $wbr_inputs  -to [get_clocks wrck_i]
-set_max_delay $crossing_max -from [get_clocks wrck_i] -through $wbr_outputs -to [get_clocks clk_i]
+  # The cells run on wrck_i only in WS_EXTEST and WS_INTEST_RING with no run
+  # active. Every clk_i signal that meets the cells is then a level, the system
+  # pins are static, and a ring access reaches the memory through a
+  # synchronized pulse after the cells have settled, so these paths get the
+  # crossing limit. Within the cells the false paths above take precedence.
+  set_max_delay $crossing_max -from [get_clocks clk_i]  -through $wbr_inputs  -to [get_clocks wrck_i]
+  set_max_delay $crossing_max -from [get_clocks wrck_i] -through $wbr_outputs -to [get_clocks clk_i]
+}
+
+# -----------------------------------------------------------------------------
+# Unmatched lookups
+# -----------------------------------------------------------------------------
+# A lookup that matches nothing stops the flow here, before the layout starts
+# without its exception. syn/sta.tcl sets sdc_list_unmatched to name them in
+# its summary instead.
+if {[llength $sdc_unmatched] > 0 && ![info exists sdc_list_unmatched]} {
+  error "SDC lookups match nothing: [join $sdc_unmatched {, }]"
+}

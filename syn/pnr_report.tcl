@@ -17,6 +17,7 @@ set logs    $::env(KZ_LOGS)
 
 set missing {}
 set figures {}
+set clocks  {clk_i}
 
 proc figure {name value} {
   lappend ::figures $name $value
@@ -109,9 +110,17 @@ if {[llength $missing] == 0} {
     figure hold_wns_${corner}_ns  [format "%.3f" [worst_slack -corner $corner -min]]
     figure hold_tns_${corner}_ns  [format "%.3f" [total_negative_slack -corner $corner -min]]
   }
-  # Worst slack per clock, named after the capture clock of the path group
+  # Worst slack per clock, named after the capture clock of the path group. A
+  # unit laid out alone may have clk_i only.
+  set clocks {}
+  foreach clock [all_clocks] {
+    lappend clocks [get_name $clock]
+  }
+  if {[lsearch -exact $clocks clk_i] < 0} {
+    lappend missing "clock clk_i in $results/6_final.sdc"
+  }
   foreach corner {slow fast} {
-    foreach clock {clk_i wrck_i} {
+    foreach clock $clocks {
       foreach {kind delay} {setup max hold min} {
         set paths [find_timing_paths -corner $corner -path_delay $delay \
                        -path_group $clock -group_path_count 1]
@@ -191,7 +200,7 @@ set required {route_drc_violations antenna_net_violations antenna_pin_violations
   setup_tns_slow_ns setup_tns_fast_ns hold_tns_slow_ns hold_tns_fast_ns
   clock_skew_setup_ns clock_skew_hold_ns core_area_um2 utilization_pct cells}
 foreach corner {slow fast} {
-  foreach clock {clk_i wrck_i} {
+  foreach clock $clocks {
     lappend required setup_wns_${corner}_${clock}_ns hold_wns_${corner}_${clock}_ns
   }
 }

@@ -19,6 +19,10 @@ proc step {name} {
   puts [format "timing: %-28s %5d s" $name [expr {[clock seconds] - $::start_time}]]
 }
 
+# The SDC lists its unmatched lookups here instead of stopping, so that the
+# summary below can name them
+set sdc_list_unmatched 1
+
 if {[catch {
   read_liberty $::env(KZ_LIBERTY)
   read_db $::env(KZ_DB)
