@@ -195,12 +195,13 @@ pnr: filelist-check
 	@echo "pnr: ORFS layout of $(PNR_DESIGN) ($(PNR_SELECT)) in $(PNR_BUILD)"
 	@MAKEFLAGS= make -C $(PNR_BUILD) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk $(PNR_SELECT) NUM_CORES=$(PNR_CORES) \
-	  route logs/ihp-sg13g2/$(PNR_DESIGN)/base/6_report.log > $(PNR_BUILD)/flow.log 2>&1 || \
+	  route logs/ihp-sg13g2/$(PNR_DESIGN)/base/6_report.log \
+	  results/ihp-sg13g2/$(PNR_DESIGN)/base/6_final.sdc > $(PNR_BUILD)/flow.log 2>&1 || \
 	  { tail -n 30 $(PNR_BUILD)/flow.log; echo "pnr: flow failed"; exit 1; }
 	@printf "%-28s %d\n" run_time_s $$(( $$(date +%s) - $$(cat $(PNR_BUILD)/start_time) )) \
 	  > $(PNR_BUILD)/run_time.txt
-	KZ_RESULTS=$(PNR_RESULTS) KZ_REPORTS=$(PNR_BUILD)/reports/ihp-sg13g2/$(PNR_DESIGN)/base \
-	KZ_LOGS=$(PNR_BUILD)/logs/ihp-sg13g2/$(PNR_DESIGN)/base KZ_SUMMARY=$(PNR_BUILD)/summary.txt \
+	KZ_RESULTS=$(PNR_RESULTS) KZ_LOGS=$(PNR_BUILD)/logs/ihp-sg13g2/$(PNR_DESIGN)/base \
+	KZ_SUMMARY=$(PNR_BUILD)/summary.txt \
 	KZ_SLOW_LIBERTY=$(SLOW_LIBERTY) KZ_FAST_LIBERTY=$(FAST_LIBERTY) \
 	  openroad -no_splash -exit syn/pnr_report.tcl
 	@cat $(PNR_BUILD)/run_time.txt >> $(PNR_BUILD)/summary.txt

@@ -1018,19 +1018,20 @@ It uses the configuration and SDC of ``make synth`` and every core that
 ``nproc`` reports, or ``PNR_CORES`` when it is given. The settings that
 differ from the platform defaults are listed below.
 
-=======================  ===================  ==========================================
-Setting                  Value                Reason
-=======================  ===================  ==========================================
-``CORE_UTILIZATION``     40 %                 Room for the buffers of placement and CTS
-``CORE_MARGIN``          20 um                Power ring of the IHP platform
-``IO_PLACER_H``          Metal3               One pin layer on the left and right edges
-``IO_PLACER_V``          Metal4               No pins on Metal2, the cells' access layer
-``PLACE_PINS_ARGS``      3 tracks apart       Pins spread instead of packed
-``PDN_TCL``              ``syn/kz_pdn.tcl``   Metal1 rails kept out of the ring
-``REMOVE_ABC_BUFFERS``   1                    Floorplan repair on wire loads is too slow
-``CORNERS``              slow, fast           Setup and hold at both corners
-``HOLD_SLACK_MARGIN``    0.05 ns              Hold buffers left for the port paths
-=======================  ===================  ==========================================
+=======================  ==========================  ==========================================
+Setting                  Value                       Reason
+=======================  ==========================  ==========================================
+``CORE_UTILIZATION``     40 %                        Room for the buffers of placement and CTS
+``CORE_MARGIN``          20 um                       Power ring of the IHP platform
+``PRE_FLOORPLAN_TCL``    ``syn/kz_floorplan.tcl``    Core of a unit sized for its pins
+``IO_PLACER_H``          Metal3                      One pin layer on the left and right edges
+``IO_PLACER_V``          Metal4                      No pins on Metal2, the cells' access layer
+``PLACE_PINS_ARGS``      3 tracks apart              Pins spread instead of packed
+``PDN_TCL``              ``syn/kz_pdn.tcl``          Metal1 rails kept out of the ring
+``REMOVE_ABC_BUFFERS``   1                           Floorplan repair on wire loads is too slow
+``CORNERS``              slow, fast                  Setup and hold at both corners
+``HOLD_SLACK_MARGIN``    0.05 ns                     Hold buffers left for the port paths
+=======================  ==========================  ==========================================
 
 The buffers that ABC inserts are removed at the floorplan, because the
 timing repair there works on wire-load estimates and took longer than the

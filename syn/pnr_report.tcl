@@ -5,14 +5,13 @@
 # -----------------------------------------------------------------------------
 # Inputs
 # -----------------------------------------------------------------------------
-foreach name {KZ_RESULTS KZ_REPORTS KZ_LOGS KZ_SUMMARY KZ_SLOW_LIBERTY KZ_FAST_LIBERTY} {
+foreach name {KZ_RESULTS KZ_LOGS KZ_SUMMARY KZ_SLOW_LIBERTY KZ_FAST_LIBERTY} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     puts "pnr: $name is not set"
     exit 1
   }
 }
 set results $::env(KZ_RESULTS)
-set reports $::env(KZ_REPORTS)
 set logs    $::env(KZ_LOGS)
 
 set missing {}
@@ -52,13 +51,15 @@ if {[llength $drc_counts] > 0} {
   lappend missing "violation count in $logs/5_2_route.log"
 }
 
-set antenna_report [read_text $reports/drt_antennas.log]
-if {[regexp {Found ([0-9]+) net violations} $antenna_report -> nets] &&
-    [regexp {Found ([0-9]+) pin violations} $antenna_report -> pins]} {
-  figure antenna_net_violations $nets
-  figure antenna_pin_violations $pins
-} elseif {$antenna_report ne ""} {
-  lappend missing "violation counts in $reports/drt_antennas.log"
+# The last antenna check of the route step prints the final counts. Its
+# report file drt_antennas.log stays empty when nothing is found.
+set net_counts [regexp -all -inline {Found ([0-9]+) net violations} $route_log]
+set pin_counts [regexp -all -inline {Found ([0-9]+) pin violations} $route_log]
+if {[llength $net_counts] > 0 && [llength $pin_counts] > 0} {
+  figure antenna_net_violations [lindex $net_counts end]
+  figure antenna_pin_violations [lindex $pin_counts end]
+} elseif {$route_log ne ""} {
+  lappend missing "antenna counts in $logs/5_2_route.log"
 }
 
 # -----------------------------------------------------------------------------
