@@ -75,7 +75,9 @@ WSP inputs and ``wrstn_i``          wrck_i  20.0         1.0
 ``wso_o``                           wrck_i  20.0         -1.0
 ==================================  ======  ===========  ===========
 
-Inputs are driven by ``sg13g2_buf_4`` and outputs carry a load of 20 fF.
+Inputs are driven by ``sg13g2_buf_4`` and outputs carry a load of 20 fF. A
+unit laid out on its own takes the same delays at all of its ports (section
+Layout, Unit-by-unit layout).
 
 Timing exceptions
 =================
@@ -1252,6 +1254,170 @@ through the start checks of ``kz_sched``. The stage times of the second run
 were 573 s for synthesis, 132 s for the floorplan, 1,345 s for placement,
 549 s for clock tree synthesis, 1,051 s for global routing and 2,046 s for
 the first routing pass, with four threads on a shared machine.
+
+Unit-by-unit layout
+-------------------
+
+The requirements allow a block of more than 40,000 cells to be laid out unit
+by unit from one configuration and SDC. ``KZ_UNIT`` in ``syn/config.mk``
+selects one unit of ``kz_top`` in the default cluster, and ``make pnr
+KZ_UNIT=kz_diag`` lays out that unit in ``$(BUILD)/pnr_kz_diag`` from
+synthesis through the final report, in the same way as ``make pnr`` lays out
+the reduced cluster. The unit module is the top and is synthesized flat. Its
+design nickname is its own name, so units can run side by side in one
+folder or in several. ``make -j4 -k pnr-units PNR_CORES=2`` lays out all
+eight units, four at a time with two cores each. ``make gls`` stops when
+``KZ_UNIT`` is set, because its tests drive the ports of ``kz_top``.
+
+The units are listed below with the parameters that ``kz_top`` gives them.
+The flow passes the parameters to the slang front end as ``-G`` overrides
+through ``VERILOG_TOP_PARAMS``. The slot carries memory 3, which has the
+largest analyzer of the cluster. The pins were counted in the synthesized
+netlist of each unit.
+
+============  =================================================  ==================  ======
+Unit          Parameters                                         Clocks              Pins
+============  =================================================  ==================  ======
+``kz_slot``   ``CFG`` = ``KZ_DEFAULT_CFG[3]``, ``INDEX`` = 3     clk_i, wrck_i       832
+``kz_diag``   ``MEM_CFG`` = ``KZ_DEFAULT_CFG``                   clk_i               853
+``kz_wsp``    None                                               clk_i, wrck_i       1,156
+``kz_fuse``   ``MEM_CFG`` = ``KZ_DEFAULT_CFG``                   clk_i               3,329
+``kz_seq``    None                                               clk_i               148
+``kz_sched``  ``MEM_CFG`` = ``KZ_DEFAULT_CFG``,                  clk_i               3,257
+              ``POWER_BUDGET`` = ``KZ_DEFAULT_BUDGET``
+``kz_apb``    None                                               clk_i               2,420
+``kz_bus``    None                                               clk_i               1,451
+============  =================================================  ==================  ======
+
+The core of a unit is sized at 40 % utilization as for the block unless the
+pins need a longer edge. ``syn/kz_floorplan.tcl`` then lowers the
+utilization until the pins take at most three quarters of the places on the
+die edge, counted at the Metal3 spacing of 1.44 um. By the areas and pin
+counts of the synthesized netlists, ``kz_fuse``, ``kz_sched``, ``kz_apb``
+and ``kz_bus`` are sized by their pins and the other four by their cells.
+``kz_apb`` has 47,580 um² of cells, which would give a core of 345 um, and
+was given a core of 1,122 um at 3.8 %.
+
+Port budgets
+~~~~~~~~~~~~
+
+Every port of a unit has a minimum and a maximum delay against the clock of
+its registers. The budget is that of the block ports (section Port delays),
+whether the port leaves the block or meets another unit, so the block ports
+that a unit carries keep their delays. The budgets are listed below.
+
+========================================  ======  ==========  ==========  ===========  ===========
+Ports                                     Clock   Max input   Min input   Max output   Min output
+========================================  ======  ==========  ==========  ===========  ===========
+Ports of every unit on ``clk_i``          clk_i   5.0 ns      0.5 ns      5.0 ns       -0.2 ns
+WRCK ports of ``kz_wsp`` (first rule)     wrck_i  20.0 ns     1.0 ns      20.0 ns      -1.0 ns
+``wbr_clk_o`` of ``kz_wsp``               None    \-          \-          \-           \-
+========================================  ======  ==========  ==========  ===========  ===========
+
+The max delays are 40 % of the period. Each side of a path between two units
+may use the remaining 60 % less the uncertainty, and a path through a unit
+from port to port keeps 20 %. A path that uses the full share on both sides
+takes more than one period, so the budgets do not by themselves close the
+assembled block, which must be timed again from the unit netlists and their
+parasitics.
+
+The ports are sorted by the rules below, read from the netlist, so a port
+added to a unit takes its budget without a change to the SDC.
+
+- A port of ``kz_wsp`` is on ``wrck_i`` when every register behind it is on
+  ``wrck_i``. An output with no register behind it follows the inputs that
+  reach it. Besides the WSP pins, these are ``wbr_so_i``, ``wbr_shift_o``,
+  ``wbr_capture_in_o``, ``wbr_capture_out_o`` and ``wbr_si_o``, which
+  follows ``wsi_i``.
+- An output that carries a clock gets no delay. ``wbr_clk_o`` of ``kz_wsp``
+  is the WBR clock, which ``kz_slot`` defines at ``wbr_clk_i``.
+- ``wbr_clk_i`` of ``kz_slot`` carries both clocks, as the mux output does
+  in the block. Its boundary cells are on both, so every slot port is on
+  ``clk_i``, and the chain and its controls are timed against 5.0 ns rather
+  than the 20.0 ns of ``wrck_i``.
+- ``rst_ni`` is a false path only in ``kz_wsp``, which takes it from the
+  block. Every other unit takes its reset from ``kz_rst_sync`` in
+  ``kz_top``, a register on ``clk_i``, so its ``rst_ni`` is timed as a port
+  on ``clk_i``.
+
+Exceptions
+~~~~~~~~~~
+
+The exceptions of section Timing exceptions apply to the whole instance and
+to the units listed below. A lookup is made only where it applies, and there
+it must match. The handshake patterns lose their ``u_wsp`` level when
+``kz_wsp`` is the top.
+
+=============================================  =========================
+Exceptions                                     Units
+=============================================  =========================
+Clock groups and cross-clock hold              ``kz_slot``, ``kz_wsp``
+Handshake crossings, synchronizer inputs       ``kz_wsp``
+Reset inputs                                   ``kz_wsp``
+System to memory, memory to system             ``kz_slot``
+WBR on WRCK, WSP to WBR on ``clk_i``           ``kz_slot``
+=============================================  =========================
+
+A lookup that matches nothing stops the flow when the SDC is first read,
+after synthesis, for a unit and for the whole instance alike.
+``syn/sta.tcl`` sets ``sdc_list_unmatched`` and names such lookups in the
+summary of ``make synth`` instead.
+
+Unit results
+~~~~~~~~~~~~
+
+``kz_apb`` was laid out with two cores beside the layout of the reduced
+cluster, which kept the other cores busy. It was taken through placement
+first and then through routing and the final report, and
+``syn/pnr_report.tcl`` was run on the result. The placement run took 332 s
+and the routing run 3,679 s. The stage times and peak memory are listed
+below, from the step logs.
+
+=======================  ==================
+Stage                    ``kz_apb``
+=======================  ==================
+Synthesis                27 s, 0.1 GB
+Floorplan                13 s, 0.1 GB
+Placement                186 s, 0.3 GB
+Clock tree synthesis     55 s, 0.2 GB
+Global routing           697 s, 0.4 GB
+Detailed routing         2,587 s, 1.0 GB
+Fill and final report    289 s, 1.4 GB
+=======================  ==================
+
+The figures are listed below. Those at placement were read from
+``3_place.odb`` with ideal clocks and parasitics estimated from the
+placement, by a script run beside the flow. Those after routing are from
+``syn/pnr_report.tcl``.
+
+=========================================  ==============  ==============
+Figure                                     Placed          Routed
+=========================================  ==============  ==============
+Setup WNS, slow corner                     +0.175 ns       +0.477 ns
+Setup WNS, fast corner                     +1.324 ns       +1.503 ns
+Hold WNS, slow corner                      +0.204 ns       +0.289 ns
+Hold WNS, fast corner                      -0.058 ns       +0.127 ns
+Clock skew, setup and hold                 \-              0.33, 0.07 ns
+DRC violations after routing               \-              0
+Antenna violations, nets and pins          \-              0, 0
+Cells (without fill, tap and decap)        6,486           6,551
+Buffers and delay cells among them         3,638           3,680
+Flops                                      169             169
+Core                                       1,122 x 1,119   1,122 x 1,119
+                                           um              um
+Utilization                                6.0 %           6.4 %
+=========================================  ==============  ==============
+
+The buffers are mostly those of the ports and the long wires of the large
+die. At placement 2,174 sat on inputs, 158 on outputs and 1,302 on the
+nets that ``repair_design`` split. The worst setup path runs from
+``psel_i`` to ``ucode_we_o``, through the unit from port to port, and uses
+the 20 % share. The fast-corner hold violations at placement are on
+``prdata_o``, and none remained after clock tree synthesis, whose repair
+inserted one hold buffer. Global routing found 787 antenna violations on
+the long wires and removed them with jumpers and diodes. The first detailed
+routing pass left 3,032 violations and the router ended with none.
+
 
 Gate-level simulation
 =====================

@@ -2,12 +2,12 @@
 # kz_floorplan.tcl : core size from cell area or pin count
 # =============================================================================
 
-# A unit such as kz_bus has more pins than its cells leave room for at the
-# platform utilization, and the pin placer then fails. The core utilization
+# A unit such as kz_bus has more pins than the edge of a core at
+# CORE_UTILIZATION can take, and the pin placer then fails. The utilization
 # is lowered until the die edge holds every pin with at most three quarters
-# of the slots taken. The pins are three tracks apart (PLACE_PINS_ARGS), 1.44 um on
-# the Metal3 edges and 1.26 um on the Metal4 edges, and the wider spacing is
-# taken for all four.
+# of its places taken. The pins are three tracks apart (PLACE_PINS_ARGS),
+# 1.44 um on the Metal3 edges and 1.26 um on the Metal4 edges, and the wider
+# spacing is taken for all four.
 set pin_spacing 1.44
 set pin_share   0.75
 
