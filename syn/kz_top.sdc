@@ -197,9 +197,10 @@ if {$both_clocks} {
 # Port budgets (ns)
 # -----------------------------------------------------------------------------
 # A unit laid out alone takes the block budget at every port, also where it
-# meets another unit. Each side of a path between units may use the max
-# delays, 40 % of the period, and a path through a unit from port to port
-# keeps the remaining 20 %.
+# meets another unit. The max delays are 40 % of the period, so each side of
+# a path between units may use 60 % and a path through a unit from port to
+# port 20 %. The two sides together may exceed the period, so the assembled
+# block must be timed again.
 set clk_input_max    5.0
 set clk_input_min    0.5
 set clk_output_max   5.0
