@@ -100,52 +100,86 @@ proc crossing_max_delay {label pattern from_clock to_clock} {
 
 # Non-clock ports of a unit whose registers are all on wrck_i, found from the
 # netlist. An output with no register behind it is a feedthrough and follows
-# the inputs that reach it.
+# the inputs that reach it. The candidates are taken from the registers on
+# wrck_i alone and from the WRCK inputs, because a search from every register
+# took half a minute on kz_slot.
+proc register_name {pin} {
+  return [regsub {/[^/]*$} [get_full_name $pin] {}]
+}
+
 proc wrck_unit_ports {} {
-  set reached [dict create]
-  foreach clock {clk_i wrck_i} {
-    set pins [concat \
-        [get_fanout -from [all_registers -clock [get_clocks $clock] -output_pins] \
-             -flat -endpoints_only] \
-        [get_fanin -to [all_registers -clock [get_clocks $clock] -data_pins] \
-             -flat -startpoints_only]]
-    foreach pin $pins {
-      if {[get_property $pin is_port]} {
-        dict lappend reached [get_full_name $pin] $clock
-      }
+  set clk_registers [dict create]
+  foreach cell [all_registers -cells -clock [get_clocks clk_i]] {
+    dict set clk_registers [get_full_name $cell] 1
+  }
+
+  # Candidates
+  set outputs {}
+  set data_pins {}
+  foreach pin [all_registers -output_pins -clock [get_clocks wrck_i]] {
+    if {![dict exists $clk_registers [register_name $pin]]} {
+      lappend outputs $pin
+    }
+  }
+  foreach pin [all_registers -data_pins -clock [get_clocks wrck_i]] {
+    if {![dict exists $clk_registers [register_name $pin]]} {
+      lappend data_pins $pin
+    }
+  }
+  set pins {}
+  if {[llength $outputs] > 0} {
+    set pins [concat $pins [get_fanout -from $outputs -flat -endpoints_only]]
+  }
+  if {[llength $data_pins] > 0} {
+    set pins [concat $pins [get_fanin -to $data_pins -flat -startpoints_only]]
+  }
+  if {[llength $::wrck_inputs] > 0} {
+    set pins [concat $pins [get_fanout -from [get_ports $::wrck_inputs] -flat -endpoints_only]]
+  }
+  set candidates [dict create]
+  foreach pin $pins {
+    if {[get_property $pin is_port]} {
+      dict set candidates [get_full_name $pin] 1
     }
   }
 
+  # Candidates with nothing on clk_i behind or ahead of them. The ports met
+  # behind an output must be WRCK inputs, and those met ahead of an input are
+  # outputs of a feedthrough, which do not count.
   set wrck_ports {}
-  foreach port [all_inputs -no_clocks] {
-    set name [get_full_name $port]
-    if {[dict exists $reached $name] && [dict get $reached $name] eq "wrck_i"} {
-      lappend wrck_ports $name
+  foreach name [dict keys $candidates] {
+    set port [get_ports $name]
+    if {[lsearch -exact $::wrck_inputs $name] >= 0 || [sta::is_clock_src [sta::find_pin $name]]} {
+      continue
     }
-  }
-  foreach port [all_outputs] {
-    set name [get_full_name $port]
-    if {[dict exists $reached $name]} {
-      set wrck_only [expr {[dict get $reached $name] eq "wrck_i"}]
+    set input [expr {[get_property $port direction] eq "input"}]
+    if {$input} {
+      set reached [get_fanout -from $port -flat -endpoints_only]
     } else {
-      set sources {}
-      foreach pin [get_fanin -to $port -flat -startpoints_only] {
-        if {[get_property $pin is_port]} {
-          lappend sources [get_full_name $pin]
+      set reached [get_fanin -to $port -flat -startpoints_only]
+    }
+    set found 0
+    set wrck_only 1
+    foreach pin $reached {
+      if {[get_property $pin is_port]} {
+        if {!$input} {
+          incr found
+          if {[lsearch -exact $::wrck_inputs [get_full_name $pin]] < 0} {
+            set wrck_only 0
+          }
         }
-      }
-      set wrck_only [expr {[llength $sources] > 0}]
-      foreach source $sources {
-        if {[lsearch -exact [concat $wrck_ports $::wrck_inputs] $source] < 0} {
+      } else {
+        incr found
+        if {[dict exists $clk_registers [register_name $pin]]} {
           set wrck_only 0
         }
       }
     }
-    if {$wrck_only} {
+    if {$found > 0 && $wrck_only} {
       lappend wrck_ports $name
     }
   }
-  return $wrck_ports
+  return [lsort $wrck_ports]
 }
 
 proc required_ports {label pattern} {
