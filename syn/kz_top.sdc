@@ -297,6 +297,14 @@ if {[llength $wrck_outputs] > 0} {
   set_output_delay -min $wrck_output_min -clock wrck_i [get_ports $wrck_outputs]
 }
 
+# kz_clk_mux launches the mux state on the falling edge of clk_i, and
+# kz_sched takes wbr_on_clk_i straight into a register. The path has half a
+# period, so the port gets 40 % of that instead of the full budget.
+if {$unit eq "kz_wsp"} {
+  set_output_delay -max [expr {0.4 * $clk_period / 2}] -clock clk_i \
+      [required_ports "WBR mux state" wbr_on_clk_o]
+}
+
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X [all_inputs -no_clocks]
 set_load 0.02 [all_outputs]
 
