@@ -1311,6 +1311,7 @@ Ports                                     Clock   Max input   Min input   Max ou
 ========================================  ======  ==========  ==========  ===========  ===========
 Ports of every unit on ``clk_i``          clk_i   5.0 ns      0.5 ns      5.0 ns       -0.2 ns
 WRCK ports of ``kz_wsp`` (first rule)     wrck_i  20.0 ns     1.0 ns      20.0 ns      -1.0 ns
+``wbr_on_clk_o`` of ``kz_wsp``            clk_i   \-          \-          2.5 ns       -0.2 ns
 ``wbr_clk_o`` of ``kz_wsp``               None    \-          \-          \-           \-
 ========================================  ======  ==========  ==========  ===========  ===========
 
@@ -1331,6 +1332,11 @@ added to a unit takes its budget without a change to the SDC.
   follows ``wsi_i``.
 - An output that carries a clock gets no delay. ``wbr_clk_o`` of ``kz_wsp``
   is the WBR clock, which ``kz_slot`` defines at ``wbr_clk_i``.
+- ``wbr_on_clk_o`` of ``kz_wsp`` is launched on the falling edge of
+  ``clk_i`` by ``kz_clk_mux`` and taken straight into a register of
+  ``kz_sched``. Its path has half a period, of which the port gets 40 %
+  (2.5 ns). With the full 5.0 ns it failed setup by 0.71 ns after clock
+  tree synthesis, behind 1.03 ns of clock insertion delay.
 - ``wbr_clk_i`` of ``kz_slot`` carries both clocks, as the mux output does
   in the block. Its boundary cells are on both, so every slot port is on
   ``clk_i``, and the chain and its controls are timed against 5.0 ns rather
@@ -1354,6 +1360,7 @@ Exceptions                                     Units
 Clock groups and cross-clock hold              ``kz_slot``, ``kz_wsp``
 Handshake crossings, synchronizer inputs       ``kz_wsp``
 Reset inputs                                   ``kz_wsp``
+Output delay of ``wbr_on_clk_o``               ``kz_wsp``
 System to memory, memory to system             ``kz_slot``
 WBR on WRCK, WSP to WBR on ``clk_i``           ``kz_slot``
 =============================================  =========================
@@ -1366,58 +1373,79 @@ summary of ``make synth`` instead.
 Unit results
 ~~~~~~~~~~~~
 
-``kz_apb`` was laid out with two cores beside the layout of the reduced
-cluster, which kept the other cores busy. It was taken through placement
-first and then through routing and the final report, and
-``syn/pnr_report.tcl`` was run on the result. The placement run took 332 s
-and the routing run 3,679 s. The stage times and peak memory are listed
-below, from the step logs.
+All eight units were synthesized with two cores, and the SDC was read on
+each netlist without an unmatched lookup. ``kz_apb`` was then laid out
+through placement and, in a second run, through routing and the final
+report, and ``syn/pnr_report.tcl`` was run on the result. ``kz_slot`` was
+laid out through placement and ``kz_wsp`` through clock tree synthesis. The
+layout of the reduced cluster kept the other cores of the machine busy. The
+stage times and peak memory are listed below, from the step logs.
 
-=======================  ==================
-Stage                    ``kz_apb``
-=======================  ==================
-Synthesis                27 s, 0.1 GB
-Floorplan                13 s, 0.1 GB
-Placement                186 s, 0.3 GB
-Clock tree synthesis     55 s, 0.2 GB
-Global routing           697 s, 0.4 GB
-Detailed routing         2,587 s, 1.0 GB
-Fill and final report    289 s, 1.4 GB
-=======================  ==================
+=======================  ==================  ==================  ==================
+Stage                    ``kz_apb``          ``kz_slot``         ``kz_wsp``
+=======================  ==================  ==================  ==================
+Synthesis                27 s, 0.1 GB        147 s, 0.2 GB (1)   23 s, 0.1 GB
+Floorplan                13 s, 0.1 GB        33 s, 0.2 GB        21 s, 0.2 GB
+Placement                186 s, 0.3 GB       288 s, 0.6 GB       135 s, 0.3 GB
+Clock tree synthesis     55 s, 0.2 GB        \-                  52 s, 0.2 GB
+Global routing           697 s, 0.4 GB       \-                  \-
+Detailed routing         2,587 s, 1.0 GB     \-                  \-
+Fill and final report    289 s, 1.4 GB       \-                  \-
+Run                      332 s and 3,679 s   533 s               312 s
+=======================  ==================  ==================  ==================
 
-The figures are listed below. Those at placement were read from
-``3_place.odb`` with ideal clocks and parasitics estimated from the
-placement, by a script run beside the flow. Those after routing are from
-``syn/pnr_report.tcl``.
+The figures are listed below. Those before routing were read from
+``3_place.odb`` with ideal clocks and from ``4_cts.odb`` with propagated
+clocks, both with parasitics estimated from the placement, by a script run
+beside the flow. Those after routing are from ``syn/pnr_report.tcl``.
 
-=========================================  ==============  ==============
-Figure                                     Placed          Routed
-=========================================  ==============  ==============
-Setup WNS, slow corner                     +0.175 ns       +0.477 ns
-Setup WNS, fast corner                     +1.324 ns       +1.503 ns
-Hold WNS, slow corner                      +0.204 ns       +0.289 ns
-Hold WNS, fast corner                      -0.058 ns       +0.127 ns
-Clock skew, setup and hold                 \-              0.33, 0.07 ns
-DRC violations after routing               \-              0
-Antenna violations, nets and pins          \-              0, 0
-Cells (without fill, tap and decap)        6,486           6,551
-Buffers and delay cells among them         3,638           3,680
-Flops                                      169             169
-Core                                       1,122 x 1,119   1,122 x 1,119
-                                           um              um
-Utilization                                6.0 %           6.4 %
-=========================================  ==============  ==============
+=====================================  ===========  ===========  ===========  ===========  ===========
+Figure                                 ``kz_apb``   ``kz_apb``   ``kz_slot``  ``kz_wsp``   ``kz_wsp``
+                                       placed       routed       placed       placed       after CTS
+=====================================  ===========  ===========  ===========  ===========  ===========
+Setup WNS, slow corner                 +0.175 ns    +0.477 ns    +0.196 ns    +2.729 ns    +1.684 ns
+Setup WNS, fast corner                 +1.324 ns    +1.503 ns    +1.334 ns    +3.154 ns    +2.567 ns
+Hold WNS, slow corner                  +0.204 ns    +0.289 ns    +0.166 ns    -0.227 ns    +0.099 ns
+Hold WNS, fast corner                  -0.058 ns    +0.127 ns    -0.073 ns    -0.709 ns    +0.068 ns
+Clock skew, setup and hold             \-           0.33,        \-           \-           \-
+                                                    0.07 ns
+DRC violations                         \-           0            \-           \-           \-
+Antenna violations, nets and pins      \-           0, 0         \-           \-           \-
+Cells (without fill, tap and decap)    6,486        6,551        25,238       11,235       12,646
+Buffers and delay cells among them     3,638        3,680        3,743        2,618        3,917
+Flops                                  169          169          2,792        3,171        3,171
+Core (um)                              1,122        1,122        943          771          771
+                                       x 1,119      x 1,119      x 937        x 767        x 767
+Utilization                            6.0 %        6.4 %        40.8 %       41.8 %       47.0 %
+=====================================  ===========  ===========  ===========  ===========  ===========
 
-The buffers are mostly those of the ports and the long wires of the large
-die. At placement 2,174 sat on inputs, 158 on outputs and 1,302 on the
-nets that ``repair_design`` split. The worst setup path runs from
-``psel_i`` to ``ucode_we_o``, through the unit from port to port, and uses
-the 20 % share. The fast-corner hold violations at placement are on
-``prdata_o``, and none remained after clock tree synthesis, whose repair
-inserted one hold buffer. Global routing found 787 antenna violations on
-the long wires and removed them with jumpers and diodes. The first detailed
-routing pass left 3,032 violations and the router ended with none.
+(1) Reading the SDC took 30 s of this, with an earlier search for the WRCK
+ports that started from every register. The present search reads the SDC
+of ``kz_slot`` in under a second.
 
+The worst setup path of ``kz_apb`` runs from ``psel_i`` to ``ucode_we_o``,
+through the unit from port to port, and uses the 20 % share. Its buffers
+are mostly those of the ports and of the long wires of the large die. At
+placement 2,174 sat on inputs, 158 on outputs and 1,302 on the nets that
+``repair_design`` split. Its fast-corner hold violations at placement are on
+``prdata_o``. The hold repair after clock tree synthesis found one failing
+endpoint and inserted one buffer, and the routed layout meets hold at both
+corners. Global routing found 787 antenna violations on the long wires and
+removed them with jumpers and diodes. The first detailed routing pass left
+3,032 violations and the router ended with none.
+
+The worst setup path of ``kz_slot`` at placement runs from ``ready_i`` to
+``mem_req_o``, again through the unit from port to port. Its worst
+fast-corner hold violations are on ``syndrome_o``, and the slot has not been
+taken through clock tree synthesis.
+
+The hold repair of ``kz_wsp`` after clock tree synthesis inserted 988
+buffers, 986 of them on paths from input ports. The min input delay of
+0.5 ns is shorter than the clock insertion delay inside the unit, and the
+paths from ``status_i``, ``view_i`` and ``rec_i`` into the handshake
+registers have little logic to make up the difference. In the assembled
+block the driving unit has its own insertion delay, so these buffers may
+not be needed there.
 
 Gate-level simulation
 =====================
