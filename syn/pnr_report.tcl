@@ -5,18 +5,18 @@
 # -----------------------------------------------------------------------------
 # Inputs
 # -----------------------------------------------------------------------------
-foreach name {KZ_RESULTS KZ_REPORTS KZ_LOGS KZ_SUMMARY KZ_SLOW_LIBERTY KZ_FAST_LIBERTY} {
+foreach name {KZ_RESULTS KZ_LOGS KZ_SUMMARY KZ_SLOW_LIBERTY KZ_FAST_LIBERTY} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     puts "pnr: $name is not set"
     exit 1
   }
 }
 set results $::env(KZ_RESULTS)
-set reports $::env(KZ_REPORTS)
 set logs    $::env(KZ_LOGS)
 
 set missing {}
 set figures {}
+set clocks  {clk_i}
 
 proc figure {name value} {
   lappend ::figures $name $value
@@ -51,13 +51,15 @@ if {[llength $drc_counts] > 0} {
   lappend missing "violation count in $logs/5_2_route.log"
 }
 
-set antenna_report [read_text $reports/drt_antennas.log]
-if {[regexp {Found ([0-9]+) net violations} $antenna_report -> nets] &&
-    [regexp {Found ([0-9]+) pin violations} $antenna_report -> pins]} {
-  figure antenna_net_violations $nets
-  figure antenna_pin_violations $pins
-} elseif {$antenna_report ne ""} {
-  lappend missing "violation counts in $reports/drt_antennas.log"
+# The last antenna check of the route step prints the final counts. Its
+# report file drt_antennas.log stays empty when nothing is found.
+set net_counts [regexp -all -inline {Found ([0-9]+) net violations} $route_log]
+set pin_counts [regexp -all -inline {Found ([0-9]+) pin violations} $route_log]
+if {[llength $net_counts] > 0 && [llength $pin_counts] > 0} {
+  figure antenna_net_violations [lindex $net_counts end]
+  figure antenna_pin_violations [lindex $pin_counts end]
+} elseif {$route_log ne ""} {
+  lappend missing "antenna counts in $logs/5_2_route.log"
 }
 
 # -----------------------------------------------------------------------------
@@ -109,9 +111,17 @@ if {[llength $missing] == 0} {
     figure hold_wns_${corner}_ns  [format "%.3f" [worst_slack -corner $corner -min]]
     figure hold_tns_${corner}_ns  [format "%.3f" [total_negative_slack -corner $corner -min]]
   }
-  # Worst slack per clock, named after the capture clock of the path group
+  # Worst slack per clock, named after the capture clock of the path group. A
+  # unit laid out alone may have clk_i only.
+  set clocks {}
+  foreach clock [all_clocks] {
+    lappend clocks [get_name $clock]
+  }
+  if {[lsearch -exact $clocks clk_i] < 0} {
+    lappend missing "clock clk_i in $results/6_final.sdc"
+  }
   foreach corner {slow fast} {
-    foreach clock {clk_i wrck_i} {
+    foreach clock $clocks {
       foreach {kind delay} {setup max hold min} {
         set paths [find_timing_paths -corner $corner -path_delay $delay \
                        -path_group $clock -group_path_count 1]
@@ -191,7 +201,7 @@ set required {route_drc_violations antenna_net_violations antenna_pin_violations
   setup_tns_slow_ns setup_tns_fast_ns hold_tns_slow_ns hold_tns_fast_ns
   clock_skew_setup_ns clock_skew_hold_ns core_area_um2 utilization_pct cells}
 foreach corner {slow fast} {
-  foreach clock {clk_i wrck_i} {
+  foreach clock $clocks {
     lappend required setup_wns_${corner}_${clock}_ns hold_wns_${corner}_${clock}_ns
   }
 }
