@@ -7,8 +7,9 @@ the tester through the wrapper serial port (20 MHz `wrck_i`, asynchronous) or
 from firmware through APB3. Every memory has its own redundancy analyzer, and
 the repair found is burned into an OTP array and loaded again at power-up.
 
-This is version 1.0 (ID register 0x4B5A_0100). The release checks that are
-not complete are listed under known issues.
+This is version 1.1 (ID register 0x4B5A_0101), which adds transparent,
+non-destructive marches for periodic in-field test to version 1.0. The release
+checks that are not complete are listed under known issues.
 
 ```
  WSP (WRCK) --> kz_wsp --+                           +--> kz_diag --> record FIFO --> kz_wsp (KZ_DIAG)
@@ -16,7 +17,7 @@ not complete are listed under known issues.
  OTP array <--> kz_fuse -+   (sessions)                 |
                   | repair chain     - - - - - - - - - v - - - - - - - - - - - - - - - -
                   +--> serial in --> | kz_slot x16: kz_agen -> kz_wbr <-> memory i      |
-                       shift/update  |   kz_collar (compare) -> kz_bira (spare analysis) |
+                       shift/update  |   kz_collar (compare, MISR) -> kz_bira            |
  WRCK -- kz_clk_mux -- boundary chain | kz_wbr cells, one chain through all 16 slots     |
                                       - - - - - - - - - - - - - - - - - - - - - - - - - -
 ```
@@ -35,6 +36,13 @@ not complete are listed under known issues.
 - Microcoded march sequencer with a 32-entry instruction RAM and built-in
   March C-, MATS+, March RAW, a byte-mask march and a retention march, one
   operation per clock with no bubble between elements.
+- Transparent marches: March C-, MATS+, March RAW and the byte-mask march
+  run without destroying the memories' content, for firmware self-test in the
+  field. Each session runs a read-only prediction pass and a test pass, every
+  collar compacts its reads into a MISR of at least 32 bits and the width,
+  and a failing signature sets the memory's fail bit and its content-lost
+  bit. An abort waits for the next restore point, and `content_risk_o` is
+  high while a test pass holds changed words.
 - Sessions planned under the instance power budget (memory weights). The
   memories of the mask are packed in index order, and a session is closed at
   the first memory that does not fit. Sessions run back to back with a
@@ -134,7 +142,7 @@ that fail, each with its reason.
 | BIRA rate against a physical allocator | Against an allocator that may use a faulty spare row whose failing bits the chosen columns cover, six pairs with three or four spare rows reach 91.96% to 94.87% (`make test`, `dv/unit/bira`). The specification counts a faulty spare as unusable. |
 | Soft repair loads the chain in parallel | Power-up loads and burns shift the repair chain, but a soft repair captures the new values into the shift stages of the chain in one cycle and then updates the locked memories. A shift of the whole chain would hold the repair pins back by 554 cycles, while the specification lets them change in the second cycle after the request. |
 | Formal proof limits | Each harness applies reset only at the start, the handshake proofs treat synchronizer flops as ideal, and two planner checks (`a_plan_late`, `a_session_empty`) run in simulation only. The `rtl/wsp` wrappers around `kz_handshake`, `kz_bira` apart from `kz_bira_sub` and `kz_bira_spares`, and `kz_collar` and `kz_agen` are covered by simulation only. |
-| Status snapshot area | `kz_wsp` holds the 649-bit status three times (the `clk_i` snapshot, the WRCK holding register and the shift stage), 3,110 flops in all. Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. |
+| Status snapshot area | `kz_wsp` holds the 668-bit status three times (the `clk_i` snapshot, the WRCK holding register and the shift stage). With the 649-bit status of version 1.0 that was 3,110 flops in all. Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. |
 | Status age margin | At a `clk_i` to WRCK ratio of 2 the status capture age is bounded by 7.5 WRCK cycles against the 8 allowed, and a synchronizer that resolves late adds about 1.5 more. At 80 and 20 MHz the bound holds with margin. |
 | Counter saturation at top level | No top-level test saturates a 24-bit fail counter, because one run on the default cluster gives a memory at most about 11.4 million fails. Saturation is checked in the diagnosis unit bench. |
 | Mutant draw filter | `draw.py` leaves out every fault that raises the upper bound of a part-select, because it reads the text only and cannot tell whether the target is narrower. |
