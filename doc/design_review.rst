@@ -115,16 +115,13 @@ The findings are listed below.
      - ``make synth`` on the full default cluster, ``make pnr`` on a reduced
        cluster from the same configuration and SDC.
      - ``make synth`` at the slow corner with the SDC of the layout
-       (per-unit table, 0 failing endpoints). ``make pnr`` on
-       ``KZ_PNR_CFG`` through the layout top ``kz_top_pnr``: the run on the
-       current tree passed clock tree synthesis and global routing, with
-       setup missed by 0.014 ns on ``mem_req_o[688]`` at the slow corner,
-       and did not finish detailed routing, whose first pass counts as many
-       violations as with the earlier pin and grid settings (listed in the
-       README). ``make gls``: the five gate-level tests and the reset check
-       pass on the synthesized netlist of ``kz_top_pnr`` before the APB wait
-       state and on an earlier netlist after global routing. No routed
-       netlist exists
+       (per-unit table). ``make pnr`` on ``KZ_PNR_CFG`` through the layout
+       top ``kz_top_pnr``, synthesized flat: run C routed with 0 DRC and 0
+       antenna violations and met setup and hold at both corners (+0.035 ns
+       worst setup at the slow corner), on the tree before transparent
+       marches. ``make gls`` on its routed netlist: the reset check and the
+       21 tests of ``dv/gls/gls.list`` pass. The transparent RTL has not
+       been laid out.
    * - 12
      - Exhaustive CRESTA at 4 and 4 spares needs 70 sub-analyzers per memory,
        and an arbitrary subset of orders has no bound on its shortfall.

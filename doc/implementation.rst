@@ -1110,9 +1110,26 @@ Setting                  Value                       Reason
 ``PLACE_PINS_ARGS``      3 tracks apart              Pins spread instead of packed
 ``PDN_TCL``              ``syn/kz_pdn.tcl``          Metal1 rails kept out of the ring
 ``REMOVE_ABC_BUFFERS``   1                           Floorplan repair on wire loads is too slow
+``SYNTH_KEEP_MODULES``   empty for the layout        Constant unit inputs removed, not tied
+``PLACE_DENSITY``        0.50                        Cells spread over the core
+``FASTROUTE_TCL``        ``syn/kz_fastroute.tcl``    Metal2 and Metal3 at 40 % and 60 %
+                                                     capacity in global routing
 ``CORNERS``              slow, fast                  Setup and hold at both corners
 ``HOLD_SLACK_MARGIN``    0.05 ns                     Hold buffers left for the port paths
 =======================  ==========================  ==========================================
+
+The layout netlist is synthesized flat, while ``make synth`` keeps the units
+as modules for its per-unit table. A kept module is optimized alone, so the
+inputs that the reduced memories leave constant at the slot units, and at
+``kz_diag`` and ``kz_wsp``, kept their logic and a tie cell each (12,463 tie
+cells after the floorplan of run B, 7,629 in run C, most of them now on the
+reset pins of flops without a reset). Placement spreads the cells at a
+density of 0.50 instead of the platform's 0.65, which left the first rows
+short of Metal2 tracks for pin access. Global routing reduces the capacity of
+Metal2 by 60 % and of Metal3 by 40 %, where the platform takes 5 % off every
+layer, so that Metal4 and Metal5 carry their share. With the platform setting
+global routing had put about 1 % of the routes on Metal4 and Metal5, and the
+detailed router could not fit the rest on Metal2 and Metal3.
 
 The buffers that ABC inserts are removed at the floorplan, because the
 timing repair there works on wire-load estimates and took longer than the
@@ -1250,7 +1267,78 @@ the nets they sit on are not known.
 Layout runs
 -----------
 
-Two runs were made with every core of the build machine. Run A took the
+Run C took the tree with the flat layout netlist, the placement density and
+the global routing layers of section Flow, before the transparent marches
+were added to the RTL, and routed it completely with every core of the build
+machine. The rest of the work of its session shared the machine with it, so
+its stage times are those of a loaded machine. They are listed below with
+the peak memory of each stage, as ``syn/pnr_report.tcl`` writes them.
+
+=======================  ======================
+Stage                    Run C
+=======================  ======================
+Synthesis                252 s, 0.5 GB
+Floorplan                100 s, 0.6 GB
+Placement                1,105 s, 1.2 GB
+Clock tree synthesis     288 s, 1.0 GB
+Global routing           1,211 s, 2.1 GB
+Detailed routing         5,741 s, 5.3 GB
+Fill                     15 s, 0.6 GB
+Final report             1,054 s, 4.6 GB
+=======================  ======================
+
+Detailed routing includes 1,360 s of pin access before the first pass. The
+violations left after each pass are listed below. Passes 0 to 7 are the
+routing proper, and the three groups that follow are the antenna repair,
+each of which inserts diodes and routes again.
+
+===================  ===============================================
+Routing              Violations after each pass
+===================  ===============================================
+Routing              28,660, 5,690, 4,550, 89, 5, 3, 3, 0
+Antenna repair 1     322, 52, 30, 0
+Antenna repair 2     24, 2
+Antenna repair 3     4, 0
+===================  ===============================================
+
+The first pass ended above the 20,000 violations at which the unit-by-unit
+layout was to be started instead. The second pass had brought the count to
+5,690 within nine minutes, so the run was kept, and it routed to zero.
+``syn/pnr_report.tcl`` passes on it with the results below. The report was
+run from the current tree, because the script of run C's tree expected a
+``6_final.sdc`` that this version of the flow does not write for the route
+goal, and read the antenna counts from a log that a clean layout leaves
+empty (both fixed in the ``pnr`` target).
+
+=========================================  ==============
+Figure                                     Run C
+=========================================  ==============
+Detailed routing violations                0
+Antenna violations, nets and pins          0, 0
+Setup WNS, slow corner, ``clk_i``          +0.035 ns
+Setup WNS, slow corner, ``wrck_i``         +2.041 ns
+Hold WNS, slow corner, ``clk_i``           +0.233 ns
+Hold WNS, slow corner, ``wrck_i``          +0.135 ns
+Setup WNS, fast corner, ``clk_i``          +1.110 ns
+Setup WNS, fast corner, ``wrck_i``         +3.520 ns
+Hold WNS, fast corner, ``clk_i``           +0.064 ns
+Hold WNS, fast corner, ``wrck_i``          +0.074 ns
+Clock skew, setup and hold                 0.62, 0.32 ns
+Cells (without fill, tap and decap)        77,361
+Buffers among them                         12,436
+Flops                                      15,748
+Core                                       2,138 x 2,136 um
+Utilization                                33.0 %
+=========================================  ==============
+
+The flat synthesis gave 124,132 cells, 68,027 of them ABC buffers that the
+floorplan removes, and 15,748 flops against 18,608 in run B, because the
+register bits that only the default cluster uses are now removed. The layout
+covers the RTL before transparent marches. The transparent RTL adds a MISR,
+a predicted signature and a base register to each collar, and it has not
+been laid out.
+
+Two runs were made before run C with every core of the build machine. Run A took the
 tree as it was before the APB wait state, the layout top and the new pin
 and grid settings to the end of the first detailed routing pass, to find the
 cause of the violations (section Routing violations). Run B took the current
@@ -1572,8 +1660,14 @@ Sixteen added tests         ``apb_fail_run``, ``extest_capture_shift`` and 14
 
 The sixteen added tests take the geometry of their memories, the boundary
 register and the repair chain from the cluster of the testbench, and pass
-in RTL simulation on both clusters. None of them has been run on a netlist
-yet.
+in RTL simulation on both clusters.
+
+The routed netlist of layout run C (``6_final.v``) was simulated by ``make
+gls`` of run C's own tree, the tree before transparent marches, whose
+testbench and gate-level shell match its ports. The reset check passed, with
+the memories released 1,678 cycles after time 0, and all 21 tests of
+``dv/gls/gls.list`` passed. The tests of transparent runs have not been run
+at gate level, because no netlist of the transparent RTL exists.
 
 The results below were measured by ``make gls`` on netlists of the reduced
 cluster. The first two columns are synthesized netlists from ``make pnr``,
@@ -1582,8 +1676,8 @@ line-table analyzer, and of the tree with all three. The third is the netlist
 of the second layout run after clock tree synthesis, hold repair and global
 routing, written from ``5_1_grt.odb`` with ``write_verilog`` and passed to
 ``make gls`` as ``GLS_NETLIST``. It holds the clock trees, the hold buffers
-and the repair buffers of the layout. No routed netlist has been simulated,
-because no layout run finished detailed routing.
+and the repair buffers of the layout. No layout run had finished detailed
+routing at that time.
 
 ==============================  ================  ================  ================  ================
 Check                           Earlier tree      Current tree      Layout netlist    Layout top
