@@ -103,6 +103,7 @@ register, counted from the synchronized RUN command to the last busy cycle.
 |---|---|---|---|
 | March C- on memory 2 (4,096 words) | 10n + 40 = 41,000 cycles | 40,977 cycles | `make test`, `march_cminus_4096` |
 | Raw March C- on memory 2 (repair bypassed, spare columns tested) | 10n + 40 = 41,000 cycles | 40,986 cycles | `make test`, `march_cminus_4096_raw` |
+| Transparent March C- on memory 2 (4,096 words), prediction and test pass | 30n + 100 = 122,980 cycles | 122,903 cycles, content unchanged | `make test`, `tm_cminus_4096_time` |
 | 16 mixed memories in one session, March C- | 1.02 x memory 1 alone (167,134 cycles) | 163,857 cycles, equal to memory 1 alone | `make test`, `march_session_16` |
 | March C- with 1,992 fails on three memories, drained through KZ_DIAG at the WRCK rate | no record lost, pause and resume cycles reported | 1,992 records in order, none lost or duplicated, 1,069,915 frozen cycles | `make test`, `diag_2000_fails` |
 | Fail records accepted on consecutive cycles | one per cycle | one per cycle, 32 in a row | `make test`, `dv/unit/diag` and `diag_back_to_back` |
@@ -115,8 +116,8 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 207,031 cells (42,957 of them ABC buffers), 35,014 flops, before placement and without wire parasitics | `make synth` |
 | Formal proofs | full proofs, none undecided | 13 of 13 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 21 s held to 2 cores | `make formal`, `.ci/run` |
 | Mutants | at least 36 rows, three on every unit, at most two waived | 38 rows, at least three on every unit. M031 and M033 left the table when the APB wait state rewrote their lines, and M044 and M045 were drawn on kz_apb in their place; M032, M044 and M045 were each run alone and killed. The last complete phase (previous release) killed 37 and waived M041 as equivalent in simulation (an out-of-range index that Verilator folds back to the original bit). The rows on the top-level testbench build it on `KZ_PNR_CFG` after an unmutated reference run, whose 24 tests pass there | `make mutants`, `.ci/run` |
-| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Not met. Run B on this tree passed clock tree synthesis and global routing (no overflow): setup -0.014 ns at the slow corner on `mem_req_o[688]` (+0.897 ns at the fast corner), hold +0.196 and +0.022 ns, skew 0.81 ns, 92,682 cells, 43.1% of a 2,072 x 2,068 um core, 2,599 pins. Detailed routing did not finish: the first pass left 75,833 violations (80,360 in the earlier run), nine in ten on Metal2, and run B was stopped as its second pass began. See `doc/implementation.rst`, Layout | `make pnr` |
-| Gate-level tests on the layout netlist of `KZ_PNR_CFG` | pass | Not run on this tree. The last runs: 5 of 5 pass and the reset check from X passes (released after 1,678 cycles) on the synthesized netlist of `kz_top_pnr` before the APB wait state, and on the earlier layout netlist after global routing. No routed netlist exists | `make gls GLS_NETLIST=...` |
+| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Met by run C on the tree before transparent marches: 0 DRC and 0 antenna violations, setup +0.035 ns (slow, `clk_i`) and +1.110 ns (fast), hold +0.135 ns (slow) and +0.064 ns (fast), skew 0.62 ns, 77,361 cells, 15,748 flops, 33.0% of a 2,138 x 2,136 um core, 2 h 43 min of stage time on a loaded 8-core machine. The transparent RTL has not been laid out. See `doc/implementation.rst`, Layout runs | `make pnr` |
+| Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Reset check from X passes (memories released after 1,678 cycles) and 21 of 21 tests of `dv/gls/gls.list` pass on the routed netlist of run C, run with that tree's testbench. No transparent test has run at gate level | `make gls` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | 100% of lines and branches for every unit and the block (2,110 of 2,110 lines, 823 of 823 branch arms), 4 exclusions with reasons | `make coverage`, coverage phase of `.ci/run` |
 | Cover points and functional bins | every one hit or listed | 8 of 8 `KZ_COVER` points, 321 of 322 bins (the fail counter saturation bin is listed as unreachable at the top level) | `make coverage`, coverage phase of `.ci/run` |
 | `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | This release, on 8 cores beside two layout runs and niced: test 3,236 s (161 passed, 0 failed), coverage 19 s, lint 216 s, elab 133 s, formal 45 s (13 of 13); the mutant phase was stopped before it finished. The previous release: 3,977 s (66 minutes) held to 2 cores with `taskset -c 0,1`, 1,165 s (19 minutes) on 8 idle cores | `.ci/run` |
@@ -133,8 +134,12 @@ that fail, each with its reason.
 
 | Item | Reason |
 |---|---|
-| Layout not routed | Detailed routing of `KZ_PNR_CFG` has not finished in any run. The crowded edges (9,303 pins packed at the minimum spacing on two layers, rail via stacks in the ring, 4,610 tie cells at the pins) were measured and removed in this release, but the first routing pass of run B still left 75,833 violations, nine in ten on Metal2, against 80,360 before. The same pass laid 96% of its wire on Metal2 and Metal3 and about 4% on Metal4 and Metal5, because global routing keeps its routes on the lowest layers with the platform's 5% capacity reduction. A global routing with Metal2 and Metal3 reduced by 60% and 40% moved much of the demand to Metal4 and Metal5, but no detailed routing has been run with it. After global routing, setup misses by 0.014 ns on `mem_req_o[688]`, a boundary cell output of memory 14. The reduced sizes or unit-by-unit layout that the requirements allow were not tried. |
-| Release sign-off | No routed netlist exists, so `make gls` has not run on one. The sixteen tests added to `dv/gls/gls.list` have not been run at gate level, and the current tree with the APB wait state has not been run at gate level at all. |
+| Layout of the transparent RTL | The routed layout (run C) and its gate-level run cover the tree before transparent marches. The transparent RTL adds a MISR, a predicted signature and a base register to every collar, and it was synthesized at full size (`make synth`) but not laid out, because a layout takes about three hours on this machine and the session had no room for a second run. |
+| Release sign-off | Version 1.1 is signed off by simulation, proofs, mutants and `make synth` only. `make pnr` and `make gls` passed on the tree before transparent marches, and the transparent tests have not been run on any netlist. |
+| Content risk and abort bounds seen at the pins | The transparent control tests see only the ports, so they check that `content_risk_o` falls within 8 cycles of the last write at the memory pins and that a deferred abort ends the run within 40 cycles of the restore element's last access at the pins. The specification counts both from the issue of the operation, four cycles earlier, so the tests are looser than the specification by that delay. The sequencer bench checks the fall cycle exactly. |
+| Transparent tests on the default cluster | The `tm_` and `tmctl_` tests run on `KZ_DEFAULT_CFG`. Only `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test` also run on `KZ_PNR_CFG`, in the reference run of the mutant phase. |
+| Transparent model scope | The reference model of transparent runs leaves out retention faults (its fault timing uses issue cycles) and checks `run_cycles` against the bounds of the specification, not to the cycle. Aborts, external-test loads and resets in mid-run are checked by the control tests against the specification, not by the model. |
+| Unit-by-unit layout | The second layout attempt is set up (`make pnr KZ_UNIT=...`) but was not needed. Only `kz_apb` was routed with it (0 DRC, setup +0.477 ns, hold +0.127 ns at the fast corner), `kz_slot` was placed and `kz_wsp` passed clock tree synthesis. Each unit port may use 40% of its clock period, so two units on one path may together use more than a period, and an assembled block would have to be timed again. |
 | Fuse program tie in `meet_apb_fuse_pgm` | The test cannot see the cycle in which a KZ_FUSE_PGM request reaches the repair unit, so it sweeps the APB start across it, checks that the outcome switches once from start taken to burn taken within 0 to 4 cycles after the update edge, and accepts either outcome at the switch. The tie itself (start taken, burn refused) is checked only through that switch point. |
 | Analyzer cells at 4 and 4 spares | `make synth` counts 13,477 cells for memory 3, 12,692 for memory 12 and 12,170 for memory 7 against the 12,000 budget. A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
 | BIRA margin at 4 and 4 | The 4 and 4 pair repairs 96.1% of the maps on the unit bench geometry (256 words, 16 bits) and 96.0% on the geometry of memory 3 (1,024 words, 72 bits), close to the 95% target. The other memories of the default cluster are not measured. |
