@@ -118,8 +118,8 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Mutants | at least 36 rows, three on every unit, at most two waived | 38 rows, at least three on every unit. M031 and M033 left the table when the APB wait state rewrote their lines, and M044 and M045 were drawn on kz_apb in their place; M032, M044 and M045 were each run alone and killed. The last complete phase (previous release) killed 37 and waived M041 as equivalent in simulation (an out-of-range index that Verilator folds back to the original bit). The rows on the top-level testbench build it on `KZ_PNR_CFG` after an unmutated reference run, whose 24 tests pass there | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Met by run C on the tree before transparent marches: 0 DRC and 0 antenna violations, setup +0.035 ns (slow, `clk_i`) and +1.110 ns (fast), hold +0.135 ns (slow) and +0.064 ns (fast), skew 0.62 ns, 77,361 cells, 15,748 flops, 33.0% of a 2,138 x 2,136 um core, 2 h 43 min of stage time on a loaded 8-core machine. The transparent RTL has not been laid out. See `doc/implementation.rst`, Layout runs | `make pnr` |
 | Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Reset check from X passes (memories released after 1,678 cycles) and 21 of 21 tests of `dv/gls/gls.list` pass on the routed netlist of run C, run with that tree's testbench. No transparent test has run at gate level | `make gls` |
-| Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | 100% of lines and branches for every unit and the block (2,110 of 2,110 lines, 823 of 823 branch arms), 4 exclusions with reasons | `make coverage`, coverage phase of `.ci/run` |
-| Cover points and functional bins | every one hit or listed | 8 of 8 `KZ_COVER` points, 321 of 322 bins (the fail counter saturation bin is listed as unreachable at the top level) | `make coverage`, coverage phase of `.ci/run` |
+| Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit at least 99.5% of lines and 97.9% of branches (`kz_seq`: an element without reads and the false returns of an elaboration-time ROM check), block 99.9% (2,283 of 2,285 lines) and 99.7% (888 of 891 branch arms), 4 exclusions with reasons | `make coverage`, coverage phase of `.ci/run` |
+| Cover points and functional bins | every one hit or listed | 10 of 10 `KZ_COVER` points, 338 of 339 bins, among them the 11 of `cg_transparent` (abort, WS_EXTEST and WS_INTEST_RING load in each pass) and the failing-verdict and deferred-abort corners (the fail counter saturation bin is listed as unreachable at the top level) | `make coverage`, coverage phase of `.ci/run` |
 | `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | This release, on 8 cores beside two layout runs and niced: test 3,236 s (161 passed, 0 failed), coverage 19 s, lint 216 s, elab 133 s, formal 45 s (13 of 13); the mutant phase was stopped before it finished. The previous release: 3,977 s (66 minutes) held to 2 cores with `taskset -c 0,1`, 1,165 s (19 minutes) on 8 idle cores | `.ci/run` |
 
 The repair rate counts a faulty spare as unusable, as the analyzer does.
