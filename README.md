@@ -114,7 +114,7 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Sessions under a cap of 8 weights, all 16 memories, MATS+ | sum of the sessions' depths plus the stated gaps | 5 sessions, 194,596 cycles, 6 cycles between sessions | `make test`, `session_budget`, `march_session_gap` |
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 207,031 cells (42,957 of them ABC buffers), 35,014 flops, before placement and without wire parasitics | `make synth` |
-| Formal proofs | full proofs, none undecided | 13 of 13 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 21 s held to 2 cores | `make formal`, `.ci/run` |
+| Formal proofs | full proofs, none undecided | 14 of 14 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_seq, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 35 s in the CI run on 8 cores. The `kz_seq` proof shows that a prediction pass issues no write, that a pass-end op never has `valid` and that `first` marks reads only | `make formal`, `.ci/run` |
 | Mutants | at least 36 rows, three on every unit, at most two waived | 38 rows, at least three on every unit. M031 and M033 left the table when the APB wait state rewrote their lines, and M044 and M045 were drawn on kz_apb in their place; M032, M044 and M045 were each run alone and killed. The last complete phase (previous release) killed 37 and waived M041 as equivalent in simulation (an out-of-range index that Verilator folds back to the original bit). The rows on the top-level testbench build it on `KZ_PNR_CFG` after an unmutated reference run, whose 24 tests pass there | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Met by run C on the tree before transparent marches: 0 DRC and 0 antenna violations, setup +0.035 ns (slow, `clk_i`) and +1.110 ns (fast), hold +0.135 ns (slow) and +0.064 ns (fast), skew 0.62 ns, 77,361 cells, 15,748 flops, 33.0% of a 2,138 x 2,136 um core, 2 h 43 min of stage time on a loaded 8-core machine. The transparent RTL has not been laid out. See `doc/implementation.rst`, Layout runs | `make pnr` |
 | Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Reset check from X passes (memories released after 1,678 cycles) and 21 of 21 tests of `dv/gls/gls.list` pass on the routed netlist of run C, run with that tree's testbench. No transparent test has run at gate level | `make gls` |
@@ -146,7 +146,7 @@ that fail, each with its reason.
 | BIRA rates of memory 3 outside CI | `make bira-rates` measures the rates on the geometry of memory 3 in a run of its own, because it took 1,213 s on the shared machine with its build (863 s of simulation, 696 s of processor time) and the CI run has no room for it on two cores. It is not part of `make test` or `.ci/run`. |
 | BIRA rate against a physical allocator | Against an allocator that may use a faulty spare row whose failing bits the chosen columns cover, six pairs with three or four spare rows reach 91.96% to 94.87% (`make test`, `dv/unit/bira`). The specification counts a faulty spare as unusable. |
 | Soft repair loads the chain in parallel | Power-up loads and burns shift the repair chain, but a soft repair captures the new values into the shift stages of the chain in one cycle and then updates the locked memories. A shift of the whole chain would hold the repair pins back by 554 cycles, while the specification lets them change in the second cycle after the request. |
-| Formal proof limits | Each harness applies reset only at the start, the handshake proofs treat synchronizer flops as ideal, and two planner checks (`a_plan_late`, `a_session_empty`) run in simulation only. The `rtl/wsp` wrappers around `kz_handshake`, `kz_bira` apart from `kz_bira_sub` and `kz_bira_spares`, and `kz_collar` and `kz_agen` are covered by simulation only. |
+| Formal proof limits | Each harness applies reset only at the start, the handshake proofs treat synchronizer flops as ideal, and two planner checks (`a_plan_late`, `a_session_empty`) run in simulation only. The `rtl/wsp` wrappers around `kz_handshake`, `kz_bira` apart from `kz_bira_sub` and `kz_bira_spares`, and `kz_collar` and `kz_agen` are covered by simulation only, so the MISR, the base register and the verdict of the collar are checked by the slot bench and the top-level tests only. |
 | Status snapshot area | `kz_wsp` holds the 668-bit status three times (the `clk_i` snapshot, the WRCK holding register and the shift stage). With the 649-bit status of version 1.0 that was 3,110 flops in all. Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. |
 | Status age margin | At a `clk_i` to WRCK ratio of 2 the status capture age is bounded by 7.5 WRCK cycles against the 8 allowed, and a synchronizer that resolves late adds about 1.5 more. At 80 and 20 MHz the bound holds with margin. |
 | Counter saturation at top level | No top-level test saturates a 24-bit fail counter, because one run on the default cluster gives a memory at most about 11.4 million fails. Saturation is checked in the diagnosis unit bench. |
