@@ -982,6 +982,37 @@ Slot  agen    wbr    collar  bira    agen    wbr    collar  bira
 15       144    411     861   2,892     144    411     861   2,579
 ====  ======  =====  ======  ======  ======  =====  ======  ======
 
+Version 1.1 adds the transparent marches, mostly in the collars. ``make
+synth`` of version 1.1 gave 220,527 cells (45,348 of them ABC buffers) and
+37,491 flops, with +1.380 ns worst setup slack at the slow corner (the
+feedthrough budget), +5.300 ns on ``clk_i`` paths and no failing endpoint,
+in 1,691 s on four cores beside the regression. The collars grew from 29,579
+to 36,247 cells and from 12,117 to 14,317 flops in all, because each holds a
+MISR of at least 32 bits, the predicted signature and a base register of its
+width. The collar of each slot is listed below, cells without buffers, with
+the After column above as 1.0.
+
+====  ======  ======  ======
+Slot  1.0     1.1     Flops
+====  ======  ======  ======
+0        487     757     300
+1      1,702   2,008     816
+2        991   1,285     530
+3      4,326   4,334   1,682
+4      3,018   3,785   1,478
+5      1,664   2,031     835
+6        905   1,167     473
+7      1,899   2,316     936
+8      1,327   1,821     670
+9      3,460   4,262   1,656
+10       517     780     314
+11     2,008   2,492   1,016
+12     3,106   3,839   1,509
+13       988   1,270     525
+14     2,320   2,953   1,137
+15       861   1,147     440
+====  ======  ======  ======
+
 The synthesis of the before run took 5,412 s on two cores of the shared
 machine, against 3,109 s for the flat netlist on four, and that of the
 after run 1,727 s. Keeping the units leaves 117,217 ABC buffers instead of

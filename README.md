@@ -109,18 +109,18 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Fail records accepted on consecutive cycles | one per cycle | one per cycle, 32 in a row | `make test`, `dv/unit/diag` and `diag_back_to_back` |
 | BIRA repair rate on random fault maps that the exhaustive allocator repairs with the usable spares | at least 95% for every spare pair | 96.1% or more for all 25 pairs from 0 and 0 to 4 and 4 (lowest 96.1% at 4 and 4, then 97.4% at 3 and 3 and at 3 and 4), 1,000 repairable maps each | `make test`, `dv/unit/bira` |
 | BIRA repair rate as above, on the geometry of memory 3 (1,024 words of 72 bits, mux 4) | at least 95% for every spare pair | 96.0% or more for all 25 pairs (lowest 96.0% at 4 and 4, then 98.0% at 3 and 4), 1,000 repairable maps each, no pair missed | `make bira-rates` (not in CI) |
-| Analyzer cells, memories with 2 and 2 spares | at most 4,000 each | 2,542 to 3,775 (memory 9, 72 bits) | `make synth`, per-unit table |
-| Analyzer cells, memories 3, 7 and 12 (4 and 4 spares) | at most 12,000 | 13,477, 12,170 and 12,692 (missed, see known issues) | `make synth`, per-unit table |
+| Analyzer cells, memories with 2 and 2 spares | at most 4,000 each | 2,558 to 3,637 (memory 9, 72 bits) | `make synth`, per-unit table |
+| Analyzer cells, memories 3, 7 and 12 (4 and 4 spares) | at most 12,000 | 13,648, 11,695 and 12,793 (memories 3 and 12 missed, see known issues) | `make synth`, per-unit table |
 | Sessions under a cap of 8 weights, all 16 memories, MATS+ | sum of the sessions' depths plus the stated gaps | 5 sessions, 194,596 cycles, 6 cycles between sessions | `make test`, `session_budget`, `march_session_gap` |
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
-| Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 207,031 cells (42,957 of them ABC buffers), 35,014 flops, before placement and without wire parasitics | `make synth` |
+| Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 220,527 cells (45,348 of them ABC buffers), 37,491 flops, collars 757 to 4,334 cells per slot, before placement and without wire parasitics | `make synth` |
 | Formal proofs | full proofs, none undecided | 14 of 14 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_seq, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 35 s in the CI run on 8 cores. The `kz_seq` proof shows that a prediction pass issues no write, that a pass-end op never has `valid` and that `first` marks reads only | `make formal`, `.ci/run` |
-| Mutants | at least 36 rows, three on every unit, at most two waived | 38 rows, at least three on every unit. M031 and M033 left the table when the APB wait state rewrote their lines, and M044 and M045 were drawn on kz_apb in their place; M032, M044 and M045 were each run alone and killed. The last complete phase (previous release) killed 37 and waived M041 as equivalent in simulation (an out-of-range index that Verilator folds back to the original bit). The rows on the top-level testbench build it on `KZ_PNR_CFG` after an unmutated reference run, whose 24 tests pass there | `make mutants`, `.ci/run` |
+| Mutants | at least 36 rows, three on every unit, at most two waived | 49 rows, at least three on every unit, 47 killed and 2 waived as equivalent in simulation (M041, an out-of-range index that Verilator folds back to the original bit, and M046, a bubble count that always runs out before the next run's first op). M046 to M056 were drawn with `draw.py --since` on the transparent-march lines, six of them in control logic. The rows on the top-level testbench build it on `KZ_PNR_CFG` after an unmutated reference run of the tests they name, which passes there | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Met by run C on the tree before transparent marches: 0 DRC and 0 antenna violations, setup +0.035 ns (slow, `clk_i`) and +1.110 ns (fast), hold +0.135 ns (slow) and +0.064 ns (fast), skew 0.62 ns, 77,361 cells, 15,748 flops, 33.0% of a 2,138 x 2,136 um core, 2 h 43 min of stage time on a loaded 8-core machine. The transparent RTL has not been laid out. See `doc/implementation.rst`, Layout runs | `make pnr` |
 | Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Reset check from X passes (memories released after 1,678 cycles) and 21 of 21 tests of `dv/gls/gls.list` pass on the routed netlist of run C, run with that tree's testbench. No transparent test has run at gate level | `make gls` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit at least 99.5% of lines and 97.9% of branches (`kz_seq`: an element without reads and the false returns of an elaboration-time ROM check), block 99.9% (2,283 of 2,285 lines) and 99.7% (888 of 891 branch arms), 4 exclusions with reasons | `make coverage`, coverage phase of `.ci/run` |
 | Cover points and functional bins | every one hit or listed | 10 of 10 `KZ_COVER` points, 338 of 339 bins, among them the 11 of `cg_transparent` (abort, WS_EXTEST and WS_INTEST_RING load in each pass) and the failing-verdict and deferred-abort corners (the fail counter saturation bin is listed as unreachable at the top level) | `make coverage`, coverage phase of `.ci/run` |
-| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | This release, on 8 cores beside two layout runs and niced: test 3,236 s (161 passed, 0 failed), coverage 19 s, lint 216 s, elab 133 s, formal 45 s (13 of 13); the mutant phase was stopped before it finished. The previous release: 3,977 s (66 minutes) held to 2 cores with `taskset -c 0,1`, 1,165 s (19 minutes) on 8 idle cores | `.ci/run` |
+| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | 2,225 s (37 minutes) on 8 cores beside `make synth` and `make gls`: test 1,453 s (189 passed, 0 failed), coverage 16 s, lint 62 s, elab 36 s, formal 35 s (14 of 14), mutants 721 s (47 killed, 2 waived). About 13,900 CPU seconds in all, so a 2-core machine would need about two hours (not measured, see known issues) | `.ci/run` |
 
 The repair rate counts a faulty spare as unusable, as the analyzer does.
 Counted against an allocator that may also use a faulty spare row whose
@@ -140,8 +140,9 @@ that fail, each with its reason.
 | Transparent tests on the default cluster | The `tm_` and `tmctl_` tests run on `KZ_DEFAULT_CFG`. Only `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test` also run on `KZ_PNR_CFG`, in the reference run of the mutant phase. |
 | Transparent model scope | The reference model of transparent runs leaves out retention faults (its fault timing uses issue cycles) and checks `run_cycles` against the bounds of the specification, not to the cycle. Aborts, external-test loads and resets in mid-run are checked by the control tests against the specification, not by the model. |
 | Unit-by-unit layout | The second layout attempt is set up (`make pnr KZ_UNIT=...`) but was not needed. Only `kz_apb` was routed with it (0 DRC, setup +0.477 ns, hold +0.127 ns at the fast corner), `kz_slot` was placed and `kz_wsp` passed clock tree synthesis. Each unit port may use 40% of its clock period, so two units on one path may together use more than a period, and an assembled block would have to be timed again. |
+| CI time on 2 cores | The CI run of this release spent about 13,900 CPU seconds (9,341 in the test phase, 4,406 in the mutant phase), measured on 8 cores shared with a synthesis run, against about 7,900 for the previous release. Held to 2 cores it would take about two hours, above the 100 minutes aimed at and close to CI's 120. It was not measured held to 2 cores. |
 | Fuse program tie in `meet_apb_fuse_pgm` | The test cannot see the cycle in which a KZ_FUSE_PGM request reaches the repair unit, so it sweeps the APB start across it, checks that the outcome switches once from start taken to burn taken within 0 to 4 cycles after the update edge, and accepts either outcome at the switch. The tie itself (start taken, burn refused) is checked only through that switch point. |
-| Analyzer cells at 4 and 4 spares | `make synth` counts 13,477 cells for memory 3, 12,692 for memory 12 and 12,170 for memory 7 against the 12,000 budget. A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
+| Analyzer cells at 4 and 4 spares | `make synth` counts 13,648 cells for memory 3 and 12,793 for memory 12 against the 12,000 budget (memory 7: 11,695). A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
 | BIRA margin at 4 and 4 | The 4 and 4 pair repairs 96.1% of the maps on the unit bench geometry (256 words, 16 bits) and 96.0% on the geometry of memory 3 (1,024 words, 72 bits), close to the 95% target. The other memories of the default cluster are not measured. |
 | BIRA rates of memory 3 outside CI | `make bira-rates` measures the rates on the geometry of memory 3 in a run of its own, because it took 1,213 s on the shared machine with its build (863 s of simulation, 696 s of processor time) and the CI run has no room for it on two cores. It is not part of `make test` or `.ci/run`. |
 | BIRA rate against a physical allocator | Against an allocator that may use a faulty spare row whose failing bits the chosen columns cover, six pairs with three or four spare rows reach 91.96% to 94.87% (`make test`, `dv/unit/bira`). The specification counts a faulty spare as unusable. |
