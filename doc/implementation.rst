@@ -1783,6 +1783,14 @@ Coverage report           10 s (10 s)           8 s (8 s)
 Whole run                 3,977 s               1,165 s
 ========================  ====================  ====================
 
+Version 1.1 was run once on a clean clone with an empty ``HOME`` on 8
+cores, beside ``make synth`` on four cores and ``make gls``. It passed in
+2,225 s: ``make test`` 1,453 s (9,341 s CPU, 189 entries), coverage report
+16 s, ``make lint`` 62 s, ``make elab`` 36 s, ``make formal`` 35 s and
+``make mutants`` 721 s (4,406 s CPU, reference run 525 s). It was not run
+held to 2 cores. From its CPU seconds a 2-core run would take about two
+hours.
+
 The top-level testbench with coverage took 1,197 s to build on 2 cores
 (2,330 s CPU, from an empty compiler cache) and the chain testbench 996 s.
 The mutant phase spent 666 s on its reference run on ``KZ_PNR_CFG`` and

@@ -115,7 +115,7 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 220,527 cells (45,348 of them ABC buffers), 37,491 flops, collars 757 to 4,334 cells per slot, before placement and without wire parasitics | `make synth` |
 | Formal proofs | full proofs, none undecided | 14 of 14 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_seq, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 35 s in the CI run on 8 cores. The `kz_seq` proof shows that a prediction pass issues no write, that a pass-end op never has `valid` and that `first` marks reads only | `make formal`, `.ci/run` |
-| Mutants | at least 36 rows, three on every unit, at most two waived | 49 rows, at least three on every unit, 47 killed and 2 waived as equivalent in simulation (M041, an out-of-range index that Verilator folds back to the original bit, and M046, a bubble count that always runs out before the next run's first op). M046 to M056 were drawn with `draw.py --since` on the transparent-march lines, six of them in control logic. The rows on the top-level testbench build it on `KZ_PNR_CFG` after an unmutated reference run of the tests they name, which passes there | `make mutants`, `.ci/run` |
+| Mutants | at least 36 rows, three on every unit, at most two waived | 49 rows, at least three on every unit, 47 killed and 2 waived as equivalent in simulation (M041, an out-of-range index that Verilator folds back to the original bit, and M046, a bubble count that always runs out before the next run's first op). M046 to M056 were drawn with `draw.py --since` on the transparent-march lines, seven of them in control logic. The rows on the top-level testbench build it on `KZ_PNR_CFG` after an unmutated reference run of the tests they name, which passes there | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Met by run C on the tree before transparent marches: 0 DRC and 0 antenna violations, setup +0.035 ns (slow, `clk_i`) and +1.110 ns (fast), hold +0.135 ns (slow) and +0.064 ns (fast), skew 0.62 ns, 77,361 cells, 15,748 flops, 33.0% of a 2,138 x 2,136 um core, 2 h 43 min of stage time on a loaded 8-core machine. The transparent RTL has not been laid out. See `doc/implementation.rst`, Layout runs | `make pnr` |
 | Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Reset check from X passes (memories released after 1,678 cycles) and 21 of 21 tests of `dv/gls/gls.list` pass on the routed netlist of run C, run with that tree's testbench. No transparent test has run at gate level | `make gls` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit at least 99.5% of lines and 97.9% of branches (`kz_seq`: an element without reads and the false returns of an elaboration-time ROM check), block 99.9% (2,283 of 2,285 lines) and 99.7% (888 of 891 branch arms), 4 exclusions with reasons | `make coverage`, coverage phase of `.ci/run` |
