@@ -2120,51 +2120,51 @@ predicted signature, and at the end of the test pass the MISR is compared
 with it. The polynomials are listed below, and the package ``kz_misr_pkg``
 holds the same table.
 
-=====  ====================  ==================================
-M      P (hexadecimal)       Polynomial
-=====  ====================  ==================================
-32     40_0007               x^32 + x^22 + x^2 + x + 1
-33     2001                  x^33 + x^13 + 1
-34     800_0007              x^34 + x^27 + x^2 + x + 1
-35     5                     x^35 + x^2 + 1
-36     801                   x^36 + x^11 + 1
-37     207                   x^37 + x^9 + x^2 + x + 1
-38     200B                  x^38 + x^13 + x^3 + x + 1
-39     11                    x^39 + x^4 + 1
-40     8_0000_0007           x^40 + x^35 + x^2 + x + 1
-41     9                     x^41 + x^3 + 1
-42     2000_0007             x^42 + x^29 + x^2 + x + 1
-43     1007                  x^43 + x^12 + x^2 + x + 1
-44     40_0000_000B          x^44 + x^38 + x^3 + x + 1
-45     1B                    x^45 + x^4 + x^3 + x + 1
-46     20B                   x^46 + x^9 + x^3 + x + 1
-47     21                    x^47 + x^5 + 1
-48     1000_000B             x^48 + x^28 + x^3 + x + 1
-49     201                   x^49 + x^9 + 1
-50     1_0007                x^50 + x^16 + x^2 + x + 1
-51     1000_0007             x^51 + x^28 + x^2 + x + 1
-52     9                     x^52 + x^3 + 1
-53     47                    x^53 + x^6 + x^2 + x + 1
-54     2_0007                x^54 + x^17 + x^2 + x + 1
-55     100_0001              x^55 + x^24 + 1
-56     400_0000_0007         x^56 + x^42 + x^2 + x + 1
-57     81                    x^57 + x^7 + 1
-58     8_0001                x^58 + x^19 + 1
-59     100_0007              x^59 + x^24 + x^2 + x + 1
-60     3                     x^60 + x + 1
-61     27                    x^61 + x^5 + x^2 + x + 1
-62     1000_000B             x^62 + x^28 + x^3 + x + 1
-63     3                     x^63 + x + 1
-64     807                   x^64 + x^11 + x^2 + x + 1
-65     4_0001                x^65 + x^18 + 1
-66     2_0007                x^66 + x^17 + x^2 + x + 1
-67     27                    x^67 + x^5 + x^2 + x + 1
-68     201                   x^68 + x^9 + 1
-69     4_0000_0007           x^69 + x^34 + x^2 + x + 1
-70     2B                    x^70 + x^5 + x^3 + x + 1
-71     41                    x^71 + x^6 + 1
-72     80_0000_0000_0000_0013  x^72 + x^71 + x^4 + x + 1
-=====  ====================  ==================================
+=====  ========================  ==================================
+M      P (hexadecimal)           Polynomial
+=====  ========================  ==================================
+32     40_0007                   x^32 + x^22 + x^2 + x + 1
+33     2001                      x^33 + x^13 + 1
+34     800_0007                  x^34 + x^27 + x^2 + x + 1
+35     5                         x^35 + x^2 + 1
+36     801                       x^36 + x^11 + 1
+37     207                       x^37 + x^9 + x^2 + x + 1
+38     200B                      x^38 + x^13 + x^3 + x + 1
+39     11                        x^39 + x^4 + 1
+40     8_0000_0007               x^40 + x^35 + x^2 + x + 1
+41     9                         x^41 + x^3 + 1
+42     2000_0007                 x^42 + x^29 + x^2 + x + 1
+43     1007                      x^43 + x^12 + x^2 + x + 1
+44     40_0000_000B              x^44 + x^38 + x^3 + x + 1
+45     1B                        x^45 + x^4 + x^3 + x + 1
+46     20B                       x^46 + x^9 + x^3 + x + 1
+47     21                        x^47 + x^5 + 1
+48     1000_000B                 x^48 + x^28 + x^3 + x + 1
+49     201                       x^49 + x^9 + 1
+50     1_0007                    x^50 + x^16 + x^2 + x + 1
+51     1000_0007                 x^51 + x^28 + x^2 + x + 1
+52     9                         x^52 + x^3 + 1
+53     47                        x^53 + x^6 + x^2 + x + 1
+54     2_0007                    x^54 + x^17 + x^2 + x + 1
+55     100_0001                  x^55 + x^24 + 1
+56     400_0000_0007             x^56 + x^42 + x^2 + x + 1
+57     81                        x^57 + x^7 + 1
+58     8_0001                    x^58 + x^19 + 1
+59     100_0007                  x^59 + x^24 + x^2 + x + 1
+60     3                         x^60 + x + 1
+61     27                        x^61 + x^5 + x^2 + x + 1
+62     1000_000B                 x^62 + x^28 + x^3 + x + 1
+63     3                         x^63 + x + 1
+64     807                       x^64 + x^11 + x^2 + x + 1
+65     4_0001                    x^65 + x^18 + 1
+66     2_0007                    x^66 + x^17 + x^2 + x + 1
+67     27                        x^67 + x^5 + x^2 + x + 1
+68     201                       x^68 + x^9 + 1
+69     4_0000_0007               x^69 + x^34 + x^2 + x + 1
+70     2B                        x^70 + x^5 + x^3 + x + 1
+71     41                        x^71 + x^6 + 1
+72     80_0000_0000_0000_0013    x^72 + x^71 + x^4 + x + 1
+=====  ========================  ==================================
 
 Verdict and status
 ------------------
