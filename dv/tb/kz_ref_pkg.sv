@@ -388,6 +388,31 @@ package kz_ref_pkg;
   // ---------------------------------------------------------------------------
   // Cluster model
   // ---------------------------------------------------------------------------
+  // Memories of the mask are taken in index order. A memory joins the
+  // current session while the summed weights stay within the budget,
+  // otherwise it opens the next one. A memory heavier than the budget runs
+  // alone. A budget of 0 puts every memory in one session.
+  function automatic void kz_ref_plan_sessions(
+      input kz_cluster_cfg_t cfg, input logic [KZ_NUM_MEMS-1:0] mask, input int unsigned limit,
+      ref logic [KZ_NUM_MEMS-1:0] planned[$]);
+    logic [KZ_NUM_MEMS-1:0] current;
+    int unsigned            weight;
+    planned.delete();
+    current = '0;
+    weight  = 0;
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      if (!mask[mem]) continue;
+      if (limit != 0 && current != '0 && weight + int'(cfg[mem].weight) > limit) begin
+        planned.push_back(current);
+        current = '0;
+        weight  = 0;
+      end
+      current[mem] = 1'b1;
+      weight += int'(cfg[mem].weight);
+    end
+    if (current != '0) planned.push_back(current);
+  endfunction
+
   class kz_ref_model;
     kz_cluster_cfg_t           cfg;
     kz_ref_memory              memories[KZ_NUM_MEMS];
@@ -709,28 +734,9 @@ package kz_ref_pkg;
       return field;
     endfunction
 
-    // Memories of the mask are taken in index order. A memory joins the
-    // current session while the summed weights stay within the budget,
-    // otherwise it opens the next one. A memory heavier than the budget runs
-    // alone. A budget of 0 puts every memory in one session.
     function void plan_sessions(input logic [KZ_NUM_MEMS-1:0] mask, input int unsigned limit,
                                 ref logic [KZ_NUM_MEMS-1:0] planned[$]);
-      logic [KZ_NUM_MEMS-1:0] current;
-      int unsigned            weight;
-      planned.delete();
-      current = '0;
-      weight  = 0;
-      for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-        if (!mask[mem]) continue;
-        if (limit != 0 && current != '0 && weight + int'(cfg[mem].weight) > limit) begin
-          planned.push_back(current);
-          current = '0;
-          weight  = 0;
-        end
-        current[mem] = 1'b1;
-        weight += int'(cfg[mem].weight);
-      end
-      if (current != '0) planned.push_back(current);
+      kz_ref_plan_sessions(cfg, mask, limit, planned);
     endfunction
 
     // -------------------------------------------------------------------------

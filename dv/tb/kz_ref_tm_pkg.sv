@@ -331,22 +331,7 @@ package kz_ref_tm_pkg;
 
     function void plan_sessions(input logic [KZ_NUM_MEMS-1:0] mask, input int unsigned cap,
                                 ref logic [KZ_NUM_MEMS-1:0] planned[$]);
-      logic [KZ_NUM_MEMS-1:0] current;
-      int unsigned            weight;
-      planned.delete();
-      current = '0;
-      weight  = 0;
-      for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-        if (!mask[mem]) continue;
-        if (current != '0 && weight + int'(cfg[mem].weight) > cap) begin
-          planned.push_back(current);
-          current = '0;
-          weight  = 0;
-        end
-        current[mem] = 1'b1;
-        weight += int'(cfg[mem].weight);
-      end
-      if (current != '0) planned.push_back(current);
+      kz_ref_plan_sessions(cfg, mask, cap, planned);
     endfunction
 
     // -------------------------------------------------------------------------
