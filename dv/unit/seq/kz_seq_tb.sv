@@ -510,6 +510,7 @@ module kz_seq_tb;
     int         expect_done;  // hand-computed done cycle, 0 for none
     int         risk_rise;    // hand-computed risk_o edges, 0 for none
     int         risk_fall;
+    bit         restart;      // next case starts in the cycle after done
     string      heading;
     bit         load;
     prog_t      prog;
@@ -517,6 +518,11 @@ module kz_seq_tb;
 
   int last_run_cycles;
   bit start_now;
+
+  // A running risk count outlives the run, so a back-to-back start takes it
+  // over, with its fall cycle counted from the new start
+  bit risk_carry;
+  int risk_carry_at;
 
   task automatic run_case(input case_t tc);
     prog_t prog;
@@ -597,8 +603,9 @@ module kz_seq_tb;
     deferred        = 1'b0;
     abort_fired     = 1'b0;
     pending_from    = -1;
-    risk_exp        = 1'b0;
-    risk_clear_at   = -1;
+    risk_exp        = risk_carry;
+    risk_clear_at   = risk_carry ? risk_carry_at : -1;
+    risk_carry      = 1'b0;
     risk_rise       = -1;
     risk_fall       = -1;
 
@@ -652,7 +659,7 @@ module kz_seq_tb;
         if (busy || done || op.valid || pausing || frozen || op.pass_end) begin
           error("activity after done");
         end
-        if (!transp || t > done_cycle + SPEC_PINS_CYCLE + 2) break;
+        if (!transp || tc.restart || t > done_cycle + SPEC_PINS_CYCLE + 2) break;
         @(negedge clk);
         continue;
       end
@@ -791,6 +798,13 @@ module kz_seq_tb;
         ended_early = 1'b1;
         end_cycle   = t;
       end
+
+      // A restart case stops in a bubble, so the op just shown was op 0 of an
+      // element with a write
+      if (tc.restart && ended_early && t == end_cycle &&
+          (exp_q.size() == 0 || !exp_q[0].idle)) begin
+        error($sformatf("cycle %0d of the stop is not a bubble", t));
+      end
       @(negedge clk);
     end
 
@@ -815,6 +829,13 @@ module kz_seq_tb;
     abort     = 1'b0;
     abort_now = 1'b0;
     stop      = 1'b0;
+
+    // Back-to-back start in the first cycle with busy_o low
+    if (tc.restart && done_seen) begin
+      start_now     = 1'b1;
+      risk_carry    = risk_exp && risk_clear_at > t;
+      risk_carry_at = risk_clear_at - t;
+    end
     if (errors == 0) begin
       passed++;
       $display(
@@ -850,6 +871,7 @@ module kz_seq_tb;
     tc.expect_done = 0;
     tc.risk_rise   = 0;
     tc.risk_fall   = 0;
+    tc.restart     = 1'b0;
     tc.heading     = "";
     tc.load        = 1'b0;
     return tc;
@@ -935,9 +957,11 @@ module kz_seq_tb;
     case_t tc;
     int    march_c_cycles;
 
-    passed    = 0;
-    failed    = 0;
-    start_now = 1'b0;
+    passed        = 0;
+    failed        = 0;
+    start_now     = 1'b0;
+    risk_carry    = 1'b0;
+    risk_carry_at = -1;
 
     // Built-in algorithms
     next_heading = "Built-in algorithms";
@@ -1132,6 +1156,52 @@ module kz_seq_tb;
     add(mk_pass("stop_in_test", 1, KZ_PASS_TEST, 3, 0, 382, END_STOP, 30));
     add(mk_pass("reset_in_test", 1, KZ_PASS_TEST, 3, 0, 383, END_RESET, 50));
     add(mk_pass("test_right_after_reset", 3, KZ_PASS_TEST, 2, 0, 384));
+
+    // Test passes of March C- over 8 words that end in the cycle after op 0
+    // of a step, each followed by a run that starts in the first cycle after
+    // done_o. Element 1 shows op 0 of step k in cycle 4 + 6k and element 2 in
+    // cycle 52 + 6k. The deferred abort ends at the restore end of element 2,
+    // which is not in a bubble, with the risk count still running.
+    next_heading = "Restart after a test pass";
+    tc             = mk_pass("abort_now_in_bubble", 1, KZ_PASS_TEST, 3, 0, 390);
+    tc.now_at      = 70;
+    tc.expect_done = 71;
+    tc.restart     = 1'b1;
+    add(tc);
+    tc             = mk_pass("predict_after_abort_now", 1, KZ_PASS_PREDICT, 3, 0, 391);
+    tc.expect_done = 4 + 5 * 8;
+    add(tc);
+    tc             = mk_pass("abort_now_in_first_bubble", 1, KZ_PASS_TEST, 3, 0, 392);
+    tc.now_at      = 4;
+    tc.expect_done = 5;
+    tc.restart     = 1'b1;
+    add(tc);
+    tc             = mk("march_c_after_abort_now", 1, 4'b0001, 0, 3, 0, 393);
+    tc.expect_done = 4 + 10 * 8;
+    add(tc);
+    tc             = mk_pass("stop_in_bubble", 1, KZ_PASS_TEST, 3, 0, 394, END_STOP, 28);
+    tc.expect_done = 29;
+    tc.restart     = 1'b1;
+    add(tc);
+    tc             = mk_pass("predict_after_stop", 1, KZ_PASS_PREDICT, 3, 0, 395);
+    tc.expect_done = 4 + 5 * 8;
+    add(tc);
+    tc             = mk_pass("stop_in_last_bubble", 1, KZ_PASS_TEST, 3, 0, 396, END_STOP, 94);
+    tc.expect_done = 95;
+    tc.restart     = 1'b1;
+    add(tc);
+    tc             = mk("march_c_after_stop", 1, 4'b0001, 0, 3, 0, 397);
+    tc.expect_done = 4 + 10 * 8;
+    add(tc);
+    tc             = mk_pass("defer_then_restart", 1, KZ_PASS_TEST, 3, 0, 398, END_ABORT, 60);
+    tc.expect_done = 100;
+    tc.risk_rise   = 9;
+    tc.restart     = 1'b1;
+    add(tc);
+    tc             = mk_pass("predict_after_defer", 1, KZ_PASS_PREDICT, 3, 0, 399);
+    tc.expect_done = 4 + 5 * 8;
+    tc.risk_fall   = 3;
+    add(tc);
 
     // Abort, stop and reset in mid-run
     next_heading = "Abort, stop and reset";
