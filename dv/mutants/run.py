@@ -15,6 +15,8 @@ import time
 from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
+import equiv
+
 ROOT = Path(__file__).resolve().parents[2]
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
 JOBS_PER_ROW = 2
@@ -33,12 +35,22 @@ DEFAULT_CLUSTER = re.compile(r"^#\s*(M\d+) runs on the default cluster\b")
 CLUSTER_OPTIONS = {"default": "-fno-dfg", "pnr": "+define+KZ_PNR_CLUSTER -fno-dfg"}
 
 # Results that make the run fail, because the row or its test must be fixed
-TABLE_PROBLEMS = ("not applied", "no test", "build error", "timeout", "reference failed")
+TABLE_PROBLEMS = ("not applied", "no test", "build error", "timeout", "reference failed",
+                  "proof error")
+
+# A test entry equiv/<module> proves the mutated module equivalent at its
+# ports (dv/mutants/equiv.py). It runs only when the row's simulations leave
+# it alive, because an RTL assertion may still kill a fault that no port shows.
+PROOF_PREFIX = "equiv/"
 
 # A survivor passes only when the table argues it, in a comment line that
 # starts with "# M<nn> is waived", and no more than MAX_WAIVED rows may be
 MAX_WAIVED = 2
 WAIVER = re.compile(r"^#\s*(M\d+) is waived\b")
+
+# A row whose text occurs on several lines of its file may name the line
+# above its own, in a comment line "# M<nn> sits below: <text>"
+ANCHOR = re.compile(r"^#\s*(M\d+) sits below: (.+?)\s*$")
 
 # Exit codes of dv/run_tests.sh
 OUTCOME = {0: "survived", 1: "killed", 2: "build error", 3: "timeout"}
@@ -53,7 +65,11 @@ def read_table(table):
     seen = set()
     waived = set()
     default_cluster = set()
+    anchors = {}
     for number, text in enumerate(table.read_text().splitlines(), start=1):
+        match = ANCHOR.match(text)
+        if match:
+            anchors[match.group(1)] = match.group(2)
         match = WAIVER.match(text)
         if match:
             waived.add(match.group(1))
@@ -71,10 +87,27 @@ def read_table(table):
         seen.add(fields[0])
         row = dict(zip(COLUMNS, fields))
         row["cluster"] = "default" if fields[0] in default_cluster else MUTANT_CLUSTER
+        row["anchor"] = anchors.get(fields[0])
         rows.append(row)
     if len(waived) > MAX_WAIVED:
         problems.append(f"{table.name}: {len(waived)} rows waived, at most {MAX_WAIVED} may be")
     return rows, problems, waived
+
+
+def rtl_modules(tree):
+    """Module names defined in the sources of the shipped file list."""
+    names = set()
+    for path in equiv.sources(tree)[1]:
+        if path.is_file():
+            names.update(re.findall(r"^\s*module\s+(\w+)", path.read_text(), re.MULTILINE))
+    return names
+
+
+def split_tests(tests):
+    """Simulation entries and proof modules of a test column."""
+    entries = tests.split(",")
+    proofs = [entry[len(PROOF_PREFIX):] for entry in entries if entry.startswith(PROOF_PREFIX)]
+    return [entry for entry in entries if not entry.startswith(PROOF_PREFIX)], proofs
 
 
 def test_exists(tree, tests):
@@ -83,7 +116,10 @@ def test_exists(tree, tests):
     if top_list.exists():
         names = [line.split()[0] for line in top_list.read_text().splitlines()
                  if line.strip() and not line.startswith("#")]
-    for test in tests.split(","):
+    simulations, proofs = split_tests(tests)
+    if proofs and not set(proofs) <= rtl_modules(tree):
+        return False
+    for test in simulations:
         if test.startswith("unit/"):
             # unit/bira.rows2 is one part of the split unit/bira bench
             if not (tree / "dv" / test.split(".")[0] / "Makefile").exists():
@@ -126,6 +162,12 @@ def place(lines, row):
     # else as the whole line nearest the drawn one. Text is compared with
     # runs of whitespace collapsed, so that a realigned line still matches.
     bodies = [text.rstrip("\r\n") for text in lines]
+    if row.get("anchor"):
+        anchor = loose(row["anchor"].strip())
+        above = [number for number in range(1, len(bodies))
+                 if whole.fullmatch(bodies[number].strip())
+                 and anchor.fullmatch(bodies[number - 1].strip())]
+        return (above[0], "below its anchor") if len(above) == 1 else None
     if index < len(bodies) and old.search(bodies[index]):
         return index, "drawn line"
     places = [number for number, text in enumerate(bodies) if old.search(text)]
@@ -180,20 +222,40 @@ def run_mutant(row, work, environment):
     copy_tree(tree)
     cpu = 0
 
+    simulations, proofs = split_tests(row["test"])
+    result = "survived"
     if apply(tree, row) is None:
         result = "not applied"
     elif not test_exists(tree, row["test"]):
         result = "no test"
-    else:
+    elif simulations:
         # A row may name several tests, and any failing one kills it. Only
         # the testbench cycle watchdog counts as a kill, never a wall-clock
         # time-out.
-        code, cpu = run_tree(tree, row["test"].split(","), work / f"{row['id']}.log",
+        code, cpu = run_tree(tree, simulations, work / f"{row['id']}.log",
                              dict(environment, TB_OPTIONS=CLUSTER_OPTIONS[row["cluster"]]))
         result = "timeout" if code is None else OUTCOME.get(code, "build error")
 
+    if result == "survived" and proofs:
+        result = prove(row, tree, proofs, work)
+
     shutil.rmtree(tree, ignore_errors=True)
     return result, round(time.monotonic() - start), cpu
+
+
+def prove(row, tree, proofs, work):
+    """Result of the equivalence proofs that a surviving row names."""
+    verdicts = []
+    for top in proofs:
+        verdict, seconds, detail = equiv.prove(ROOT, tree, top, work / f"{row['id']}_{top}")
+        verdicts.append(verdict)
+        with open(work / f"{row['id']}.log", "a") as log:
+            log.write(f"equiv: {top} {verdict} in {seconds} s{', ' + detail if detail else ''}\n")
+    if any(verdict in ("error", "timeout") for verdict in verdicts):
+        return "proof error"
+    if all(verdict == "equivalent" for verdict in verdicts):
+        return "proved"
+    return "survived"
 
 
 def run_reference(cluster, tests, work, environment):
@@ -248,7 +310,7 @@ def check(rows):
 
 def top_level(row):
     """True for a row that needs the top-level testbench."""
-    return any(not test.startswith("unit/") for test in row["test"].split(","))
+    return any(not test.startswith("unit/") for test in split_tests(row["test"])[0])
 
 
 def costs(table):
@@ -265,7 +327,7 @@ def costs(table):
 def row_cost(row, cost):
     """CPU seconds of the benches and tests a row names, unit/bira counting all its parts."""
     total = 0
-    for test in row["test"].split(","):
+    for test in split_tests(row["test"])[0]:
         if test.startswith("unit/"):
             for name, seconds in cost.items():
                 entry = name.split(" ")[-1]
@@ -287,7 +349,8 @@ def schedule(rows, work, environment, parallel):
     for row in rows:
         if top_level(row):
             tests = references.setdefault(row["cluster"], set())
-            tests.update(test for test in row["test"].split(",") if not test.startswith("unit/"))
+            tests.update(test for test in split_tests(row["test"])[0]
+                         if not test.startswith("unit/"))
     waiting = {cluster: [index for index, row in enumerate(rows)
                          if top_level(row) and row["cluster"] == cluster]
                for cluster in references}
@@ -383,12 +446,13 @@ def main():
     print(f"mutants: {sum(outcome[2] for outcome in outcomes.values())} s CPU in the rows")
 
     killed = sum(result.startswith("killed") for result in results)
+    proved = results.count("proved")
     survived = results.count("survived")
     broken = sum(result in TABLE_PROBLEMS for result in results)
     unwaived = [row["id"] for row, result in zip(rows, results)
                 if result == "survived" and row["id"] not in waived]
-    print(f"mutants: {killed} killed, {survived} survived ({survived - len(unwaived)} waived), "
-          f"{broken} not run")
+    print(f"mutants: {len(rows)} rows, {killed} killed, {proved} proved equivalent, "
+          f"{survived} survived ({survived - len(unwaived)} waived), {broken} not run")
     if broken or unwaived:
         sys.exit(1)
 
