@@ -104,17 +104,6 @@ def matching_paren(text, start):
     return -1
 
 
-# Upper bound of a part-select, as in [WIDTH-1:0]
-PART_SELECT_TOP = re.compile(r"(1'b1|1|'1)\s*:")
-
-
-def widens_part_select(code, name, end):
-    """True for a fault that only raises the upper bound of a part-select."""
-    if name != "minus-plus" or not PART_SELECT_TOP.match(code, end):
-        return False
-    return code.rfind("[", 0, end) > code.rfind("]", 0, end)
-
-
 def faults(code):
     """Every mutated version of one stripped code line."""
     result = []
@@ -123,11 +112,6 @@ def faults(code):
         for match in re.finditer(pattern, code[start:]):
             begin = start + match.start()
             end = start + match.end()
-
-            # A widened part-select is out of range or cut back by the
-            # assignment, so it is not drawn
-            if widens_part_select(code, name, end):
-                continue
             result.append((name, code[:begin] + replacement + code[end:]))
 
     match = re.search(r"\bif\s*\(", code)
