@@ -302,6 +302,10 @@ Transparent abort      Abort and ``abort_now_i`` in a prediction pass, deferred
                        of the END, a second abort while pending, ``abort_now_i``
                        with and without a pending abort, stop and reset in a test
                        pass
+Restart after a test   ``abort_now_i`` and ``stop_i`` in a bubble of a test pass
+pass                   and a deferred abort, each followed by a prediction pass or
+                       a plain march started in the first cycle after ``done_o``,
+                       with a ``risk_o`` count that runs past that start
 Abort, stop, reset     Abort in an element, in the first cycle, in a pause and while
                        frozen, stop in up and down elements, reset in an element
                        and in a pause followed by a start in the first cycle after
