@@ -688,6 +688,204 @@ The crossings are proved on ``kz_handshake``, which carries the command,
 microcode, status, view and record words of the serial port. The wrappers
 around it in ``rtl/wsp`` are covered by simulation only.
 
+Mutants
+=======
+
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each
+row is a one-line fault on the RTL, with the file, the drawn line, the old
+and the new text and the tests that must catch it. ``dv/mutants/run.py``
+applies a row to a copy of the tree under ``$(BUILD)/mutants`` and runs the
+row's tests there, so the RTL itself never holds a fault. ``make mutants``
+runs every row, and ``bash .ci/run`` runs ``make mutants``.
+
+Drawing rows
+------------
+
+``dv/mutants/draw.py`` draws the rows of one unit from the logic lines of its
+sources, with half of them on control lines and a fixed seed per unit. The
+fault operators swap ``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``,
+``>`` and ``>=``, ``&`` and ``|``, a ``- 1`` and a ``+ 1``, ``1'b0`` and
+``1'b1``, negate the condition of an ``if`` and make a ``_q`` register hold
+its value instead of taking its ``_d``. Reset branches are not
+drawn, so no row changes a reset value. With ``--since`` only lines added or
+changed since a revision are drawn. New rows are appended with the next
+free number. The fault of a row is never edited. A surviving row's test
+column gains the test or proof that decides it, and the comments of the
+table record every other change to a test column.
+
+A row whose line has moved is applied where its old text occurs once in the
+file, or else where that text is the whole line once, or else at the whole
+line nearest the drawn line number. A row whose text is the whole line of
+several branches names the line above its own in a comment of the table
+(``# M004 sits below: ...``) and is applied only there.
+
+Results
+-------
+
+Each row ends with one of the results below. Only killed, proved and waived
+rows let ``make mutants`` pass.
+
+==================  ==========================================================
+Result              Meaning
+==================  ==========================================================
+killed              A named test fails with the fault: a check of the test, an
+                    RTL or bound assertion, or the cycle watchdog of the
+                    testbench
+proved              Every named test passes and ``equiv/<module>`` proves the
+                    mutated module equal to the tree's at its ports
+waived              The row survives and the table argues it in a
+                    ``# M<nn> is waived`` comment; at most two rows may be
+survived            The row survives and is neither proved nor waived
+not run             The fault cannot be placed, a named test does not exist,
+                    the build fails, a wall-clock limit is reached, the
+                    reference run fails or a proof cannot run
+==================  ==========================================================
+
+A wall-clock time-out and a build error never count as a kill.
+
+Equivalence proofs
+------------------
+
+``dv/mutants/equiv.py`` reads the named module from the tree and from the
+mutated copy, each in a Yosys run of its own with the ``read_slang`` front
+end and the RTL assertions left out. Both are flattened, their memories are
+mapped to flops and X is read as 0, which covers the unused arms of
+``unique`` case statements. ``equiv_make`` pairs the flops and nets of the two
+versions by name, and ``equiv_simple`` proves every pair equal in a cycle
+when the paired flops and inputs were equal in the cycle before. From a
+power-up state in which the paired flops agree, the two versions are
+therefore equal from the first clock edge on, with or without a reset.
+Only ``equiv_status`` reporting every pair proven counts.
+
+The proof is refused in the cases below, and a refused proof fails the run.
+
+- The fault lies outside the file of the named module, so that the module
+  might not be the only user of the changed code.
+- The module has parameters, so that only their defaults would be proved.
+- The module has more than one clock or clock edge, or the fault moves a
+  flop to another clock.
+- The copy holds the same sources as the tree.
+
+A fault that adds X bits to a source line, such as a constant index outside
+its vector, is never proved. Slang would refuse such a select as an error, so
+it is read with that error turned into a warning, and the X bits of each
+line are counted in both versions.
+
+The proof compares values, not assertions. A fault that changes internal
+state but no value can be proved equivalent and still be killed by an
+assertion on that state, so a proof runs only after the row's tests have
+passed. The proof also says nothing about the power-up state itself,
+before the first clock edge.
+
+Before the proof was used in the table, it was run on every row of the
+table with the module of the row's file, and on planted faults. Of the 49
+rows then in the table, 16 came out not proved, 2 read X and 31 were refused
+(30 for parameters, 1 for a second clock edge). No row that a test kills
+came out proved. Planted faults in a flop without reset and in a
+counter compare near its maximum came out not proved, and faults in a
+package function, in another file and in a parameterized module, a flop
+moved to the falling clock edge and added X bits were refused. One planted
+fault came out proved although a simulation could see it, a ``PSLVERR``
+masked by ``PREADY`` in ``kz_apb``, which differs only in a power-up state
+before the first clock edge.
+
+Table history
+-------------
+
+Rows have left the table when their line was rewritten, and two rows left
+while their line was still in the RTL. The rows that left or came back are
+listed below. Every row that had survived its drawn tests and left is back
+in the table.
+
+=======  ===============================  ====================================
+Row      Fault                            History
+=======  ===============================  ====================================
+M001     ``kz_wsp_cmd`` microcode write   Killed. Left when the file was
+         enable ``&&`` to ``||``          rewritten, and M042 and M043 were
+                                          drawn for the unit
+M002     ``kz_wsp_mailbox`` acknowledge   Killed. Left when the file was
+         reset value 0 to 1               rewritten
+M014     ``kz_slot`` lock ``||`` to       Left when its line was rewritten,
+         ``&&``                           before the first recorded result
+M027     ``kz_fuse`` record end ``&&``    Killed, then taken out when its text
+         to ``||``                        came to occur twice, and put back
+                                          when rows could be placed by whole
+                                          line. It then survived its two
+                                          remaining tests and names
+                                          ``fuse_pgm_no_soft_repair``
+M029     ``kz_apb`` ``irq_clear``         Survived and was waived as
+         part-select widened by two       equivalent, then taken out with the
+                                          argument that the wider select is cut
+                                          back by the assignment. M032 was
+                                          drawn in its place and
+                                          ``draw.py`` left such faults out of
+                                          later draws. The line is unchanged,
+                                          so the row came back unchanged at
+                                          the end of the table and is proved
+M030     ``kz_apb`` ``req_index_q``       As M029, with M033 drawn in its
+         part-select widened by two       place. Its select reaches one bit
+                                          above ``decode_index``, which the
+                                          assignment drops. Came back
+                                          unchanged and is proved
+M031     ``kz_apb`` write check ``&&``    Survived its drawn tests, was killed
+         to ``||``                        by ``apb_read_keeps`` written for it,
+                                          and left when the APB wait state
+                                          rewrote its line. M044 was drawn in
+                                          its place. It came back with the
+                                          same fault on the line that now
+                                          decides whether an access writes
+                                          its register (``store``)
+M033     ``kz_apb`` command write         Killed. Left with M031, and M045 was
+         ``!=`` to ``==``                 drawn in its place
+=======  ===============================  ====================================
+
+When the rows on the top-level testbench moved to ``KZ_PNR_CFG``, six tests
+written for the default cluster left the columns that named them. They came
+back once the tests took their geometry from the cluster of the testbench.
+M004 was drawn on the ``cand_valid_q`` clear at the start or end of a run.
+Later edits put two more lines of the same text above it, and the row was
+applied to the reset branch of the register, where an assertion still
+killed it. It now names its branch and is killed there by ``unit/seq``.
+
+Survivors
+---------
+
+Every row that has survived its drawn tests is listed below with what now
+decides it.
+
+=======  ===============================  ====================================
+Row      Fault                            Decided by
+=======  ===============================  ====================================
+M027     Record end of ``kz_fuse``        Killed by ``fuse_pgm_no_soft_repair``
+M029     Widened ``irq_clear`` select     Proved, ``equiv/kz_apb``
+M030     Widened ``req_index_q`` select   Proved, ``equiv/kz_apb``
+M031     APB write check                  Killed by ``apb_read_keeps`` before
+                                          the row left, and on its new line by
+                                          ``apb_pslverr``
+M035     Run end of ``kz_sched``          Killed by ``wsp_status_run``
+M041     ``kz_rst_sync`` output read      Killed by ``unit/rst_sync``
+         from ``stage_q[STAGES+1]``
+M046     Bubble count of ``kz_seq`` kept  Killed by ``unit/seq``
+         past the end of a run
+=======  ===============================  ====================================
+
+M041 reads a bit outside the two-flop vector. Verilator folds a constant
+index outside its vector back into it, so every Verilator test sees the
+unmutated bit, and the row was waived as equivalent in simulation. The
+language reads X there. ``unit/rst_sync`` runs the synchronizer in Icarus
+Verilog, which keeps X, and checks that ``rst_no`` is a known 0 in reset and
+a known 1 from the second clock edge after release.
+
+M046 keeps the test-pass bubble count after the run ends. The count runs out
+before the first op of any later run, so the ports of ``kz_seq`` are equal,
+and the row was waived as equivalent in simulation. When a test pass stops
+right after the op that starts the bubbles and a prediction pass or a plain
+march starts in the first cycle after ``done_o``, the remaining count meets
+a run that is not a test pass and ``bubble_in_test_a`` fails. The restart
+cases of ``unit/seq`` do exactly that.
+
+No row is waived.
+
 Coverage
 ========
 
@@ -697,7 +895,9 @@ is built by Verilator with line and user coverage
 leaves one data file in ``$(BUILD)/coverage``, named after its result file
 (``unit_seq.dat``, ``top_march_cminus_all_s1.dat``). A unit bench that runs
 more than once, once per clock ratio, is merged into its one file.
-``make coverage-report`` merges the files of the last ``make test`` in the
+``unit/rst_sync`` runs on Icarus Verilog, which keeps X and writes no
+coverage data, so a coverage build also runs the same bench on a Verilator
+model, and both runs must pass. ``make coverage-report`` merges the files of the last ``make test`` in the
 same ``BUILD`` with ``verilator_coverage``, prints the tables below and
 writes the missed lines and branch arms of every file to
 ``$(BUILD)/coverage/misses.txt``. ``make coverage`` runs ``make test`` and
@@ -1791,10 +1991,11 @@ cores, beside ``make synth`` on four cores and ``make gls``. It passed in
 held to 2 cores. From its CPU seconds a 2-core run would take about two
 hours.
 
-The top-level testbench with coverage took 1,197 s to build on 2 cores
-(2,330 s CPU, from an empty compiler cache) and the chain testbench 996 s.
-The mutant phase spent 666 s on its reference run on ``KZ_PNR_CFG`` and
-1,744 s CPU in the 38 rows.
+In the 2-core run of version 1.0, the top-level testbench with coverage
+took 1,197 s to build (2,330 s CPU, from an empty compiler cache) and the
+chain testbench 996 s. The mutant phase of that run spent 666 s on its
+reference run on ``KZ_PNR_CFG`` and 1,744 s CPU in the 38 rows of the table
+then.
 
 Source format
 =============

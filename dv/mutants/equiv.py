@@ -1,39 +1,48 @@
 #!/usr/bin/env python3
 # =============================================================================
-# equiv.py : sequential equivalence of a mutated module
+# equiv.py : equivalence of a mutated module with the tree's
 # =============================================================================
 """Prove a module of a mutated copy equivalent to the same module of the tree.
 
-Both versions are read with the RTL assertions left out, flattened, their
-memories turned into flops, and joined in a miter on every output. ABC's
-dprove then checks the miter from an all-zero power-up state, with every
-input free in every cycle, reset included. Both versions read X as 0, which
-covers the don't-care arms of unique case statements. A fault that adds an
-X bit to its module is never proved.
+Each version is read on its own with the RTL assertions left out, flattened
+and its memories turned into flops, with X read as 0. Yosys pairs the flops
+and nets of the two versions by name, and equiv_simple proves every pair
+equal in a cycle when the paired flops and inputs were equal in the cycle
+before. From a power-up state in which the paired flops agree, the two
+versions are therefore equal from the first clock edge on, with or without
+a reset. The fault must lie in the file of the module, and the module must
+have no parameters and one clock edge, so that the proof holds for every
+instance. A fault that adds X bits to a source line or moves a flop to
+another clock is refused.
 """
 
 import argparse
+import difflib
 import re
 import shutil
 import subprocess
 import sys
 import time
+from collections import Counter
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 FILE_LIST = Path("rtl") / "kz_top.f"
 ASSERT_OFF = Path("dv") / "formal" / "kz_rtl_assert_off.sv"
-TOOLS = ("yosys", "yosys-abc")
+TOOLS = ("yosys",)
+TIMEOUT = 900
 
 # Slang refuses a constant select outside its vector, which the language
 # reads as X. Such a fault is read, and the X check below refuses it.
 OUT_OF_RANGE = "-Wno-error=range-oob -Wno-error=index-oob"
-TIMEOUT = 900
 
-VERDICTS = {
-    "Networks are equivalent": "equivalent",
-    "Networks are NOT EQUIVALENT": "not equivalent",
-}
+UNPROVEN = re.compile(r"Found a total of (\d+) unproven")
+CONSTANT = re.compile(r"\b\d+'([01xzm-]+)")
+SOURCE = re.compile(r'attribute \\src "([^"]*)"')
+PLACE = re.compile(r"^(.*):(\d+)\.\d+(?:-(\d+)\.\d+)?$")
+CLOCK = re.compile(r"^connect \\CLK (.+)$")
+CLOCK_POLARITY = re.compile(r"^parameter \\CLK_POLARITY (\S+)")
+OUTPUT = re.compile(r"^connect \\Q (.+)$")
 
 
 # -----------------------------------------------------------------------------
@@ -54,127 +63,223 @@ def sources(tree):
     return folders, [tree / ASSERT_OFF] + files
 
 
-def read_version(tree, top, name):
+def changed_lines(gold, gate):
+    """Lines of each source file that the copy changes, as {relative path: {line}}."""
+    _, gold_files = sources(gold)
+    changed = {}
+    for path in gold_files:
+        relative = path.relative_to(gold)
+        other = gate / relative
+        old = path.read_text().splitlines()
+        new = other.read_text().splitlines() if other.is_file() else []
+        lines = set()
+        matcher = difflib.SequenceMatcher(None, old, new, autojunk=False)
+        for tag, _, _, first, last in matcher.get_opcodes():
+            if tag != "equal":
+                lines.update(range(first + 1, max(first + 1, last) + 1))
+        if lines:
+            changed[relative] = lines
+    return changed
+
+
+def defines(path, top):
+    """True for a source file that holds module top and no package."""
+    text = path.read_text()
+    return (re.search(rf"^\s*module\s+{top}\b", text, re.MULTILINE) is not None and
+            re.search(r"^\s*package\b", text, re.MULTILINE) is None)
+
+
+def parameterized(tree, top):
+    """True when module top has a parameter port list or its file a parameter."""
+    header = re.compile(rf"^\s*module\s+{top}\b(\s*import\s[^;]*;)*\s*#", re.MULTILINE)
+    return any(defines(path, top) and (header.search(path.read_text()) or
+                                       re.search(r"\bparameter\b", path.read_text()))
+               for path in sources(tree)[1] if path.is_file())
+
+
+# -----------------------------------------------------------------------------
+# Netlists
+# -----------------------------------------------------------------------------
+def read_script(tree, top, work, name):
     folders, files = sources(tree)
     includes = " ".join(f"-I {folder}" for folder in folders)
-    return [
+    return "\n".join([
         f"read_slang {includes} {OUT_OF_RANGE} --single-unit --top {top} "
         f"{' '.join(map(str, files))}",
         f"hierarchy -top {top}",
+        f"rename {top} {name}",
         "proc",
         "flatten",
         "memory -nomap",
         "memory_map",
         "opt_clean",
-        f"write_rtlil {{work}}/{name}.il",
-        f"rename {top} {name}",
-        f"design -stash {name}",
-    ]
+        f"write_rtlil {work}/{name}.il",
+    ]) + "\n"
 
 
-def script(gold, gate, top, work):
-    lines = read_version(gold, top, "gold") + read_version(gate, top, "gate") + [
-        "design -copy-from gold -as gold gold",
-        "design -copy-from gate -as gate gate",
-        "miter -equiv -flatten gold gate miter",
-        "hierarchy -top miter",
-
-        # One clock domain, asynchronous resets as logic
+def equiv_script(work):
+    return "\n".join([
+        f"read_rtlil {work}/gold.il",
+        f"read_rtlil {work}/gate.il",
         "async2sync",
-        "dffunmap",
-        "formalff -clk2ff",
+        "setundef -zero",
+        "equiv_make gold gate equiv",
+        "hierarchy -top equiv",
+        "equiv_simple",
+        f"tee -o {work}/equiv_status.txt equiv_status",
+    ]) + "\n"
 
-        # X reads as 0, flops power up at zero
-        "setundef -zero -init",
 
-        "techmap",
-        "opt -fast",
-        "aigmap",
-        "opt_clean",
-        "tee -q -o {work}/miter_stat.txt stat",
-        "write_aiger -zinit {work}/miter.aig",
-    ]
-    return "\n".join(line.format(work=work) for line in lines) + "\n"
+def cell_places(path):
+    """Every cell of an RTLIL dump as (source places, body lines)."""
+    cells = []
+    places = []
+    body = None
+    for line in path.read_text().splitlines():
+        stripped = line.strip()
+        match = SOURCE.search(stripped)
+        if match and body is None:
+            places = match.group(1).split("|")
+        elif stripped.startswith("cell "):
+            body = []
+        elif stripped == "end" and body is not None:
+            cells.append((places, body))
+            places, body = [], None
+        elif body is not None:
+            body.append(stripped)
+        elif not stripped.startswith("attribute"):
+            places = []
+    return cells
+
+
+def relative_place(place, tree, base):
+    """(relative file, first line, last line) of one source place, or None.
+
+    Yosys writes a path relative to the folder it ran in, base.
+    """
+    match = PLACE.match(place)
+    if not match:
+        return None
+    path = Path(match.group(1))
+    path = path if path.is_absolute() else base / path
+    try:
+        relative = path.resolve().relative_to(tree)
+    except ValueError:
+        return None
+    first = int(match.group(2))
+    return relative, first, int(match.group(3) or first)
+
+
+def undefined_by_line(path, tree):
+    """X bits of every cell, counted by source line, and of the plain connections."""
+    base = path.parent
+    counts = Counter()
+    for places, body in cell_places(path):
+        bits = sum(match.group(1).count("x") for line in body
+                   for match in CONSTANT.finditer(line))
+        if not bits:
+            continue
+        found = [relative_place(place, tree, base) for place in places]
+        found = [place for place in found if place]
+        key = (found[0][0], found[0][1]) if found else ("", 0)
+        counts[key] += bits
+
+    # Connections outside cells carry no source position
+    depth = 0
+    for line in path.read_text().splitlines():
+        stripped = line.strip()
+        if stripped.startswith(("cell ", "process ", "switch ")):
+            depth += 1
+        elif stripped == "end" and depth:
+            depth -= 1
+        elif depth == 0 and stripped.startswith("connect "):
+            counts[("", 0)] += sum(match.group(1).count("x")
+                                   for match in CONSTANT.finditer(stripped))
+    return counts
+
+
+def clocks(path):
+    """Clock net and polarity of every flop, by the net it drives."""
+    found = {}
+    for _, body in cell_places(path):
+        clock = [match.group(1) for match in map(CLOCK.match, body) if match]
+        if not clock:
+            continue
+        polarity = [match.group(1) for match in map(CLOCK_POLARITY.match, body) if match]
+        output = [match.group(1) for match in map(OUTPUT.match, body) if match]
+        found[output[0] if output else ""] = (clock[0], polarity[0] if polarity else "1")
+    return found
 
 
 # -----------------------------------------------------------------------------
-# Checks
+# Proof
 # -----------------------------------------------------------------------------
-def sourced_files(path):
-    """Source files named in the src attributes of an RTLIL dump."""
-    names = set()
-    for value in re.findall(r'attribute \\src "([^"]*)"', path.read_text()):
-        names.update(place.rsplit(":", 1)[0] for place in value.split("|"))
-    return names
-
-
-CONSTANT = re.compile(r"\b\d+'([01xz]+)\b")
-
-
-def undefined_bits(path):
-    """X bits in the constants of an RTLIL dump."""
-    return sum(match.group(1).count("x") for match in CONSTANT.finditer(path.read_text()))
-
-
-def changed_files(gold, gate):
-    """Source files of the file list whose text differs between the two trees."""
-    _, gold_files = sources(gold)
-    changed = []
-    for path in gold_files:
-        relative = path.relative_to(gold)
-        other = gate / relative
-        if not other.is_file() or other.read_bytes() != path.read_bytes():
-            changed.append(relative)
-    return changed
+def yosys(script, work, name, timeout):
+    (work / f"{name}.ys").write_text(script)
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", str(work / f"{name}.log"), "-s",
+                                 str(work / f"{name}.ys")],
+                                cwd=work, capture_output=True, text=True, timeout=timeout,
+                                check=False)
+    except subprocess.TimeoutExpired:
+        return False
+    return result.returncode == 0
 
 
 def prove(gold, gate, top, work, timeout=TIMEOUT):
-    """Return (verdict, seconds, detail) for the module top of both trees."""
+    """Return (verdict, seconds, detail) for the module top of both trees.
+
+    The verdict is equivalent, not proved, reads x, or error when the proof
+    could not be run.
+    """
     start = time.monotonic()
+    gold, gate, work = gold.resolve(), gate.resolve(), work.resolve()
+
+    def elapsed():
+        return round(time.monotonic() - start)
+
     missing = [tool for tool in TOOLS if shutil.which(tool) is None]
     if missing:
         return "error", 0, f"missing {', '.join(missing)}"
-
-    # The proof means something only if the fault lies inside top
-    changed = changed_files(gold, gate)
+    changed = changed_lines(gold, gate)
     if not changed:
         return "error", 0, "the two trees hold the same sources"
+    # Every instance of a module without parameters is the same, so a proof
+    # of the module holds wherever it is placed
+    if list(changed) != [file for file in changed if defines(gold / file, top)]:
+        return "error", 0, f"the fault lies outside the file of module {top}"
+    if parameterized(gold, top):
+        return "error", 0, f"{top} has parameters, and only their defaults would be proved"
 
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
-    (work / "miter.ys").write_text(script(gold, gate, top, work))
-    try:
-        build = subprocess.run(["yosys", "-q", "-l", str(work / "yosys.log"), "-s",
-                                str(work / "miter.ys")],
-                               capture_output=True, text=True, timeout=timeout, check=False)
-    except subprocess.TimeoutExpired:
-        return "timeout", round(time.monotonic() - start), "yosys"
-    if build.returncode != 0 or not (work / "miter.aig").is_file():
-        return "error", round(time.monotonic() - start), f"yosys failed, see {work}/yosys.log"
+    for tree, name in ((gold, "gold"), (gate, "gate")):
+        if not yosys(read_script(tree, top, work, name), work, name, timeout):
+            return "error", elapsed(), f"yosys failed on {name}, see {work}/{name}.log"
 
-    sourced = {Path(name).resolve() for name in sourced_files(work / "gate.il")}
-    outside = [str(path) for path in changed if (gate / path).resolve() not in sourced]
-    if outside:
-        return "error", round(time.monotonic() - start), f"{', '.join(outside)} not under {top}"
+    # The fault must add no X of its own
+    gold_x = undefined_by_line(work / "gold.il", gold)
+    gate_x = undefined_by_line(work / "gate.il", gate)
+    added = sum(max(0, count - gold_x[key]) for key, count in gate_x.items())
+    if added:
+        return "reads x", elapsed(), f"{added} more X bits"
 
-    gold_x = undefined_bits(work / "gold.il")
-    gate_x = undefined_bits(work / "gate.il")
-    if gate_x > gold_x:
-        return "reads x", round(time.monotonic() - start), f"{gate_x - gold_x} more X bits"
+    # One clock edge for every flop, the same in both versions
+    gold_clocks = clocks(work / "gold.il")
+    if gold_clocks != clocks(work / "gate.il"):
+        return "error", elapsed(), "the fault moves a flop to another clock or edge"
+    if len(set(gold_clocks.values())) > 1:
+        return "error", elapsed(), f"{top} has more than one clock or edge"
 
-    remaining = max(1, timeout - round(time.monotonic() - start))
-    try:
-        check = subprocess.run(["yosys-abc", "-c",
-                                f"read_aiger {work}/miter.aig; print_stats; dprove"],
-                               capture_output=True, text=True, timeout=remaining, check=False)
-    except subprocess.TimeoutExpired:
-        return "timeout", round(time.monotonic() - start), "dprove"
-    (work / "abc.log").write_text(check.stdout + check.stderr)
-    seconds = round(time.monotonic() - start)
-    for text, verdict in VERDICTS.items():
-        if text in check.stdout:
-            return verdict, seconds, ""
-    return "undecided", seconds, f"see {work}/abc.log"
+    if not yosys(equiv_script(work), work, "equiv", max(1, timeout - elapsed())):
+        return "error", elapsed(), f"yosys failed, see {work}/equiv.log"
+    status = (work / "equiv_status.txt").read_text()
+    unproven = UNPROVEN.search(status)
+    if unproven:
+        return "not proved", elapsed(), f"{unproven.group(1)} unproven pairs, see {work}"
+    if "Equivalence successfully proven!" not in status:
+        return "error", elapsed(), f"no equiv_status verdict, see {work}/equiv_status.txt"
+    return "equivalent", elapsed(), "equiv_simple"
 
 
 # -----------------------------------------------------------------------------
@@ -188,8 +293,7 @@ def main():
     parser.add_argument("--work", type=Path, required=True, help="scratch folder")
     args = parser.parse_args()
 
-    verdict, seconds, detail = prove(args.gold.resolve(), args.gate.resolve(), args.top,
-                                     args.work.resolve())
+    verdict, seconds, detail = prove(args.gold, args.gate, args.top, args.work)
     print(f"equiv: {args.top} {verdict} in {seconds} s{', ' + detail if detail else ''}")
     sys.exit(0 if verdict == "equivalent" else 1)
 

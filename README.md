@@ -70,17 +70,17 @@ review record is `doc/design_review.rst`.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
-Yices, Python 3, ccache, Icarus Verilog 13 for `make gls`, and
-OpenROAD-flow-scripts with the IHP SG13G2 platform for `make synth` and
-`make pnr`.
+The tools are Verilator 5.052, slang, Yosys with `read_slang` and ABC,
+SymbiYosys with Yices, Python 3, ccache, Icarus Verilog 13 for `make gls`
+and the `unit/rst_sync` bench, and OpenROAD-flow-scripts with the IHP SG13G2
+platform for `make synth` and `make pnr`.
 
 ```
 make lint       # Verilator -Wall and slang on the shipped file list
 make elab       # Yosys: no latch, loop, undriven or multiply driven net
 make test       # unit and top-level tests, fixed seeds, assertions on
 make formal     # SymbiYosys k-induction proofs
-make mutants    # deliberate one-line faults, each run against its tests
+make mutants    # deliberate one-line faults, each run against its tests or proof
 make format     # Verible layout of every .sv and .svh file (make lint checks it)
 make coverage   # make test, then the per-unit line, branch and functional coverage
 make coverage-toggle                 # toggle coverage in a build of its own, not gated
@@ -115,7 +115,7 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 220,527 cells (45,348 of them ABC buffers), 37,491 flops, collars 757 to 4,334 cells per slot, before placement and without wire parasitics | `make synth` |
 | Formal proofs | full proofs, none undecided | 14 of 14 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_seq, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 35 s in the CI run on 8 cores. The `kz_seq` proof shows that a prediction pass issues no write, that a pass-end op never has `valid` and that `first` marks reads only | `make formal`, `.ci/run` |
-| Mutants | at least 36 rows, three on every unit, at most two waived | 49 rows, at least three on every unit, 47 killed and 2 waived as equivalent in simulation (M041, an out-of-range index that Verilator folds back to the original bit, and M046, a bubble count that always runs out before the next run's first op). M046 to M056 were drawn with `draw.py --since` on the transparent-march lines, seven of them in control logic. The rows on the top-level testbench build it on `KZ_PNR_CFG` after an unmutated reference run of the tests they name, which passes there | `make mutants`, `.ci/run` |
+| Mutants | at least 36 rows, three on every unit, at most two waived | 52 rows, at least three on every unit: 50 killed, 2 proved equivalent by `dv/mutants/equiv.py` (M029 and M030, widened part-selects of `kz_apb` whose extra bits the assignment drops), none waived. M029 and M030 had left the table while their lines were still in the RTL and came back unchanged, and M031 came back on the line that now does its job. M041, once waived, is killed by the four-state bench `unit/rst_sync` on Icarus, and M046, once waived, by the restart cases of `unit/seq`. M004 is applied to its own branch again. See `doc/implementation.rst`, Mutants | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Met by run C on the tree before transparent marches: 0 DRC and 0 antenna violations, setup +0.035 ns (slow, `clk_i`) and +1.110 ns (fast), hold +0.135 ns (slow) and +0.064 ns (fast), skew 0.62 ns, 77,361 cells, 15,748 flops, 33.0% of a 2,138 x 2,136 um core, 2 h 43 min of stage time on a loaded 8-core machine. The transparent RTL has not been laid out. See `doc/implementation.rst`, Layout runs | `make pnr` |
 | Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Reset check from X passes (memories released after 1,678 cycles) and 21 of 21 tests of `dv/gls/gls.list` pass on the routed netlist of run C, run with that tree's testbench. No transparent test has run at gate level | `make gls` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit at least 99.5% of lines and 97.9% of branches (`kz_seq`: an element without reads and the false returns of an elaboration-time ROM check), block 99.9% (2,283 of 2,285 lines) and 99.7% (888 of 891 branch arms), 4 exclusions with reasons | `make coverage`, coverage phase of `.ci/run` |
@@ -151,6 +151,7 @@ that fail, each with its reason.
 | Status snapshot area | `kz_wsp` holds the 668-bit status three times (the `clk_i` snapshot, the WRCK holding register and the shift stage). With the 649-bit status of version 1.0 that was 3,110 flops in all. Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. |
 | Status age margin | At a `clk_i` to WRCK ratio of 2 the status capture age is bounded by 7.5 WRCK cycles against the 8 allowed, and a synchronizer that resolves late adds about 1.5 more. At 80 and 20 MHz the bound holds with margin. |
 | Counter saturation at top level | No top-level test saturates a 24-bit fail counter, because one run on the default cluster gives a memory at most about 11.4 million fails. Saturation is checked in the diagnosis unit bench. |
-| Mutant draw filter | `draw.py` leaves out every fault that raises the upper bound of a part-select, because it reads the text only and cannot tell whether the target is narrower. |
+| Mutant draw rules | `draw.py` never draws a line in a reset branch, so no row changes a reset value. Wrong reset values are caught only by the tests, the X checks of the assertions and the gate-level reset check. |
+| Mutant equivalence proofs | `equiv/<module>` proves a mutated module equal to the tree's by pairing flops and nets by name (Yosys `equiv_simple`), with X read as 0, from the first clock edge on. It takes only a module without parameters and with one clock edge, compares no RTL assertions and says nothing about the power-up state before the first edge. Two rows (M029, M030) rest on it. |
 | Test build optimization | The testbench C++ is built at -O1 because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). The construct has not been found. |
 | Verible formatting | `make lint` checks the layout against `rtl/lint/verible.flags`, but Verible cannot align `localparam` values, typedefs or coverpoint bins and splits a case on a concatenation, so 87 regions stay in `verilog_format: off`. It also puts every argument of a long call in the testbench on a line of its own. The layout was made with the Verible build of this machine (version `head`), and another Verible version may format some lines differently and fail `make lint`. |
