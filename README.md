@@ -70,8 +70,8 @@ review record is `doc/design_review.rst`.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang` and ABC,
-SymbiYosys with Yices, Python 3, ccache, Icarus Verilog 13 for `make gls`
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
+Yices, Python 3, ccache, Icarus Verilog 13 for `make gls`
 and the `unit/rst_sync` bench, and OpenROAD-flow-scripts with the IHP SG13G2
 platform for `make synth` and `make pnr`.
 
