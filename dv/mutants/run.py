@@ -38,9 +38,10 @@ CLUSTER_OPTIONS = {"default": "-fno-dfg", "pnr": "+define+KZ_PNR_CLUSTER -fno-df
 TABLE_PROBLEMS = ("not applied", "no test", "build error", "timeout", "reference failed",
                   "proof error")
 
-# A test entry equiv/<module> proves the mutated module equivalent at its
-# ports (dv/mutants/equiv.py). It runs only when the row's simulations leave
-# it alive, because an RTL assertion may still kill a fault that no port shows.
+# A test entry equiv/<module> proves the mutated module equal to the tree's
+# (dv/mutants/equiv.py). It runs only when the row's simulations leave it
+# alive, because an RTL assertion may still kill a fault that the proof,
+# which compares values only, calls equivalent.
 PROOF_PREFIX = "equiv/"
 
 # A survivor passes only when the table argues it, in a comment line that
