@@ -1502,72 +1502,89 @@ Run C took the tree with the flat layout netlist, the placement density and
 the global routing layers of section Flow, before the transparent marches
 were added to the RTL, and routed it completely with every core of the build
 machine. The rest of the work of its session shared the machine with it, so
-its stage times are those of a loaded machine. They are listed below with
-the peak memory of each stage, as ``syn/pnr_report.tcl`` writes them.
+its stage times are those of a loaded machine. Run D took version 1.1, with
+transparent marches, and the same settings. It ran with every core while
+the other work of its session kept to two of them. The stage times are listed
+below with the peak memory of each stage, as ``syn/pnr_report.tcl`` writes
+them.
 
-=======================  ======================
-Stage                    Run C
-=======================  ======================
-Synthesis                252 s, 0.5 GB
-Floorplan                100 s, 0.6 GB
-Placement                1,105 s, 1.2 GB
-Clock tree synthesis     288 s, 1.0 GB
-Global routing           1,211 s, 2.1 GB
-Detailed routing         5,741 s, 5.3 GB
-Fill                     15 s, 0.6 GB
-Final report             1,054 s, 4.6 GB
-=======================  ======================
+=======================  ======================  ======================
+Stage                    Run C                   Run D
+=======================  ======================  ======================
+Synthesis                252 s, 0.5 GB           306 s, 0.6 GB
+Floorplan                100 s, 0.6 GB           126 s, 0.7 GB
+Placement                1,105 s, 1.2 GB         985 s, 1.2 GB
+Clock tree synthesis     288 s, 1.0 GB           305 s, 1.0 GB
+Global routing           1,211 s, 2.1 GB         839 s, 2.2 GB
+Detailed routing         5,741 s, 5.3 GB         4,414 s, 5.7 GB
+Fill                     15 s, 0.6 GB            18 s, 0.7 GB
+Final report             1,054 s, 4.6 GB         1,050 s, 5.0 GB
+Whole run                2 h 43 min              2 h 16 min
+=======================  ======================  ======================
 
-Detailed routing includes 1,360 s of pin access before the first pass. The
-violations left after each pass are listed below. Passes 0 to 7 are the
-routing proper, and the three groups that follow are the antenna repair,
-each of which inserts diodes and routes again.
+Detailed routing includes 1,360 s of pin access before the first pass in
+run C and 430 s in run D. The violations left after each pass are listed
+below. The first group is the routing proper, and the groups that follow are
+the antenna repair, each of which inserts diodes and routes again.
 
-===================  ===============================================
-Routing              Violations after each pass
-===================  ===============================================
-Routing              28,660, 5,690, 4,550, 89, 5, 3, 3, 0
-Antenna repair 1     322, 52, 30, 0
-Antenna repair 2     24, 2
-Antenna repair 3     4, 0
-===================  ===============================================
+===================  ================================  ================================
+Routing              Run C                             Run D
+===================  ================================  ================================
+Routing              28,660, 5,690, 4,550, 89, 5, 3,   31,145, 5,882, 4,508, 41, 0
+                     3, 0
+Antenna repair 1     322, 52, 30, 0                    452, 39, 29, 0
+Antenna repair 2     24, 2                             15, 0
+Antenna repair 3     4, 0                              (none)
+===================  ================================  ================================
 
-The first pass ended above the 20,000 violations at which the unit-by-unit
-layout was to be started instead. The second pass had brought the count to
-5,690 within nine minutes, so the run was kept, and it routed to zero.
-``syn/pnr_report.tcl`` passes on it with the results below. The report was
-run from the current tree, because the script of run C's tree expected a
-``6_final.sdc`` that this version of the flow does not write for the route
-goal, and read the antenna counts from a log that a clean layout leaves
-empty (both fixed in the ``pnr`` target).
+The first pass of run C ended above the 20,000 violations at which the
+unit-by-unit layout was to be started instead. The second pass had brought
+the count to 5,690 within nine minutes, so the run was kept, and it routed to
+zero. Run D followed the same course. ``syn/pnr_report.tcl`` passes on run C
+with the results below and fails on run D, whose slow-corner setup slack on
+``clk_i`` is negative. The report of run C was run from a later tree,
+because the script of run C's tree expected a ``6_final.sdc`` that this
+version of the flow does not write for the route goal, and read the antenna
+counts from a log that a clean layout leaves empty (both fixed in the
+``pnr`` target).
 
-=========================================  ==============
-Figure                                     Run C
-=========================================  ==============
-Detailed routing violations                0
-Antenna violations, nets and pins          0, 0
-Setup WNS, slow corner, ``clk_i``          +0.035 ns
-Setup WNS, slow corner, ``wrck_i``         +2.041 ns
-Hold WNS, slow corner, ``clk_i``           +0.233 ns
-Hold WNS, slow corner, ``wrck_i``          +0.135 ns
-Setup WNS, fast corner, ``clk_i``          +1.110 ns
-Setup WNS, fast corner, ``wrck_i``         +3.520 ns
-Hold WNS, fast corner, ``clk_i``           +0.064 ns
-Hold WNS, fast corner, ``wrck_i``          +0.074 ns
-Clock skew, setup and hold                 0.62, 0.32 ns
-Cells (without fill, tap and decap)        77,361
-Buffers among them                         12,436
-Flops                                      15,748
-Core                                       2,138 x 2,136 um
-Utilization                                33.0 %
-=========================================  ==============
+=========================================  ==============  ==============
+Figure                                     Run C           Run D
+=========================================  ==============  ==============
+Detailed routing violations                0               0
+Antenna violations, nets and pins          0, 0            0, 0
+Setup WNS, slow corner, ``clk_i``          +0.035 ns       -0.264 ns
+Setup TNS, slow corner                     0               -0.795 ns
+Setup WNS, slow corner, ``wrck_i``         +2.041 ns       +1.916 ns
+Hold WNS, slow corner, ``clk_i``           +0.233 ns       +0.131 ns
+Hold WNS, slow corner, ``wrck_i``          +0.135 ns       +0.253 ns
+Setup WNS, fast corner, ``clk_i``          +1.110 ns       +1.206 ns
+Setup WNS, fast corner, ``wrck_i``         +3.520 ns       +3.475 ns
+Hold WNS, fast corner, ``clk_i``           +0.064 ns       +0.035 ns
+Hold WNS, fast corner, ``wrck_i``          +0.074 ns       +0.077 ns
+Clock skew, setup and hold                 0.62, 0.32 ns   0.75, 0.34 ns
+Cells (without fill, tap and decap)        77,361          84,381
+Buffers among them                         12,436          14,330
+Flops                                      15,748          17,460
+Core                                       2,138 x 2,136   2,224 x 2,219
+                                           um              um
+Utilization                                33.0 %          33.6 %
+=========================================  ==============  ==============
+
+The failing paths of run D start at ``paddr_i`` and end at the ``prdata``
+flops of ``kz_apb``. After the 5 ns input delay of the port (section Port
+delays), the capture clock latency, the uncertainty and the setup time leave
+8.74 ns for the address decode and the read multiplexer, and the worst path
+takes 9.00 ns at the slow corner, with the larger status and the
+``CONTENT_LOST`` register of version 1.1. Hold is met at both corners, and
+the fast corner meets setup.
 
 The flat synthesis gave 124,132 cells, 68,027 of them ABC buffers that the
 floorplan removes, and 15,748 flops against 18,608 in run B, because the
-register bits that only the default cluster uses are now removed. The layout
-covers the RTL before transparent marches. The transparent RTL adds a MISR,
-a predicted signature and a base register to each collar, and it has not
-been laid out.
+register bits that only the default cluster uses are now removed. Run C
+covers the RTL before transparent marches. Run D adds the MISR, the
+predicted signature and the base register of each collar, 1,712 more flops
+than run C.
 
 Two runs were made before run C with every core of the build machine. Run A took the
 tree as it was before the APB wait state, the layout top and the new pin
