@@ -1914,8 +1914,19 @@ The routed netlist of layout run C (``6_final.v``) was simulated by ``make
 gls`` of run C's own tree, the tree before transparent marches, whose
 testbench and gate-level shell match its ports. The reset check passed, with
 the memories released 1,678 cycles after time 0, and all 21 tests of
-``dv/gls/gls.list`` passed. The tests of transparent runs have not been run
-at gate level, because no netlist of the transparent RTL exists.
+``dv/gls/gls.list`` passed.
+
+The routed netlist of layout run D, version 1.1, was simulated by ``make
+gls`` with the testbench of that version. The gate-level testbench did not
+build at first, because its file list left out the package of the MISR
+polynomial table, which the transparent tests use. With that package read,
+the reset check passed (memories released 1,678 cycles after time 0), and
+the 21 tests of the list and the three transparent control tests that run on
+``KZ_PNR_CFG`` (``tmctl_refusals``, ``tmctl_abort_test`` and
+``tmctl_extest_test``) passed, 24 of 24. The three tests were then added to
+``dv/gls/gls.list``. The netlist was modelled in 36 s and the testbench was
+built in 372 s with four jobs. The simulation has no delays, so it does not
+show the setup miss of run D.
 
 The results below were measured by ``make gls`` on netlists of the reduced
 cluster. The first two columns are synthesized netlists from ``make pnr``,

@@ -116,8 +116,8 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 220,527 cells (45,348 of them ABC buffers), 37,491 flops, collars 757 to 4,334 cells per slot, before placement and without wire parasitics | `make synth` |
 | Formal proofs | full proofs, none undecided | 14 of 14 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_seq, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 35 s in the CI run on 8 cores. The `kz_seq` proof shows that a prediction pass issues no write, that a pass-end op never has `valid` and that `first` marks reads only | `make formal`, `.ci/run` |
 | Mutants | at least 36 rows, three on every unit, at most two waived | 52 rows, at least three on every unit: 50 killed, 2 proved equivalent by `dv/mutants/equiv.py` (M029 and M030, widened part-selects of `kz_apb` whose extra bits the assignment drops), none waived. M029 and M030 had left the table while their lines were still in the RTL and came back unchanged, and M031 came back on the line that now does its job. M041, once waived, is killed by the four-state bench `unit/rst_sync` on Icarus, and M046, once waived, by the restart cases of `unit/seq`. M004 is applied to its own branch again. See `doc/implementation.rst`, Mutants | `make mutants`, `.ci/run` |
-| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Met by run C on the tree before transparent marches: 0 DRC and 0 antenna violations, setup +0.035 ns (slow, `clk_i`) and +1.110 ns (fast), hold +0.135 ns (slow) and +0.064 ns (fast), skew 0.62 ns, 77,361 cells, 15,748 flops, 33.0% of a 2,138 x 2,136 um core, 2 h 43 min of stage time on a loaded 8-core machine. The transparent RTL has not been laid out. See `doc/implementation.rst`, Layout runs | `make pnr` |
-| Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Reset check from X passes (memories released after 1,678 cycles) and 21 of 21 tests of `dv/gls/gls.list` pass on the routed netlist of run C, run with that tree's testbench. No transparent test has run at gate level | `make gls` |
+| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.1 (run D): 0 DRC and 0 antenna violations, hold +0.131 ns (slow) and +0.035 ns (fast), setup +1.206 ns at the fast corner, but setup -0.264 ns at the slow corner on `clk_i` (TNS -0.795 ns, `paddr_i` to the APB read data flops, missed, see known issues), 84,381 cells, 17,460 flops, 33.6% of a 2,224 x 2,219 um core, 2 h 16 min on 8 cores. The tree before transparent marches (run C) met every figure, setup +0.035 ns slow. See `doc/implementation.rst`, Layout runs | `make pnr` |
+| Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.1 (run D): reset check from X passes (memories released after 1,678 cycles) and 24 of 24 tests of `dv/gls/gls.list` pass, among them the transparent control tests `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test`. Run C's netlist of the tree before transparent marches passed 21 of 21 | `make gls` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit at least 99.5% of lines and 97.9% of branches (`kz_seq`: an element without reads and the false returns of an elaboration-time ROM check), block 99.9% (2,283 of 2,285 lines) and 99.7% (888 of 891 branch arms), 4 exclusions with reasons | `make coverage`, coverage phase of `.ci/run` |
 | Cover points and functional bins | every one hit or listed | 10 of 10 `KZ_COVER` points, 338 of 339 bins, among them the 11 of `cg_transparent` (abort, WS_EXTEST and WS_INTEST_RING load in each pass) and the failing-verdict and deferred-abort corners (the fail counter saturation bin is listed as unreachable at the top level) | `make coverage`, coverage phase of `.ci/run` |
 | `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | 2,225 s (37 minutes) on 8 cores beside `make synth` and `make gls`: test 1,453 s (189 passed, 0 failed), coverage 16 s, lint 62 s, elab 36 s, formal 35 s (14 of 14), mutants 721 s (47 killed, 2 waived). About 13,900 CPU seconds in all, so a 2-core machine would need about two hours (not measured, see known issues) | `.ci/run` |
@@ -134,10 +134,10 @@ that fail, each with its reason.
 
 | Item | Reason |
 |---|---|
-| Layout of the transparent RTL | The routed layout (run C) and its gate-level run cover the tree before transparent marches. The transparent RTL adds a MISR, a predicted signature and a base register to every collar, and it was synthesized at full size (`make synth`) but not laid out, because a layout takes about three hours on this machine and the session had no room for a second run. |
-| Release sign-off | Version 1.1 is signed off by simulation, proofs, mutants and `make synth` only. `make pnr` and `make gls` passed on the tree before transparent marches, and the transparent tests have not been run on any netlist. |
+| Slow-corner setup of the version 1.1 layout | Run D of `make pnr` routes version 1.1 clean and meets hold, but misses setup at the slow corner by 0.264 ns (TNS -0.795 ns) on the APB read path from `paddr_i`, through the address decode and the read multiplexer, to the `prdata` flops of `kz_apb`. The larger status and the `CONTENT_LOST` register of version 1.1 lengthened that multiplexer. It is the first layout of this RTL, and no second attempt was made. |
+| Release sign-off | Version 1.1 is signed off by simulation, proofs, mutants, `make synth` and `make gls` on its routed netlist, but its layout (run D) misses slow-corner setup by 0.264 ns, so it is not signed off for layout. |
 | Content risk and abort bounds seen at the pins | The transparent control tests see only the ports, so they check that `content_risk_o` falls within 8 cycles of the last write at the memory pins and that a deferred abort ends the run within 40 cycles of the restore element's last access at the pins. The specification counts both from the issue of the operation, four cycles earlier, so the tests are looser than the specification by that delay. The sequencer bench checks the fall cycle exactly. |
-| Transparent tests on the default cluster | The `tm_` and `tmctl_` tests run on `KZ_DEFAULT_CFG`. Only `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test` also run on `KZ_PNR_CFG`, in the reference run of the mutant phase. |
+| Transparent tests on the default cluster | The `tm_` and `tmctl_` tests run on `KZ_DEFAULT_CFG`. Only `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test` also run on `KZ_PNR_CFG`, in the reference run of the mutant phase and in `make gls`. |
 | Transparent model scope | The reference model of transparent runs leaves out retention faults (its fault timing uses issue cycles) and checks `run_cycles` against the bounds of the specification, not to the cycle. Aborts, external-test loads and resets in mid-run are checked by the control tests against the specification, not by the model. |
 | Unit-by-unit layout | The second layout attempt is set up (`make pnr KZ_UNIT=...`) but was not needed. Only `kz_apb` was routed with it (0 DRC, setup +0.477 ns, hold +0.127 ns at the fast corner), `kz_slot` was placed and `kz_wsp` passed clock tree synthesis. Each unit port may use 40% of its clock period, so two units on one path may together use more than a period, and an assembled block would have to be timed again. |
 | CI time on 2 cores | The CI run of this release spent about 13,900 CPU seconds (9,341 in the test phase, 4,406 in the mutant phase), measured on 8 cores shared with a synthesis run, against about 7,900 for the previous release. Held to 2 cores it would take about two hours, above the 100 minutes aimed at and close to CI's 120. It was not measured held to 2 cores. |
