@@ -2019,6 +2019,15 @@ cores, beside ``make synth`` on four cores and ``make gls``. It passed in
 held to 2 cores. From its CPU seconds a 2-core run would take about two
 hours.
 
+The tree with the mutant proofs and the new benches of ``unit/rst_sync`` and
+``unit/seq`` was run once on a clean clone with an empty ``HOME``, held to 2
+cores (``taskset -c 0,1``) while layout run D and then ``make gls`` used the
+other six. It passed in 6,735 s: ``make test`` 4,695 s (8,226 s CPU, 190
+entries, the top-level testbench built in 1,857 s), coverage report 13 s,
+``make lint`` 174 s, ``make elab`` 120 s, ``make formal`` 24 s and ``make
+mutants`` 2,003 s (3,985 s CPU, reference run 894 s, 52 rows). This is above
+the 100 minutes aimed at for 2 cores and within the 120 of CI.
+
 In the 2-core run of version 1.0, the top-level testbench with coverage
 took 1,197 s to build (2,330 s CPU, from an empty compiler cache) and the
 chain testbench 996 s. The mutant phase of that run spent 666 s on its
