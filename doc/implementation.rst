@@ -1501,10 +1501,10 @@ Layout runs
 Run C took the tree with the flat layout netlist, the placement density and
 the global routing layers of section Flow, before the transparent marches
 were added to the RTL, and routed it completely with every core of the build
-machine. The rest of the work of its session shared the machine with it, so
+machine. Other builds and tests shared the machine with it, so
 its stage times are those of a loaded machine. Run D took version 1.1, with
 transparent marches, and the same settings. It ran with every core while
-the other work of its session kept to two of them. The stage times are listed
+other builds and tests kept to two of them. The stage times are listed
 below with the peak memory of each stage, as ``syn/pnr_report.tcl`` writes
 them.
 
