@@ -161,99 +161,17 @@ module kz_apb
   logic                             irq_q;
 
   // ---------------------------------------------------------------------------
-  // Read data
-  // ---------------------------------------------------------------------------
-  kz_bira_sol_t                     repair_sol;
-  logic         [ KZ_MEM_IDX_W-1:0] repair_mem;
-  logic         [KZ_APB_DATA_W-1:0] read_value;
-
-  assign repair_mem = decode_index[INDEX_W-1:2];
-  assign repair_sol = bira_sol_i[repair_mem];
-
-  always_comb begin
-    read_value = '0;
-    unique case (decode_reg)
-      REG_ID:            read_value = KZ_ID_VALUE;
-      REG_CTRL: begin
-        read_value[KZ_NUM_MEMS-1:0]           = ctrl_mask_q;
-        read_value[KZ_CTRL_ALG_LSB+:KZ_ALG_W] = ctrl_alg_q;
-      end
-      REG_SETUP: begin
-        read_value[BG_SET_W-1:0]                     = setup_q.bg_set;
-        read_value[KZ_APB_SETUP_ORDER]               = setup_q.order;
-        read_value[KZ_APB_SETUP_RAW]                 = setup_q.raw;
-        read_value[KZ_APB_SETUP_SPARE]               = setup_q.spare_region;
-        read_value[KZ_APB_SETUP_TRANSP]              = setup_q.transparent;
-        read_value[KZ_APB_SETUP_STOP+:2]             = setup_q.stop_mode;
-        read_value[KZ_APB_SETUP_BUDGET+:KZ_BUDGET_W] = setup_q.budget;
-      end
-      REG_PAUSE:         read_value[KZ_PAUSE_W-1:0] = pause_q;
-      REG_STATUS: begin
-        read_value[STATUS_SESSION-1:0]           = status_i[STATUS_SESSION-1:0];
-        read_value[STATUS_SESSION+:KZ_SESSION_W] = status_i.session;
-        read_value[STATUS_COUNT+:KZ_SESSION_W+1] = status_i.session_count;
-        read_value[KZ_APB_STATUS_TRANSP]         = status_i.transparent;
-        read_value[KZ_APB_STATUS_PENDING]        = status_i.abort_pending;
-        read_value[KZ_APB_STATUS_RISK]           = status_i.content_risk;
-      end
-      REG_ERRORS:        read_value[KZ_ERR_W-1:0] = status_i.errors;
-      REG_FAIL_MASK:     read_value[KZ_NUM_MEMS-1:0] = status_i.fail_mask;
-      REG_REPAIRABLE:    read_value[KZ_NUM_MEMS-1:0] = status_i.repairable_mask;
-      REG_IRQ_STATUS:    read_value[KZ_IRQ_W-1:0] = irq_status_q;
-      REG_IRQ_ENABLE:    read_value[KZ_IRQ_W-1:0] = irq_enable_q;
-      REG_FROZEN_CYCLES: read_value = status_i.frozen_cycles;
-      REG_PAUSE_CYCLES:  read_value = status_i.pause_cycles;
-      REG_RUN_CYCLES:    read_value = status_i.run_cycles;
-      REG_SOFT_REPAIR: begin
-        read_value[KZ_NUM_MEMS-1:0]                      = status_i.solution_valid;
-        read_value[KZ_NUM_MEMS+:$bits(kz_fuse_status_t)] = status_i.fuse;
-      end
-      REG_STOP_COUNT:    read_value[KZ_COUNT_W-1:0] = stop_count_q;
-      REG_OWNED: begin
-        read_value[KZ_NUM_MEMS-1:0] = status_i.owned;
-        read_value[KZ_NUM_MEMS]     = apb_owner_i;
-      end
-      REG_CONTENT_LOST:  read_value[KZ_NUM_MEMS-1:0] = status_i.content_lost;
-      REG_FAIL_COUNT:    read_value[KZ_COUNT_W-1:0] = status_i.fail_count[decode_index[3:0]];
-      REG_REPAIR: begin
-        unique case (decode_index[1:0])
-          2'd0: begin
-            read_value[0]                           = repair_sol.valid;
-            read_value[1]                           = repair_sol.repairable;
-            read_value[2]                           = repair_sol.spares_tested;
-            read_value[REPAIR_ROW_EN+:KZ_SPARE_MAX] = repair_sol.repair.row_en;
-            read_value[REPAIR_COL_EN+:KZ_SPARE_MAX] = repair_sol.repair.col_en;
-          end
-          2'd1: begin
-            read_value[0+:KZ_ROW_W]           = repair_sol.repair.row_addr[0];
-            read_value[REPAIR_HIGH+:KZ_ROW_W] = repair_sol.repair.row_addr[1];
-          end
-          2'd2: begin
-            read_value[0+:KZ_ROW_W]           = repair_sol.repair.row_addr[2];
-            read_value[REPAIR_HIGH+:KZ_ROW_W] = repair_sol.repair.row_addr[3];
-          end
-          default: begin
-            for (int unsigned col = 0; col < KZ_SPARE_MAX; col++) begin
-              read_value[REPAIR_COL_STRIDE*col+:KZ_BIT_IDX_W] = repair_sol.repair.col_bit[col];
-            end
-          end
-        endcase
-      end
-      default:           read_value = '0;
-    endcase
-  end
-
-  // ---------------------------------------------------------------------------
   // Setup phase capture
   // ---------------------------------------------------------------------------
-  // Decode and read data are registered in the setup phase, so the access
-  // phase works from flops only. A request captured while the block was in
-  // reset never shows as valid.
+  // Only the decode is registered in the setup phase, and the read
+  // multiplexer works from it in the first access cycle, so no APB input
+  // reaches a flop beyond these in the cycle it arrives. A request captured
+  // while the block was in reset never shows as valid.
   logic                       setup_phase;
   logic                       req_valid_q;
   logic                       req_write_q;
   reg_e                       req_reg_q;
-  logic [KZ_UCODE_ADDR_W-1:0] req_index_q;
+  logic [        INDEX_W-1:0] req_index_q;
   logic [  KZ_APB_DATA_W-1:0] req_wdata_q;
 
   assign setup_phase = psel_i && !penable_i;
@@ -270,7 +188,7 @@ module kz_apb
       if (setup_phase) begin
         req_write_q <= pwrite_i;
         req_reg_q   <= decode_reg;
-        req_index_q <= decode_index[KZ_UCODE_ADDR_W-1:0];
+        req_index_q <= decode_index;
         req_wdata_q <= pwdata_i;
       end
     end
@@ -321,7 +239,7 @@ module kz_apb
 
   assign cmd_valid_o  = command_write;
   assign ucode_we_o   = strobe && request_ucode;
-  assign ucode_addr_o = req_index_q;
+  assign ucode_addr_o = req_index_q[KZ_UCODE_ADDR_W-1:0];
   assign ucode_data_o = req_wdata_q;
 
   always_comb begin
@@ -336,6 +254,89 @@ module kz_apb
                    (request_ucode && ucode_refused_i);
 
   // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+  kz_bira_sol_t                     repair_sol;
+  logic         [ KZ_MEM_IDX_W-1:0] repair_mem;
+  logic         [KZ_APB_DATA_W-1:0] read_value;
+
+  assign repair_mem = req_index_q[INDEX_W-1:2];
+  assign repair_sol = bira_sol_i[repair_mem];
+
+  always_comb begin
+    read_value = '0;
+    unique case (req_reg_q)
+      REG_ID:            read_value = KZ_ID_VALUE;
+      REG_CTRL: begin
+        read_value[KZ_NUM_MEMS-1:0]           = ctrl_mask_q;
+        read_value[KZ_CTRL_ALG_LSB+:KZ_ALG_W] = ctrl_alg_q;
+      end
+      REG_SETUP: begin
+        read_value[BG_SET_W-1:0]                     = setup_q.bg_set;
+        read_value[KZ_APB_SETUP_ORDER]               = setup_q.order;
+        read_value[KZ_APB_SETUP_RAW]                 = setup_q.raw;
+        read_value[KZ_APB_SETUP_SPARE]               = setup_q.spare_region;
+        read_value[KZ_APB_SETUP_TRANSP]              = setup_q.transparent;
+        read_value[KZ_APB_SETUP_STOP+:2]             = setup_q.stop_mode;
+        read_value[KZ_APB_SETUP_BUDGET+:KZ_BUDGET_W] = setup_q.budget;
+      end
+      REG_PAUSE:         read_value[KZ_PAUSE_W-1:0] = pause_q;
+      REG_STATUS: begin
+        read_value[STATUS_SESSION-1:0]           = status_i[STATUS_SESSION-1:0];
+        read_value[STATUS_SESSION+:KZ_SESSION_W] = status_i.session;
+        read_value[STATUS_COUNT+:KZ_SESSION_W+1] = status_i.session_count;
+        read_value[KZ_APB_STATUS_TRANSP]         = status_i.transparent;
+        read_value[KZ_APB_STATUS_PENDING]        = status_i.abort_pending;
+        read_value[KZ_APB_STATUS_RISK]           = status_i.content_risk;
+      end
+      REG_ERRORS:        read_value[KZ_ERR_W-1:0] = status_i.errors;
+      REG_FAIL_MASK:     read_value[KZ_NUM_MEMS-1:0] = status_i.fail_mask;
+      REG_REPAIRABLE:    read_value[KZ_NUM_MEMS-1:0] = status_i.repairable_mask;
+      REG_IRQ_STATUS:    read_value[KZ_IRQ_W-1:0] = irq_status_q;
+      REG_IRQ_ENABLE:    read_value[KZ_IRQ_W-1:0] = irq_enable_q;
+      REG_FROZEN_CYCLES: read_value = status_i.frozen_cycles;
+      REG_PAUSE_CYCLES:  read_value = status_i.pause_cycles;
+      REG_RUN_CYCLES:    read_value = status_i.run_cycles;
+      REG_SOFT_REPAIR: begin
+        read_value[KZ_NUM_MEMS-1:0]                      = status_i.solution_valid;
+        read_value[KZ_NUM_MEMS+:$bits(kz_fuse_status_t)] = status_i.fuse;
+      end
+      REG_STOP_COUNT:    read_value[KZ_COUNT_W-1:0] = stop_count_q;
+      REG_OWNED: begin
+        read_value[KZ_NUM_MEMS-1:0] = status_i.owned;
+        read_value[KZ_NUM_MEMS]     = apb_owner_i;
+      end
+      REG_CONTENT_LOST:  read_value[KZ_NUM_MEMS-1:0] = status_i.content_lost;
+      REG_FAIL_COUNT:    read_value[KZ_COUNT_W-1:0] = status_i.fail_count[req_index_q[3:0]];
+      REG_REPAIR: begin
+        unique case (req_index_q[1:0])
+          2'd0: begin
+            read_value[0]                           = repair_sol.valid;
+            read_value[1]                           = repair_sol.repairable;
+            read_value[2]                           = repair_sol.spares_tested;
+            read_value[REPAIR_ROW_EN+:KZ_SPARE_MAX] = repair_sol.repair.row_en;
+            read_value[REPAIR_COL_EN+:KZ_SPARE_MAX] = repair_sol.repair.col_en;
+          end
+          2'd1: begin
+            read_value[0+:KZ_ROW_W]           = repair_sol.repair.row_addr[0];
+            read_value[REPAIR_HIGH+:KZ_ROW_W] = repair_sol.repair.row_addr[1];
+          end
+          2'd2: begin
+            read_value[0+:KZ_ROW_W]           = repair_sol.repair.row_addr[2];
+            read_value[REPAIR_HIGH+:KZ_ROW_W] = repair_sol.repair.row_addr[3];
+          end
+          default: begin
+            for (int unsigned col = 0; col < KZ_SPARE_MAX; col++) begin
+              read_value[REPAIR_COL_STRIDE*col+:KZ_BIT_IDX_W] = repair_sol.repair.col_bit[col];
+            end
+          end
+        endcase
+      end
+      default:           read_value = '0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
   // Response
   // ---------------------------------------------------------------------------
   // These flops have no reset. Held by rst_ni they would keep PSLVERR either
@@ -348,11 +349,7 @@ module kz_apb
   always_ff @(posedge clk_i) begin
     ready_q <= !setup_phase;
     error_q <= psel_i && penable_i && !ready_q && (!req_valid_q || refused);
-    if (setup_phase) begin
-      rdata_q <= pwrite_i ? '0 : read_value;
-    end else if (!strobe) begin
-      rdata_q <= '0;
-    end
+    rdata_q <= (strobe && !req_write_q) ? read_value : '0;
   end
 
   assign pready_o  = ready_q;
