@@ -22,6 +22,9 @@ package kz_pkg;
   localparam int unsigned KZ_LOG2_W        = 4;    // holds log2 of a depth, 0..14
   localparam int unsigned KZ_WEIGHT_W      = 4;
   localparam int unsigned KZ_LANE_W        = 8;
+  localparam int unsigned KZ_PORTS_MAX     = 4;    // ports of one memory
+  localparam int unsigned KZ_PORT_W        = 2;
+  localparam int unsigned KZ_PORT_PASS_W   = 2;    // port passes 0..2
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -34,9 +37,9 @@ package kz_pkg;
   localparam int unsigned KZ_OPS_PER_ELEM  = 6;
   localparam int unsigned KZ_OP_IDX_W      = 3;
   localparam int unsigned KZ_ALG_W         = 4;
-  localparam int unsigned KZ_NUM_ALGS      = 6;    // 0 = instruction RAM, 1..5 built in
+  localparam int unsigned KZ_NUM_ALGS      = 7;    // 0 = instruction RAM, 1..6 built in
   localparam int unsigned KZ_PAUSE_W       = 24;
-  localparam int unsigned KZ_SESSION_W     = 4;
+  localparam int unsigned KZ_SESSION_W     = 6;    // up to 64 sessions
   localparam int unsigned KZ_BUDGET_W      = 6;    // run-time session power cap
   // verilog_format: on
 
@@ -48,7 +51,7 @@ package kz_pkg;
   localparam int unsigned KZ_PENDING_CNT_W = 5;
   localparam int unsigned KZ_FIFO_DEPTH    = 32;
   localparam int unsigned KZ_FIFO_CNT_W    = 6;
-  localparam int unsigned KZ_COUNT_W       = 24;   // fail counters and stop-on-nth count
+  localparam int unsigned KZ_COUNT_W       = 27;   // fail counters and stop-on-nth count
   localparam int unsigned KZ_SEQ_W         = 16;   // record sequence number
   localparam int unsigned KZ_CYCLE_W       = 32;
   // verilog_format: on
@@ -78,6 +81,9 @@ package kz_pkg;
   // Built-in algorithms that may run transparently, bit a for algorithm a
   localparam logic [15:0] KZ_ALG_TRANSPARENT = 16'b0000_0000_0001_1110;
 
+  // Built-in algorithms whose ops carry companion reads, bit a for algorithm a
+  localparam logic [15:0] KZ_ALG_COMPANION = 16'b0000_0000_0100_0000;
+
   typedef enum logic {
     KZ_PASS_PREDICT = 1'b0,
     KZ_PASS_TEST    = 1'b1
@@ -104,6 +110,9 @@ package kz_pkg;
     logic [2:0]             spare_rows;    // 0..4
     logic [2:0]             spare_cols;    // 0..4
     logic [KZ_WEIGHT_W-1:0] weight;
+    logic [1:0]             rw_ports;      // 0..2
+    logic [1:0]             w_ports;       // 0..2
+    logic [1:0]             r_ports;       // 0..3
     kz_scramble_t           scramble;
   } kz_mem_cfg_t;
 
@@ -149,7 +158,21 @@ package kz_pkg;
     cfg.spare_rows   = 3'(spare_rows);
     cfg.spare_cols   = 3'(spare_cols);
     cfg.weight       = KZ_WEIGHT_W'(weight);
+    cfg.rw_ports     = 2'd1;
+    cfg.w_ports      = 2'd0;
+    cfg.r_ports      = 2'd0;
     cfg.scramble     = scramble;
+    return cfg;
+  endfunction
+
+  // Ports numbered read-write first, then write-only, then read-only
+  function automatic kz_mem_cfg_t kz_ports(input kz_mem_cfg_t base, input int unsigned rw_ports,
+                                           input int unsigned w_ports, input int unsigned r_ports);
+    kz_mem_cfg_t cfg;
+    cfg          = base;
+    cfg.rw_ports = 2'(rw_ports);
+    cfg.w_ports  = 2'(w_ports);
+    cfg.r_ports  = 2'(r_ports);
     return cfg;
   endfunction
 
@@ -162,22 +185,23 @@ package kz_pkg;
     13: kz_mem(13, 16, 4, 1, 2, 2, 2, KZ_SCRAMBLE_NONE),
     12: kz_mem(9, 64, 2, 2, 4, 4, 3, KZ_SCRAMBLE_SWAP),
     11: kz_mem(11, 40, 3, 1, 0, 2, 2, KZ_SCRAMBLE_NONE),
-    10: kz_mem(10, 8, 2, 1, 2, 0, 1, KZ_SCRAMBLE_FOLD),
+    10: kz_ports(kz_mem(10, 8, 2, 1, 2, 0, 1, KZ_SCRAMBLE_FOLD), 0, 1, 1),
     9:  kz_mem(12, 72, 2, 2, 2, 2, 4, KZ_SCRAMBLE_NONE),
     8:  kz_mem(7, 24, 1, 1, 2, 2, 1, KZ_SCRAMBLE_FOLD),
     7:  kz_mem(13, 36, 3, 2, 4, 4, 3, KZ_SCRAMBLE_FOLD),
-    6:  kz_mem(8, 16, 1, 1, 0, 0, 1, KZ_SCRAMBLE_NONE),
-    5:  kz_mem(9, 32, 2, 1, 2, 2, 2, KZ_SCRAMBLE_SWAP),
+    6:  kz_ports(kz_mem(8, 16, 1, 1, 0, 0, 1, KZ_SCRAMBLE_NONE), 0, 1, 2),
+    5:  kz_ports(kz_mem(9, 32, 2, 1, 2, 2, 2, KZ_SCRAMBLE_SWAP), 2, 0, 0),
     4:  kz_mem(11, 64, 3, 2, 2, 2, 3, KZ_SCRAMBLE_NONE),
     3:  kz_mem(10, 72, 2, 2, 4, 4, 3, KZ_SCRAMBLE_SWAP),
     2:  kz_mem(12, 16, 2, 1, 2, 2, 2, KZ_SCRAMBLE_SWAP),
     1:  kz_mem(14, 32, 4, 2, 2, 2, 4, KZ_SCRAMBLE_FOLD),
-    0:  kz_mem(6, 8, 0, 1, 0, 0, 1, KZ_SCRAMBLE_NONE)
+    0:  kz_ports(kz_mem(6, 8, 0, 1, 0, 0, 1, KZ_SCRAMBLE_NONE), 0, 2, 2)
   };
 
   // Reduced cluster for layout and gate-level simulation. It keeps sixteen
   // slots with both read latencies and all three scrambles, but only 64 to
-  // 256 words of mostly 8 bits and at most 2 spares of each kind.
+  // 256 words of mostly 8 bits and at most 2 spares of each kind. Memory 5
+  // is a two-port SRAM and memory 6 a 1R1W register file.
   //                                 log2 width mux lat Rs Cs wt scramble
   localparam kz_cluster_cfg_t KZ_PNR_CFG = '{
     15: kz_mem(7, 8, 1, 1, 1, 1, 1, KZ_SCRAMBLE_NONE),
@@ -189,8 +213,8 @@ package kz_pkg;
     9:  kz_mem(8, 8, 2, 2, 1, 1, 4, KZ_SCRAMBLE_NONE),
     8:  kz_mem(6, 8, 1, 1, 0, 0, 1, KZ_SCRAMBLE_FOLD),
     7:  kz_mem(8, 8, 2, 2, 0, 1, 3, KZ_SCRAMBLE_FOLD),
-    6:  kz_mem(6, 8, 1, 1, 0, 0, 1, KZ_SCRAMBLE_NONE),
-    5:  kz_mem(7, 16, 2, 1, 1, 1, 2, KZ_SCRAMBLE_SWAP),
+    6:  kz_ports(kz_mem(6, 8, 1, 1, 0, 0, 1, KZ_SCRAMBLE_NONE), 0, 1, 1),
+    5:  kz_ports(kz_mem(7, 16, 2, 1, 1, 1, 2, KZ_SCRAMBLE_SWAP), 2, 0, 0),
     4:  kz_mem(8, 8, 2, 2, 0, 0, 3, KZ_SCRAMBLE_NONE),
     3:  kz_mem(7, 8, 2, 2, 1, 1, 3, KZ_SCRAMBLE_SWAP),
     2:  kz_mem(8, 8, 2, 1, 0, 0, 2, KZ_SCRAMBLE_SWAP),
@@ -230,6 +254,24 @@ package kz_pkg;
   localparam kz_uop_t KZ_UOP_W0O  = 4'b1010;
   localparam kz_uop_t KZ_UOP_W1O  = 4'b1110;
   // verilog_format: on
+
+  // Companion read beside an op, on the pass's companion port
+  typedef enum logic [1:0] {
+    KZ_COMP_NONE = 2'd0,
+    KZ_COMP_NEXT = 2'd1,  // the address the element visits next
+    KZ_COMP_SAME = 2'd2   // the op's own address, beside reads only
+  } kz_comp_e;
+
+  // pol holds the expected value of even and odd byte lanes, as a read's arg
+  typedef struct packed {
+    kz_comp_e   kind;
+    logic [1:0] pol;
+  } kz_comp_t;
+
+  // Companion word of one instruction, comp[0] beside ops[0]
+  typedef kz_comp_t [KZ_OPS_PER_ELEM-1:0] kz_comp_word_t;
+
+  localparam int unsigned KZ_COMP_W = $bits(kz_comp_word_t);
 
   typedef enum logic [1:0] {
     KZ_INSN_ELEM  = 2'd0,
@@ -285,6 +327,7 @@ package kz_pkg;
 
   // KZ_SETUP data register, bit 0 shifted out first
   typedef struct packed {
+    logic                   companions;    // algorithm 0 carries companion reads
     logic                   transparent;
     logic [KZ_BUDGET_W-1:0] budget;        // 0 selects POWER_BUDGET
     logic [KZ_PAUSE_W-1:0]  pause_cycles;
@@ -303,13 +346,15 @@ package kz_pkg;
 
   // Static for the whole run, broadcast beside the op stream
   typedef struct packed {
-    logic                    transparent;
-    kz_order_e               order;
-    logic                    raw;
-    logic                    spare_region;
-    logic                    record_en;
-    logic [KZ_NUM_MEMS-1:0]  session_mask;
-    logic [KZ_SESSION_W-1:0] session;
+    logic                      companions;
+    logic [KZ_PORT_PASS_W-1:0] port_pass;
+    logic                      transparent;
+    kz_order_e                 order;
+    logic                      raw;
+    logic                      spare_region;
+    logic                      record_en;
+    logic [KZ_NUM_MEMS-1:0]    session_mask;
+    logic [KZ_SESSION_W-1:0]   session;
   } kz_run_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -343,10 +388,13 @@ package kz_pkg;
     kz_pass_e             pass;
     logic                 first;
     logic                 pass_end;
+    kz_comp_e             comp;
+    logic [1:0]           comp_pol;
   } kz_op_t;
 
   typedef struct packed {
     logic [KZ_SESSION_W-1:0]    session;
+    logic [KZ_PORT_PASS_W-1:0]  port_pass;
     kz_bg_e                     bg;
     logic [KZ_UCODE_ADDR_W-1:0] elem;
     logic [KZ_OP_IDX_W-1:0]     op_idx;
@@ -360,6 +408,8 @@ package kz_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [KZ_TDATA_W-1:0]      syndrome;
+    logic                       companion;
+    logic [KZ_PORT_W-1:0]       port;
     logic [KZ_ADDR_W-1:0]       addr;
     kz_uop_t                    uop;
     logic [KZ_OP_IDX_W-1:0]     op_idx;
@@ -390,10 +440,12 @@ package kz_pkg;
     KZ_ERR_OTP_NONE        = 11,
     KZ_ERR_REPAIR_REFUSED  = 12,
     KZ_ERR_CMD_REFUSED     = 13,
-    KZ_ERR_START_TRANSP    = 14
+    KZ_ERR_START_TRANSP    = 14,
+    KZ_ERR_RING_CONFLICT   = 15,
+    KZ_ERR_PROGRAM         = 16
   } kz_err_e;
 
-  localparam int unsigned KZ_ERR_W = 16;
+  localparam int unsigned KZ_ERR_W = 17;
 
   // ---------------------------------------------------------------------------
   // Repair path summary, part of the status snapshot
@@ -421,7 +473,7 @@ package kz_pkg;
     logic [KZ_NUM_MEMS-1:0][KZ_COUNT_W-1:0] fail_count;
     kz_fuse_status_t                        fuse;
     logic [6:0]                             reserved;
-    logic [KZ_SESSION_W:0]                  session_count;    // up to 16
+    logic [KZ_SESSION_W:0]                  session_count;    // up to 64
     logic [KZ_SESSION_W-1:0]                session;
     logic [KZ_CYCLE_W-1:0]                  run_cycles;
     logic [KZ_CYCLE_W-1:0]                  pause_cycles;
@@ -483,9 +535,11 @@ package kz_pkg;
   localparam logic [KZ_WIR_W-1:0] KZ_WIR_CAPTURE = 4'b0001;
 
   // KZ_UCODE data register
+  // companion selects the companion word of the entry, data[KZ_COMP_W-1:0]
   typedef struct packed {
     logic [KZ_UCODE_W-1:0]      data;
     logic [KZ_UCODE_ADDR_W-1:0] addr;
+    logic                       companion;
     logic                       write;
   } kz_ucode_dr_t;
 
@@ -516,6 +570,16 @@ package kz_pkg;
     logic                  spare_row;
     logic                  raw;
   } kz_mem_req_t;
+
+  // Ports 1 to 3 of a memory, without raw and repair pins
+  typedef struct packed {
+    logic                  ce;
+    logic                  we;
+    logic [KZ_ADDR_W-1:0]  addr;
+    logic [KZ_TDATA_W-1:0] wdata;
+    logic [KZ_TDATA_W-1:0] wmask;
+    logic                  spare_row;
+  } kz_mem_port_req_t;
 
   typedef struct packed {
     logic [KZ_SPARE_MAX-1:0]                   row_en;
@@ -843,10 +907,11 @@ package kz_pkg;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_CONTENT_LOST  = 12'h040;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_FAIL_COUNT    = 12'h100;  // 16 words
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_UCODE         = 12'h200;  // 32 words
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_UCODE_COMP    = 12'h280;  // 32 words
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_REPAIR        = 12'h300;  // 4 words per memory
   // verilog_format: on
 
-  localparam logic [31:0] KZ_ID_VALUE = 32'h4B5A_0101;  // KZ, version 1.1
+  localparam logic [31:0] KZ_ID_VALUE = 32'h4B5A_0102;  // KZ, version 1.2
 
   // verilog_format: off  Verible does not align localparam values
   localparam int unsigned KZ_APB_DATA_W      = 32;
@@ -866,12 +931,15 @@ package kz_pkg;
   localparam int unsigned KZ_APB_SETUP_SPARE  = 6;
   localparam int unsigned KZ_APB_SETUP_TRANSP = 7;
   localparam int unsigned KZ_APB_SETUP_STOP   = 8;
+  localparam int unsigned KZ_APB_SETUP_COMP   = 10;
   localparam int unsigned KZ_APB_SETUP_BUDGET = 16;
 
   // STATUS bits above the session fields
-  localparam int unsigned KZ_APB_STATUS_TRANSP  = 25;
-  localparam int unsigned KZ_APB_STATUS_PENDING = 26;
-  localparam int unsigned KZ_APB_STATUS_RISK    = 27;
+  localparam int unsigned KZ_APB_STATUS_SESSION = 16;
+  localparam int unsigned KZ_APB_STATUS_COUNT   = 22;
+  localparam int unsigned KZ_APB_STATUS_TRANSP  = 29;
+  localparam int unsigned KZ_APB_STATUS_PENDING = 30;
+  localparam int unsigned KZ_APB_STATUS_RISK    = 31;
 
   // IRQ_STATUS and IRQ_ENABLE
   localparam int unsigned KZ_IRQ_W     = 2;
@@ -919,6 +987,69 @@ package kz_pkg;
       return ((index & row_mask) << cfg.mux_log2) | (index >> row_bits);
     end
     return index;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Memory ports and port passes
+  // ---------------------------------------------------------------------------
+  // Either one or two read-write ports alone, or at least one write-only and
+  // one read-only port, four ports at most
+  function automatic logic kz_ports_legal(input kz_mem_cfg_t cfg);
+    if (cfg.rw_ports != 2'd0) begin
+      return (cfg.rw_ports <= 2'd2) && (cfg.w_ports == 2'd0) && (cfg.r_ports == 2'd0);
+    end
+    return (cfg.w_ports != 2'd0) && (cfg.w_ports <= 2'd2) && (cfg.r_ports != 2'd0) &&
+        (3'(cfg.w_ports) + 3'(cfg.r_ports) <= 3'(KZ_PORTS_MAX));
+  endfunction
+
+  function automatic int unsigned kz_port_count(input kz_mem_cfg_t cfg);
+    return 32'(cfg.rw_ports) + 32'(cfg.w_ports) + 32'(cfg.r_ports);
+  endfunction
+
+  function automatic logic kz_port_reads(input kz_mem_cfg_t cfg, input int unsigned port);
+    return (port < 32'(cfg.rw_ports)) ||
+        ((port >= 32'(cfg.w_ports)) && (port < kz_port_count(cfg)) && (cfg.rw_ports == 2'd0));
+  endfunction
+
+  function automatic logic kz_port_writes(input kz_mem_cfg_t cfg, input int unsigned port);
+    return port < (32'(cfg.rw_ports) + 32'(cfg.w_ports));
+  endfunction
+
+  // A read-write memory has one pass per port, a register file
+  // max(w_ports, r_ports)
+  function automatic int unsigned kz_port_passes(input kz_mem_cfg_t cfg);
+    if (cfg.rw_ports != 2'd0) return 32'(cfg.rw_ports);
+    return (cfg.w_ports > cfg.r_ports) ? 32'(cfg.w_ports) : 32'(cfg.r_ports);
+  endfunction
+
+  function automatic logic [KZ_PORT_W-1:0] kz_pass_write_port(input kz_mem_cfg_t cfg,
+                                                              input int unsigned pass);
+    if (cfg.rw_ports != 2'd0) return KZ_PORT_W'(pass);
+    return KZ_PORT_W'(pass % 32'(cfg.w_ports));
+  endfunction
+
+  function automatic logic [KZ_PORT_W-1:0] kz_pass_read_port(input kz_mem_cfg_t cfg,
+                                                             input int unsigned pass);
+    if (cfg.rw_ports != 2'd0) return KZ_PORT_W'(pass);
+    return KZ_PORT_W'(32'(cfg.w_ports) + pass % 32'(cfg.r_ports));
+  endfunction
+
+  // The next read-capable port after the pass's read port, in cyclic order.
+  // It equals the read port where the memory has only one read-capable port.
+  function automatic logic [KZ_PORT_W-1:0] kz_pass_comp_port(input kz_mem_cfg_t cfg,
+                                                             input int unsigned pass);
+    if (cfg.rw_ports != 2'd0) return KZ_PORT_W'((pass + 1) % 32'(cfg.rw_ports));
+    return KZ_PORT_W'(32'(cfg.w_ports) + (pass + 1) % 32'(cfg.r_ports));
+  endfunction
+
+  // Two read-capable ports, or a read-only port beside a write port
+  function automatic logic kz_takes_companion(input kz_mem_cfg_t cfg);
+    return (cfg.rw_ports == 2'd2) || (cfg.rw_ports == 2'd0);
+  endfunction
+
+  // Two read-capable ports, so a companion can ride beside a read
+  function automatic logic kz_two_readers(input kz_mem_cfg_t cfg);
+    return (cfg.rw_ports == 2'd2) || (cfg.r_ports >= 2'd2);
   endfunction
 
   // ---------------------------------------------------------------------------
