@@ -399,6 +399,7 @@ package kz_pkg;
     logic [KZ_UCODE_ADDR_W-1:0] elem;
     logic [KZ_OP_IDX_W-1:0]     op_idx;
     kz_uop_t                    uop;
+    kz_comp_e                   comp;
     logic                       down;
     logic [KZ_STEP_W-1:0]       step;
   } kz_ctx_t;
