@@ -2267,3 +2267,253 @@ Alg  Name         Prediction  Test                 Total
 
 A transparent March C- on one memory of 4,096 words therefore ends within
 30n + 100 cycles of ``run_cycles``.
+
+Multi-port memories
+===================
+
+Operation
+---------
+
+A memory with several ports (section 4.1) is tested through each of its
+ports by running the whole program once per port pass. Every port pass is a
+session of its own (section 14), so the op stream, the sequencer and the
+session mechanics are those of single-port memories. A session carries its
+port pass, and in that session every slot of the session mask writes through
+the pass's write port and reads through the pass's read port. Every other
+port of the memory keeps CE low in that session, apart from companion reads.
+
+Faults between ports need two ports active in one cycle. An operation of an
+element can therefore carry a companion read, which a second port of the
+memory performs in the same cycle as the operation. A companion costs no
+issue cycle. It is compared like a read, and a failing companion is counted
+and recorded as a failing read of its memory.
+
+The block never drives a cycle in which one port writes a word while another
+port of the same memory accesses that word. In parallel test this follows
+from the companion rules below, and in ring test from the conflict rule of
+section 16.3. In functional mode the system is responsible for it.
+
+Port passes
+-----------
+
+A memory has ``P`` port passes, where ``P = rw_ports`` for a memory with
+read-write ports and ``P = max(w_ports, r_ports)`` for a register file. The
+ports of pass j (0 to P-1) are the following.
+
+=================  ==================================  ====================================
+Port               Read-write memory                   Register file
+=================  ==================================  ====================================
+Write port         j                                   ``j mod w_ports``
+Read port          j                                   ``w_ports + (j mod r_ports)``
+Companion port     ``(j + 1) mod rw_ports``            ``w_ports + ((j + 1) mod r_ports)``
+=================  ==================================  ====================================
+
+The companion port is the next read-capable port after the read port, in
+cyclic order among the read-capable ports. It equals the read port when the
+memory has only one read-capable port. The passes of every legal kind
+follow from the rule and are listed below as write, read and companion
+port.
+
+=====  ======  ==========  ==========  ==========  ============================
+Kind   Passes  Pass 0      Pass 1      Pass 2      Companions issued
+=====  ======  ==========  ==========  ==========  ============================
+1RW    1       0, 0, 0     -           -           Never
+2RW    2       0, 0, 1     1, 1, 0     -           Beside every operation
+1R1W   1       0, 1, 1     -           -           Beside writes only
+1R2W   2       0, 2, 2     1, 2, 2     -           Beside writes only
+2R1W   2       0, 1, 2     0, 2, 1     -           Beside every operation
+2R2W   2       0, 2, 3     1, 3, 2     -           Beside every operation
+3R1W   3       0, 1, 2     0, 2, 3     0, 3, 1     Beside every operation
+=====  ======  ==========  ==========  ==========  ============================
+
+A memory takes companions when it has two read-write ports or is a register
+file. A session of port pass j holds only memories that have a pass j. The
+default cluster therefore has pass 1 for memories 0, 5 and 6 and no pass 2.
+
+Companion reads
+---------------
+
+Every instruction of a program has a companion word (``kz_comp_word_t``) of
+24 bits beside it, which holds one 4-bit companion field for each operation
+position. Field i sits in bits ``4i+3:4i`` and belongs to operation i of the
+element. Its bits are listed below.
+
+=====  =====  ============================================================
+Bits   Field  Meaning
+=====  =====  ============================================================
+1:0    pol    Expected value of the even byte lanes in bit 0 and of the odd
+              byte lanes in bit 1, as the ``pol`` of a read
+3:2    kind   0 none, 1 next, 2 same, 3 reserved and treated as none
+=====  =====  ============================================================
+
+Fields of positions that the element does not run (section 10.2 gives the
+count) are ignored, and so are the companion words of pause, loop and end
+instructions. The built-in algorithms 1 to 5 have no companions.
+
+A companion field of kind next or same is issued on a memory of the session
+when all of the following hold:
+
+- the run has companions and is neither a raw nor a spare-region run,
+- the memory takes companions,
+- the memory takes part in the operation (step k < D_i),
+- the pass's companion port differs from the operation's own port, which is
+  the write port for a write and the read port for a read,
+- for kind next, step k+1 exists in the memory's own visited depth
+  (k + 1 < D_i).
+
+A single-port memory therefore never gets a companion, a register file with
+one read port gets one only beside writes, and every other multi-port
+memory gets one beside every operation that asks for it.
+
+The address of a companion at step k is a logical word address of the same
+memory, formed by the rules of section 10.4 from the index below and mapped
+to the physical row and column by the memory's scramble.
+
+=====  ==============================================  =======================
+Kind   Address                                         Index j
+=====  ==============================================  =======================
+same   The address of the operation                    k (up), D_i-1-k (down)
+next   The address that the element visits at step     k+1 (up), D_i-2-k
+       k+1 in the memory                               (down)
+=====  ==============================================  =======================
+
+An element of direction any runs up. The expected data of a companion is
+the background of section 10.5 at the companion's physical address XOR the
+lane values of ``pol``, over all W bits, so a companion is a plain read of
+the whole word. It fails when any of those bits differs.
+
+A next companion reads the word that the element visits at the following
+step, which still holds what the element before it left. ``pol`` must give
+that value. A same companion beside a read reads the word that the
+operation reads in the same cycle through the other port.
+
+Companion programs
+------------------
+
+A run has companions when its algorithm is 6, or when its algorithm is 0 and
+the setup bit ``companions`` (KZ_SETUP bit 88, APB SETUP bit 10) is set.
+The bit is ignored for the algorithms 1 to 15. A run with companions is
+planned with doubled weights (section 14.1), whether or not any companion is
+issued.
+
+A start is refused with KZ_ERR_START_ALG when the algorithm is 6 and
+``raw`` or ``spare_region`` is set, because the redundancy analyzers take
+one read per memory per cycle. Algorithm 6 cannot run transparently
+(section 21.2).
+
+The sequencer checks every instruction each time it fetches it. A program
+error ends the run before any operation of the offending instruction is
+issued, in each of the cases below.
+
+- A same companion beside a write.
+- A next companion in the first element that a session executes, or in the
+  first element executed after a loop jump. A next companion there would
+  read the content from before the session or the previous background.
+- Any companion field of kind next or same while the run has no companions,
+  or in a raw or a spare-region run. This covers a RAM program with
+  companions that the setup does not declare.
+
+A program error sets ``aborted`` and KZ_ERR_PROGRAM. The run then ends as
+after an abort command (section 11) that arrives in the cycle in which the
+first operation of the offending instruction would have been issued, and no
+later session starts. The checks depend on the program and the setup only,
+not on the memories of the session.
+
+The companion words of the instruction RAM are held in a companion RAM of
+32 words beside it (section 10.3). Writing an instruction clears its
+companion word, so a program that never writes a companion word has no
+companions. Both RAMs keep their contents through ``rst_ni``.
+
+March C- with companions
+------------------------
+
+Algorithm 6 is March C- with companion reads. Its program is listed below,
+where ``+N0`` is a next companion expecting 0 in all lanes, ``+N1`` a next
+companion expecting 1 and ``+S0`` a same companion expecting 0. The
+companion word is given in hexadecimal.
+
+=====  ==================  ====================  ===============
+Entry  Instruction         Operations            Companion word
+=====  ==================  ====================  ===============
+0      Element, any        W0                    0x00_0000
+1      Element, up         R0+N0, W1+N0          0x00_0044
+2      Element, up         R1+N1, W0+N1          0x00_0077
+3      Element, down       R0+N0, W1+N0          0x00_0044
+4      Element, down       R1+N1, W0+N1          0x00_0077
+5      Element, any        R0+S0                 0x00_0008
+6      Loop 0
+7      End
+=====  ==================  ====================  ===============
+
+It issues 10n operations per background, as March C-, and is not
+transparent. With both address orders, the next companions beside writes
+cover coupling between ports on the neighbouring row and column, the next
+companions beside reads cover read disturb by a concurrent read of the
+neighbour, and the same companions cover concurrent reads of one word.
+
+Diagnosis
+---------
+
+A memory can fail twice in one operation, once in the read of the operation
+(the primary read) and once in its companion. The fail vector at the
+diagnosis unit carries a primary and a companion bit per memory, and the
+pending queue holds both bits of every operation. Syndromes are collected
+one per cycle, for the oldest operation first, in increasing memory index
+and with the primary read of a memory before its companion. Records
+therefore follow the order of section 9.2.
+
+The credit rule of section 11 counts every operation that has a read or a
+companion field of kind next or same, whether or not a memory of the session
+issues the companion, because a write with a companion can fail as well.
+
+A record of a multi-port memory has the fields below in addition to those of
+a single-port memory. The other fields (``session``, ``bg``, ``elem``,
+``op_idx`` and ``uop``) are those of the operation, also for a companion
+beside a write.
+
+=========  ====================================  ==============================
+Field      Primary read                          Companion
+=========  ====================================  ==============================
+port       Read port of the session's pass       Companion port of that pass
+companion  0                                     1
+addr       Logical address of the operation      Logical address of the
+                                                 companion (section 22.3)
+syndrome   Read data XOR expected data           Companion data XOR expected
+                                                 companion data
+=========  ====================================  ==============================
+
+Every failing read, primary or companion, increments its memory's fail
+counter once, enters the fail mask and takes part in stop-on-nth. A
+counter therefore covers every port pass of its memory in the run. The
+redundancy analyzer of a memory takes the primary reads of all its sessions
+and gives its verdict after the last of them. Companions never reach it,
+because they are not issued in raw runs. ``stop_point`` holds the context
+of the operation, with its port pass and its companion kind.
+
+Transparent runs
+----------------
+
+A transparent run on a multi-port memory runs a prediction pass and a test
+pass (section 21.4) in every session, so every port pass has its own pair of
+passes and its own signature comparison. The prediction pass reads through
+the pass's read port. In the test pass the first read of an element at an
+address loads the base register from the read port, and the writes go
+through the write port. A memory fails when the signatures of any of its
+sessions differ, and its ``content_lost`` bit is then set. A transparent run
+has no companions.
+
+Run timing and targets
+----------------------
+
+A run over several port passes has one session per pass, and the timing of
+sections 10.6 and 14.2 applies to each. Companions add no issue cycle. The
+targets below hold with no fail and no pause.
+
+- March C- (algorithm 1) on memory 5 of the default cluster alone (n = 512,
+  two sessions) ends within 20n + 100 cycles of ``run_cycles``.
+- Algorithm 6 with the same setup and a budget that holds the doubled
+  weight ends no later than March C-.
+- In a March C- run of all 16 default memories with the default budget,
+  session 0 holds pass 0 of every memory. The cycles from the start of
+  ``run_cycles`` to the issue of its last operation are at most 1.02 times
+  the ``run_cycles`` of March C- on memory 1 alone.
