@@ -7,8 +7,9 @@ Konstanz-MBIST Interface Specification
 Design
 ======
 
-Konstanz-MBIST tests up to 16 external single-port SRAMs in parallel at one
-operation per memory per clock. A microcoded sequencer issues one broadcast
+Konstanz-MBIST tests up to 16 external memories in parallel at one
+operation per memory per clock. A memory is a single-port SRAM, a two-port
+SRAM or a register file with up to four ports. A microcoded sequencer issues one broadcast
 operation per cycle. Each memory slot turns it into an address, write data and
 expected data, applies it through the wrapper boundary register and compares
 the read data locally. Failing reads return to a central diagnosis unit, which
@@ -94,6 +95,8 @@ POWER_BUDGET  KZ_DEFAULT_BUDGET     Session power budget in weight units
 
 The ports are listed below. Types come from the package ``kz_pkg``. Arrays
 indexed by memory have 16 entries, and memory 0 is the least significant.
+Arrays indexed by memory and port have three entries per memory, for ports
+1 to 3, and port 1 is the least significant within a memory.
 
 =================  ===  ==========================  ===============================
 Port               Dir  Type or width               Description
@@ -129,6 +132,10 @@ lock_o             out  [16]                        Memory locked out of functio
 mem_req_o          out  kz_mem_req_t [16]           Memory pins per memory
 mem_rdata_i        in   [16][76]                    Memory read data per memory
 mem_repair_o       out  kz_repair_t [16]            Repair pins per memory
+sys_port_req_i     in   kz_sys_req_t [16][3]        System request of ports 1 to 3
+sys_port_rdata_o   out  [16][3][72]                 System read data of ports 1 to 3
+mem_port_req_o     out  kz_mem_port_req_t [16][3]   Memory pins of ports 1 to 3
+mem_port_rdata_i   in   [16][3][76]                 Memory read data of ports 1 to 3
 content_risk_o     out  1                           Memory content differs from its
                                                     original in a transparent test
                                                     pass (section 21.8)
@@ -153,8 +160,34 @@ mem_req_o.spare_row    1      Access a spare row instead of a main row
 mem_req_o.raw          1      Repair bypassed and spare columns visible
 =====================  =====  ===============================================
 
+Port 0 of every memory uses ``sys_req_i``, ``sys_rdata_o``, ``mem_req_o``
+and ``mem_rdata_i``. Ports 1 to 3 use the bundles indexed by memory and
+port, which have the same fields as those of port 0 except ``raw``
+(``kz_mem_port_req_t``). ``raw`` and ``mem_repair_o`` exist on port 0 only
+and act on every port of the memory. ``lock_o`` covers every port of its
+memory. Every port of a memory has the memory's read latency and runs on
+``clk_i`` whenever the block tests the memory, and the integration must
+connect it that way.
+
 Bits that a memory does not have are driven 0 on every output and ignored on
-every input.
+every input, and so are the inputs of a port that the memory does not have
+and ``we``, ``wdata`` and ``wmask`` of the system request of a port that
+cannot write. The outputs below are driven 0.
+
+==================================  ===================================================
+Case                                Outputs driven 0
+==================================  ===================================================
+Port that the memory does not have  Every field of ``mem_port_req_o``, and
+                                    ``sys_port_rdata_o``
+Port that cannot write              ``we``, ``wdata`` and ``wmask`` of its memory pins
+Port that cannot read               Its system read data, also for port 0 of a
+                                    register file
+Memory without spare rows           ``spare_row`` of ports 1 to 3
+==================================  ===================================================
+
+Port 0 of a register file cannot read but keeps its read-data cells in the
+boundary register (section 16.1), which capture ``mem_rdata_i``. The
+integration must therefore tie ``mem_rdata_i`` of such a memory to 0.
 
 Memories
 ========
@@ -175,8 +208,31 @@ read_latency  1 or 2       Cycles from the address edge to read data
 spare_rows    0 to 4       Spare rows Rs
 spare_cols    0 to 4       Spare columns Cs
 weight        0 to 15      Power weight for session planning
+rw_ports      0 to 2       Read-write ports
+w_ports       0 to 2       Write-only ports
+r_ports       0 to 3       Read-only ports
 scramble      see below    Logical-to-physical address mapping
 ============  ===========  =================================================
+
+A memory has either one or two read-write ports and no other port, or no
+read-write port, one or two write-only ports, at least one read-only port
+and at most four ports in all. Every slot checks this rule at elaboration.
+Ports are numbered from 0, read-write ports first, then write-only ports,
+then read-only ports. The legal kinds are listed below.
+
+=====  ========  ========  ========  ===========================================
+Kind   rw_ports  w_ports   r_ports   Ports
+=====  ========  ========  ========  ===========================================
+1RW    1         0         0         0 read-write (single-port SRAM)
+2RW    2         0         0         0 and 1 read-write (two-port SRAM)
+1R1W   0         1         1         0 write, 1 read
+1R2W   0         2         1         0 and 1 write, 2 read
+2R1W   0         1         2         0 write, 1 and 2 read
+2R2W   0         2         2         0 and 1 write, 2 and 3 read
+3R1W   0         1         3         0 write, 1 to 3 read
+=====  ========  ========  ========  ===========================================
+
+A memory with ``rw_ports`` 0 is called a register file in this document.
 
 A word address holds a row field (upper ``depth_log2 - mux_log2`` bits) and a
 column select (lower ``mux_log2`` bits). The scramble maps them to the
@@ -191,55 +247,65 @@ The default cluster ``KZ_DEFAULT_CFG`` is listed below. Scramble NONE is the
 identity. SWAP exchanges row bits 0 and 1, inverts row bit 0 and exchanges
 column bits 0 and 1. FOLD exchanges row bits 1 and 2 and inverts column bit 0.
 
-======  =======  =====  ===  =======  ==  ==  ======  ========
-Memory  Words    Width  Mux  Latency  Rs  Cs  Weight  Scramble
-======  =======  =====  ===  =======  ==  ==  ======  ========
-0       64       8      1    1        0   0   1       NONE
-1       16,384   32     16   2        2   2   4       FOLD
-2       4,096    16     4    1        2   2   2       SWAP
-3       1,024    72     4    2        4   4   3       SWAP
-4       2,048    64     8    2        2   2   3       NONE
-5       512      32     4    1        2   2   2       SWAP
-6       256      16     2    1        0   0   1       NONE
-7       8,192    36     8    2        4   4   3       FOLD
-8       128      24     2    1        2   2   1       FOLD
-9       4,096    72     4    2        2   2   4       NONE
-10      1,024    8      4    1        2   0   1       FOLD
-11      2,048    40     8    1        0   2   2       NONE
-12      512      64     4    2        4   4   3       SWAP
-13      8,192    16     16   1        2   2   2       NONE
-14      256      48     2    2        2   2   2       FOLD
-15      1,024    12     4    1        2   2   1       NONE
-======  =======  =====  ===  =======  ==  ==  ======  ========
+======  =======  =====  ===  =======  ==  ==  ======  ========  =====
+Memory  Words    Width  Mux  Latency  Rs  Cs  Weight  Scramble  Kind
+======  =======  =====  ===  =======  ==  ==  ======  ========  =====
+0       64       8      1    1        0   0   1       NONE      2R2W
+1       16,384   32     16   2        2   2   4       FOLD      1RW
+2       4,096    16     4    1        2   2   2       SWAP      1RW
+3       1,024    72     4    2        4   4   3       SWAP      1RW
+4       2,048    64     8    2        2   2   3       NONE      1RW
+5       512      32     4    1        2   2   2       SWAP      2RW
+6       256      16     2    1        0   0   1       NONE      2R1W
+7       8,192    36     8    2        4   4   3       FOLD      1RW
+8       128      24     2    1        2   2   1       FOLD      1RW
+9       4,096    72     4    2        2   2   4       NONE      1RW
+10      1,024    8      4    1        2   0   1       FOLD      1R1W
+11      2,048    40     8    1        0   2   2       NONE      1RW
+12      512      64     4    2        4   4   3       SWAP      1RW
+13      8,192    16     16   1        2   2   2       NONE      1RW
+14      256      48     2    2        2   2   2       FOLD      1RW
+15      1,024    12     4    1        2   2   1       NONE      1RW
+======  =======  =====  ===  =======  ==  ==  ======  ========  =====
 
 Memory pins
 -----------
 
-Every memory is a synchronous single-port SRAM. At a rising ``clk_i`` edge
-with CE high, WE high writes the bits whose write enable is set and WE low
-reads. Read data is valid ``read_latency`` cycles after that edge. With
-``spare_row`` high the access goes to spare row ``addr[mux_log2 +: 2]`` at
-column select ``addr[mux_log2-1:0]``. With ``raw`` high the memory's repair
-is bypassed and its spare columns appear as data bits W to W+Cs-1, so the
-test width is W+Cs bits. With ``raw`` low the repair pins apply and only W
-bits are visible.
+Every port of a memory is synchronous. At a rising ``clk_i`` edge with CE
+high, WE high writes the bits whose write enable is set and WE low reads. A
+port that cannot write has no WE and always reads, and a port that cannot
+read does nothing with WE low. Read data is valid ``read_latency`` cycles
+after that edge on the read data of the same port. With ``spare_row`` high
+the access goes to spare row ``addr[mux_log2 +: 2]`` at column select
+``addr[mux_log2-1:0]``. With ``raw`` high the memory's repair is bypassed
+and its spare columns appear as data bits W to W+Cs-1 on every port, so the
+test width is W+Cs bits. With ``raw`` low the repair pins apply to every
+port and only W bits are visible.
+
+The ports of a memory act independently in one cycle, except that a write
+through one port and any access through another port to the same word in
+the same cycle leave the word and the read data undefined. Two-port macros such as those of the
+IHP SG13G2 PDK have no conflict handling.
 
 Modes
 -----
 
-Each memory is in one of the modes below at any time.
+Each memory is in one of the modes below at any time, and the mode applies
+to every port of the memory at once.
 
 ==============  ==========================================  =====================================================
 Mode            Condition                                   Behaviour
 ==============  ==========================================  =====================================================
-Functional      not owned and not in reset                  Memory pins equal the system request bit for bit
-                                                            below W, spare_row and raw low, sys_rdata_o
-                                                            equals the memory read data for bits below W
-                                                            and 0 above. lock_o low.
-Locked          owned and not tested, or in reset           CE and WE low, system requests dropped,
-                                                            sys_rdata_o zero, lock_o high.
-Parallel test   owned and part of the running session       Pins driven by the boundary register with one new
-                                                            operation per cycle. System side as locked.
+Functional      not owned and not in reset                  The memory pins of every port equal its system
+                                                            request bit for bit below W, spare_row and raw
+                                                            low. The system read data of every port that
+                                                            reads equals its memory read data for bits below
+                                                            W and 0 above. lock_o low.
+Locked          owned and not tested, or in reset           CE and WE of every port low, system requests
+                                                            dropped, system read data zero, lock_o high.
+Parallel test   owned and part of the running session       Pins of every port driven by the boundary
+                                                            register with one new operation per cycle
+                                                            (section 22). System side as locked.
 ==============  ==========================================  =====================================================
 
 After a release, a memory turns functional once its last test operation has
@@ -284,13 +350,13 @@ instruction takes effect on its update. The codes are listed below.
 Code  Instruction      DR length   Data register
 ====  ===============  ==========  =============================================
 0x0   WS_BYPASS        1           WBY, captures 0
-0x1   WS_EXTEST        2,003       Boundary register (External test)
-0x2   WS_INTEST_RING   2,003       Boundary register (External test)
-0x3   KZ_SETUP         84          Setup (section 6), captures its update stage
+0x1   WS_EXTEST        2,241       Boundary register (External test)
+0x2   WS_INTEST_RING   2,241       Boundary register (External test)
+0x3   KZ_SETUP         89          Setup (section 6), captures its update stage
 0x4   KZ_RUN           3           Command code (section 7), captures 0
-0x5   KZ_STATUS        649         Status snapshot (section 8)
-0x6   KZ_DIAG          129         Valid bit and fail record (section 9)
-0x7   KZ_UCODE         38          Microcode write (section 10.3), captures 0
+0x5   KZ_STATUS        727         Status snapshot (section 8)
+0x6   KZ_DIAG          134         Valid bit and fail record (section 9)
+0x7   KZ_UCODE         39          Microcode write (section 10.3), captures 0
 0x8   KZ_REPAIR        197         Read view of a memory's repair (section 5.6)
 0x9   KZ_FUSE_PGM      1           Fuse programming request, captures 0
 0xA   KZ_FUSE_READ     197         Read view of an OTP word (section 5.6)
@@ -395,11 +461,13 @@ Bits     Field         Meaning
 26       raw           Repair bypassed, spare columns tested
 27       spare_region  Visit the spare rows instead of the main array
 29:28    stop_mode     0 none, 1 stop on first fail, 2 stop on nth fail
-53:30    stop_count    n for stop on nth fail (0 and 1 mean the first)
-77:54    pause_cycles  Length of each retention pause in clk_i cycles
-83:78    budget        Session power cap in weight units, 0 for
+56:30    stop_count    n for stop on nth fail (0 and 1 mean the first)
+80:57    pause_cycles  Length of each retention pause in clk_i cycles
+86:81    budget        Session power cap in weight units, 0 for
                        POWER_BUDGET (section Sessions)
-84       transparent   Transparent, non-destructive run (section 21)
+87       transparent   Transparent, non-destructive run (section 21)
+88       companions    The instruction RAM program has companion reads
+                       (section 22.4)
 =======  ============  =====================================================
 
 A run uses the setup delivered with its RUN command. Later KZ_SETUP updates
@@ -426,7 +494,8 @@ Code  Command      Action
 ====  ===========  ==============================================================
 
 A run is accepted when no run is busy, the repair path is not busy, the
-memory mask is not zero, the algorithm exists, the memories are out of
+memory mask is not zero, the algorithm exists (for algorithm 6 with
+``raw`` and ``spare_region`` clear, section 22.4), the memories are out of
 reset, the WIR does not hold WS_EXTEST or WS_INTEST_RING and no memory is
 owned by an APB run, and, for a transparent run, the checks of section 21.2
 pass. On acceptance every memory in the mask becomes
@@ -450,7 +519,8 @@ Bits       Field            Meaning
 4          records_waiting  The record FIFO is not empty
 5          frozen           Issue is held for diagnosis credit
 6          stopped          The stop-on-nth condition ended the run
-7          aborted          The run ended by abort or by a program error
+7          aborted          The run ended by abort, by a missing end or by a
+                            program error
 8          ready            The memories are out of reset
 9          wbr_on_wrck      The boundary register is not clocked by clk_i
 15:10      record_count     Records in the FIFO, 0 to 32
@@ -459,23 +529,23 @@ Bits       Field            Meaning
 47:32      owned            Memories owned by a run
 63:48      repairable_mask  Memories whose valid solution is repairable
 79:64      solution_valid   Memories with a valid analyzer solution
-95:80      errors           Sticky error bits (section 12)
-103:96     snapshot         Snapshot refresh counter
-136:104    stop_point       Context of the nth fail (kz_ctx_t, section 9)
-168:137    frozen_cycles    Cycles with issue held for credit
-200:169    pause_cycles     Cycles spent in retention pauses
-232:201    run_cycles       Cycles of the last or current run
-236:233    session          Session being run, or the last one of an ended run
-241:237    session_count    Sessions planned for the run, 1 to 16
-248:242    reserved         0
-264:249    fuse             Repair path summary (``kz_fuse_status_t``,
+96:80      errors           Sticky error bits (section 12)
+104:97     snapshot         Snapshot refresh counter
+143:105    stop_point       Context of the nth fail (kz_ctx_t, section 9)
+175:144    frozen_cycles    Cycles with issue held for credit
+207:176    pause_cycles     Cycles spent in retention pauses
+239:208    run_cycles       Cycles of the last or current run
+245:240    session          Session being run, or the last one of an ended run
+252:246    session_count    Sessions planned for the run, 1 to 48
+259:253    reserved         0
+275:260    fuse             Repair path summary (``kz_fuse_status_t``,
                             section 18)
-648:265    fail_count       24-bit saturating fail counter per memory,
-                            memory 0 in bits 288:265
-649        transparent      The current or last run is transparent
-650        abort_pending    An abort waits for a restore point (section 21.7)
-651        content_risk     Level of ``content_risk_o`` (section 21.8)
-667:652    content_lost     Memories whose content a transparent run left
+707:276    fail_count       27-bit saturating fail counter per memory,
+                            memory 0 in bits 302:276
+708        transparent      The current or last run is transparent
+709        abort_pending    An abort waits for a restore point (section 21.7)
+710        content_risk     Level of ``content_risk_o`` (section 21.8)
+726:711    content_lost     Memories whose content a transparent run left
                             undefined, sticky (section 21.6)
 =========  ===============  ==================================================
 
@@ -492,31 +562,38 @@ Format
 
 A fail record (``kz_record_t``) describes one failing read of one memory. Its
 fields are listed below, bit 0 first. In the KZ_DIAG register the record sits
-in bits 128:1 above the valid bit.
+in bits 133:1 above the valid bit.
 
-=======  ========  ===========================================================
-Bits     Field     Meaning
-=======  ========  ===========================================================
-15:0     seq       Sequence number, +1 per record, from 0 after rst_ni
-19:16    mem       Memory index
-23:20    session   Session index
-25:24    bg        Background index: 0 solid, 1 checkerboard, 2 row, 3 column
-30:26    elem      Program address of the element
-33:31    op_idx    Position of the operation in the element, from 0
-37:34    uop       Operation nibble (section 10.2)
-51:38    addr      Logical word address (section 10.4)
-127:52   syndrome  Read data XOR expected data over the test width
-=======  ========  ===========================================================
+=======  =========  ===========================================================
+Bits     Field      Meaning
+=======  =========  ===========================================================
+15:0     seq        Sequence number, +1 per record, from 0 after rst_ni
+19:16    mem        Memory index
+25:20    session    Session index
+27:26    bg         Background index: 0 solid, 1 checkerboard, 2 row, 3 column
+32:28    elem       Program address of the element
+35:33    op_idx     Position of the operation in the element, from 0
+39:36    uop        Operation nibble (section 10.2)
+53:40    addr       Logical word address read (sections 10.4 and 22.6)
+55:54    port       Port that made the failing read, 0 for a single-port
+                    memory (section 22.6)
+56       companion  1 for a companion read, 0 for the read of the operation
+132:57   syndrome   Read data XOR expected data over the test width
+=======  =========  ===========================================================
 
 The stop point in the status has the layout of ``kz_ctx_t``: step in bits
-13:0, direction (1 down) in bit 14, uop in bits 18:15, op_idx in bits 21:19,
-elem in bits 26:22, bg in bits 28:27 and session in bits 32:29.
+13:0, direction (1 down) in bit 14, companion kind in bits 16:15, uop in bits
+20:17, op_idx in bits 23:21, elem in bits 28:24, bg in bits 30:29, port pass
+in bits 32:31 and session in bits 38:33. The companion kind is that of the
+operation's companion field (0 none, 1 next, 2 same), whether or not the
+memory issued the companion.
 
 Order and loss
 --------------
 
-Records are written in the order in which their operations were issued, and
-for one operation in increasing memory index. Every failing read of a memory
+Records are written in the order in which their operations were issued, for
+one operation in increasing memory index, and for one memory the read of the
+operation before its companion. Every failing read of a memory
 in the run is counted once and, in record mode, recorded once. None is lost
 or duplicated. When the FIFO is full, issue freezes until the tester drains
 it, and then resumes at exactly the next operation. The FIFO holds 32 records.
@@ -526,9 +603,9 @@ Records of an earlier run stay in the FIFO until they are drained or
 Fail counting
 -------------
 
-Each failing read increments its memory's counter once, whatever the number
-of failing bits. A counter saturates at 2^24-1 and sets error bit
-KZ_ERR_SATURATED. A read fails when any of the W+Cs compared bits (W bits
+Each failing read, companions included, increments its memory's counter
+once, whatever the number of failing bits. A counter saturates at 2^27-1
+and sets error bit KZ_ERR_SATURATED. A read fails when any of the W+Cs compared bits (W bits
 with ``raw`` low) differs from the expected value.
 
 With ``stop_mode`` set, fails are numbered in record order. The nth fail is
