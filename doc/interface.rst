@@ -641,11 +641,14 @@ Alg  Name         Program                                                       
 4    Byte mask    0 any(W0) 1 up(R0,W1E,R10,W1O,R1) 2 down(R1,W0O,R10,W0E,R0)       11n
                   3 loop 0 4 end
 5    Retention    0 any(W0) 1 pause 2 any(R0,W1) 3 pause 4 any(R1) 5 loop 0 6 end   4n
+6    March C-     March C- with companion reads (section 22.5)                      10n
+     companions
 ===  ===========  ================================================================  ======
 
 W1E writes 1 to the even byte lanes only, W0O writes 0 to the odd lanes only,
 and R10 expects 1 in the even lanes and 0 in the odd lanes. Issue counts are
-for one background, and each loop pass repeats them.
+for one background and one session, and each loop pass repeats them.
+Algorithms 7 to 15 do not exist.
 
 Instruction format
 ------------------
@@ -655,7 +658,8 @@ element, 1 pause, 2 loop, 3 end. For an element, bits 29:28 give the
 direction (0 up, 1 down, 2 any), bits 27:25 the operation count (1 to 6),
 bit 24 the restore mark (section 21.3) and bits 23:0 six operation nibbles,
 the first in bits 3:0. The restore mark is ignored in the instruction RAM,
-whose programs never run transparently. A loop carries its
+whose programs never run transparently. Each instruction also has a
+companion word (section 22.3), which is held apart from the 32 bits. A loop carries its
 label (a program address) in bits 4:0. An element count of 0 runs one
 operation and a count of 7 runs six. The operation nibbles are listed below,
 and a nibble 0000 inside the count acts as R0.
@@ -688,10 +692,24 @@ the end of the 32 entries without an end instruction ends the run with
 Microcode load
 --------------
 
-The KZ_UCODE register (``kz_ucode_dr_t``) holds the write bit in bit 0, the
-entry address in bits 5:1 and the instruction in bits 37:6. An update with the
-write bit set writes the entry while no run is busy, and is refused with
-KZ_ERR_UCODE_BUSY otherwise. The RAM keeps its contents through ``rst_ni``.
+The KZ_UCODE register (``kz_ucode_dr_t``) is listed below, bit 0 first.
+
+=====  =========  ==============================================================
+Bits   Field      Meaning
+=====  =========  ==============================================================
+0      write      Write the entry on the update
+1      companion  0 writes the instruction, 1 writes the companion word
+6:2    addr       Entry address, 0 to 31
+38:7   data       Instruction, or the companion word in bits 30:7
+=====  =========  ==============================================================
+
+An update with ``write`` set and ``companion`` 0 writes the instruction of
+the entry and clears its companion word. An update with ``write`` and
+``companion`` set writes the companion word of the entry from bits 30:7 and
+leaves the instruction unchanged, and bits 38:31 are ignored. Either write
+is taken while no run is busy and is refused with KZ_ERR_UCODE_BUSY
+otherwise. The instruction RAM and the companion RAM keep their contents
+through ``rst_ni``.
 
 Operation order and addressing
 ------------------------------
@@ -741,10 +759,12 @@ Diagnosis under load
 ====================
 
 A failing read enters a pending queue with its operation context. Syndromes
-are collected from the memories one per cycle in record order. When the
-pending queue and the reads in flight reach the queue depth, no further read
-is issued until the queue drains, so the march freezes instead of dropping
-fails. An abort discards the pending queue, because those fails are already
+are collected from the memories one per cycle in record order. The queue
+depth is 16 operations. An operation that has a read or a companion field
+of kind next or same (section 22.6) takes credit. When the pending queue and
+the operations in flight that take credit reach the queue depth, no further
+operation that takes credit is issued until the queue drains, so the march
+freezes instead of dropping fails. An abort discards the pending queue, because those fails are already
 counted, and the run ends within 40 cycles of the command's arrival in the
 ``clk_i`` domain. Records that reach the FIFO after an abort form a prefix of
 the run's fail list in record order.
@@ -763,7 +783,8 @@ Bit  Name                     Cause and action
                               busy, or an APB start in the same cycle as
                               a WSP start, refused
 1    KZ_ERR_START_MASK        Run with an empty mask, refused
-2    KZ_ERR_START_ALG         Run with algorithm 6 to 15, refused
+2    KZ_ERR_START_ALG         Run with algorithm 7 to 15, or with algorithm
+                              6 and ``raw`` or ``spare_region`` set, refused
 3    KZ_ERR_START_NOT_READY   Run while in reset, with WS_EXTEST or
                               WS_INTEST_RING current, or before the boundary
                               register is back on clk_i, refused
@@ -782,9 +803,10 @@ Bit  Name                     Cause and action
                               than one command bit, refused
 14   KZ_ERR_START_TRANSP      Transparent run with a setup that cannot run
                               transparently (section 21.2), refused
+15   KZ_ERR_RING_CONFLICT     Ring access with a port conflict, not
+                              performed (section 16.3)
+16   KZ_ERR_PROGRAM           Program error, run aborted (section 22.4)
 ===  =======================  ==============================================
-
-Bit 15 reads 0.
 
 Meeting requests
 ================
@@ -830,6 +852,8 @@ CTRL write with more than one command bit         Refused, KZ_ERR_CMD_REFUSED, n
                                                   CTRL keeps its value
 KZ_SETUP update or SETUP write while busy         Affects the next run only
 Microcode write from either port while busy       Refused, KZ_ERR_UCODE_BUSY
+Companion word write from either port while busy  Refused, KZ_ERR_UCODE_BUSY, the companion word
+                                                  is unchanged
 WSP microcode write in the first access cycle of  The WSP write is taken, the APB write is refused
 an APB microcode write                            with KZ_ERR_UCODE_BUSY
 Microcode write and a start in the same cycle     The write is taken and the run uses it
@@ -856,7 +880,24 @@ to the first access cycle of an APB start         own checks and the view is rea
 IRQ_STATUS clear in the cycle of a new event      The bit stays set
 KZ_STATUS capture or APB read during a run        Allowed, never delays issue
 KZ_DIAG drain during a run                        Allowed, the freeze lifts as records leave
+Operation with a companion field while the        Held by the credit rule (section 11) like a read,
+record FIFO is full                               also a write. No fail is lost, and issue resumes
+                                                  at that operation
 WS_EXTEST or WS_INTEST_RING update while busy     Run aborted, KZ_ERR_SERIAL_ABORT
+WS_EXTEST or WS_INTEST_RING update in a session   As in session 0: the run is aborted at once with
+of port pass 1 or 2                               KZ_ERR_SERIAL_ABORT and no later session starts.
+                                                  In a transparent test pass ``content_lost`` is
+                                                  set for the session (section 21.7)
+Abort from either port in a session of port pass  As in session 0: issue stops and no later
+1 or 2                                            session starts, deferred to the next restore mark
+                                                  in a transparent test pass
+``rst_ni`` in a session of port pass 1 or 2       As in session 0 (section 2): the run stops at
+                                                  once, CE and WE of every port go inactive and
+                                                  every memory is locked
+``wrstn_i`` in a session of port pass 1 or 2      The run goes on through its remaining sessions
+Ring access with a port conflict (section 16.3)   Not performed, every CE of that memory low,
+                                                  KZ_ERR_RING_CONFLICT. The accesses of the other
+                                                  memories are made
 WS_EXTEST update right after a RUN update         Refused with KZ_ERR_START_NOT_READY, or
                                                   started and aborted with KZ_ERR_SERIAL_ABORT
 Two command updates closer than 4 WRCK cycles     Not allowed, the later command can be lost
@@ -2497,9 +2538,9 @@ later session starts. The checks depend on the program and the setup only,
 not on the memories of the session.
 
 The companion words of the instruction RAM are held in a companion RAM of
-32 words beside it (section 10.3). Writing an instruction clears its
-companion word, so a program that never writes a companion word has no
-companions. Both RAMs keep their contents through ``rst_ni``.
+32 words beside it, written as in section 10.3. Writing an instruction
+clears its companion word, so a program that never writes a companion word
+has no companions.
 
 March C- with companions
 ------------------------
