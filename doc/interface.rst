@@ -708,8 +708,9 @@ the entry and clears its companion word. An update with ``write`` and
 ``companion`` set writes the companion word of the entry from bits 30:7 and
 leaves the instruction unchanged, and bits 38:31 are ignored. Either write
 is taken while no run is busy and is refused with KZ_ERR_UCODE_BUSY
-otherwise. The instruction RAM and the companion RAM keep their contents
-through ``rst_ni``.
+otherwise. Both kinds are microcode writes in the rest of this document.
+The instruction RAM and the companion RAM keep their contents through
+``rst_ni``.
 
 Operation order and addressing
 ------------------------------
@@ -920,40 +921,57 @@ Planning
 --------
 
 A run is split into sessions so that the memories exercised together stay
-within the power budget. The cap of a run is the instance parameter
-POWER_BUDGET when the setup field ``budget`` is 0, and otherwise the smaller
-of ``budget`` and POWER_BUDGET. KZ_DEFAULT_BUDGET is 40, above the summed
-weight of the default cluster (35), so a run of all 16 default memories is
-one session unless a smaller cap is set.
+within the power budget, and so that every port of a multi-port memory is
+tested in a port pass of its own (section 22.2). The cap of a run is the
+instance parameter POWER_BUDGET when the setup field ``budget`` is 0, and
+otherwise the smaller of ``budget`` and POWER_BUDGET.
 
-The memories of the mask are taken in increasing index order. A memory joins
-the current session when that session is empty or when the summed weight of
-its memories, the new one included, stays at or below the cap. Otherwise the
-current session is closed and the memory opens the next one. A memory
-heavier than the cap therefore runs alone. Sessions are numbered from 0 in
-the order in which they run. The plan depends only on the mask, the weights
-and the cap, so it is the same in spare-region runs, where a memory without
-spare rows idles through its session.
+A session holds one port pass. Pass 0 of the memories of the mask is planned
+first, then pass 1 of every memory of the mask that has one, then pass 2.
+Within a pass the memories are taken in increasing index order. A memory
+joins the current session when that session is empty or when the summed
+weight of its memories, the new one included, stays at or below the cap.
+Otherwise the current session is closed and the memory opens the next one.
+The last session of a pass is closed at the end of the pass, so a session
+never holds two passes. A memory heavier than the cap runs alone. Sessions
+are numbered from 0 in the order in which they run, and a run has at most 48
+of them.
 
-The plan of the default cluster with all 16 memories and ``budget`` 8 is
-given below as an example.
+In a run with companions (section 22.4), every memory that takes companions
+counts twice its weight in every pass, because a companion is a second
+access in the cycle. The plan depends only on the mask, the weights, the
+port counts, the companions of the run and the cap, so it is the same in
+spare-region runs, where a memory without spare rows idles through its
+session.
 
-=======  =========  ======
-Session  Memories   Weight
-=======  =========  ======
-0        0 to 2     7
-1        3 to 5     8
-2        6 to 8     5
-3        9 to 11    7
-4        12 to 15   8
-=======  =========  ======
+KZ_DEFAULT_BUDGET is 40. The summed weight of the default cluster is 35, or
+40 with companions, so a run of all 16 default memories is two sessions
+unless a smaller cap is set: pass 0 of all 16 memories, then pass 1 of
+memories 0, 5 and 6. The plan of the default cluster with all 16 memories
+and ``budget`` 8 is given below as an example, without and with companions.
+
+=======  ====  =============  ======  =============  ======
+Session  Pass  Memories       Weight  Memories with  Weight
+                                      companions
+=======  ====  =============  ======  =============  ======
+0        0     0 to 2         7       0 to 2         8
+1        0     3 to 5         8       3 and 4        6
+2        0     6 to 8         5       5 and 6        6
+3        0     9 to 11        7       7 to 9         8
+4        0     12 to 15       8       10 to 12       7
+5        1     0, 5 and 6     4       13 to 15       5
+6        1     -              -       0, 5 and 6     8
+=======  ====  =============  ======  =============  ======
+
+In the run with companions session 5 is still of pass 0, and session 6 is
+pass 1.
 
 Execution
 ---------
 
 Each session runs the whole program over its own largest visited depth and
 uses the setup of the run. Only the memories of the current session are
-exercised. The other memories of the run are owned and locked from the
+exercised, through the ports of the session's pass (section 22.2). The other memories of the run are owned and locked from the
 acceptance of the run, and they stay owned until a release. The next session
 is planned while the current one runs, and it starts without waiting for the
 fails of the current session to be recorded.
@@ -982,12 +1000,13 @@ every operation of session s+1.
   issue stops and no later session starts. The nth fail can be seen after
   the next session has started, and the 16-operation bound of section 9.3
   still holds.
-- An abort stops issue in the current session, and no later session starts.
+- An abort or a program error stops issue in the current session, and no
+  later session starts.
 - A full record FIFO freezes issue in whichever session is running, and a
   freeze can hold the first read of a session.
 - The redundancy analyzers see one start when the run is accepted and one
   finish after the last operation of the last session. Each memory is
-  analysed over the operations of its own session.
+  analysed over the operations of its own sessions, one per port pass.
 - A release during a run of several sessions is applied when the run ends.
 
 APB3 registers
@@ -1027,15 +1046,15 @@ below, and PRDATA is 0 then:
 
 - The address is not in the register map or ``paddr_i[1:0]`` is not 0.
 - A write goes to a read-only register.
-- The write is refused (CTRL and UCODE below).
+- The write is refused (CTRL, UCODE and UCODE_COMP below).
 
 A refused write changes nothing except the error bits that report its
 refusal, and a refused CTRL write stores neither ``mem_mask`` nor ``alg``.
 PSLVERR is low in every other cycle, and PRDATA is 0 outside the access
 phase of a read.
 
-Reserved bits read 0 and ignore writes. The microcode window is write-only
-and reads 0 without an error.
+Reserved bits read 0 and ignore writes. The microcode windows UCODE and
+UCODE_COMP are write-only and read 0 without an error.
 
 While ``rst_ni`` is asserted and until its release has passed the internal
 synchronizer, no transfer is accepted. Transfers keep their wait state, and
@@ -1062,12 +1081,12 @@ cleared by writing 1.
 =============  ==============  ======  ===========  ================================================
 Offset         Register        Access  Reset        Content
 =============  ==============  ======  ===========  ================================================
-0x000          ID              RO      0x4B5A_0101  Block identification
+0x000          ID              RO      0x4B5A_0102  Block identification
 0x004          CTRL            RW      0            Memory mask, algorithm and commands
 0x008          SETUP           RW      0            Run options
 0x00C          PAUSE           RW      0            ``pause_cycles`` in bits 23:0
 0x010          STATUS          RO                   Run state (below)
-0x014          ERRORS          RO      0            ``errors`` in bits 15:0 (section 12)
+0x014          ERRORS          RO      0            ``errors`` in bits 16:0 (section 12)
 0x018          FAIL_MASK       RO      0            ``fail_mask`` in bits 15:0
 0x01C          REPAIRABLE      RO      0            ``repairable_mask`` in bits 15:0
 0x020          IRQ_STATUS      W1C     0            Interrupt events (below)
@@ -1077,12 +1096,14 @@ Offset         Register        Access  Reset        Content
 0x030          RUN_CYCLES      RO      0            ``run_cycles``
 0x034          SOFT_REPAIR     RO                   ``solution_valid`` in bits 15:0, ``fuse`` in
                                                     bits 31:16
-0x038          STOP_COUNT      RW      0            ``stop_count`` in bits 23:0
+0x038          STOP_COUNT      RW      0            ``stop_count`` in bits 26:0
 0x03C          OWNED           RO      0            ``owned`` in bits 15:0, bit 16 set when the
                                                     owner is an APB run
 0x040          CONTENT_LOST    RO      0            ``content_lost`` in bits 15:0
-0x100 + 4*m    FAIL_COUNT[m]   RO      0            ``fail_count`` of memory m in bits 23:0
+0x100 + 4*m    FAIL_COUNT[m]   RO      0            ``fail_count`` of memory m in bits 26:0
 0x200 + 4*i    UCODE[i]        WO      0            Microcode entry i, 0 to 31
+0x280 + 4*i    UCODE_COMP[i]   WO      0            Companion word of microcode entry i in bits
+                                                    23:0
 0x300 + 16*m   REPAIR[m]       RO      0            Four words of analyzer solution of memory m
 =============  ==============  ======  ===========  ================================================
 
@@ -1091,7 +1112,8 @@ KZ_STATUS (section 8) and are read live, not from the snapshot.
 
 The ID register holds the block code 0x4B5A (``KZ``) in bits 31:16, the
 major version in bits 15:8 and the minor version in bits 7:0. This document
-describes version 1.1, which adds transparent runs (section 21) to 1.0.
+describes version 1.2, which adds multi-port memories (section 22) to
+version 1.1. Version 1.1 added transparent runs (section 21) to 1.0.
 
 Control
 -------
@@ -1137,12 +1159,16 @@ Bits   Field         Meaning
 6      spare_region  Visit the spare rows instead of the main array
 7      transparent   Transparent, non-destructive run (section 21)
 9:8    stop_mode     0 none, 1 stop on first fail, 2 stop on nth fail
+10     companions    The instruction RAM program has companion reads
 21:16  budget        Session power cap, 0 for POWER_BUDGET
 =====  ============  ===========================================================
 
 A write to UCODE[i] stores the instruction in entry i of the instruction RAM
-when no run is busy and no WSP microcode write arrives in the same cycle.
-Otherwise it is refused with KZ_ERR_UCODE_BUSY.
+and clears the companion word of entry i. A write to UCODE_COMP[i] stores
+``pwdata_i[23:0]`` as the companion word of entry i (section 22.3), and bits
+31:24 are ignored. Either write is taken when no run is busy and no WSP
+microcode write arrives in the same cycle. Otherwise it is refused with
+KZ_ERR_UCODE_BUSY.
 
 Ownership
 ---------
@@ -1164,11 +1190,11 @@ The STATUS fields are listed below.
 Bits   Field             Meaning
 =====  ================  ========================================================
 15:0   status[15:0]      Bits 15:0 of KZ_STATUS, from ``busy`` to ``record_count``
-19:16  session           Session being run, or the last one of an ended run
-24:20  session_count     Sessions planned for the run
-25     transparent       ``transparent`` of KZ_STATUS
-26     abort_pending     ``abort_pending`` of KZ_STATUS
-27     content_risk      ``content_risk`` of KZ_STATUS
+21:16  session           Session being run, or the last one of an ended run
+28:22  session_count     Sessions planned for the run
+29     transparent       ``transparent`` of KZ_STATUS
+30     abort_pending     ``abort_pending`` of KZ_STATUS
+31     content_risk      ``content_risk`` of KZ_STATUS
 =====  ================  ========================================================
 
 Each of the four REPAIR[m] words holds part of the analyzer solution of
@@ -1222,9 +1248,9 @@ other instruction its cells are neither shifted nor captured and WSO does not
 see them.
 
 A memory with D address bits (``depth_log2``) and a test width of T = W + Cs
-bits has a segment of 4 + D + 3T cells. The cells of one segment are listed
-below, bit 0 nearest to WSO. Input cells drive the memory, output cells take
-its read data.
+bits has a port 0 part of 4 + D + 3T cells, whatever its kind. The cells of
+port 0 are listed below, bit 0 nearest to WSO. Input cells drive the memory,
+output cells take its read data.
 
 =====================  ====  ======  ==========================================
 Segment bits           Kind  Pin     Description
@@ -1239,30 +1265,49 @@ D+2T+3                 in    raw     ``raw``
 D+3T+3:D+2T+4          out   rdata   Read data bits 0 to T-1
 =====================  ====  ======  ==========================================
 
-The segments of the default cluster are listed below. Memory m starts at
-the sum of the lengths of memories 0 to m-1, and the register is 2,003 bits
-long.
+The cells of ports 1 to 3 follow those of port 0 in the same segment, in
+increasing port order. Each port has the cells below, in the order of
+port 0 without ``raw`` and with only the pins that the port has. Every
+field follows the previous one without a gap, least significant bit first.
 
-======  ==  ==  ======  ======
-Memory  D   T   Offset  Length
-======  ==  ==  ======  ======
-0       6   8   0       34
-1       14  34  34      120
-2       12  18  154     70
-3       10  76  224     242
-4       11  66  466     213
-5       9   34  679     115
-6       8   16  794     60
-7       13  40  854     137
-8       7   26  991     89
-9       12  74  1,080   238
-10      10  8   1,318   38
-11      11  42  1,356   141
-12      9   68  1,497   217
-13      13  18  1,714   71
-14      8   50  1,785   162
-15      10  14  1,947   56
-======  ==  ==  ======  ======
+======  =====  ============================  ====================================
+Field   Cells  Present                       Pin
+======  =====  ============================  ====================================
+ce      1      Always                        Chip enable
+we      1      The port can write            Write enable
+addr    D      Always                        Address bits 0 to D-1
+wdata   T      The port can write            Write data bits 0 to T-1
+wmask   T      The port can write            Bit write enables 0 to T-1
+spare   1      The memory has spare rows     ``spare_row``
+rdata   T      The port can read             Read data bits 0 to T-1 (output)
+======  =====  ============================  ====================================
+
+A port that can write and read therefore has 2 + D + 3T cells, a write-only
+port 2 + D + 2T, and a read-only port 1 + D + T, each with one more cell
+when the memory has spare rows. The segments of the default cluster are
+listed below. Memory m starts at the sum of the lengths of memories 0 to
+m-1, and the register is 2,241 bits long.
+
+======  ==  ==  ======  ======  ======================================
+Memory  D   T   Offset  Length  Ports 1 to 3 (start in segment, cells)
+======  ==  ==  ======  ======  ======================================
+0       6   8   0       88      1 at 34 (24), 2 at 58 (15), 3 at 73 (15)
+1       14  34  88      120
+2       12  18  208     70
+3       10  76  278     242
+4       11  66  520     213
+5       9   34  733     229     1 at 115 (114)
+6       8   16  962     110     1 at 60 (25), 2 at 85 (25)
+7       13  40  1,072   137
+8       7   26  1,209   89
+9       12  74  1,298   238
+10      10  8   1,536   58      1 at 38 (20)
+11      11  42  1,594   141
+12      9   68  1,735   217
+13      13  18  1,952   71
+14      8   50  2,023   162
+15      10  14  2,185   56
+======  ==  ==  ======  ======  ======================================
 
 Modes
 -----
@@ -1270,7 +1315,8 @@ Modes
 While WS_EXTEST or WS_INTEST_RING is current and no run is busy, every
 memory is in the mode of that instruction, whether it is owned or not.
 WS_EXTEST gives external test and WS_INTEST_RING gives ring test, as listed
-below. In both modes the cells keep the value they held when the mode began,
+below for every port of the memory. In both modes the cells keep the value
+they held when the mode began,
 which is 0 after ``rst_ni`` or the last test word of a run, until the tester
 shifts new values in. UpdateWR changes no cell.
 
@@ -1285,10 +1331,14 @@ Ring test       All pins from the input cells.    Requests dropped, sys_rdata_o 
                 access cycle of an UpdateWR.                                        their value.
 ==============  ================================  ================================  ================================
 
-In external test the input cells capture ``ce``, ``we``, the D address bits
-and the W data and mask bits of the system request. Data and mask cells at W
-and above, ``spare_row`` and ``raw`` capture 0. The cells sample the request
-on WRCK, so it must be stable around the CaptureWR edge.
+In external test the input cells of a port capture ``ce``, ``we``, the D
+address bits and the W data and mask bits of the port's system request, as
+far as the port has these cells. Data and mask cells at W and above,
+``spare_row`` and ``raw`` capture 0. The cells sample the request on WRCK,
+so it must be stable around the CaptureWR edge. A memory pin without a cell
+(``we`` of a read-only port, ``spare_row`` of ports 1 to 3 of a memory
+without spare rows) is driven 0, and the system read data of a port that
+cannot read is 0 in both modes.
 
 When the instruction changes away from WS_EXTEST or WS_INTEST_RING, a memory
 that is not owned turns functional at once and an owned memory is locked
@@ -1306,7 +1356,24 @@ cells. CE and WE follow their cells for one ``clk_i`` cycle, which begins
 within 4 ``clk_i`` cycles of the UpdateWR edge, and are low at every other
 time, so shifting never reaches a memory. A ``ce`` cell of 0 gives no
 access. The access follows the memory pin rules (section 4.2), so a read
-with ``raw`` low returns W bits through the repair.
+with ``raw`` low returns W bits through the repair. On a multi-port memory
+every port whose ``ce`` cell is 1 is driven in the same access cycle.
+
+A ring access of a memory has a port conflict when one port has its ``ce``
+and ``we`` cells at 1, another port has its ``ce`` cell at 1, and both carry
+the same D address bits and the same ``spare_row``. A port without a ``we``
+cell never counts as writing, and a port without a ``spare`` cell carries
+``spare_row`` 0. A conflicting access is not performed: CE and WE of every
+port of that memory stay low for it, and KZ_ERR_RING_CONFLICT is set within
+8 ``clk_i`` cycles of the UpdateWR edge. The accesses of the other memories
+in the same update are made, and the next update without a conflict is
+performed as usual. The output cells of the memory then capture whatever its
+read data pins hold.
+
+The rule compares the cells as they are. The tester must therefore keep the
+``spare`` cell of port 0 at 0 on a memory without spare rows, and keep the
+address bits above ``mux_log2 + 2`` at 0 while ``spare_row`` is 1, so that
+two accesses of one word always carry the same cell values.
 
 After an UpdateWR the tester waits at least 4 WRCK cycles before the next
 CaptureWR or ShiftWR. The CaptureWR that follows then loads the read data of
