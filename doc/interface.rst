@@ -53,7 +53,7 @@ effects given below.
 =========================  ==================================================
 Reset                      Effect
 =========================  ==================================================
-``rst_ni`` alone           Any run stops at once. CE and WE of every memory
+``rst_ni`` alone           Any run stops at once. CE and WE of every port
                            go inactive in the same instant and every memory
                            is locked. Counters, fail mask, record FIFO,
                            record sequence number, ownership and sticky
@@ -1367,12 +1367,12 @@ cell never counts as writing, and a port without a ``spare`` cell carries
 port of that memory stay low for it, and KZ_ERR_RING_CONFLICT is set within
 8 ``clk_i`` cycles of the UpdateWR edge. The accesses of the other memories
 in the same update are made, and the next update without a conflict is
-performed as usual. The output cells of the memory then capture whatever its
-read data pins hold.
+performed as usual. A capture after a conflicting access loads the read data
+pins as they are, which hold no new read.
 
 The rule compares the cells as they are. The tester must therefore keep the
-``spare`` cell of port 0 at 0 on a memory without spare rows, and keep the
-address bits above ``mux_log2 + 2`` at 0 while ``spare_row`` is 1, so that
+``spare`` cell of port 0 at 0 on a memory without spare rows, and keep
+address bits ``mux_log2 + 2`` and above at 0 while ``spare_row`` is 1, so that
 two accesses of one word always carry the same cell values.
 
 After an UpdateWR the tester waits at least 4 WRCK cycles before the next
@@ -1418,7 +1418,7 @@ Redundancy analysis
 ===================
 
 Every memory has its own analyzer (``kz_bira``) beside its collar. It
-follows every read of a raw run at the compare stage, allocates spare rows
+follows every read of a raw run at the compare stage, in every port pass, allocates spare rows
 and spare columns while the march runs and gives the memory's verdict once
 the run has ended. The verdict is held as a solution (``kz_bira_sol_t``),
 which the repair path copies into the repair pins and which KZ_REPAIR reads.
@@ -2192,7 +2192,7 @@ Operation
 A transparent run tests memories in the field and leaves every word with the
 value it held before the run, so firmware can run it periodically without
 saving the memories. It is selected by the ``transparent`` bit of the setup
-(KZ_SETUP bit 84, APB SETUP bit 7) and runs one of the built-in algorithms
+(KZ_SETUP bit 87, APB SETUP bit 7) and runs one of the built-in algorithms
 March C-, MATS+, March RAW or the byte-mask march. Ownership, locking,
 sessions and release are those of any other run.
 
@@ -2215,7 +2215,8 @@ A transparent run is refused with KZ_ERR_START_TRANSP when any of the cases
 below holds. The checks of section 7 apply as well, and a refused run sets
 the bit of every check that it failed.
 
-- ``alg`` is not 1, 2, 3 or 4.
+- ``alg`` is not 1, 2, 3 or 4, so algorithm 6 and the instruction RAM,
+  which can carry companions, are refused.
 - ``bg_set`` is neither 0 nor 1, so a background other than solid would run.
 - ``raw``, ``spare_region`` or ``record_en`` is set.
 - ``stop_mode`` is not 0.
@@ -2244,7 +2245,7 @@ Alg  Name         Restore marks     Reads per address
 For an operation with lane values ``p`` (``pol`` of ``kz_op_t``, even lanes
 in bit 0 and odd lanes in bit 1), ``D(p)`` is the W-bit word whose bit b is
 the value of the lane ``b / 8``. This is the solid-background data word of
-section 10.6. Let ``a`` be the content of a word when the run starts. The
+section 10.5. Let ``a`` be the content of a word when the run starts. The
 program is transformed as follows.
 
 - A read with lane values ``p`` returns ``a ^ D(p)`` in a fault-free memory.
@@ -2260,9 +2261,10 @@ and element 2 (R1, W0) reads ``~a`` and writes ``a`` back.
 Passes
 ------
 
-Each session runs its prediction pass and then its test pass, both over the
+Each session runs its prediction pass and then its test pass, through the
+ports of the session's port pass (section 22.7), both over the
 session's largest visited depth n in the element and address order of
-section 10.5. The passes are listed below.
+section 10.4. The passes are listed below.
 
 ==========  =================================================  ============================================
 Pass        Issue                                              Compacted into the MISR
@@ -2430,7 +2432,7 @@ pins. It falls no earlier than the cycle after the last write of an element
 with the restore mark drives the memory pins, and at most 8 cycles after that
 write was issued. When a WS_EXTEST or WS_INTEST_RING update ends a test pass
 between two restore marks, it stays high until the run ends. It is low from
-the cycle after the run ends, and ``rst_ni`` clears it. ``content_risk`` in KZ_STATUS and APB STATUS bit 27
+the cycle after the run ends, and ``rst_ni`` clears it. ``content_risk`` in KZ_STATUS and APB STATUS bit 31
 show the same level.
 
 Run timing
