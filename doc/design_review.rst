@@ -264,3 +264,79 @@ section on transparent runs. The findings are listed below.
      - The rule applies to the other runs. A transparent run reports one
        verdict per memory in ``fail_mask``.
      - ``tmctl_faulty_no_records``
+
+Multi-port memories
+===================
+
+The plan for two-port memories and multi-port register files was reviewed in
+the same way before its RTL was written, by a reviewer who had the
+requirements and the plan's section on multi-port memories. The findings are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 24
+     - The companion March C- runs with records on a 1R1W register file whose
+       read port has a stuck data-out bit, and the tester drains at the WRCK
+       rate. Every read and every companion beside a write fails. Credit
+       counts reads only, so the writes with companions go on issuing once
+       the pending queue is full, and about six more syndromes arrive than a
+       fail buffer of depth 16 holds.
+     - high
+     - Credit counts every operation that has a read or a companion field,
+       at issue and in flight, so a write with a companion is held like a
+       read.
+     - ``mp_rf_stuck_read_drain`` (FIFO full on writes with companions,
+       drained at the WRCK rate, every record present once)
+   * - 25
+     - In WS_INTEST_RING on a two-port SRAM the tester shifts a write of word
+       0x10 on port 0 and a read of word 0x10 on port 1 and updates. Both
+       ports reach one word in one cycle, which the macro does not handle,
+       and the planned proof that the block never drives such a cycle fails.
+     - high
+     - A ring access in which a writing port and another enabled port carry
+       the same address is not performed. Every CE of the memory stays low
+       and the sticky error KZ_ERR_RING_CONFLICT is set. The assertion and
+       the proof cover the cycles that the block drives.
+     - ``mp_ring_conflict`` (a conflict on each multi-port kind, no CE at the
+       pins, error set, the next access without a conflict made), the slot
+       port proof ``kz_slot_ports`` of ``make formal``
+   * - 26
+     - The companion March C- has a next companion beside the writes of its
+       first element. The next word still holds power-up content there, and
+       after the background loop it holds the previous background, so a
+       fault-free memory fails at nearly every address.
+     - high
+     - The ROM algorithm has no companion in its first element. A next
+       companion in the first element of a session or after a loop jump is
+       a program error that ends the run before any operation of that
+       instruction.
+     - ``mp_comp_backgrounds`` (companion algorithm over several backgrounds
+       on fault-free memories), ``mp_prog_error_first``,
+       ``mp_prog_error_loop``
+   * - 27
+     - Pass 0 of all 16 memories runs in one session with companions.
+       Memories 0, 5 and 6 access two ports in every operation and memory 10
+       in every write, so the session draws well above its power budget. The
+       instruction RAM cannot be searched at start for companions.
+     - high
+     - In a run with companions every memory that can take one counts twice
+       its weight. The ROM marks its algorithms with companions, a setup bit
+       declares them for the instruction RAM, and an undeclared companion
+       ends the run with the program error.
+     - ``mp_session_weights`` (plans with and without companions against the
+       model), ``mp_prog_error_undeclared``
+   * - 28
+     - A 16,384-word register file with three read ports and a companion
+       beside every read fails every read, about 73 million failing reads
+       over its passes, beyond a 24-bit counter.
+     - low
+     - Fail counters and the stop-on-nth count widen to 27 bits.
+     - ``dv/unit/diag`` (counter case at the new maximum and at saturation)
