@@ -334,9 +334,11 @@ listed below.
      - ``mp_session_weights`` (plans with and without companions against the
        model), ``mp_prog_error_undeclared``
    * - 28
-     - A 16,384-word register file with three read ports and a companion
-       beside every read fails every read, about 73 million failing reads
-       over its passes, beyond a 24-bit counter.
+     - A RAM program fills the instruction RAM with elements of six
+       operations, each with a companion, and runs four backgrounds on a
+       16,384-word register file with three read ports. With every read
+       failing, the memory gives about 73 million failing reads over its
+       three port passes, beyond a 24-bit counter.
      - low
      - Fail counters and the stop-on-nth count widen to 27 bits.
      - ``dv/unit/diag`` (counter case at the new maximum and at saturation)
