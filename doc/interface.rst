@@ -2462,12 +2462,12 @@ Operation
 ---------
 
 A memory with several ports (section 4.1) is tested through each of its
-ports by running the whole program once per port pass. Every port pass is a
-session of its own (section 14), so the op stream, the sequencer and the
-session mechanics are those of single-port memories. A session carries its
-port pass, and in that session every slot of the session mask writes through
-the pass's write port and reads through the pass's read port. Every other
-port of the memory keeps CE low in that session, apart from companion reads.
+ports by running the whole program once per port pass. Port passes are
+planned as sessions (section 14.1), so the op stream, the sequencer and the
+session mechanics are those of single-port memories. A session holds one
+port pass, and every memory of the session writes through the write port of
+that pass and reads through its read port. The other ports of the memory
+keep CE low in that session, except for companion reads.
 
 Faults between ports need two ports active in one cycle. An operation of an
 element can therefore carry a companion read, which a second port of the
@@ -2698,8 +2698,9 @@ targets below hold with no fail and no pause.
 
 - March C- (algorithm 1) on memory 5 of the default cluster alone (n = 512,
   two sessions) ends within 20n + 100 cycles of ``run_cycles``.
-- Algorithm 6 with the same setup and a budget that holds the doubled
-  weight ends no later than March C-.
+- Algorithm 6 on memory 5 alone, with the same setup and a budget that
+  holds the doubled weight, has a ``run_cycles`` no larger than that of
+  March C-.
 - In a March C- run of all 16 default memories with the default budget,
   session 0 holds pass 0 of every memory. The cycles from the start of
   ``run_cycles`` to the issue of its last operation are at most 1.02 times
