@@ -7,13 +7,14 @@ Konstanz-MBIST Interface Specification
 Design
 ======
 
-Konstanz-MBIST tests up to 16 external memories in parallel at one
-operation per memory per clock. A memory is a single-port SRAM, a two-port
-SRAM or a register file with up to four ports. A microcoded sequencer issues one broadcast
-operation per cycle. Each memory slot turns it into an address, write data and
-expected data, applies it through the wrapper boundary register and compares
-the read data locally. Failing reads return to a central diagnosis unit, which
-counts them and turns them into ordered fail records for the tester.
+Konstanz-MBIST tests up to 16 external memories in parallel at one operation
+per memory per clock. A memory is a single-port SRAM, a two-port SRAM or a
+register file with up to four ports. A microcoded sequencer issues one
+broadcast operation per cycle. Each memory slot turns it into an address,
+write data and expected data, applies it through the wrapper boundary register
+and compares the read data locally. Failing reads return to a central
+diagnosis unit, which counts them and turns them into ordered fail records for
+the tester.
 
 Two ports control the engine. The IEEE 1500 wrapper serial port (WSP) runs on
 ``wrck_i`` and is the tester's path. The APB3 slave runs on ``clk_i`` and is
@@ -284,8 +285,8 @@ port and only W bits are visible.
 
 The ports of a memory act independently in one cycle, except that a write
 through one port and any access through another port to the same word in
-the same cycle leave the word and the read data undefined. Two-port macros such as those of the
-IHP SG13G2 PDK have no conflict handling.
+the same cycle leave the word and the read data undefined. Two-port macros
+such as those of the IHP SG13G2 PDK have no conflict handling.
 
 Modes
 -----
@@ -593,20 +594,20 @@ Order and loss
 
 Records are written in the order in which their operations were issued, for
 one operation in increasing memory index, and for one memory the read of the
-operation before its companion. Every failing read of a memory
-in the run is counted once and, in record mode, recorded once. None is lost
-or duplicated. When the FIFO is full, issue freezes until the tester drains
-it, and then resumes at exactly the next operation. The FIFO holds 32 records.
-Records of an earlier run stay in the FIFO until they are drained or
-``rst_ni`` is asserted.
+operation before its companion. Every failing read of a memory in the run is
+counted once and, in record mode, recorded once. None is lost or duplicated.
+When the FIFO is full, issue freezes until the tester drains it, and then
+resumes at exactly the next operation. The FIFO holds 32 records. Records of
+an earlier run stay in the FIFO until they are drained or ``rst_ni`` is
+asserted.
 
 Fail counting
 -------------
 
 Each failing read, companions included, increments its memory's counter
 once, whatever the number of failing bits. A counter saturates at 2^27-1
-and sets error bit KZ_ERR_SATURATED. A read fails when any of the W+Cs compared bits (W bits
-with ``raw`` low) differs from the expected value.
+and sets error bit KZ_ERR_SATURATED. A read fails when any of the W+Cs
+compared bits (W bits with ``raw`` low) differs from the expected value.
 
 With ``stop_mode`` set, fails are numbered in record order. The nth fail is
 counted and recorded, and every later fail in the same run is neither
@@ -658,8 +659,8 @@ element, 1 pause, 2 loop, 3 end. For an element, bits 29:28 give the
 direction (0 up, 1 down, 2 any), bits 27:25 the operation count (1 to 6),
 bit 24 the restore mark (section 21.3) and bits 23:0 six operation nibbles,
 the first in bits 3:0. The restore mark is ignored in the instruction RAM,
-whose programs never run transparently. Each instruction also has a
-companion word (section 22.3), which is held apart from the 32 bits. A loop carries its
+whose programs never run transparently. Each instruction also has a companion
+word (section 22.3), which is held apart from the 32 bits. A loop carries its
 label (a program address) in bits 4:0. An element count of 0 runs one
 operation and a count of 7 runs six. The operation nibbles are listed below,
 and a nibble 0000 inside the count acts as R0.
@@ -760,15 +761,15 @@ Diagnosis under load
 ====================
 
 A failing read enters a pending queue with its operation context. Syndromes
-are collected from the memories one per cycle in record order. The queue
-depth is 16 operations. An operation that has a read or a companion field
-of kind next or same (section 22.6) takes credit. When the pending queue and
-the operations in flight that take credit reach the queue depth, no further
+are collected from the memories one per cycle in record order. The queue depth
+is 16 operations. An operation that has a read or a companion field of kind
+next or same (section 22.6) takes credit. When the pending queue and the
+operations in flight that take credit reach the queue depth, no further
 operation that takes credit is issued until the queue drains, so the march
-freezes instead of dropping fails. An abort discards the pending queue, because those fails are already
-counted, and the run ends within 40 cycles of the command's arrival in the
-``clk_i`` domain. Records that reach the FIFO after an abort form a prefix of
-the run's fail list in record order.
+freezes instead of dropping fails. An abort discards the pending queue,
+because those fails are already counted, and the run ends within 40 cycles of
+the command's arrival in the ``clk_i`` domain. Records that reach the FIFO
+after an abort form a prefix of the run's fail list in record order.
 
 Errors
 ======
@@ -971,10 +972,11 @@ Execution
 
 Each session runs the whole program over its own largest visited depth and
 uses the setup of the run. Only the memories of the current session are
-exercised, through the ports of the session's pass (section 22.2). The other memories of the run are owned and locked from the
-acceptance of the run, and they stay owned until a release. The next session
-is planned while the current one runs, and it starts without waiting for the
-fails of the current session to be recorded.
+exercised, through the ports of the session's pass (section 22.2). The other
+memories of the run are owned and locked from the acceptance of the run, and
+they stay owned until a release. The next session is planned while the current
+one runs, and it starts without waiting for the fails of the current session
+to be recorded.
 
 With no freeze and no pause, the first operation of session s+1 is issued
 exactly 6 cycles after the last operation of session s, leaving 5 cycles
@@ -1312,13 +1314,12 @@ Memory  D   T   Offset  Length  Ports 1 to 3 (start in segment, cells)
 Modes
 -----
 
-While WS_EXTEST or WS_INTEST_RING is current and no run is busy, every
-memory is in the mode of that instruction, whether it is owned or not.
-WS_EXTEST gives external test and WS_INTEST_RING gives ring test, as listed
-below for every port of the memory. In both modes the cells keep the value
-they held when the mode began,
-which is 0 after ``rst_ni`` or the last test word of a run, until the tester
-shifts new values in. UpdateWR changes no cell.
+While WS_EXTEST or WS_INTEST_RING is current and no run is busy, every memory
+is in the mode of that instruction, whether it is owned or not. WS_EXTEST
+gives external test and WS_INTEST_RING gives ring test, as listed below for
+every port of the memory. In both modes the cells keep the value they held
+when the mode began, which is 0 after ``rst_ni`` or the last test word of a
+run, until the tester shifts new values in. UpdateWR changes no cell.
 
 ==============  ================================  ================================  ================================
 Mode            Memory pins                       System side                       CaptureWR
@@ -1371,9 +1372,9 @@ performed as usual. A capture after a conflicting access loads the read data
 pins as they are, which hold no new read.
 
 The rule compares the cells as they are. The tester must therefore keep the
-``spare`` cell of port 0 at 0 on a memory without spare rows, and keep
-address bits ``mux_log2 + 2`` and above at 0 while ``spare_row`` is 1, so that
-two accesses of one word always carry the same cell values.
+``spare`` cell of port 0 at 0 on a memory without spare rows, and keep address
+bits ``mux_log2 + 2`` and above at 0 while ``spare_row`` is 1, so that two
+accesses of one word always carry the same cell values.
 
 After an UpdateWR the tester waits at least 4 WRCK cycles before the next
 CaptureWR or ShiftWR. The CaptureWR that follows then loads the read data of
@@ -1417,13 +1418,13 @@ until ``wrstn_i`` is asserted.
 Redundancy analysis
 ===================
 
-Every memory has its own analyzer (``kz_bira``) beside its collar. It
-follows every read of a raw run at the compare stage, in every port pass, allocates spare rows
-and spare columns while the march runs and gives the memory's verdict once
-the run has ended. The verdict is held as a solution (``kz_bira_sol_t``),
-which the repair path copies into the repair pins and which KZ_REPAIR reads.
-Runs with ``raw`` low leave the analyzers unchanged, except that a
-transparent run clears ``valid`` (section 21.6).
+Every memory has its own analyzer (``kz_bira``) beside its collar. It follows
+every read of a raw run at the compare stage, in every port pass, allocates
+spare rows and spare columns while the march runs and gives the memory's
+verdict once the run has ended. The verdict is held as a solution
+(``kz_bira_sol_t``), which the repair path copies into the repair pins and
+which KZ_REPAIR reads. Runs with ``raw`` low leave the analyzers unchanged,
+except that a transparent run clears ``valid`` (section 21.6).
 
 In this section W, Rs and Cs are the width, spare rows and spare columns of
 one memory. The row of a read is the row field of the word address on the
@@ -2424,16 +2425,16 @@ Content risk output
 -------------------
 
 ``content_risk_o`` is high while the memories of a transparent test pass may
-hold a word that differs from its original value, so that the integration
-can treat a ``rst_ni`` in that time as a loss of the memories' content. It
-rises no later than the cycle in which the first write of a test pass, or
-the first write after an element with the restore mark, drives the memory
-pins. It falls no earlier than the cycle after the last write of an element
-with the restore mark drives the memory pins, and at most 8 cycles after that
-write was issued. When a WS_EXTEST or WS_INTEST_RING update ends a test pass
-between two restore marks, it stays high until the run ends. It is low from
-the cycle after the run ends, and ``rst_ni`` clears it. ``content_risk`` in KZ_STATUS and APB STATUS bit 31
-show the same level.
+hold a word that differs from its original value, so that the integration can
+treat a ``rst_ni`` in that time as a loss of the memories' content. It rises
+no later than the cycle in which the first write of a test pass, or the first
+write after an element with the restore mark, drives the memory pins. It falls
+no earlier than the cycle after the last write of an element with the restore
+mark drives the memory pins, and at most 8 cycles after that write was issued.
+When a WS_EXTEST or WS_INTEST_RING update ends a test pass between two restore
+marks, it stays high until the run ends. It is low from the cycle after the
+run ends, and ``rst_ni`` clears it. ``content_risk`` in KZ_STATUS and APB
+STATUS bit 31 show the same level.
 
 Run timing
 ----------
