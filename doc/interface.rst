@@ -2531,12 +2531,13 @@ Bits   Field  Meaning
 =====  =====  ============================================================
 1:0    pol    Expected value of the even byte lanes in bit 0 and of the odd
               byte lanes in bit 1, as the ``pol`` of a read
-3:2    kind   0 none, 1 next, 2 same, 3 reserved and treated as none
+3:2    kind   0 none, 1 next, 2 same, 3 reserved
 =====  =====  ============================================================
 
-Fields of positions that the element does not run (section 10.2 gives the
-count) are ignored, and so are the companion words of pause, loop and end
-instructions. The built-in algorithms 1 to 5 have no companions.
+Kind 3 must not be used. The fields of positions that the element does not
+run (section 10.2 gives the count) and the companion words of pause, loop
+and end instructions must be 0. The built-in algorithms 1 to 5 have no
+companions.
 
 A companion field of kind next or same is issued on a memory of the session
 when all of the following hold:
