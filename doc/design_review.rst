@@ -268,10 +268,9 @@ section on transparent runs. The findings are listed below.
 Multi-port memories
 ===================
 
-The plan for two-port memories and multi-port register files was reviewed in
-the same way before its RTL was written, by a reviewer who had the
-requirements and the plan's section on multi-port memories. The findings are
-listed below.
+The plan for two-port memories and multi-port register files was reviewed
+against the requirements in the same way as the earlier parts, before its
+RTL was written. The findings are listed below.
 
 .. list-table::
    :header-rows: 1
