@@ -494,14 +494,14 @@ Code  Command      Action
                    KZ_RUN it has no effect.
 ====  ===========  ==============================================================
 
-A run is accepted when no run is busy, the repair path is not busy, the
-memory mask is not zero, the algorithm exists (for algorithm 6 with
-``raw`` and ``spare_region`` clear, section 22.4), the memories are out of
-reset, the WIR does not hold WS_EXTEST or WS_INTEST_RING and no memory is
-owned by an APB run, and, for a transparent run, the checks of section 21.2
-pass. On acceptance every memory in the mask becomes
-owned and stays owned until a release. Memories owned by an earlier run stay
-owned. A refused run changes nothing but its error bit.
+A run is accepted when no run is busy, the repair path is not busy, the memory
+mask is not zero, the algorithm exists and, for algorithm 6, neither ``raw``
+nor ``spare_region`` is set (section 22.4), the memories are out of reset, the
+WIR does not hold WS_EXTEST or WS_INTEST_RING and no memory is owned by an APB
+run, and, for a transparent run, the checks of section 21.2 pass. On
+acceptance every memory in the mask becomes owned and stays owned until a
+release. Memories owned by an earlier run stay owned. A refused run changes
+nothing but its error bit.
 
 Status
 ======
