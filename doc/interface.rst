@@ -2671,10 +2671,9 @@ syndrome   Read data XOR expected data           Companion data XOR expected
                                                  companion data
 =========  ====================================  ==============================
 
-Every failing read, primary or companion, increments its memory's fail
-counter once, enters the fail mask and takes part in stop-on-nth. A
-counter therefore covers every port pass of its memory in the run. The
-redundancy analyzer of a memory takes the primary reads of all its sessions
+A failing companion is counted, enters the fail mask and takes part in
+stop-on-nth like any failing read (section 9.3), and a counter covers every
+port pass of its memory in the run. The redundancy analyzer of a memory takes the primary reads of all its sessions
 and gives its verdict after the last of them. Companions never reach it,
 because they are not issued in raw runs. ``stop_point`` holds the context
 of the operation, with its port pass and its companion kind.
