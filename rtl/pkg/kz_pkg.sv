@@ -262,7 +262,7 @@ package kz_pkg;
     KZ_COMP_SAME = 2'd2   // the op's own address, beside reads only
   } kz_comp_e;
 
-  // pol holds the expected value of even and odd byte lanes, as a read's arg
+  // pol holds the expected value of the even (bit 0) and odd (bit 1) byte lanes
   typedef struct packed {
     kz_comp_e   kind;
     logic [1:0] pol;
