@@ -34,7 +34,10 @@ module kz_cov_monitor
     input logic        [KZ_OTP_DATA_W-1:0] otp_rdata_i,
     input logic                            otp_busy_i,
     input logic        [  KZ_NUM_MEMS-1:0] lock_i,
-    input kz_mem_req_t [  KZ_NUM_MEMS-1:0] mem_req_i
+    input kz_mem_req_t [  KZ_NUM_MEMS-1:0] mem_req_i,
+
+    // Memory pins of ports 1 to 3
+    input kz_mem_port_req_t [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1] mem_port_req_i
 );
 
   // ---------------------------------------------------------------------------
@@ -63,9 +66,39 @@ module kz_cov_monitor
     SLOT_UNCOMMITTED
   } slot_state_e;
 
+  // Memory kinds of the specification, by their port counts
+  typedef enum int unsigned {
+    KIND_1RW,
+    KIND_2RW,
+    KIND_1R1W,
+    KIND_1R2W,
+    KIND_2R1W,
+    KIND_2R2W,
+    KIND_3R1W
+  } kind_e;
+
+  // Companions as the pins show them
+  typedef enum int unsigned {
+    COMP_NEXT_WRITE,
+    COMP_NEXT_READ,
+    COMP_SAME_READ
+  } comp_e;
+
+  // First check of section 22.4 that a program fails
+  typedef enum int unsigned {
+    PROG_NONE,
+    PROG_FIRST_ELEMENT,
+    PROG_AFTER_LOOP,
+    PROG_SAME_WRITE,
+    PROG_UNDECLARED,
+    PROG_RAW,
+    PROG_SPARE_REGION
+  } prog_error_e;
+
   // verilog_format: off  Verible does not align localparam values
   localparam int unsigned RegContentLost = 19;
   localparam int unsigned RegUnmapped    = 20;
+  localparam int unsigned RegUcodeComp   = 21;
   localparam int unsigned SlotsFull      = KZ_OTP_SLOTS;
   localparam int unsigned RunCeWindow    = 16;
   localparam int unsigned TmPassGap      = 5;    // idle cycles after a test pass
@@ -91,6 +124,8 @@ module kz_cov_monitor
       bins byte_mask_up   = {8};
       bins byte_mask_down = {9};
       bins retention_up   = {10};
+      bins companion_up   = {12};
+      bins companion_down = {13};
     }
     cp_order: coverpoint order {
       bins fast_column = {0};
@@ -105,8 +140,18 @@ module kz_cov_monitor
     x_march: cross cp_alg_dir, cp_order, cp_bg;
   endgroup
 
-  covergroup cg_memory with function sample (int unsigned mem, kz_mem_cfg_t cfg, bit raw);
+  covergroup cg_memory with function sample (int unsigned mem, kz_mem_cfg_t cfg, bit raw,
+                                              int unsigned kind);
     cp_mem: coverpoint mem {bins mem[] = {[0 : KZ_NUM_MEMS - 1]};}
+    cp_kind: coverpoint kind {
+      bins one_rw   = {KIND_1RW};
+      bins two_rw   = {KIND_2RW};
+      bins r1_w1    = {KIND_1R1W};
+      bins r2_w1    = {KIND_2R1W};
+      bins r2_w2    = {KIND_2R2W};
+      bins r1_w2    = {KIND_1R2W};
+      bins r3_w1    = {KIND_3R1W};
+    }
     cp_depth: coverpoint cfg.depth_log2 {bins depth_log2[] = {[6 : 14]};}
     cp_width: coverpoint cfg.width {bins width[] = {8, 12, 16, 24, 32, 36, 40, 48, 64, 72};}
     cp_mux: coverpoint cfg.mux_log2 {bins mux_log2[] = {[0 : 4]};}
@@ -135,6 +180,8 @@ module kz_cov_monitor
       bins repair_refused  = {KZ_ERR_REPAIR_REFUSED};
       bins cmd_refused     = {KZ_ERR_CMD_REFUSED};
       bins start_transp    = {KZ_ERR_START_TRANSP};
+      bins ring_conflict   = {KZ_ERR_RING_CONFLICT};
+      bins program         = {KZ_ERR_PROGRAM};
     }
   endgroup
 
@@ -183,6 +230,7 @@ module kz_cov_monitor
       bins repair        = {18};
       bins content_lost  = {RegContentLost};
       bins unmapped      = {RegUnmapped};
+      bins ucode_comp    = {RegUcodeComp};
     }
     cp_write: coverpoint write {
       bins read  = {0};
@@ -229,8 +277,81 @@ module kz_cov_monitor
     }
   endgroup
 
+  // Up to 19 sessions in the default cluster: every memory alone and pass 1
+  // of memories 0, 5 and 6 under a cap of 1
   covergroup cg_sessions with function sample (int unsigned count);
-    cp_count: coverpoint count {bins sessions[] = {[1 : 16]};}
+    cp_count: coverpoint count {bins sessions[] = {[1 : 19]};}
+  endgroup
+
+  // Port pass of a session as the pins of one memory show it, as 4 * kind +
+  // pass
+  covergroup cg_port_pass with function sample (int unsigned kind_pass);
+    cp_kind_pass: coverpoint kind_pass {
+      bins one_rw_pass0 = {4 * KIND_1RW};
+      bins two_rw_pass0 = {4 * KIND_2RW};
+      bins two_rw_pass1 = {4 * KIND_2RW + 1};
+      bins r1_w1_pass0  = {4 * KIND_1R1W};
+      bins r1_w2_pass0  = {4 * KIND_1R2W};
+      bins r1_w2_pass1  = {4 * KIND_1R2W + 1};
+      bins r2_w1_pass0  = {4 * KIND_2R1W};
+      bins r2_w1_pass1  = {4 * KIND_2R1W + 1};
+      bins r2_w2_pass0  = {4 * KIND_2R2W};
+      bins r2_w2_pass1  = {4 * KIND_2R2W + 1};
+      bins r3_w1_pass0  = {4 * KIND_3R1W};
+      bins r3_w1_pass1  = {4 * KIND_3R1W + 1};
+      bins r3_w1_pass2  = {4 * KIND_3R1W + 2};
+    }
+  endgroup
+
+  // Companions issued on each kind, as 4 * kind + companion. A register file
+  // with one read port takes companions beside writes only.
+  covergroup cg_companion with function sample (int unsigned kind_comp);
+    cp_kind_comp: coverpoint kind_comp {
+      bins two_rw_next_write = {4 * KIND_2RW + COMP_NEXT_WRITE};
+      bins two_rw_next_read  = {4 * KIND_2RW + COMP_NEXT_READ};
+      bins two_rw_same_read  = {4 * KIND_2RW + COMP_SAME_READ};
+      bins r1_w1_next_write  = {4 * KIND_1R1W + COMP_NEXT_WRITE};
+      bins r1_w2_next_write  = {4 * KIND_1R2W + COMP_NEXT_WRITE};
+      bins r2_w1_next_write  = {4 * KIND_2R1W + COMP_NEXT_WRITE};
+      bins r2_w1_next_read   = {4 * KIND_2R1W + COMP_NEXT_READ};
+      bins r2_w1_same_read   = {4 * KIND_2R1W + COMP_SAME_READ};
+      bins r2_w2_next_write  = {4 * KIND_2R2W + COMP_NEXT_WRITE};
+      bins r2_w2_next_read   = {4 * KIND_2R2W + COMP_NEXT_READ};
+      bins r2_w2_same_read   = {4 * KIND_2R2W + COMP_SAME_READ};
+      bins r3_w1_next_write  = {4 * KIND_3R1W + COMP_NEXT_WRITE};
+      bins r3_w1_next_read   = {4 * KIND_3R1W + COMP_NEXT_READ};
+      bins r3_w1_same_read   = {4 * KIND_3R1W + COMP_SAME_READ};
+    }
+  endgroup
+
+  // Cause of a program error, sampled once the error bit shows
+  covergroup cg_program_error with function sample (int unsigned cause);
+    cp_cause: coverpoint cause {
+      bins first_element = {PROG_FIRST_ELEMENT};
+      bins after_loop    = {PROG_AFTER_LOOP};
+      bins same_write    = {PROG_SAME_WRITE};
+      bins undeclared    = {PROG_UNDECLARED};
+      bins raw           = {PROG_RAW};
+      bins spare_region  = {PROG_SPARE_REGION};
+    }
+  endgroup
+
+  // Ring accesses of multi-port memories, as 2 * kind + conflict
+  covergroup cg_ring with function sample (int unsigned kind_conflict);
+    cp_kind_conflict: coverpoint kind_conflict {
+      bins two_rw_access   = {2 * KIND_2RW};
+      bins two_rw_conflict = {2 * KIND_2RW + 1};
+      bins r1_w1_access    = {2 * KIND_1R1W};
+      bins r1_w1_conflict  = {2 * KIND_1R1W + 1};
+      bins r1_w2_access    = {2 * KIND_1R2W};
+      bins r1_w2_conflict  = {2 * KIND_1R2W + 1};
+      bins r2_w1_access    = {2 * KIND_2R1W};
+      bins r2_w1_conflict  = {2 * KIND_2R1W + 1};
+      bins r2_w2_access    = {2 * KIND_2R2W};
+      bins r2_w2_conflict  = {2 * KIND_2R2W + 1};
+      bins r3_w1_access    = {2 * KIND_3R1W};
+      bins r3_w1_conflict  = {2 * KIND_3R1W + 1};
+    }
   endgroup
 
   covergroup cg_corner with function sample (int unsigned corner);
@@ -273,6 +394,10 @@ module kz_cov_monitor
   cg_sessions    sessions_cov = new();
   cg_corner      corner_cov   = new();
   cg_transparent tm_cov       = new();
+  cg_port_pass   pass_cov     = new();
+  cg_companion   comp_cov     = new();
+  cg_program_error program_cov = new();
+  cg_ring        ring_cov     = new();
 
   // ---------------------------------------------------------------------------
   // Tracked state
@@ -281,6 +406,14 @@ module kz_cov_monitor
   kz_setup_t                  wsp_setup;
   kz_setup_t                  apb_setup;
   logic [31:0]                ucode[KZ_UCODE_DEPTH];
+  kz_comp_word_t              ucode_comp[KZ_UCODE_DEPTH];
+
+  // Program error expected of the last start, until the error bit shows
+  prog_error_e                prog_pending;
+
+  // Passes and companions of one run, each sampled once per memory
+  logic [KZ_NUM_MEMS-1:0][3:0] passes_seen;
+  logic [KZ_NUM_MEMS-1:0][3:0] comps_seen;
 
   // Run in progress, from its first test access until a status shows idle
   bit                         start_pending;
@@ -327,7 +460,13 @@ module kz_cov_monitor
   initial begin
     wsp_setup         = '0;
     apb_setup         = '0;
-    foreach (ucode[i]) ucode[i] = '0;
+    foreach (ucode[i]) begin
+      ucode[i]      = '0;
+      ucode_comp[i] = '0;
+    end
+    prog_pending      = PROG_NONE;
+    passes_seen       = '0;
+    comps_seen        = '0;
     foreach (otp_image[i]) otp_image[i] = '0;
     start_pending     = 1'b0;
     run_active        = 1'b0;
@@ -396,6 +535,83 @@ module kz_cov_monitor
     return insn;
   endfunction
 
+  // Algorithm 6 has the elements of March C-
+  function automatic int unsigned program_alg(input int unsigned alg);
+    return (alg == 6) ? 1 : alg;
+  endfunction
+
+  // Companion field of an op of a started run
+  function automatic kz_comp_t program_comp(input int unsigned alg, input int unsigned addr,
+                                            input int unsigned op);
+    kz_comp_t comp;
+    comp = '0;
+    if (alg == 0) return ucode_comp[addr][op];
+    if (alg != 6 || addr < 1 || addr > 5) return comp;
+    comp.kind = (addr == 5) ? KZ_COMP_SAME : KZ_COMP_NEXT;
+    comp.pol  = (addr == 2 || addr == 4) ? 2'b11 : 2'b00;
+    return comp;
+  endfunction
+
+  // The check of section 22.4 that the program of a run fails first, found
+  // by walking its elements, pauses and loops
+  function automatic prog_error_e program_error(input kz_setup_t setup);
+    kz_insn_t    insn;
+    kz_comp_t    comp;
+    int unsigned pc;
+    int unsigned bg_left;
+    int unsigned steps;
+    int unsigned count;
+    bit          companions;
+    bit          first;
+    bit          jumped;
+    if (setup.alg > 6 || (setup.alg == 6 && (setup.raw || setup.spare_region))) return PROG_NONE;
+    companions = (setup.alg == 0) ? setup.companions : (setup.alg == 6);
+    bg_left    = (setup.bg_set == '0) ? 0 : $countones(setup.bg_set) - 1;
+    pc         = 0;
+    first      = 1'b1;
+    jumped     = 1'b0;
+    for (steps = 0; steps < 4 * KZ_UCODE_DEPTH && pc < KZ_UCODE_DEPTH; steps++) begin
+      insn = program_insn(program_alg(int'(setup.alg)), pc);
+      case (insn.kind)
+        KZ_INSN_ELEM: begin
+          count = (insn.count == 0) ? 1 : (insn.count == 7) ? KZ_OPS_PER_ELEM : int'(insn.count);
+          for (int unsigned op = 0; op < count; op++) begin
+            comp = program_comp(int'(setup.alg), pc, op);
+            if (comp.kind != KZ_COMP_NEXT && comp.kind != KZ_COMP_SAME) continue;
+            if (!companions) return PROG_UNDECLARED;
+            if (setup.raw) return PROG_RAW;
+            if (setup.spare_region) return PROG_SPARE_REGION;
+            if (comp.kind == KZ_COMP_SAME && insn.ops[op].write) return PROG_SAME_WRITE;
+            if (comp.kind == KZ_COMP_NEXT && first) return jumped ? PROG_AFTER_LOOP : PROG_FIRST_ELEMENT;
+          end
+          first = 1'b0;
+          pc++;
+        end
+        KZ_INSN_LOOP: begin
+          if (bg_left > 0) begin
+            bg_left--;
+            pc     = int'(insn.ops[0][KZ_UCODE_ADDR_W-1:0]);
+            first  = 1'b1;
+            jumped = 1'b1;
+          end else begin
+            pc++;
+          end
+        end
+        KZ_INSN_END: return PROG_NONE;
+        default: pc++;
+      endcase
+    end
+    return PROG_NONE;
+  endfunction
+
+  // A run is asked for: the cause of its program error, if it has one, is
+  // sampled once the error bit shows
+  function automatic void start_asked(input kz_setup_t setup);
+    start_pending = 1'b1;
+    start_setup   = setup;
+    prog_pending  = program_error(setup);
+  endfunction
+
   // Elements of a started run, once per background it runs
   function automatic void sample_march(input kz_setup_t setup);
     bit          has_loop;
@@ -408,9 +624,9 @@ module kz_cov_monitor
     has_loop = 1'b0;
     has_down = 1'b0;
     has_up   = 1'b0;
-    if (alg > 5) return;
+    if (alg > 6) return;
     for (int unsigned addr = 0; addr < KZ_UCODE_DEPTH; addr++) begin
-      insn = program_insn(alg, addr);
+      insn = program_insn(program_alg(alg), addr);
       if (insn.kind == KZ_INSN_END) break;
       if (insn.kind == KZ_INSN_LOOP) has_loop = 1'b1;
       if (insn.kind == KZ_INSN_ELEM && insn.dir == KZ_DIR_DOWN) has_down = 1'b1;
@@ -431,7 +647,7 @@ module kz_cov_monitor
     kz_insn_t    insn;
     int unsigned count;
     int unsigned deepest;
-    insn  = program_insn(int'(run_setup.alg), int'(record.elem));
+    insn  = program_insn(program_alg(int'(run_setup.alg)), int'(record.elem));
     count = (insn.count == 0) ? 1 : (insn.count == 7 ? 6 : int'(insn.count));
     deepest = 0;
     for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
@@ -450,6 +666,10 @@ module kz_cov_monitor
   function automatic void sample_errors(input logic [KZ_ERR_W-1:0] errors);
     for (int unsigned bit_index = 0; bit_index < KZ_ERR_W; bit_index++) begin
       if (errors[bit_index] === 1'b1) error_cov.sample(bit_index);
+    end
+    if (errors[KZ_ERR_PROGRAM] === 1'b1 && prog_pending != PROG_NONE) begin
+      program_cov.sample(prog_pending);
+      prog_pending = PROG_NONE;
     end
   endfunction
 
@@ -543,9 +763,9 @@ module kz_cov_monitor
           fill_known = 1'b1;
           fill_seq   = next_seq + KZ_SEQ_W'(31);
         end
-        if (count >= 96) sample_errors(bits[95:80]);
+        if (count >= 97) sample_errors(bits[96:80]);
         if (count >= 8) tm_status(bits[0], bits[1], bits[2], bits[7]);
-        if (count >= 242) status_seen(bits[0], bits[1], int'(bits[241:237]));
+        if (count >= 253) status_seen(bits[0], bits[1], int'(bits[252:246]));
         else if (count >= 1 && bits[0] === 1'b0) run_active = 1'b0;
       end
       KZ_WIR_DIAG: begin
@@ -588,15 +808,20 @@ module kz_cov_monitor
     case (wsp.wir)
       KZ_WIR_SETUP: wsp_setup = kz_setup_t'(bits[KZ_SETUP_W-1:0]);
       KZ_WIR_RUN: begin
-        if (bits[KZ_RUN_DR_W-1:0] == KZ_CMD_RUN) begin
-          start_pending = 1'b1;
-          start_setup   = wsp_setup;
-        end
+        if (bits[KZ_RUN_DR_W-1:0] == KZ_CMD_RUN) start_asked(wsp_setup);
         if (bits[KZ_RUN_DR_W-1:0] == KZ_CMD_ABORT) tm_abort();
       end
       KZ_WIR_UCODE: begin
-        if (bits[0] && !run_active) ucode[bits[5:1]] = bits[37:6];
+        if (bits[0] && !run_active) begin
+          if (bits[1]) begin
+            ucode_comp[bits[6:2]] = bits[KZ_COMP_W+6:7];
+          end else begin
+            ucode[bits[6:2]]      = bits[38:7];
+            ucode_comp[bits[6:2]] = '0;
+          end
+        end
       end
+      KZ_WIR_INTEST_RING: sample_ring(bits);
       KZ_WIR_DIAG: begin
         if (record_held) next_seq = held_record.seq + 1'b1;
         record_held = 1'b0;
@@ -655,6 +880,7 @@ module kz_cov_monitor
     if (addr == KZ_REG_CONTENT_LOST) return RegContentLost;
     if (addr >= 12'h100 && addr < 12'h140) return 16;
     if (addr >= 12'h200 && addr < 12'h280) return 17;
+    if (addr >= 12'h280 && addr < 12'h300) return RegUcodeComp;
     if (addr >= 12'h300 && addr < 12'h400) return 18;
     return RegUnmapped;
   endfunction
@@ -668,11 +894,12 @@ module kz_cov_monitor
       case (reg_index)
         1: begin
           if (pwdata_i[24]) begin
-            start_pending          = 1'b1;
-            start_setup            = apb_setup;
-            start_setup.mem_mask   = pwdata_i[15:0];
-            start_setup.alg        = pwdata_i[19:16];
-            start_setup.record_en  = 1'b0;
+            kz_setup_t setup;
+            setup           = apb_setup;
+            setup.mem_mask  = pwdata_i[15:0];
+            setup.alg       = pwdata_i[19:16];
+            setup.record_en = 1'b0;
+            start_asked(setup);
           end
           if (pwdata_i[KZ_CTRL_ABORT]) tm_abort();
         end
@@ -683,20 +910,25 @@ module kz_cov_monitor
           apb_setup.spare_region = pwdata_i[6];
           apb_setup.transparent  = pwdata_i[KZ_APB_SETUP_TRANSP];
           apb_setup.stop_mode    = kz_stop_e'(pwdata_i[9:8]);
+          apb_setup.companions   = pwdata_i[KZ_APB_SETUP_COMP];
           apb_setup.budget       = pwdata_i[21:16];
         end
         3:       apb_setup.pause_cycles = pwdata_i[23:0];
-        14:      apb_setup.stop_count = pwdata_i[23:0];
-        17:      ucode[paddr_i[6:2]] = pwdata_i;
+        14:      apb_setup.stop_count = pwdata_i[KZ_COUNT_W-1:0];
+        17: begin
+          ucode[paddr_i[6:2]]      = pwdata_i;
+          ucode_comp[paddr_i[6:2]] = '0;
+        end
+        RegUcodeComp: ucode_comp[paddr_i[6:2]] = pwdata_i[KZ_COMP_W-1:0];
         default: ;
       endcase
     end else begin
       case (reg_index)
         4: begin
           tm_status(prdata_i[0], prdata_i[1], prdata_i[2], prdata_i[7]);
-          status_seen(prdata_i[0], prdata_i[1], int'(prdata_i[24:20]));
+          status_seen(prdata_i[0], prdata_i[1], int'(prdata_i[28:22]));
         end
-        5:       sample_errors(prdata_i[15:0]);
+        5:       sample_errors(prdata_i[KZ_ERR_W-1:0]);
         18: begin
           if (paddr_i[3:2] == 2'd0 && prdata_i[0]) begin
             verdict_cov.sample(spare_pair(int'(paddr_i[7:4])), prdata_i[1]);
@@ -776,6 +1008,134 @@ module kz_cov_monitor
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Memory kinds and ports
+  // ---------------------------------------------------------------------------
+  function automatic kind_e kind_of(input kz_mem_cfg_t cfg);
+    if (cfg.rw_ports == 2) return KIND_2RW;
+    if (cfg.rw_ports != 0) return KIND_1RW;
+    if (cfg.w_ports == 2) return (cfg.r_ports == 1) ? KIND_1R2W : KIND_2R2W;
+    case (cfg.r_ports)
+      2'd1:    return KIND_1R1W;
+      2'd2:    return KIND_2R1W;
+      default: return KIND_3R1W;
+    endcase
+  endfunction
+
+  function automatic kz_mem_port_req_t port_pins(input int unsigned mem, input int unsigned port);
+    kz_mem_port_req_t pins;
+    if (port != 0) return mem_port_req_i[mem][port];
+    pins.ce        = mem_req_i[mem].ce;
+    pins.we        = mem_req_i[mem].we;
+    pins.addr      = mem_req_i[mem].addr;
+    pins.wdata     = mem_req_i[mem].wdata;
+    pins.wmask     = mem_req_i[mem].wmask;
+    pins.spare_row = mem_req_i[mem].spare_row;
+    return pins;
+  endfunction
+
+  // The pass whose ports match those active in a cycle, when only one does.
+  // A write beside a read is a write with its companion, and two reads are a
+  // read with its companion, which leaves a two-port SRAM undecided.
+  function automatic void sample_ports(input int unsigned mem);
+    kz_mem_cfg_t      cfg;
+    int unsigned      active[$];
+    int               found;
+    int unsigned      matches;
+    int unsigned      comp;
+    cfg = MEM_CFG[mem];
+    if (passes_seen[mem] == 4'((1 << kz_port_passes(cfg)) - 1) &&
+        (kz_port_count(cfg) == 1 || comps_seen[mem] == 4'b0111)) begin
+      return;
+    end
+    for (int unsigned port = 0; port < kz_port_count(cfg); port++) begin
+      if (port_pins(mem, port).ce === 1'b1) active.push_back(port);
+    end
+    if (active.size() == 0 || active.size() > 2) return;
+
+    matches = 0;
+    found   = -1;
+    for (int unsigned pass = 0; pass < kz_port_passes(cfg); pass++) begin
+      int unsigned write_port;
+      int unsigned read_port;
+      int unsigned comp_port;
+      bit          match;
+      write_port = kz_pass_write_port(cfg, pass);
+      read_port  = kz_pass_read_port(cfg, pass);
+      comp_port  = kz_pass_comp_port(cfg, pass);
+      if (active.size() == 1) begin
+        match = (port_pins(mem, active[0]).we === 1'b1) ? active[0] == write_port :
+            active[0] == read_port;
+      end else if (port_pins(mem, active[0]).we === 1'b1) begin
+        match = active[0] == write_port && active[1] == comp_port;
+      end else if (port_pins(mem, active[1]).we === 1'b1) begin
+        match = active[1] == write_port && active[0] == comp_port;
+      end else begin
+        match = (active[0] == read_port && active[1] == comp_port) ||
+            (active[1] == read_port && active[0] == comp_port);
+      end
+      if (match) begin
+        matches++;
+        found = pass;
+      end
+    end
+    if (matches == 1 && !passes_seen[mem][found]) begin
+      passes_seen[mem][found] = 1'b1;
+      pass_cov.sample(4 * kind_of(cfg) + found);
+    end
+
+    if (active.size() != 2) return;
+    if (port_pins(mem, active[0]).we === 1'b1 || port_pins(mem, active[1]).we === 1'b1) begin
+      comp = COMP_NEXT_WRITE;
+    end else if (port_pins(mem, active[0]).addr === port_pins(mem, active[1]).addr) begin
+      comp = COMP_SAME_READ;
+    end else begin
+      comp = COMP_NEXT_READ;
+    end
+    if (!comps_seen[mem][comp]) begin
+      comps_seen[mem][comp] = 1'b1;
+      comp_cov.sample(4 * kind_of(cfg) + comp);
+    end
+  endfunction
+
+  // Conflict rule of ring test on the cells shifted into the chain
+  function automatic void sample_ring(input kz_scan_t bits);
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      kz_mem_port_req_t         cells[KZ_PORTS_MAX];
+      kz_mem_req_t              port0;
+      kz_ref_pkg::kz_ref_word_t rdata;
+      int unsigned              count;
+      bit                       any;
+      bit                       conflict;
+      count = kz_port_count(MEM_CFG[mem]);
+      if (count < 2) continue;
+      kz_ref_pkg::kz_ref_wbr_get(bits, kz_ref_pkg::kz_ref_wbr_offset(MEM_CFG, mem), MEM_CFG[mem],
+                                 port0, rdata);
+      cells[0]           = '0;
+      cells[0].ce        = port0.ce;
+      cells[0].we        = port0.we;
+      cells[0].addr      = port0.addr;
+      cells[0].spare_row = port0.spare_row;
+      for (int unsigned port = 1; port < count; port++) begin
+        kz_ref_pkg::kz_ref_wbr_get_port(bits, kz_ref_pkg::kz_ref_wbr_offset(MEM_CFG, mem),
+                                        MEM_CFG[mem], port, cells[port], rdata);
+      end
+      any      = 1'b0;
+      conflict = 1'b0;
+      for (int unsigned port = 0; port < count; port++) begin
+        any |= cells[port].ce;
+        if (!cells[port].ce || !cells[port].we) continue;
+        for (int unsigned other = 0; other < count; other++) begin
+          if (other != port && cells[other].ce && cells[other].addr == cells[port].addr &&
+              cells[other].spare_row == cells[port].spare_row) begin
+            conflict = 1'b1;
+          end
+        end
+      end
+      if (any) ring_cov.sample(2 * kind_of(MEM_CFG[mem]) + conflict);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Memory pins
   // ---------------------------------------------------------------------------
   function automatic bit spare_fault_at(input int unsigned mem, input logic [KZ_ADDR_W-1:0] addr);
@@ -791,8 +1151,16 @@ module kz_cov_monitor
     serial      = (wsp.wir == KZ_WIR_EXTEST || wsp.wir == KZ_WIR_INTEST_RING);
     test_access = 1'b0;
     for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-      if (lock_i[mem] !== 1'b1 || mem_req_i[mem].ce !== 1'b1) continue;
-      if (reset_in_march && mem_req_i[mem].we === 1'b1) spurious_write = 1'b1;
+      bit ce;
+      bit we;
+      ce = 1'b0;
+      we = 1'b0;
+      for (int unsigned port = 0; port < kz_port_count(MEM_CFG[mem]); port++) begin
+        ce |= port_pins(mem, port).ce === 1'b1;
+        we |= port_pins(mem, port).ce === 1'b1 && port_pins(mem, port).we === 1'b1;
+      end
+      if (lock_i[mem] !== 1'b1 || !ce) continue;
+      if (reset_in_march && we) spurious_write = 1'b1;
       if (serial) continue;
       test_access = 1'b1;
       if (start_pending) begin
@@ -800,14 +1168,18 @@ module kz_cov_monitor
         run_active    = 1'b1;
         run_setup     = start_setup;
         run_tested    = '0;
+        passes_seen   = '0;
+        comps_seen    = '0;
         fill_known    = 1'b0;
         tm_clear();
         sample_march(run_setup);
       end
       if (run_active && !run_tested[mem]) begin
         run_tested[mem] = 1'b1;
-        memory_cov.sample(mem, MEM_CFG[mem], mem_req_i[mem].raw);
+        memory_cov.sample(mem, MEM_CFG[mem], mem_req_i[mem].raw, kind_of(MEM_CFG[mem]));
       end
+      if (run_active) sample_ports(mem);
+      if (mem_req_i[mem].ce !== 1'b1) continue;
       if (mem_req_i[mem].spare_row && !mem_req_i[mem].we && spare_fault_at(
               mem, mem_req_i[mem].addr
           )) begin
@@ -851,7 +1223,11 @@ module kz_cov_monitor
   always @(posedge clk_i) begin
     if (rst_ni !== 1'b1 && reset_in_march) begin
       for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-        if (mem_req_i[mem].ce === 1'b1 && mem_req_i[mem].we === 1'b1) spurious_write = 1'b1;
+        for (int unsigned port = 0; port < KZ_PORTS_MAX; port++) begin
+          if (port_pins(mem, port).ce === 1'b1 && port_pins(mem, port).we === 1'b1) begin
+            spurious_write = 1'b1;
+          end
+        end
       end
     end
   end

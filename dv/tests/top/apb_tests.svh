@@ -262,8 +262,9 @@ task automatic apb_write_setup(input string label, input kz_setup_t setup);
   apb_word_t word;
   word = apb_put("SETUP_BG_SET", setup.bg_set) | apb_put("SETUP_ORDER", setup.order) |
       apb_put("SETUP_RAW", setup.raw) | apb_put("SETUP_SPARE_REGION", setup.spare_region) | apb_put(
-      "SETUP_STOP_MODE", setup.stop_mode) | apb_put("SETUP_BUDGET", kz_ref_setup_budget(setup)) |
-      apb_put("SETUP_TRANSPARENT", setup.transparent);
+      "SETUP_STOP_MODE", setup.stop_mode) | apb_put("SETUP_BUDGET", setup.budget) |
+      apb_put("SETUP_TRANSPARENT", setup.transparent) |
+      (apb_word_t'(setup.companions) << KZ_APB_SETUP_COMP);
   apb_store(label, apb_reg("SETUP"), word);
   apb_store(label, apb_reg("PAUSE"), apb_put("PAUSE_CYCLES", setup.pause_cycles));
   apb_store(label, apb_reg("STOP_COUNT"), apb_put("STOP_COUNT", setup.stop_count));
@@ -432,7 +433,7 @@ task automatic apb_functional(input string label, input logic [KZ_NUM_MEMS-1:0] 
     data = KZ_DATA_W'({$urandom(), $urandom(), $urandom()});
     data &= (KZ_DATA_W'(1) << MEM_CFG[mem].width) - KZ_DATA_W'(1);
     u_sys.sys_write(mem, addr, data);
-    u_sys.sys_read(mem, addr, seen);
+    mp_sys_readback(mem, addr, seen);
     check(seen === data, $sformatf(
           "%s: mem %0d word 0x%0h read 0x%0h after writing 0x%0h", label, mem, addr, seen, data));
   end
@@ -441,8 +442,8 @@ endtask
 // -----------------------------------------------------------------------------
 // Pin watch
 // -----------------------------------------------------------------------------
-// First and last CE cycle of every memory and the cycle in which lock_o last
-// rose, in the clk_i count that the BFM also uses.
+// First and last CE cycle of every memory on any of its ports and the cycle
+// in which lock_o last rose, in the clk_i count that the BFM also uses.
 bit                     apb_pin_watch;
 longint unsigned        apb_first_ce[KZ_NUM_MEMS];
 longint unsigned        apb_last_ce[KZ_NUM_MEMS];
@@ -457,7 +458,8 @@ initial apb_pin_watch = 1'b0;
 always @(posedge clk_i) begin
   if (apb_pin_watch) begin
     for (int mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-      if (mem_req[mem].ce === 1'b1) begin
+      if (mem_req[mem].ce === 1'b1 || mem_port_req[mem][1].ce === 1'b1 ||
+          mem_port_req[mem][2].ce === 1'b1 || mem_port_req[mem][3].ce === 1'b1) begin
         if (!apb_ce_seen[mem]) apb_first_ce[mem] = clk_cycles;
         apb_ce_seen[mem] = 1'b1;
         apb_last_ce[mem] = clk_cycles;
@@ -545,6 +547,8 @@ task automatic apb_regs_header();
   for (int unsigned entry = 0; entry < KZ_UCODE_DEPTH; entry++) begin
     check(apb_array("UCODE", entry) == apb_addr_t'('h200 + 4 * entry), $sformatf(
           "kz_regs.h: UCODE[%0d] at 0x%03h", entry, apb_array("UCODE", entry)));
+    check(apb_array("UCODE_COMP", entry) == apb_addr_t'('h280 + 4 * entry), $sformatf(
+          "kz_regs.h: UCODE_COMP[%0d] at 0x%03h", entry, apb_array("UCODE_COMP", entry)));
   end
 
   // Fields
@@ -561,9 +565,10 @@ task automatic apb_regs_header();
   apb_expect_field("SETUP_SPARE_REGION", 6, 6);
   apb_expect_field("SETUP_TRANSPARENT", 7, 7);
   apb_expect_field("SETUP_STOP_MODE", 9, 8);
+  apb_expect_field("SETUP_COMPANIONS", 10, 10);
   apb_expect_field("SETUP_BUDGET", 21, 16);
   apb_expect_field("PAUSE_CYCLES", 23, 0);
-  apb_expect_field("STOP_COUNT", 23, 0);
+  apb_expect_field("STOP_COUNT", 26, 0);
   apb_expect_field("STATUS_BUSY", 0, 0);
   apb_expect_field("STATUS_DONE", 1, 1);
   apb_expect_field("STATUS_GO", 2, 2);
@@ -575,14 +580,14 @@ task automatic apb_regs_header();
   apb_expect_field("STATUS_READY", 8, 8);
   apb_expect_field("STATUS_WBR_ON_WRCK", 9, 9);
   apb_expect_field("STATUS_RECORD_COUNT", 15, 10);
-  apb_expect_field("STATUS_SESSION", 19, 16);
-  apb_expect_field("STATUS_SESSION_COUNT", 24, 20);
-  apb_expect_field("STATUS_TRANSPARENT", 25, 25);
-  apb_expect_field("STATUS_ABORT_PENDING", 26, 26);
-  apb_expect_field("STATUS_CONTENT_RISK", 27, 27);
+  apb_expect_field("STATUS_SESSION", 21, 16);
+  apb_expect_field("STATUS_SESSION_COUNT", 28, 22);
+  apb_expect_field("STATUS_TRANSPARENT", 29, 29);
+  apb_expect_field("STATUS_ABORT_PENDING", 30, 30);
+  apb_expect_field("STATUS_CONTENT_RISK", 31, 31);
   apb_expect_field("FAIL_MASK", 15, 0);
   apb_expect_field("REPAIRABLE", 15, 0);
-  apb_expect_field("FAIL_COUNT", 23, 0);
+  apb_expect_field("FAIL_COUNT", 26, 0);
   apb_expect_field("SOFT_REPAIR_VALID", 15, 0);
   apb_expect_field("SOFT_REPAIR_FUSE", 31, 16);
   apb_expect_field("OWNED_MEMS", 15, 0);
@@ -611,9 +616,11 @@ task automatic apb_regs_header();
   apb_expect_field("ERR_REPAIR_REFUSED", KZ_ERR_REPAIR_REFUSED, KZ_ERR_REPAIR_REFUSED);
   apb_expect_field("ERR_CMD_REFUSED", KZ_ERR_CMD_REFUSED, KZ_ERR_CMD_REFUSED);
   apb_expect_field("ERR_START_TRANSP", 14, 14);
+  apb_expect_field("ERR_RING_CONFLICT", 15, 15);
+  apb_expect_field("ERR_PROGRAM", 16, 16);
 
   // Constants
-  check(apb_const("ID_VALUE") == 32'h4B5A_0101, "kz_regs.h: KZ_ID_VALUE");
+  check(apb_const("ID_VALUE") == 32'h4B5A_0102, "kz_regs.h: KZ_ID_VALUE");
   check(apb_const("NUM_MEMS") == KZ_NUM_MEMS, "kz_regs.h: KZ_NUM_MEMS");
   check(apb_const("UCODE_DEPTH") == KZ_UCODE_DEPTH, "kz_regs.h: KZ_UCODE_DEPTH");
   check(apb_const("FAIL_COUNT_MAX") == KZ_REF_COUNT_MAX, "kz_regs.h: KZ_FAIL_COUNT_MAX");
@@ -668,7 +675,7 @@ task automatic apb_regs_header();
   check(word == apb_ctrl(16'h1234, 5), $sformatf("CTRL reads 0x%08h", word));
   expected = apb_mask("SETUP_BG_SET") | apb_mask("SETUP_ORDER") | apb_mask("SETUP_RAW") |
       apb_mask("SETUP_SPARE_REGION") | apb_mask("SETUP_STOP_MODE") | apb_mask("SETUP_BUDGET") |
-      apb_mask("SETUP_TRANSPARENT");
+      apb_mask("SETUP_TRANSPARENT") | apb_mask("SETUP_COMPANIONS");
   apb_store("SETUP", apb_reg("SETUP"), '1);
   apb_load("SETUP", apb_reg("SETUP"), word);
   check(word == expected, $sformatf("SETUP reads 0x%08h after writing ones", word));
@@ -685,9 +692,11 @@ task automatic apb_regs_header();
         "IRQ_ENABLE reads 0x%08h", word));
   check(irq === 1'b0, "irq_o high with no event");
 
-  // The microcode window reads 0 without an error
+  // The microcode windows read 0 without an error
   apb_load("UCODE", apb_array("UCODE", 7), word);
   check(word == '0, $sformatf("UCODE[7] reads 0x%08h", word));
+  apb_load("UCODE_COMP", apb_array("UCODE_COMP", 7), word);
+  check(word == '0, $sformatf("UCODE_COMP[7] reads 0x%08h", word));
 
   // Nothing above started a run or raised an error
   apb_load("ERRORS", apb_reg("ERRORS"), word);
@@ -716,7 +725,7 @@ function automatic apb_access_e apb_class(input apb_addr_t addr);
     default: ;
   endcase
   if (addr >= 12'h100 && addr < 12'h140) return APB_READ_ONLY;
-  if (addr >= 12'h200 && addr < 12'h280) return APB_WRITE_ONLY;
+  if (addr >= 12'h200 && addr < 12'h300) return APB_WRITE_ONLY;
   if (addr >= 12'h300 && addr < 12'h400) return APB_READ_ONLY;
   return APB_UNMAPPED;
 endfunction
@@ -724,10 +733,11 @@ endfunction
 // Word addresses of the map, each region as likely as the others
 function automatic apb_addr_t apb_random_mapped();
   // verilog_format: off  Verible splits a case expression in braces or parentheses
-  case ($urandom_range(3))
+  case ($urandom_range(4))
     0:       return apb_addr_t'(4 * $urandom_range(16));
     1:       return apb_addr_t'('h100 + 4 * $urandom_range(KZ_NUM_MEMS - 1));
     2:       return apb_addr_t'('h200 + 4 * $urandom_range(KZ_UCODE_DEPTH - 1));
+    3:       return apb_addr_t'('h280 + 4 * $urandom_range(KZ_UCODE_DEPTH - 1));
     default: return apb_addr_t'('h300 + 4 * $urandom_range(4 * KZ_NUM_MEMS - 1));
   endcase
   // verilog_format: on
@@ -790,7 +800,7 @@ task automatic apb_pslverr();
     end else begin
       check(slverr === 1'b0, $sformatf("read of 0x%03h: PSLVERR=%b", addr, slverr));
       if (kind == APB_WRITE_ONLY)
-        check(word == '0, $sformatf("UCODE 0x%03h reads 0x%08h", addr, word));
+        check(word == '0, $sformatf("microcode window 0x%03h reads 0x%08h", addr, word));
     end
 
     // Write, only where it cannot start or change anything
@@ -974,43 +984,12 @@ endtask
 // -----------------------------------------------------------------------------
 // Sessions
 // -----------------------------------------------------------------------------
-// Sessions of the last run in the order of the model, with exact pin gaps
+// Sessions of the last run in the order of the model, with exact pin gaps,
+// from the pins of every port
 task automatic apb_check_sessions(input string label);
   /* verilator no_inline_task */
-  longint unsigned first[$];
-  longint unsigned last[$];
-  foreach (march_model.sessions[s]) begin
-    longint unsigned session_first;
-    longint unsigned session_last;
-    bit              seen;
-    seen = 1'b0;
-    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-      if (!march_model.sessions[s][mem] || !apb_ce_seen[mem]) continue;
-      if (!seen || apb_first_ce[mem] < session_first) session_first = apb_first_ce[mem];
-      if (!seen || apb_last_ce[mem] > session_last) session_last = apb_last_ce[mem];
-      seen = 1'b1;
-    end
-    check(seen, $sformatf("%s: session %0d touched no memory", label, s));
-    first.push_back(session_first);
-    last.push_back(session_last);
-    check(session_last - session_first + 1 == march_model.session_cycles[s], $sformatf(
-          "%s: session %0d spans %0d cycles at the pins, expected %0d",
-          label,
-          s,
-          session_last - session_first + 1,
-          march_model.session_cycles[s]
-          ));
-  end
-  for (int s = 1; s < first.size(); s++) begin
-    check(first[s] - last[s-1] == KZ_REF_SESSION_GAP + 1, $sformatf(
-          "%s: session %0d starts %0d cycles after session %0d ends, expected %0d",
-          label,
-          s,
-          first[s] - last[s-1],
-          s - 1,
-          KZ_REF_SESSION_GAP + 1
-          ));
-  end
+  mp_watch = 1'b0;
+  mp_check_segments(label);
 endtask
 
 task automatic session_budget();
@@ -1021,24 +1000,28 @@ task automatic session_budget();
   int unsigned     sessions;
   apb_word_t       word;
 
-  // Fixed cost of one session, from a run of the smallest memory
-  setup = march_setup(16'h0001, apb_const("ALG_MATS_PLUS"), 4'b0001, 1'b0);
+  // Fixed cost of one session, from a run of the smallest single-port memory
+  setup = march_setup(16'h0100, apb_const("ALG_MATS_PLUS"), 4'b0001, 1'b0);
   apb_run("one session", setup);
+  check(march_model.sessions.size() == 1, "one session: the model plans more than one session");
   overhead = apb_seen_run_cycles - march_model.issue_cycles;
   apb_release("one session release");
 
-  // The planning example of the specification
-  setup = kz_ref_with_budget(march_setup('1, apb_const("ALG_MATS_PLUS"), 4'b0001, 1'b0),
-                             ApbTightBudget);
+  // The planning example of the specification, pass 1 of memories 0, 5
+  // and 6 in the last session
+  setup        = march_setup('1, apb_const("ALG_MATS_PLUS"), 4'b0001, 1'b0);
+  setup.budget = ApbTightBudget;
   march_model.run(setup);
   check(
-      march_model.sessions.size() == 5 && march_model.sessions[0] == 16'h0007 &&
+      march_model.sessions.size() == 6 && march_model.sessions[0] == 16'h0007 &&
         march_model.sessions[1] == 16'h0038 && march_model.sessions[2] == 16'h01C0 &&
-        march_model.sessions[3] == 16'h0E00 && march_model.sessions[4] == 16'hF000,
+        march_model.sessions[3] == 16'h0E00 && march_model.sessions[4] == 16'hF000 &&
+        march_model.sessions[5] == 16'h0061 && march_model.session_passes[5] == 1,
       "model: the budget 8 plan differs from the specification");
 
   // All memories under budget 8, polled for the session in progress
   apb_watch_pins();
+  mp_watch_start('1);
   apb_start("budget 8", setup);
   sessions = 0;
   do begin
@@ -1069,17 +1052,22 @@ task automatic session_budget();
   apb_release("budget 8 release");
 
   // Memories heavier than the cap run alone
-  setup = kz_ref_with_budget(march_setup(16'h0292, apb_const("ALG_MATS_PLUS"), 4'b0001, 1'b0), 3);
+  setup        = march_setup(16'h0292, apb_const("ALG_MATS_PLUS"), 4'b0001, 1'b0);
+  setup.budget = 3;
   apb_watch_pins();
+  mp_watch_start('1);
   apb_run("budget 3", setup);
   apb_pin_watch = 1'b0;
   apb_check_sessions("budget 3");
   apb_release("budget 3 release");
 
-  // A budget above POWER_BUDGET is capped by it
-  setup = kz_ref_with_budget(march_setup('1, apb_const("ALG_MATS_PLUS"), 4'b0001, 1'b0), 63);
+  // A budget above POWER_BUDGET is capped by it, which holds every memory of
+  // pass 0 in one session
+  setup        = march_setup('1, apb_const("ALG_MATS_PLUS"), 4'b0001, 1'b0);
+  setup.budget = 63;
   apb_run("budget 63", setup);
-  check(march_model.sessions.size() == 1, "budget 63: the model plans more than one session");
+  check(march_model.sessions.size() == 2 && march_model.sessions[0] == '1 &&
+        march_model.sessions[1] == 16'h0061, "budget 63: the model plans otherwise");
   apb_release("budget 63 release");
 endtask
 
@@ -1096,7 +1084,8 @@ task automatic session_records();
   march_add_fault(8, kz_stuck_at(kz_cell(1'b0, 'h40, 23), 1'b0));
   march_add_fault(10, kz_transition(kz_cell(1'b0, 'h3F, 6), 1'b1));
   march_add_fault(15, kz_stuck_at(kz_cell(1'b0, 'h101, 11), 1'b1));
-  setup = kz_ref_with_budget(march_setup(16'h8511, 1, 4'b0011), 3);
+  setup        = march_setup(16'h8511, 1, 4'b0011);
+  setup.budget = 3;
   march_run("records", setup, status);
   check(march_model.sessions.size() >= 3, $sformatf(
         "records: the model plans %0d sessions", march_model.sessions.size()));
@@ -1678,7 +1667,7 @@ task automatic apb_ucode_cross();
   apb_store("irq", apb_reg("IRQ_ENABLE"), apb_mask("IRQ_ERROR"));
   setup = march_setup(16'h0040, 1, 4'b1111, 1'b0);
   apb_start("ucode during APB run", setup);
-  u_wsp.ucode_write(1, intruder);
+  mp_ucode_write(1, intruder);
   u_wsp.idle(ApbSettle);
   check(irq === 1'b1, "ucode during APB run: no error interrupt");
   apb_errors |= apb_err("UCODE_BUSY");

@@ -68,6 +68,19 @@ always @(posedge clk_i) begin
                         sys_rdata[mem]
                         ));
       end
+      for (int port = 1; port < KZ_PORTS_MAX; port++) begin
+        if (mem_port_req[mem][port].ce !== 1'b0 || mem_port_req[mem][port].we !== 1'b0 ||
+            sys_port_rdata[mem][port] !== '0) begin
+          cmd_watch_error($sformatf(
+                          "owned mem %0d port %0d ce=%b we=%b sys_rdata=0x%0h",
+                          mem,
+                          port,
+                          mem_port_req[mem][port].ce,
+                          mem_port_req[mem][port].we,
+                          sys_port_rdata[mem][port]
+                          ));
+        end
+      end
     end
   end
 end
@@ -127,7 +140,7 @@ initial begin
       end
       CMD_WSP_STATUS:     u_wsp.read_status(cmd_reply_status);
       CMD_WSP_PEEK:       u_wsp.peek_status(cmd_request_count, cmd_reply_status);
-      CMD_WSP_UCODE:      u_wsp.ucode_write(cmd_request_addr, cmd_request_insn);
+      CMD_WSP_UCODE:      mp_ucode_write(cmd_request_addr, cmd_request_insn);
       CMD_WSP_WIR:        u_wsp.wir1(cmd_request_wir);
 
       // WIR shift stage loaded, update held back
@@ -262,8 +275,9 @@ function automatic void cmd_check_end(input string label, input kz_status_t stat
         "%s: owned 0x%04h, expected 0x%04h", label, status.owned, cmd_owned));
   check(status.errors == cmd_errors, $sformatf(
         "%s: errors 0x%04h, expected 0x%04h", label, status.errors, cmd_errors));
-  check(status.session_count == KZ_SESSION_W'(1), $sformatf(
-        "%s: session_count %0d", label, status.session_count));
+  check(int'(status.session_count) == cmd_model.sessions.size(), $sformatf(
+        "%s: session_count %0d, planned %0d", label, status.session_count,
+        cmd_model.sessions.size()));
   if (!aborted) begin
     check(
         longint'(status.run_cycles) >= longint'(cmd_model.issue_cycles) &&
@@ -405,7 +419,7 @@ task automatic cmd_functional(input string label, input logic [KZ_NUM_MEMS-1:0] 
     data = KZ_DATA_W'({$urandom(), $urandom(), $urandom()});
     data &= (KZ_DATA_W'(1) << MEM_CFG[mem].width) - KZ_DATA_W'(1);
     u_sys.sys_write(mem, addr, data);
-    u_sys.sys_read(mem, addr, seen);
+    mp_sys_readback(mem, addr, seen);
     check(seen === data, $sformatf(
           "%s: mem %0d word 0x%0h read 0x%0h after writing 0x%0h", label, mem, addr, seen, data));
   end
@@ -728,7 +742,7 @@ task automatic cmd_ucode_busy();
   cmd_command(KZ_CMD_CLEAR);
   cmd_errors = '0;
   cmd_run("original program", cmd_setup(16'h0001, 0), status);
-  check(cmd_model.issue_cycles == 6 * 64, $sformatf(
+  check(cmd_model.issue_cycles == 6 * 64 * mp_spec_passes(0), $sformatf(
         "original program: model issued %0d cycles", cmd_model.issue_cycles));
 endtask
 
@@ -748,7 +762,7 @@ task automatic cmd_reset_aligned(output longint unsigned last_rise);
   last_rise = u_wsp.rise_count;
 endtask
 
-localparam int unsigned CmdLoadPeekBits = 265;  // busy up to fuse
+localparam int unsigned CmdLoadPeekBits = 276;  // busy up to fuse
 
 // Status captured while the repair load keeps every memory locked
 function automatic void cmd_check_loading(input string label, input kz_status_t status);
@@ -948,6 +962,7 @@ endtask
 // verilog_format: off  Verible does not align localparam values
 localparam logic [KZ_NUM_MEMS-1:0] CmdPlanMask        = 16'h0141;  // 0, 6 and 8, weight 1 each
 localparam int unsigned            CmdPlanBudget      = 1;         // one memory per session
+localparam int unsigned            CmdPlanSessions    = 5;         // pass 0 of three, pass 1 of two
 localparam int unsigned            CmdPlanOffsets     = 20;        // clk_i cycles swept
 localparam int unsigned            CmdPlanRounds      = 2;
 localparam int unsigned            CmdPlanLead        = 4;         // WRCK edges before the update
@@ -992,7 +1007,7 @@ endtask
 task automatic cmd_plan_arm(input kz_setup_t setup);
   /* verilator no_inline_task */
   cmd_model.run(setup);
-  check(cmd_model.sessions.size() == 3, $sformatf(
+  check(cmd_model.sessions.size() == CmdPlanSessions, $sformatf(
         "the model plans %0d sessions", cmd_model.sessions.size()));
   kz_ref_pkg::kz_op_check.arm(cmd_model, 1'b1);
   cmd_unsettled();

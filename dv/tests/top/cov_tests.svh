@@ -12,6 +12,7 @@ localparam int unsigned            CovModeWait    = 12;        // WRCK cycles fo
 localparam int unsigned            CovAbortWait   = 60;        // WRCK cycles for an abort to end
 localparam int unsigned            CovFifoDepth   = 32;
 localparam logic [KZ_NUM_MEMS-1:0] CovSmallMask   = 16'h0001;  // memory 0, 64 x 8
+localparam int unsigned            CovFifoMem     = 8;         // 128 x 24, single port
 // verilog_format: on
 
 // Memories from the smallest to the largest of the default cluster
@@ -40,7 +41,7 @@ localparam int unsigned CovBySize[KZ_NUM_MEMS] = '{
 task automatic cov_load_program(input logic [31:0] insns[$]);
   /* verilator no_inline_task */
   foreach (insns[i]) begin
-    u_wsp.ucode_write(KZ_UCODE_ADDR_W'(i), insns[i]);
+    mp_ucode_write(i, insns[i]);
     march_model.load_ucode(i, insns[i]);
   end
 endtask
@@ -150,10 +151,10 @@ task automatic cov_march_matrix();
 endtask
 
 // -----------------------------------------------------------------------------
-// Runs of 1 to 16 sessions
+// Runs of 2 to 19 sessions
 // -----------------------------------------------------------------------------
-// A cap of 1 puts every memory in a session of its own, and a one-element
-// insns keeps the 16 runs short.
+// A cap of 1 puts every memory in a session of its own, for each of its
+// port passes, and a one-element program keeps the 16 runs short.
 task automatic cov_sessions();
   /* verilator no_inline_task */
   logic [31:0]            insns[$];
@@ -167,12 +168,17 @@ task automatic cov_sessions();
 
   mask = '0;
   for (int unsigned count = 1; count <= KZ_NUM_MEMS; count++) begin
+    int unsigned sessions;
     mask[CovBySize[count-1]] = 1'b1;
+    sessions = 0;
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      if (mask[mem]) sessions += mp_passes(mem);
+    end
     setup        = march_setup(mask, 0, 4'b0001, 1'b0);
     setup.budget = KZ_BUDGET_W'(1);
     march_run($sformatf("sessions %0d", count), setup, status);
-    check(int'(status.session_count) == count, $sformatf(
-          "sessions %0d: session_count %0d", count, status.session_count));
+    check(int'(status.session_count) == sessions, $sformatf(
+          "%0d memories: session_count %0d, expected %0d", count, status.session_count, sessions));
     march_release();
   end
 endtask
@@ -222,9 +228,10 @@ endtask
 // -----------------------------------------------------------------------------
 // FIFO filled by the last operation of a down element
 // -----------------------------------------------------------------------------
-// Memory 0 is read downward once by a single-read element. Stuck bits on 32
+// Memory 8 is read downward once by a single-read element. Stuck bits on 32
 // words, word 0 among them, make the read of word 0 the 32nd fail, and no
-// record is drained before the status shows a full FIFO.
+// record is drained before the status shows a full FIFO. Memory 8 has one
+// port, so the run is one session.
 task automatic cov_fifo_full_down();
   /* verilator no_inline_task */
   logic [31:0] insns[$];
@@ -236,10 +243,10 @@ task automatic cov_fifo_full_down();
   insns = '{kz_ref_elem(KZ_DIR_ANY, KZ_UOP_W0), kz_ref_elem(KZ_DIR_DOWN, KZ_UOP_R0), kz_ref_end()};
   cov_load_program(insns);
   for (int unsigned word = 0; word < CovFifoDepth; word++) begin
-    march_add_fault(0, kz_stuck_at(kz_cell(1'b0, 2 * word, word % 8), 1'b1));
+    march_add_fault(CovFifoMem, kz_stuck_at(kz_cell(1'b0, 2 * word, word % 8), 1'b1));
   end
 
-  setup = march_setup(CovSmallMask, 0);
+  setup = march_setup(KZ_NUM_MEMS'(1) << CovFifoMem, 0);
   march_model.run(setup);
   check(march_model.records.size() == CovFifoDepth, $sformatf(
         "fifo_full_down: model gives %0d records", march_model.records.size()));

@@ -43,11 +43,13 @@ class diag_checker;
     foreach (seen[mem]) seen[mem].delete();
   endfunction
 
-  // Read pins carry no data, so only a write compares data and enables
+  // Read pins carry no data, so only a write compares data and enables.
+  // Ports 1 to 3 have no raw pin.
   function bit same_access(input kz_ref_pkg::kz_ref_access_t observed,
                            input kz_ref_pkg::kz_ref_access_t expected);
     if (observed.we !== expected.we || observed.spare_row !== expected.spare_row ||
-        observed.raw !== expected.raw || observed.addr !== expected.addr) begin
+        (observed.port == 0 && observed.raw !== expected.raw) || observed.addr !== expected.addr ||
+        observed.port != expected.port) begin
       return 1'b0;
     end
     if (!expected.we) return 1'b1;
@@ -57,7 +59,8 @@ class diag_checker;
 
   function string access_str(input kz_ref_pkg::kz_ref_access_t access);
     return $sformatf(
-        "we=%0b spare_row=%0b raw=%0b addr=0x%0h wdata=0x%0h wmask=0x%0h",
+        "port=%0d we=%0b spare_row=%0b raw=%0b addr=0x%0h wdata=0x%0h wmask=0x%0h",
+        access.port,
         access.we,
         access.spare_row,
         access.raw,
@@ -133,6 +136,8 @@ class diag_checker;
     if (observed.op_idx !== expected.op_idx) fields = {fields, " op_idx"};
     if (observed.uop !== expected.uop) fields = {fields, " uop"};
     if (observed.addr !== expected.addr) fields = {fields, " addr"};
+    if (observed.port !== expected.port) fields = {fields, " port"};
+    if (observed.companion !== expected.companion) fields = {fields, " companion"};
     if (observed.syndrome !== expected.syndrome) fields = {fields, " syndrome"};
     return fields;
   endfunction
@@ -234,18 +239,25 @@ longint unsigned         diag_start_cycle;
 // -----------------------------------------------------------------------------
 // Pin access log
 // -----------------------------------------------------------------------------
+// The ports of one memory are logged in increasing port order within a
+// cycle, as the model lists the accesses of one op
 always @(posedge clk_i) begin
   if (diag_watch) begin
     for (int mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-      if (mem_req[mem].ce === 1'b1) begin
-        kz_ref_pkg::kz_ref_access_t access;
-        access.we        = mem_req[mem].we;
-        access.spare_row = mem_req[mem].spare_row;
-        access.raw       = mem_req[mem].raw;
-        access.addr      = mem_req[mem].addr;
-        access.wdata     = mem_req[mem].wdata;
-        access.wmask     = mem_req[mem].wmask;
-        diag_check.seen[mem].push_back(access);
+      for (int port = 0; port < KZ_PORTS_MAX; port++) begin
+        kz_mem_port_req_t pins;
+        pins = mp_pins(mem, port);
+        if (pins.ce === 1'b1) begin
+          kz_ref_pkg::kz_ref_access_t access;
+          access.port      = port;
+          access.we        = pins.we;
+          access.spare_row = pins.spare_row;
+          access.raw       = mem_req[mem].raw;
+          access.addr      = pins.addr;
+          access.wdata     = pins.wdata;
+          access.wmask     = pins.wmask;
+          diag_check.seen[mem].push_back(access);
+        end
       end
     end
   end
@@ -287,7 +299,7 @@ endtask
 task automatic diag_ucode_write(input logic [KZ_UCODE_ADDR_W-1:0] addr,
                                 input logic [KZ_UCODE_W-1:0] data);
   /* verilator no_inline_task */
-  u_wsp.ucode_write(addr, data);
+  mp_ucode_write(addr, data);
 endtask
 
 task automatic diag_reset_wsp();
@@ -457,22 +469,25 @@ endtask
 // -----------------------------------------------------------------------------
 // Records on consecutive cycles
 // -----------------------------------------------------------------------------
-// Ten stuck-at-1 cells on memory 0 give 30 fails, so the FIFO never fills.
-// Element 5 reads every cycle, so its ten fails arrive back to back.
+// Ten stuck-at-1 cells on single-port memory 8 give 30 fails, so the FIFO
+// never fills. Element 5 reads every cycle, so its ten fails arrive back to
+// back. Memory 0 would fail in both of its port passes and fill the FIFO.
+localparam int unsigned DIAG_BACK_MEM = 8;
+
 task automatic diag_back_to_back();
   /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_status_t      clean;
   kz_status_t      status;
 
-  setup = diag_setup(16'h0001, 1, KZ_BG_SOLID, 1'b1);
+  setup = diag_setup(16'(1) << DIAG_BACK_MEM, 1, KZ_BG_SOLID, 1'b1);
 
   // Reference run without faults
   diag_start(setup);
   diag_wait_idle(clean);
   diag_check.final_status(clean, "clean run");
 
-  for (int unsigned addr = 0; addr < 10; addr++) diag_stuck(0, addr, 3, 1'b1);
+  for (int unsigned addr = 0; addr < 10; addr++) diag_stuck(DIAG_BACK_MEM, addr, 3, 1'b1);
   diag_start(setup);
   diag_wait_idle(status);
   if (int'(status.record_count) != diag_model.records.size()) begin
@@ -495,7 +510,8 @@ endtask
 // Two thousand fails drained at the WRCK rate
 // -----------------------------------------------------------------------------
 // Stuck-at-1 cells fail the three R0 reads of March C- on a solid
-// background, so each cell is worth three records.
+// background, so each cell is worth three records, and three in each port
+// pass of memories 0 and 6.
 task automatic diag_2000_fails();
   /* verilator no_inline_task */
   kz_setup_t       setup;
@@ -504,8 +520,8 @@ task automatic diag_2000_fails();
   int unsigned     total;
 
   for (int unsigned addr = 0; addr < 400; addr++) diag_stuck(15, addr * 2, addr % 12, 1'b1);
-  for (int unsigned addr = 0; addr < 200; addr++) diag_stuck(6, addr, 0, 1'b1);
-  for (int unsigned addr = 0; addr < 64; addr++) diag_stuck(0, addr, 7, 1'b1);
+  for (int unsigned addr = 0; addr < 100; addr++) diag_stuck(6, 2 * addr, 0, 1'b1);
+  for (int unsigned addr = 0; addr < 32; addr++) diag_stuck(0, 2 * addr, 7, 1'b1);
 
   setup = diag_setup(16'h8041, 1, KZ_BG_SOLID, 1'b1);
   diag_start(setup);
@@ -857,7 +873,7 @@ endtask
 // WRCK edge after the release or later must arrive. Either way it meets the
 // repair load, so it is refused with KZ_ERR_START_NOT_READY and
 // KZ_ERR_START_BUSY and must never half start a run.
-localparam int unsigned DIAG_ERROR_BITS = 96;  // busy up to errors
+localparam int unsigned DIAG_ERROR_BITS = 97;  // busy up to errors
 
 task automatic diag_run_after_rst(input kz_setup_t setup, input int unsigned delay);
   /* verilator no_inline_task */

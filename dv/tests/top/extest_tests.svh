@@ -131,7 +131,8 @@ function automatic void extest_check_segment(input string label, input kz_scan_t
 endfunction
 
 // In external test the memory pins carry the input cells with CE and WE low,
-// and sys_rdata_o carries the output cells below W
+// and sys_rdata_o carries the output cells below W. Port 0 of a register
+// file cannot read, so its system read data stays 0.
 function automatic void extest_check_pins(input string label,
                                           input kz_mem_req_t inputs[KZ_NUM_MEMS],
                                           input kz_ref_word_t outputs[KZ_NUM_MEMS]);
@@ -141,7 +142,8 @@ function automatic void extest_check_pins(input string label,
     expected    = inputs[mem];
     expected.ce = 1'b0;
     expected.we = 1'b0;
-    rdata       = KZ_DATA_W'(outputs[mem] & kz_ref_low_bits(MEM_CFG[mem].width));
+    rdata       = kz_port_reads(MEM_CFG[mem], 0) ?
+        KZ_DATA_W'(outputs[mem] & kz_ref_low_bits(MEM_CFG[mem].width)) : '0;
     check(mem_req[mem] === expected, $sformatf(
           {
             "%s: mem %0d pins addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b raw=%b ce=%b we=%b, ",
@@ -168,15 +170,9 @@ function automatic void extest_check_pins(input string label,
   check(lock === '1, $sformatf("%s: lock_o 0x%04h in external test", label, lock));
 endfunction
 
-// Boundary register length from the segment formula, 4 + D + 3T per memory
+// Boundary register length from the segment formula of every port
 function automatic int unsigned extest_spec_length();
-  int unsigned length;
-  length = 0;
-  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-    length += 4 + int'(MEM_CFG[mem].depth_log2) +
-        3 * (int'(MEM_CFG[mem].width) + int'(MEM_CFG[mem].spare_cols));
-  end
-  return length;
+  return wsp_wbr_length();
 endfunction
 
 task automatic extest_begin();
@@ -185,8 +181,8 @@ task automatic extest_begin();
   apb_begin();
   specified = extest_spec_length();
   if (MEM_CFG == KZ_DEFAULT_CFG) begin
-    check(specified == 2003, $sformatf(
-          "segment formula gives %0d bits, the default cluster has 2,003", specified));
+    check(specified == 2241, $sformatf(
+          "segment formula gives %0d bits, the default cluster has 2,241", specified));
   end
   extest_length = kz_ref_wbr_length(MEM_CFG);
   check(extest_length == specified, $sformatf(
@@ -259,6 +255,45 @@ endtask
 // -----------------------------------------------------------------------------
 // Ring test
 // -----------------------------------------------------------------------------
+// A read of a register file goes through its first read port, because its
+// port 0 only writes. raw stays in the cells of port 0.
+function automatic bit extest_port_read(input int unsigned mem, input kz_mem_req_t request);
+  return request.ce && !request.we && !kz_port_reads(MEM_CFG[mem], 0);
+endfunction
+
+function automatic kz_mem_req_t extest_port0_request(input int unsigned mem,
+                                                     input kz_mem_req_t request);
+  if (extest_port_read(mem, request)) request.ce = 1'b0;
+  return request;
+endfunction
+
+function automatic kz_mem_port_req_t extest_read_request(input kz_mem_req_t request);
+  kz_mem_port_req_t read;
+  read           = '0;
+  read.ce        = 1'b1;
+  read.addr      = request.addr;
+  read.spare_row = request.spare_row;
+  return read;
+endfunction
+
+// The read of a ring access in the output cells of the port that made it
+function automatic void extest_check_read(input string label, input kz_scan_t captured,
+                                          input int unsigned mem, input kz_mem_req_t request,
+                                          input kz_ref_word_t expected);
+  kz_mem_port_req_t seen;
+  kz_ref_word_t     rdata;
+  if (!extest_port_read(mem, request)) begin
+    extest_check_segment(label, captured, mem, request, expected, 1'b1);
+    return;
+  end
+  extest_check_segment(label, captured, mem, extest_port0_request(mem, request), '0, 1'b1);
+  kz_ref_wbr_get_port(captured, kz_ref_wbr_offset(MEM_CFG, mem), MEM_CFG[mem], mp_read_port(mem),
+                      seen, rdata);
+  check(seen === extest_read_request(request) && rdata === expected, $sformatf(
+        "%s: mem %0d port %0d cells ce=%b addr=0x%0h read 0x%0h, expected addr 0x%0h read 0x%0h",
+        label, mem, mp_read_port(mem), seen.ce, seen.addr, rdata, request.addr, expected));
+endfunction
+
 // One request per memory in the input cells, applied by an update
 task automatic extest_ring_access(input string label, input kz_mem_req_t requests[KZ_NUM_MEMS],
                                   output kz_scan_t captured);
@@ -268,7 +303,12 @@ task automatic extest_ring_access(input string label, input kz_mem_req_t request
   int unsigned reads[KZ_NUM_MEMS];
   shifted = '0;
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-    kz_ref_wbr_put(shifted, kz_ref_wbr_offset(MEM_CFG, mem), MEM_CFG[mem], requests[mem], '0);
+    kz_ref_wbr_put(shifted, kz_ref_wbr_offset(MEM_CFG, mem), MEM_CFG[mem],
+                   extest_port0_request(mem, requests[mem]), '0);
+    if (extest_port_read(mem, requests[mem])) begin
+      kz_ref_wbr_put_port(shifted, kz_ref_wbr_offset(MEM_CFG, mem), MEM_CFG[mem],
+                          mp_read_port(mem), extest_read_request(requests[mem]), '0);
+    end
     writes[mem] = mem_writes[mem];
     reads[mem]  = mem_reads[mem];
   end
@@ -370,7 +410,7 @@ task automatic extest_intest_ring();
     end
     extest_ring_access({label, " read"}, reads, captured);
     for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-      extest_check_segment({label, " read"}, captured, mem, reads[mem], expected[mem], 1'b1);
+      extest_check_read({label, " read"}, captured, mem, reads[mem], expected[mem]);
     end
   end
 
@@ -407,7 +447,7 @@ task automatic extest_intest_ring();
     logic [KZ_DATA_W-1:0] want;
     want = KZ_DATA_W'(march_model.memories[mem].access(1'b0, 1'b0, 1'b0, int'(reads[mem].addr), '0,
                                                        '0, march_model.now, known));
-    u_sys.sys_read(mem, reads[mem].addr, data);
+    mp_sys_readback(mem, reads[mem].addr, data);
     check(data === want, $sformatf(
           "after ring: mem %0d word 0x%0h reads 0x%0h, expected 0x%0h",
           mem,

@@ -6,7 +6,7 @@
 // Settings
 // -----------------------------------------------------------------------------
 // verilog_format: off  Verible does not align localparam values
-localparam int unsigned            FusePeekBits         = 265;      // status up to the fuse field
+localparam int unsigned            FusePeekBits         = 276;      // status up to the fuse field
 localparam int unsigned            FuseBusyBits         = 16;
 localparam int unsigned            FusePollGap          = 20;       // WRCK cycles between polls
 localparam int unsigned            FusePollLimit        = 2000;
@@ -453,7 +453,7 @@ task automatic fuse_functional_row(input string label, input int unsigned mem,
     data = KZ_DATA_W'({$urandom(), $urandom(), $urandom()});
     data &= (KZ_DATA_W'(1) << MEM_CFG[mem].width) - KZ_DATA_W'(1);
     u_sys.sys_write(mem, row * mux + column, data);
-    u_sys.sys_read(mem, row * mux + column, seen);
+    mp_sys_readback(mem, row * mux + column, seen);
     check(seen === data, $sformatf(
           "%s: mem %0d word 0x%0h read 0x%0h after writing 0x%0h",
           label,
@@ -726,8 +726,8 @@ task automatic fuse_reset_release();
   end
 endtask
 
-// A word of memory 0, which has no spares, written and read in the first
-// cycle with the memories released
+// A word of memory 0, which has no spares, written through port 0 and read
+// through port 2 in the first cycles with the memories released
 // verilog_format: off  Verible does not align localparam values
 localparam int unsigned FuseProbeMem  = 0;
 localparam int unsigned FuseProbeAddr = 9;
@@ -739,7 +739,7 @@ task automatic fuse_first_access(input string label);
   logic [KZ_DATA_W-1:0] seen;
   data = KZ_DATA_W'($urandom()) & ((KZ_DATA_W'(1) << MEM_CFG[FuseProbeMem].width) - 1);
   u_sys.sys_write(FuseProbeMem, FuseProbeAddr, data);
-  u_sys.sys_read(FuseProbeMem, FuseProbeAddr, seen);
+  mp_sys_readback(FuseProbeMem, FuseProbeAddr, seen);
   check(seen === data, $sformatf(
         "%s: first access after the release read 0x%0h, wrote 0x%0h", label, seen, data));
 endtask

@@ -239,7 +239,22 @@ function automatic void march_expect(input string what, input longint seen, inpu
     error($sformatf("reference model %s: %0d, expected %0d", what, seen, expected));
 endfunction
 
-// MATS+ and March C- on memory 0 (64 x 8, no mux) and memory 2, no design run
+// Port accesses of one memory in the last run of a model
+function automatic int unsigned march_port_accesses(input kz_ref_model model,
+                                                    input int unsigned mem,
+                                                    input int unsigned port, input bit write);
+  int unsigned count;
+  count = 0;
+  foreach (model.accesses[mem][i]) begin
+    if (model.accesses[mem][i].port == port && model.accesses[mem][i].we == write) count++;
+  end
+  return count;
+endfunction
+
+// MATS+ and March C- on memory 0 (64 x 8, no mux, 2R2W) and memory 2, no
+// design run. Memory 0 runs its two port passes: pass 0 writes through
+// port 0 and reads through port 2, pass 1 writes through port 1 and reads
+// through port 3.
 task automatic march_model_selftest();
   /* verilator no_inline_task */
   kz_ref_model model;
@@ -251,18 +266,26 @@ task automatic march_model_selftest();
   setup = march_setup(16'h0001, 2);
   model.run(setup);
   march_expect("clean go", model.go, 1);
-  march_expect("clean accesses", model.accesses[0].size(), 320);
-  march_expect("clean cycles", model.issue_cycles, 320);
+  march_expect("clean accesses", model.accesses[0].size(), 2 * 320);
+  march_expect("clean cycles", model.issue_cycles, 2 * 320);
+  march_expect("clean sessions", model.sessions.size(), 2);
+  march_expect("pass 0 writes", march_port_accesses(model, 0, 0, 1'b1), 192);
+  march_expect("pass 0 reads", march_port_accesses(model, 0, 2, 1'b0), 128);
+  march_expect("pass 1 writes", march_port_accesses(model, 0, 1, 1'b1), 192);
+  march_expect("pass 1 reads", march_port_accesses(model, 0, 3, 1'b0), 128);
 
-  // Stuck-at 0 at 0x15 bit 3 fails the R1 of element 2 only
+  // Stuck-at 0 at 0x15 bit 3 fails the R1 of element 2 only, once per pass
   model.add_fault(0, kz_stuck_at(kz_cell(1'b0, 'h15, 3), 1'b0));
   model.run(setup);
-  march_expect("sa0 records", model.records.size(), 1);
+  march_expect("sa0 records", model.records.size(), 2);
   march_expect("sa0 addr", model.records[0].addr, 'h15);
   march_expect("sa0 syndrome", model.records[0].syndrome, 'h08);
   march_expect("sa0 elem", model.records[0].elem, 2);
   march_expect("sa0 uop", model.records[0].uop, KZ_UOP_R1);
   march_expect("sa0 seq", model.records[0].seq, 0);
+  march_expect("sa0 port", model.records[0].port, 2);
+  march_expect("sa0 pass 1 session", model.records[1].session, 1);
+  march_expect("sa0 pass 1 port", model.records[1].port, 3);
   march_expect("sa0 go", model.go, 0);
 
   // Stuck-at 1 fails the R0 of element 1, sequence continues
@@ -270,7 +293,7 @@ task automatic march_model_selftest();
   model.add_fault(0, kz_stuck_at(kz_cell(1'b0, 'h15, 3), 1'b1));
   model.run(setup);
   march_expect("sa1 elem", model.records[0].elem, 1);
-  march_expect("sa1 seq", model.records[0].seq, 1);
+  march_expect("sa1 seq", model.records[0].seq, 2);
 
   // Checkerboard without mux alternates by row and bit
   model.clear_faults();
@@ -280,7 +303,7 @@ task automatic march_model_selftest();
   march_expect("checker addr 1", model.accesses[0][1].wdata, 'h55);
   setup.bg_set = 4'b1111;
   model.run(setup);
-  march_expect("four backgrounds", model.issue_cycles, 4 * 320);
+  march_expect("four backgrounds", model.issue_cycles, 2 * 4 * 320);
 
   // Fast-row order and a down element on memory 2 (mux 4)
   setup       = march_setup(16'h0004, 1);
@@ -303,14 +326,14 @@ task automatic march_model_selftest();
   setup.pause_cycles = 5000;
   model.add_fault(0, kz_retention(kz_cell(1'b0, 5, 0), 1'b0, 1000));
   model.run(setup);
-  march_expect("retention fails", model.fail_count[0], 1);
+  march_expect("retention fails", model.fail_count[0], 2);
   march_expect("retention elem", model.records[0].elem, 2);
-  march_expect("retention cycles", model.issue_cycles, 4 * 64 + 10000);
+  march_expect("retention cycles", model.issue_cycles, 2 * (4 * 64 + 10000));
   setup.pause_cycles = 0;
   model.run(setup);
   march_expect("retention short", model.fail_count[0], 0);
 
-  // Stop on the second fail of two stuck cells
+  // Stop on the second fail of two stuck cells, in pass 0
   model.clear_faults();
   model.add_fault(0, kz_stuck_at(kz_cell(1'b0, 3, 1), 1'b0));
   model.add_fault(0, kz_stuck_at(kz_cell(1'b0, 9, 1), 1'b0));
@@ -337,9 +360,9 @@ task automatic march_model_selftest();
   model.run(march_setup(16'h0001, 1));
   march_expect("disturb march c-", model.fail_count[0], 0);
   model.run(march_setup(16'h0001, 3));
-  march_expect("disturb march raw", model.fail_count[0], 8);
+  march_expect("disturb march raw", model.fail_count[0], 2 * 8);
 
-  // Program without end
+  // Program without end, which ends the run in the session of pass 0
   model.clear_faults();
   for (int unsigned i = 0; i < KZ_UCODE_DEPTH; i++) begin
     model.load_ucode(i, kz_ref_elem(KZ_DIR_UP, KZ_UOP_W0));
@@ -525,7 +548,7 @@ endtask
 task automatic march_load(input logic [31:0] image[$]);
   /* verilator no_inline_task */
   foreach (image[i]) begin
-    u_wsp.ucode_write(KZ_UCODE_ADDR_W'(i), image[i]);
+    mp_ucode_write(i, image[i]);
     march_model.load_ucode(i, image[i]);
   end
 endtask
@@ -766,7 +789,7 @@ task automatic march_refused();
   march_check("start while busy", status, records);
 
   march_refused_one("empty mask", march_setup('0, 1), KZ_ERR_START_MASK);
-  march_refused_one("alg 6", march_setup(16'h0001, 6), KZ_ERR_START_ALG);
+  march_refused_one("alg 7", march_setup(16'h0001, 7), KZ_ERR_START_ALG);
   march_refused_one("alg 15", march_setup(16'h0001, 15), KZ_ERR_START_ALG);
 
   // The clear command leaves every bit at 0
@@ -898,15 +921,30 @@ task automatic march_cminus_4096();
   march_target("march_cminus_4096", status.run_cycles, 10 * 4096 + 40);
 endtask
 
+// Session 0 of a run of all 16 memories holds pass 0 of every memory, and
+// session 1 pass 1 of the multi-port ones. Session 1 issues its ops after
+// those of session 0 at the same distance as at the pins, and the run ends
+// no earlier than its last op, so run_cycles less that distance bounds the
+// cycles from the start of run_cycles to the issue of the last op of
+// session 0 from above.
 task automatic march_session_16();
   /* verilator no_inline_task */
+  kz_setup_t       setup;
   kz_status_t      status;
   longint unsigned session;
+  longint unsigned total;
   longint unsigned largest;
-  march_run("march c- all", march_setup('1, 1), status);
-  session = status.run_cycles;
+  setup = march_setup('1, 1);
+  mp_clean_run("march c- all", setup, status);
+  total = status.run_cycles;
+  check(mp_segments.size() == 2 && mp_segments[0].mask == '1 && mp_segments[1].mask == MpPassOneMask,
+        $sformatf("march c- all: %0d sessions, the first of memories 0x%04h", mp_segments.size(),
+                  (mp_segments.size() > 0) ? mp_segments[0].mask : '0));
+  session = (mp_segments.size() == 2) ? total - (mp_segments[1].last - mp_segments[0].last) : total;
   march_run("march c- mem 1", march_setup(KZ_NUM_MEMS'(1) << MarchLargestMem, 1), status);
   largest = status.run_cycles;
+  $display("%t march_session_16: session 0 within %0d cycles, run total %0d cycles, memory 1 alone %0d",
+           $realtime, session, total, largest);
   march_target("march_session_16", session, largest * MarchSessionPct / 100);
 endtask
 
@@ -918,94 +956,86 @@ localparam int unsigned MarchSessionBudget = 8;
 localparam int unsigned MarchSessionGap    = 6;   // last op of one session to first of the next
 // verilog_format: on
 
-longint march_first_ce[KZ_NUM_MEMS];
-longint march_last_ce [KZ_NUM_MEMS];
-bit     march_ce_watch;
-
-always @(posedge clk_i) begin
-  if (march_ce_watch) begin
-    for (int mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-      if (mem_req[mem].ce === 1'b1) begin
-        if (march_first_ce[mem] < 0) march_first_ce[mem] = longint'(clk_cycles);
-        march_last_ce[mem] = longint'(clk_cycles);
-      end
-    end
-  end
-end
-
-// The plan is formed here from the planning rule of the specification, and
-// the pins show where each session begins and ends.
+// The plan is formed here from the planning rule of the specification:
+// pass 0 of every memory, then pass 1 of the memories that have one, and
+// the pins of every port show where each session begins and ends.
 task automatic march_session_gap();
   /* verilator no_inline_task */
-  kz_setup_t   setup;
-  kz_status_t  status;
-  kz_record_t  records[$];
-  int unsigned session_of[KZ_NUM_MEMS];
-  int unsigned sessions;
-  int unsigned weight;
-  bit          empty;
-  longint      previous_last;
-  longint      first;
+  kz_setup_t              setup;
+  kz_status_t             status;
+  kz_record_t             records[$];
+  logic [KZ_NUM_MEMS-1:0] planned[$];
+  logic [KZ_NUM_MEMS-1:0] current;
+  int unsigned            weight;
 
-  sessions = 0;
-  weight   = 0;
-  empty    = 1'b1;
-  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-    if (!empty && weight + MEM_CFG[mem].weight > MarchSessionBudget) begin
-      sessions++;
-      weight = 0;
+  for (int unsigned pass = 0; pass < 2; pass++) begin
+    current = '0;
+    weight  = 0;
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      if (pass >= mp_passes(mem)) continue;
+      if (current != '0 && weight + MEM_CFG[mem].weight > MarchSessionBudget) begin
+        planned.push_back(current);
+        current = '0;
+        weight  = 0;
+      end
+      current[mem] = 1'b1;
+      weight += MEM_CFG[mem].weight;
     end
-    session_of[mem] = sessions;
-    weight += MEM_CFG[mem].weight;
-    empty = 1'b0;
+    if (current != '0) planned.push_back(current);
   end
-  sessions++;
 
-  foreach (march_first_ce[mem]) begin
-    march_first_ce[mem] = -1;
-    march_last_ce[mem]  = -1;
-  end
-  march_ce_watch = 1'b1;
-  setup          = march_setup('1, 1, 4'b0001, 1'b0);
-  setup.budget   = KZ_BUDGET_W'(MarchSessionBudget);
+  setup        = march_setup('1, 1, 4'b0001, 1'b0);
+  setup.budget = KZ_BUDGET_W'(MarchSessionBudget);
+  mp_watch_start('1);
   march_start(setup);
   march_finish(setup, records, status);
-  march_ce_watch = 1'b0;
+  mp_watch = 1'b0;
 
   check(!status.busy && status.done && status.go, $sformatf("sessions: %s", kz_status_str(status)));
   check(records.size() == 0, "sessions: records written with records off");
-  check(int'(status.session_count) == sessions, $sformatf(
-        "sessions: session_count %0d, planned %0d", status.session_count, sessions));
-  check(int'(status.session) == sessions - 1, $sformatf(
-        "sessions: last session %0d, planned %0d", status.session, sessions - 1));
+  check(int'(status.session_count) == planned.size(), $sformatf(
+        "sessions: session_count %0d, planned %0d", status.session_count, planned.size()));
+  check(int'(status.session) == planned.size() - 1, $sformatf(
+        "sessions: last session %0d, planned %0d", status.session, planned.size() - 1));
+  check(mp_segments.size() == planned.size(), $sformatf(
+        "sessions: %0d sessions at the pins, planned %0d", mp_segments.size(), planned.size()));
+  foreach (mp_segments[session]) begin
+    if (session >= planned.size()) break;
+    check(mp_segments[session].mask == planned[session], $sformatf(
+          "sessions: session %0d ran memories 0x%04h, planned 0x%04h", session,
+          mp_segments[session].mask, planned[session]));
 
-  previous_last = -1;
-  for (int unsigned session = 0; session < sessions; session++) begin
-    longint last;
-    first = -1;
-    last  = -1;
+    // Every memory of a session of pass 0 starts with it, and so does the
+    // write port of pass 1 of a read-write memory or a register file with
+    // two write ports
     for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-      if (session_of[mem] != session) continue;
-      check(march_first_ce[mem] >= 0, $sformatf("sessions: memory %0d never accessed", mem));
-      if (first < 0 || march_first_ce[mem] < first) first = march_first_ce[mem];
-      if (march_last_ce[mem] > last) last = march_last_ce[mem];
-    end
-    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-      if (session_of[mem] == session) begin
-        check(march_first_ce[mem] == first, $sformatf(
-              "sessions: memory %0d starts at %0d, its session at %0d",
-              mem,
-              march_first_ce[mem],
-              first
-              ));
+      longint unsigned first;
+      int unsigned     port;
+      if (!planned[session][mem]) continue;
+      first = 0;
+      if (session < planned.size() - 1 || mp_passes(mem) == 1) begin
+        for (int unsigned p = 0; p < kz_port_count(MEM_CFG[mem]); p++) begin
+          if (mp_ce[mem][p] != 0 && (first == 0 || mp_first_ce[mem][p] < first)) begin
+            first = mp_first_ce[mem][p];
+          end
+        end
+      end else if (mp_spec_pass(mem, 1).write_port != mp_spec_pass(mem, 0).write_port) begin
+        port  = mp_spec_pass(mem, 1).write_port;
+        first = mp_first_ce[mem][port];
+      end else begin
+        continue;
       end
+      check(first == mp_segments[session].first, $sformatf(
+            "sessions: memory %0d starts at %0d, its session at %0d", mem, first,
+            mp_segments[session].first));
     end
     if (session > 0) begin
-      $display("%t session %0d: gap %0d cycles", $realtime, session, first - previous_last);
-      check(first - previous_last == MarchSessionGap, $sformatf(
-            "sessions: gap before session %0d is %0d cycles", session, first - previous_last));
+      $display("%t session %0d: gap %0d cycles", $realtime, session,
+               mp_segments[session].first - mp_segments[session-1].last);
+      check(mp_segments[session].first - mp_segments[session-1].last == MarchSessionGap, $sformatf(
+            "sessions: gap before session %0d is %0d cycles", session,
+            mp_segments[session].first - mp_segments[session-1].last));
     end
-    previous_last = last;
   end
   march_release();
 endtask

@@ -24,9 +24,9 @@ localparam int unsigned            TmModelDepth  = 4096;
 // APB fields of transparent runs
 localparam logic [KZ_APB_ADDR_W-1:0] TmRegContentLost     = 12'h040;
 localparam int unsigned              TmSetupTransparent   = 7;
-localparam int unsigned              TmStatusTransparent  = 25;
-localparam int unsigned              TmStatusAbortPending = 26;
-localparam int unsigned              TmStatusContentRisk  = 27;
+localparam int unsigned              TmStatusTransparent  = 29;
+localparam int unsigned              TmStatusAbortPending = 30;
+localparam int unsigned              TmStatusContentRisk  = 31;
 localparam int unsigned              TmOwnedApb           = 16;
 // verilog_format: on
 
@@ -37,9 +37,10 @@ logic [KZ_NUM_MEMS-1:0] tm_valid;
 // -----------------------------------------------------------------------------
 // Pin watch
 // -----------------------------------------------------------------------------
-// Every access of a run memory is compared with the model in order, and its
-// cycle is compared with the model's issue cycle counted from the first
-// access of the run. A transparent write must find content_risk_o high.
+// Every access of a run memory, on any of its ports, is compared with the
+// model in order, and its cycle is compared with the model's issue cycle
+// counted from the first access of the run. A transparent write must find
+// content_risk_o high.
 bit                     tm_watch;
 logic [KZ_NUM_MEMS-1:0] tm_watch_mask;
 int unsigned            tm_seen[KZ_NUM_MEMS];
@@ -50,16 +51,16 @@ int unsigned            tm_risk_misses;
 
 initial tm_watch = 1'b0;
 
-function automatic void tm_observe(input int unsigned mem);
-  kz_tm_access_t want;
-  kz_mem_req_t   req;
+function automatic void tm_observe(input int unsigned mem, input int unsigned port);
+  kz_tm_access_t    want;
+  kz_mem_port_req_t req;
   kz_ref_word_t  data_bits;
   int unsigned   index;
   longint        offset;
   bit            same;
 
   if (tm_broken[mem]) return;
-  req       = mem_req[mem];
+  req       = mp_pins(mem, port);
   index     = tm_seen[mem];
   data_bits = kz_ref_low_bits(int'(MEM_CFG[mem].width));
   tm_seen[mem]++;
@@ -68,10 +69,11 @@ function automatic void tm_observe(input int unsigned mem);
 
   if (index >= tm_model.accesses[mem].size()) begin
     error($sformatf(
-          "tm pins: mem %0d access %0d at offset %0d is extra (we=%b addr=0x%0h)",
+          "tm pins: mem %0d access %0d at offset %0d is extra (port %0d we=%b addr=0x%0h)",
           mem,
           index,
           offset,
+          port,
           req.we,
           req.addr
           ));
@@ -80,8 +82,8 @@ function automatic void tm_observe(input int unsigned mem);
   end
   want = tm_model.accesses[mem][index];
 
-  same = req.we === want.write && req.addr === want.addr && req.raw === 1'b0 &&
-      req.spare_row === 1'b0;
+  same = port == want.port && req.we === want.write && req.addr === want.addr &&
+      mem_req[mem].raw === 1'b0 && req.spare_row === 1'b0;
   if (want.write) begin
     same &= (req.wmask & data_bits) === kz_ref_word_t'(want.mask);
     same &= ((req.wdata ^ kz_ref_word_t'(want.data)) & kz_ref_word_t'(want.mask)) === '0;
@@ -89,17 +91,19 @@ function automatic void tm_observe(input int unsigned mem);
   if (!same) begin
     error($sformatf(
           {
-            "tm pins: mem %0d access %0d seen we=%b addr=0x%0h raw=%b spare_row=%b ",
-            "wdata=0x%0h wmask=0x%0h, expected we=%b addr=0x%0h wdata=0x%0h wmask=0x%0h"
+            "tm pins: mem %0d access %0d seen port %0d we=%b addr=0x%0h raw=%b spare_row=%b ",
+            "wdata=0x%0h wmask=0x%0h, expected port %0d we=%b addr=0x%0h wdata=0x%0h wmask=0x%0h"
           },
           mem,
           index,
+          port,
           req.we,
           req.addr,
-          req.raw,
+          mem_req[mem].raw,
           req.spare_row,
           req.wdata & data_bits,
           req.wmask & data_bits,
+          want.port,
           want.write,
           want.addr,
           want.data,
@@ -139,7 +143,10 @@ endfunction
 always @(posedge clk_i) begin
   if (tm_watch) begin
     for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-      if (tm_watch_mask[mem] && mem_req[mem].ce === 1'b1) tm_observe(mem);
+      if (!tm_watch_mask[mem]) continue;
+      for (int unsigned port = 0; port < KZ_PORTS_MAX; port++) begin
+        if (mp_pins(mem, port).ce === 1'b1) tm_observe(mem, port);
+      end
     end
   end
 end
@@ -432,7 +439,10 @@ task automatic tm_model_selftest();
   int unsigned            predict  [4] = '{5, 2, 17, 6};
   int unsigned            test     [4] = '{25, 12, 41, 18};
   int unsigned            ops      [4] = '{9, 4, 25, 10};
-  logic [KZ_NUM_MEMS-1:0] example  [5] = '{16'h0007, 16'h0038, 16'h01C0, 16'h0E00, 16'hF000};
+  logic [KZ_NUM_MEMS-1:0] example  [6] = '{16'h0007, 16'h0038, 16'h01C0, 16'h0E00, 16'hF000,
+                                            16'h0061};
+  int unsigned            passes   [KZ_NUM_MEMS];
+  int unsigned            pass_one;
 
   // Polynomial table against the shared package
   for (int unsigned width = KZ_TM_SIG_MIN; width <= KZ_TM_SIG_W; width++) begin
@@ -507,18 +517,23 @@ task automatic tm_model_selftest();
   setup.stop_mode = KZ_STOP_FIRST;
   tm_expect("stop_mode", kz_tm_setup_ok(setup), 0);
 
-  // Session plan of the specification's example
+  // Session plan of the specification's example, pass 1 of memories 0, 5
+  // and 6 last
   model = new(KZ_DEFAULT_CFG);
   setup = tm_setup('1, 1);
   setup.budget = KZ_BUDGET_W'(TmBudget);
   model.plan_sessions(setup.mem_mask, model.session_cap(setup), planned);
-  tm_expect("example sessions", planned.size(), 5);
+  tm_expect("example sessions", planned.size(), 6);
   foreach (planned[i]) begin
-    if (i < 5) tm_expect($sformatf("example session %0d", i), planned[i], example[i]);
+    if (i < 6) tm_expect($sformatf("example session %0d", i), planned[i], example[i]);
   end
   setup.budget = '0;
   model.plan_sessions(setup.mem_mask, model.session_cap(setup), planned);
-  tm_expect("default budget sessions", planned.size(), 1);
+  tm_expect("default budget sessions", planned.size(), 2);
+
+  // Memories 0 and 5 of the mask run a second pass over 512 words at most
+  foreach (passes[mem]) passes[mem] = mp_passes(mem);
+  pass_one = 512;
 
   // Fault-free runs keep every word and give equal signatures
   model.check_restore = 1'b1;
@@ -537,7 +552,7 @@ task automatic tm_model_selftest();
       tm_expect($sformatf("alg %0d mem %0d restore points", alg, mem), model.restore_misses[mem],
                 0);
       tm_expect($sformatf("alg %0d mem %0d accesses", alg, mem), model.accesses[mem].size(),
-                model.depth(mem) * (reads[alg-1] + ops[alg-1]));
+                passes[mem] * model.depth(mem) * (reads[alg-1] + ops[alg-1]));
       foreach (words[mem][addr]) begin
         if (model.content(mem, addr) != words[mem][addr]) begin
           error($sformatf("tm model alg %0d: mem %0d word 0x%0h changed", alg, mem, addr));
@@ -546,9 +561,9 @@ task automatic tm_model_selftest();
       end
     end
     tm_expect($sformatf("alg %0d issue cycles", alg), model.issue_cycles,
-              (predict[alg-1] + test[alg-1]) * n);
+              (predict[alg-1] + test[alg-1]) * (n + pass_one));
     tm_expect($sformatf("alg %0d bound", alg), model.run_limit(),
-              (predict[alg-1] + test[alg-1]) * n + 46);
+              (predict[alg-1] + test[alg-1]) * (n + pass_one) + 12 * 2 - 6 + 40);
   end
 
   // Issue cycles of a single March C- session: the test pass begins 6
@@ -664,8 +679,9 @@ task automatic tm_mixed_session();
   setup       = tm_setup(TmMixedMask, 4);
   setup.order = KZ_ORDER_FAST_ROW;
   tm_run("mixed session", setup, status);
-  check(status.go && status.session_count == 1, $sformatf("mixed session: %s", kz_status_str(status)
-        ));
+  check(status.go && status.session_count == 2, $sformatf(
+        "mixed session: %s, session_count %0d, pass 1 of memory 0 makes 2", kz_status_str(status),
+        status.session_count));
   tm_check_content(~TmMixedMask, "mixed session outside the run");
 endtask
 
@@ -678,7 +694,7 @@ task automatic tm_sessions_budget();
   setup        = tm_setup(TmSmallMask, 2);
   setup.budget = KZ_BUDGET_W'(TmBudget);
   tm_run("sessions", setup, status);
-  check(tm_model.sessions.size() == 4, $sformatf(
+  check(tm_model.sessions.size() == 5, $sformatf(
         "sessions: the model plans %0d sessions", tm_model.sessions.size()));
   check(status.go, $sformatf("sessions: %s", kz_status_str(status)));
   tm_check_content('1, "sessions, every memory");

@@ -180,7 +180,7 @@ endfunction
 // Pin watch
 // -----------------------------------------------------------------------------
 // Cycles are counted as in the APB pin watch: an edge reports the cycle that
-// it ends.
+// it ends. An access on any port of a memory counts.
 typedef struct {
   longint unsigned       cycle;
   int unsigned           mem;
@@ -235,12 +235,17 @@ function automatic void tmctl_sample();
   access = 1'b0;
   write  = 1'b0;
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-    if (!tmctl_watch_mask[mem] || mem_req[mem].ce !== 1'b1) continue;
-    access = 1'b1;
-    if (mem_req[mem].we === 1'b1) begin
-      write = 1'b1;
-      tmctl_writes.push_back('{cycle: clk_cycles, mem: mem, addr: mem_req[mem].addr,
-                             wdata: mem_req[mem].wdata, wmask: mem_req[mem].wmask});
+    if (!tmctl_watch_mask[mem]) continue;
+    for (int unsigned port = 0; port < KZ_PORTS_MAX; port++) begin
+      kz_mem_port_req_t pins;
+      pins = mp_pins(mem, port);
+      if (pins.ce !== 1'b1) continue;
+      access = 1'b1;
+      if (pins.we === 1'b1) begin
+        write = 1'b1;
+        tmctl_writes.push_back('{cycle: clk_cycles, mem: mem, addr: pins.addr, wdata: pins.wdata,
+                               wmask: pins.wmask});
+      end
     end
   end
   if (access) begin
@@ -1528,13 +1533,14 @@ task automatic tmctl_faulty_no_records();
   bit         valid;
   apb_word_t  word;
 
-  // One session, the stuck memory fails alone
+  // Both memories in the session of each port pass, the stuck memory fails
+  // alone
   tmctl_stuck(TmctlMem);
   setup = tmctl_setup(TmctlPairMask, TmctlCminus);
-  tmctl_run("one session", setup, 1'b0, TmctlMask, status);
+  tmctl_run("one session per pass", setup, 1'b0, TmctlMask, status);
   u_wsp.read_record(valid, record);
-  check(!valid, $sformatf("one session: KZ_DIAG holds %s", kz_record_str(record)));
-  tmctl_release("one session release");
+  check(!valid, $sformatf("one session per pass: KZ_DIAG holds %s", kz_record_str(record)));
+  tmctl_release("one session per pass release");
 
   // Two sessions over APB, the verdict of the first is there while the
   // second runs
@@ -1768,4 +1774,8 @@ endtask
 task automatic dispatch_tmctl(input string name, output bit known);
   /* verilator no_inline_task */
   run_tmctl_test(name, known);
+  if (!known) dispatch_mp(name, known);
 endtask
+
+// The multi-port tests are reached through this file's dispatcher
+`include "mp_tests.svh"

@@ -13,7 +13,8 @@ localparam int unsigned WspSettle    = 4;    // WRCK cycles after a WRSTN releas
 localparam int unsigned WspResetEdges = 2;   // rising WRCK edges that end a reset
 localparam int unsigned WspWbrSettle = 8;    // WRCK cycles until the WBR runs on WRCK
 
-// MATS+ on memory 0: three writes and two reads per address and background
+// MATS+ on memory 0: three writes and two reads per address, background
+// and port pass
 localparam int unsigned WspRunMem    = 0;
 localparam int unsigned WspMatsOps   = 5;
 localparam int unsigned WspMatsW     = 3;
@@ -33,13 +34,30 @@ function automatic kz_setup_t wsp_run_setup(input logic [3:0] bg_set);
   return setup;
 endfunction
 
-// Boundary register length of the cluster: per memory 4 + D + 3 (W + Cs)
+// Boundary register segment of one memory: 4 + D + 3T cells of port 0,
+// then for every further port 2 + D + 3T if it reads and writes, 2 + D + 2T
+// if it only writes and 1 + D + T if it only reads, each with one more cell
+// when the memory has spare rows
+function automatic int unsigned wsp_segment_length(input int unsigned mem);
+  int unsigned depth_bits;
+  int unsigned test_w;
+  int unsigned length;
+  depth_bits = MEM_CFG[mem].depth_log2;
+  test_w     = MEM_CFG[mem].width + MEM_CFG[mem].spare_cols;
+  length     = 4 + depth_bits + 3 * test_w;
+  for (int unsigned port = 1; port < kz_port_count(MEM_CFG[mem]); port++) begin
+    if (port < MEM_CFG[mem].rw_ports) length += 2 + depth_bits + 3 * test_w;
+    else if (port < MEM_CFG[mem].w_ports) length += 2 + depth_bits + 2 * test_w;
+    else length += 1 + depth_bits + test_w;
+    if (MEM_CFG[mem].spare_rows != 0) length++;
+  end
+  return length;
+endfunction
+
 function automatic int unsigned wsp_wbr_length();
   int unsigned length;
   length = 0;
-  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-    length += 4 + MEM_CFG[mem].depth_log2 + 3 * (MEM_CFG[mem].width + MEM_CFG[mem].spare_cols);
-  end
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) length += wsp_segment_length(mem);
   return length;
 endfunction
 
@@ -116,24 +134,32 @@ task automatic wsp_wait_idle(output kz_status_t status);
   u_wsp.read_status(status);
 endtask
 
-// Checks a finished fault-free MATS+ run on the run memory
+// Checks a finished fault-free MATS+ run on the run memory, one session per
+// port pass, with the gap of 5 idle cycles between sessions
 task automatic wsp_check_clean_run(input kz_status_t status, input int unsigned passes,
                                    input int unsigned writes_before,
                                    input int unsigned reads_before);
   /* verilator no_inline_task */
   int unsigned depth;
   int unsigned ops;
-  depth = 1 << MEM_CFG[WspRunMem].depth_log2;
-  ops   = WspMatsOps * depth * passes;
+  int unsigned sessions;
+  int unsigned gaps;
+  sessions = mp_passes(WspRunMem);
+  passes   = passes * sessions;
+  gaps     = 5 * (sessions - 1);
+  depth    = 1 << MEM_CFG[WspRunMem].depth_log2;
+  ops      = WspMatsOps * depth * passes;
   check(!status.busy && status.done && status.go, $sformatf("run end: %s", kz_status_str(status)));
   check(!status.aborted && !status.stopped && status.fail_mask == '0 && status.errors == '0,
         $sformatf("run flags: %s", kz_status_str(status)));
   check(status.fail_count[WspRunMem] == '0, "fail count of the run memory");
   check(status.record_count == '0, "records after a clean run");
   check(status.owned[WspRunMem], "run memory not owned after the run");
-  check(status.session_count == KZ_SESSION_W'(1), "session count");
-  check(status.run_cycles >= ops && status.run_cycles <= ops + WspRunSlack, $sformatf(
-        "run_cycles %0d outside %0d..%0d", status.run_cycles, ops, ops + WspRunSlack));
+  check(int'(status.session_count) == sessions, $sformatf(
+        "session count %0d, expected %0d", status.session_count, sessions));
+  check(status.run_cycles >= ops + gaps && status.run_cycles <= ops + gaps + WspRunSlack,
+        $sformatf("run_cycles %0d outside %0d..%0d", status.run_cycles, ops + gaps,
+                  ops + gaps + WspRunSlack));
   check(mem_writes[WspRunMem] - writes_before == WspMatsW * depth * passes, $sformatf(
         "memory writes %0d, expected %0d",
         mem_writes[WspRunMem] - writes_before,
@@ -487,7 +513,7 @@ task automatic wsp_first_access();
   check(seen == setup, "setup capture in the first WRCK cycle after rst_ni");
   check(mem_writes[0] - writes_before == 1, $sformatf(
         "%0d writes reached memory 0, expected exactly 1", mem_writes[0] - writes_before));
-  u_sys.sys_read(0, address, data);
+  mp_sys_readback(0, address, data);
   check(data == written, $sformatf(
         "first write after rst_ni: read 0x%0h, expected 0x%0h", data, written));
   expect_no_access = '0;
@@ -546,9 +572,7 @@ localparam int unsigned WspRingWait = 4;    // WRCK cycles after an UpdateWR
 function automatic int unsigned wsp_segment_offset(input int unsigned mem);
   int unsigned offset;
   offset = 0;
-  for (int unsigned m = 0; m < mem; m++) begin
-    offset += 4 + MEM_CFG[m].depth_log2 + 3 * (MEM_CFG[m].width + MEM_CFG[m].spare_cols);
-  end
+  for (int unsigned m = 0; m < mem; m++) offset += wsp_segment_length(m);
   return offset;
 endfunction
 
