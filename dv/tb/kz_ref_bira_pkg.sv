@@ -148,32 +148,48 @@ package kz_ref_bira_pkg;
   // Failing reads of one memory in a cluster run, found by replaying the
   // accesses of the cluster model on a fresh copy of the faulty memory.
   // Contents before the first write do not matter, because every built-in
-  // algorithm writes each word before it reads it.
+  // algorithm writes each word before it reads it. The accesses of one op
+  // are replayed as one memory cycle, and the analyzer takes primary reads
+  // only.
   function automatic void kz_bira_replay(input kz_mem_cfg_t cfg, input kz_fault_t faults[$],
                                          input kz_ref_access_t accesses[$],
                                          ref kz_bira_read_t reads[$]);
     kz_ref_memory memory;
+    int unsigned  first;
     reads.delete();
     memory = new(cfg);
     foreach (faults[i]) memory.add_fault(kz_ref_convert_fault(faults[i]));
-    foreach (accesses[i]) begin
-      kz_ref_word_t  rdata;
-      kz_ref_word_t  known;
-      kz_bira_read_t read;
-      rdata = memory.access(
-          accesses[i].we,
-          accesses[i].spare_row,
-          accesses[i].raw,
-          int'(accesses[i].addr),
-          accesses[i].wdata,
-          accesses[i].wmask,
-          longint'(i),
-          known
-      );
-      if (accesses[i].we || !accesses[i].raw) continue;
-      read.row      = kz_bira_row(cfg, int'(accesses[i].addr));
-      read.syndrome = (rdata ^ accesses[i].wdata) & accesses[i].wmask;
-      if (read.syndrome != '0) reads.push_back(read);
+    first = 0;
+    while (first < accesses.size()) begin
+      kz_ref_port_op_t ops[$];
+      int unsigned     last;
+      last = first;
+      while (last + 1 < accesses.size() && accesses[last+1].op == accesses[first].op) last++;
+      for (int unsigned i = first; i <= last; i++) begin
+        kz_ref_port_op_t op;
+        op.port  = accesses[i].port;
+        op.we    = accesses[i].we;
+        op.spare = accesses[i].spare_row;
+        op.raw   = accesses[i].raw;
+        op.addr  = int'(accesses[i].addr);
+        op.wdata = accesses[i].wdata;
+        op.wmask = accesses[i].wmask;
+        ops.push_back(op);
+      end
+      if (ops.size() == 1) begin
+        ops[0].rdata = memory.access(ops[0].we, ops[0].spare, ops[0].raw, ops[0].addr, ops[0].wdata,
+                                     ops[0].wmask, longint'(first), ops[0].known, ops[0].port);
+      end else begin
+        memory.cycle(ops, longint'(first));
+      end
+      for (int unsigned i = first; i <= last; i++) begin
+        kz_bira_read_t read;
+        if (accesses[i].we || !accesses[i].raw || accesses[i].companion) continue;
+        read.row      = kz_bira_row(cfg, int'(accesses[i].addr));
+        read.syndrome = (ops[i-first].rdata ^ accesses[i].wdata) & accesses[i].wmask;
+        if (read.syndrome != '0) reads.push_back(read);
+      end
+      first = last + 1;
     end
   endfunction
 

@@ -9,6 +9,8 @@ package kz_ref_pkg;
   // ---------------------------------------------------------------------------
   // Expected pin access
   // ---------------------------------------------------------------------------
+  // op numbers the issued ops of a run, so that the accesses of one op (a
+  // primary and its companion) can be found again as one memory cycle.
   typedef struct {
     bit                    we;
     bit                    spare_row;
@@ -16,6 +18,9 @@ package kz_ref_pkg;
     logic [KZ_ADDR_W-1:0]  addr;
     logic [KZ_TDATA_W-1:0] wdata;      // write data, or expected data of a read
     logic [KZ_TDATA_W-1:0] wmask;      // write enables, or compared bits of a read
+    int unsigned           port;
+    bit                    companion;
+    longint unsigned       op;
   } kz_ref_access_t;
 
   typedef logic [KZ_TDATA_W-1:0] kz_ref_word_t;
@@ -41,11 +46,18 @@ package kz_ref_pkg;
     KZ_REF_COUPLING,
     KZ_REF_DECODER,
     KZ_REF_DISTURB,
-    KZ_REF_RETENTION
+    KZ_REF_RETENTION,
+    KZ_REF_DATA_OUT,
+    KZ_REF_WRITE_READ,
+    KZ_REF_READ_READ,
+    KZ_REF_DOUBLE_READ
   } kz_ref_fault_kind_e;
 
   // value is the stuck value, the blocked transition (1 = up), the value
-  // forced into a coupled victim, or the value that a retention cell loses.
+  // forced into a coupled victim, the value that a retention cell loses or
+  // the value of a stuck data-out bit. The inter-port faults name their
+  // aggressor word in aggressor_addr. port is -1 where a fault acts on
+  // every port.
   typedef struct {
     kz_ref_fault_kind_e kind;
     bit                 spare;
@@ -59,6 +71,7 @@ package kz_ref_pkg;
     int unsigned        target_addr;
     longint unsigned    threshold;
     longint unsigned    last_write;
+    int                 port;
   } kz_ref_fault_t;
 
   // ---------------------------------------------------------------------------
@@ -77,12 +90,17 @@ package kz_ref_pkg;
     result.target_addr     = int'(fault.other.addr);
     result.threshold       = longint'(fault.hold_cycles);
     result.last_write      = 0;
+    result.port            = fault.port;
     case (fault.kind)
       KZ_FAULT_STUCK_AT:     result.kind = KZ_REF_STUCK;
       KZ_FAULT_COUPLING:     result.kind = KZ_REF_COUPLING;
       KZ_FAULT_DECODER:      result.kind = KZ_REF_DECODER;
       KZ_FAULT_READ_DISTURB: result.kind = KZ_REF_DISTURB;
       KZ_FAULT_RETENTION:    result.kind = KZ_REF_RETENTION;
+      KZ_FAULT_DATA_OUT:     result.kind = KZ_REF_DATA_OUT;
+      KZ_FAULT_WRITE_READ:   result.kind = KZ_REF_WRITE_READ;
+      KZ_FAULT_READ_READ:    result.kind = KZ_REF_READ_READ;
+      KZ_FAULT_DOUBLE_READ:  result.kind = KZ_REF_DOUBLE_READ;
       default: begin
         result.kind  = KZ_REF_TRANSITION;
         result.value = fault.rising;
@@ -90,6 +108,19 @@ package kz_ref_pkg;
     endcase
     return result;
   endfunction
+
+  // One port access of a memory cycle, with its read data filled in
+  typedef struct {
+    int unsigned  port;
+    bit           we;
+    bit           spare;
+    bit           raw;
+    int unsigned  addr;
+    kz_ref_word_t wdata;
+    kz_ref_word_t wmask;
+    kz_ref_word_t rdata;
+    kz_ref_word_t known;
+  } kz_ref_port_op_t;
 
   // ---------------------------------------------------------------------------
   // One memory: contents, faults and pin behaviour
@@ -162,33 +193,22 @@ package kz_ref_pkg;
     // -------------------------------------------------------------------------
     // Pin access
     // -------------------------------------------------------------------------
-    // Returns the read data (0 for writes) and the bits whose content is known.
-    function kz_ref_word_t access (input bit we, input bit spare, input bit raw,
-                                   input int unsigned addr, input kz_ref_word_t wdata,
-                                   input kz_ref_word_t wmask, input longint unsigned now,
-                                   output kz_ref_word_t rdata_known);
-      int unsigned  index;
-      kz_ref_word_t seen;
-      kz_ref_word_t stuck;
-      kz_ref_word_t enable;
-      kz_ref_word_t previous;
-      kz_ref_word_t rdata;
-      kz_ref_word_t written;
-      kz_ref_word_t victim_stuck;
-
-      if (spare && ((addr >> cfg.mux_log2) & 3) >= int'(cfg.spare_rows)) spare_errors++;
-
+    // Word address after the decoder faults of the port
+    function int unsigned target(bit spare, int unsigned addr, int unsigned port);
       foreach (faults[i]) begin
-        if (hits(i, KZ_REF_DECODER, spare, addr)) begin
-          addr = faults[i].target_addr;
-          break;
+        if (hits(i, KZ_REF_DECODER, spare, addr) &&
+            (faults[i].port < 0 || faults[i].port == int'(port))) begin
+          return faults[i].target_addr;
         end
       end
-      index = slot(spare, addr);
-      seen  = visible(raw);
-      stuck = stuck_bits(spare, addr);
+      return addr;
+    endfunction
 
-      // Retention decay
+    protected function void decay(bit spare, int unsigned addr, longint unsigned now);
+      int unsigned  index;
+      kz_ref_word_t stuck;
+      index = slot(spare, addr);
+      stuck = stuck_bits(spare, addr);
       foreach (faults[i]) begin
         int unsigned position;
         if (!hits(i, KZ_REF_RETENTION, spare, addr)) continue;
@@ -198,51 +218,67 @@ package kz_ref_pkg;
           value[index][position] = !faults[i].value;
         end
       end
+    endfunction
 
-      rdata_known = '1;
-      if (we) begin
-        written = wmask & seen;
-        enable  = written & ~stuck;
-        foreach (faults[i]) begin
-          int unsigned position;
-          if (!hits(i, KZ_REF_TRANSITION, spare, addr)) continue;
-          position = faults[i].bit_index;
-          if (value[index][position] != faults[i].value && wdata[position] == faults[i].value) begin
-            enable[position] = 1'b0;
-          end
+    protected function void write_word(bit spare, bit raw, int unsigned addr, kz_ref_word_t wdata,
+                                       kz_ref_word_t wmask, longint unsigned now);
+      int unsigned  index;
+      kz_ref_word_t stuck;
+      kz_ref_word_t enable;
+      kz_ref_word_t previous;
+      kz_ref_word_t written;
+      kz_ref_word_t victim_stuck;
+      index   = slot(spare, addr);
+      stuck   = stuck_bits(spare, addr);
+      written = wmask & visible(raw);
+      enable  = written & ~stuck;
+      foreach (faults[i]) begin
+        int unsigned position;
+        if (!hits(i, KZ_REF_TRANSITION, spare, addr)) continue;
+        position = faults[i].bit_index;
+        if (value[index][position] != faults[i].value && wdata[position] == faults[i].value) begin
+          enable[position] = 1'b0;
         end
-
-        previous     = value[index];
-        value[index] = (value[index] & ~enable) | (wdata & enable);
-        known[index] |= enable;
-
-        foreach (faults[i]) begin
-          if (hits(i, KZ_REF_RETENTION, spare, addr) && written[faults[i].bit_index]) begin
-            faults[i].last_write = now;
-          end
-        end
-
-        // Coupling acts after the write that moved the aggressor
-        foreach (faults[i]) begin
-          int unsigned victim;
-          int unsigned aggressor;
-          if (faults[i].kind != KZ_REF_COUPLING) continue;
-          if (!on_word(spare, addr, faults[i].aggressor_spare, faults[i].aggressor_addr)) continue;
-          aggressor = faults[i].aggressor_bit;
-          if (previous[aggressor] == value[index][aggressor]) continue;
-          if (value[index][aggressor] != faults[i].aggressor_up) continue;
-          victim_stuck = stuck_bits(faults[i].spare, faults[i].addr);
-          if (victim_stuck[faults[i].bit_index]) continue;
-          victim                             = slot(faults[i].spare, faults[i].addr);
-          value[victim][faults[i].bit_index] = faults[i].value;
-          known[victim][faults[i].bit_index] = 1'b1;
-        end
-        return '0;
       end
 
+      previous     = value[index];
+      value[index] = (value[index] & ~enable) | (wdata & enable);
+      known[index] |= enable;
+
+      foreach (faults[i]) begin
+        if (hits(i, KZ_REF_RETENTION, spare, addr) && written[faults[i].bit_index]) begin
+          faults[i].last_write = now;
+        end
+      end
+
+      // Coupling acts after the write that moved the aggressor
+      foreach (faults[i]) begin
+        int unsigned victim;
+        int unsigned aggressor;
+        if (faults[i].kind != KZ_REF_COUPLING) continue;
+        if (!on_word(spare, addr, faults[i].aggressor_spare, faults[i].aggressor_addr)) continue;
+        aggressor = faults[i].aggressor_bit;
+        if (previous[aggressor] == value[index][aggressor]) continue;
+        if (value[index][aggressor] != faults[i].aggressor_up) continue;
+        victim_stuck = stuck_bits(faults[i].spare, faults[i].addr);
+        if (victim_stuck[faults[i].bit_index]) continue;
+        victim                             = slot(faults[i].spare, faults[i].addr);
+        value[victim][faults[i].bit_index] = faults[i].value;
+        known[victim][faults[i].bit_index] = 1'b1;
+      end
+    endfunction
+
+    protected function kz_ref_word_t read_word(bit spare, bit raw, int unsigned addr,
+                                               output kz_ref_word_t rdata_known);
+      int unsigned  index;
+      kz_ref_word_t seen;
+      kz_ref_word_t stuck;
+      kz_ref_word_t rdata;
+      index       = slot(spare, addr);
+      seen        = visible(raw);
+      stuck       = stuck_bits(spare, addr);
       rdata       = value[index] & seen;
       rdata_known = known[index] | ~seen;
-
       foreach (faults[i]) begin
         if (hits(
                 i, KZ_REF_DISTURB, spare, addr
@@ -251,6 +287,120 @@ package kz_ref_pkg;
         end
       end
       return rdata;
+    endfunction
+
+    // Stuck data-out bits of the port
+    protected function void data_out(int unsigned port, bit raw, ref kz_ref_word_t rdata,
+                                     ref kz_ref_word_t rdata_known);
+      kz_ref_word_t seen = visible(raw);
+      foreach (faults[i]) begin
+        if (faults[i].kind != KZ_REF_DATA_OUT || faults[i].port != int'(port)) continue;
+        if (!seen[faults[i].bit_index]) continue;
+        rdata[faults[i].bit_index]       = faults[i].value;
+        rdata_known[faults[i].bit_index] = 1'b1;
+      end
+    endfunction
+
+    // Returns the read data (0 for writes) and the bits whose content is known.
+    function kz_ref_word_t access (input bit we, input bit spare, input bit raw,
+                                   input int unsigned addr, input kz_ref_word_t wdata,
+                                   input kz_ref_word_t wmask, input longint unsigned now,
+                                   output kz_ref_word_t rdata_known, input int unsigned port = 0);
+      kz_ref_word_t rdata;
+      if (spare && ((addr >> cfg.mux_log2) & 3) >= int'(cfg.spare_rows)) spare_errors++;
+      addr = target(spare, addr, port);
+      decay(spare, addr, now);
+      rdata_known = '1;
+      if (we) begin
+        write_word(spare, raw, addr, wdata, wmask, now);
+        return '0;
+      end
+      rdata = read_word(spare, raw, addr, rdata_known);
+      data_out(port, raw, rdata, rdata_known);
+      return rdata;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Several ports in one cycle
+    // -------------------------------------------------------------------------
+    // Every read sees the array before the writes of the cycle, and ports
+    // that read one word share one array read. The block never writes a
+    // word that another port accesses in the same cycle.
+    function void cycle(ref kz_ref_port_op_t ops[$], input longint unsigned now);
+      int unsigned words[$];
+      foreach (ops[i]) begin
+        if (ops[i].spare && ((ops[i].addr >> cfg.mux_log2) & 3) >= int'(cfg.spare_rows)) begin
+          spare_errors++;
+        end
+        words.push_back(target(ops[i].spare, ops[i].addr, ops[i].port));
+        decay(ops[i].spare, words[i], now);
+        ops[i].rdata = '0;
+        ops[i].known = '1;
+      end
+
+      // Array reads
+      foreach (ops[i]) begin
+        int readers;
+        int first;
+        if (ops[i].we) continue;
+        readers = 0;
+        first   = i;
+        foreach (ops[j]) begin
+          if (ops[j].we || ops[j].spare != ops[i].spare) continue;
+          if (slot(ops[j].spare, words[j]) != slot(ops[i].spare, words[i])) continue;
+          if (readers == 0) first = j;
+          readers++;
+        end
+        if (first != i) continue;
+        if (readers > 1) double_read(ops[i].spare, words[i]);
+        ops[i].rdata = read_word(ops[i].spare, ops[i].raw, words[i], ops[i].known);
+        foreach (ops[j]) begin
+          if (j <= i || ops[j].we || ops[j].spare != ops[i].spare) continue;
+          if (slot(ops[j].spare, words[j]) != slot(ops[i].spare, words[i])) continue;
+          ops[j].rdata = ops[i].rdata;
+          ops[j].known = ops[i].known;
+        end
+      end
+
+      // Read data of each port
+      foreach (ops[i]) begin
+        if (ops[i].we) continue;
+        foreach (faults[f]) begin
+          bit aggressor_writes;
+          if (faults[f].kind != KZ_REF_WRITE_READ && faults[f].kind != KZ_REF_READ_READ) continue;
+          if (ops[i].spare || slot(1'b0, words[i]) != slot(1'b0, faults[f].addr)) continue;
+          aggressor_writes = faults[f].kind == KZ_REF_WRITE_READ;
+          foreach (ops[j]) begin
+            if (ops[j].port == ops[i].port || ops[j].we != aggressor_writes || ops[j].spare) continue;
+            if (slot(1'b0, words[j]) != slot(1'b0, faults[f].aggressor_addr)) continue;
+            if (visible(ops[i].raw) & (kz_ref_word_t'(1) << faults[f].bit_index)) begin
+              ops[i].rdata[faults[f].bit_index] = !ops[i].rdata[faults[f].bit_index];
+            end
+          end
+        end
+        data_out(ops[i].port, ops[i].raw, ops[i].rdata, ops[i].known);
+      end
+
+      // Writes
+      foreach (ops[i]) begin
+        if (ops[i].we) begin
+          write_word(ops[i].spare, ops[i].raw, words[i], ops[i].wdata, ops[i].wmask, now);
+        end
+      end
+    endfunction
+
+    // Two reads of one word in one cycle flip its double-read cells
+    protected function void double_read(bit spare, int unsigned addr);
+      int unsigned  index;
+      kz_ref_word_t stuck;
+      if (spare) return;
+      index = slot(spare, addr);
+      stuck = stuck_bits(spare, addr);
+      foreach (faults[i]) begin
+        if (hits(i, KZ_REF_DOUBLE_READ, spare, addr) && !stuck[faults[i].bit_index]) begin
+          value[index][faults[i].bit_index] = !value[index][faults[i].bit_index];
+        end
+      end
     endfunction
 
     // Direct cell write for tests that need a known state
@@ -381,42 +531,160 @@ package kz_ref_pkg;
         image[5] = kz_ref_loop(0);
         image[6] = kz_ref_end();
       end
+      6: begin
+        image[0] = kz_ref_elem(KZ_DIR_ANY, KZ_UOP_W0);
+        image[1] = kz_ref_elem(KZ_DIR_UP, KZ_UOP_R0, KZ_UOP_W1);
+        image[2] = kz_ref_elem(KZ_DIR_UP, KZ_UOP_R1, KZ_UOP_W0);
+        image[3] = kz_ref_elem(KZ_DIR_DOWN, KZ_UOP_R0, KZ_UOP_W1);
+        image[4] = kz_ref_elem(KZ_DIR_DOWN, KZ_UOP_R1, KZ_UOP_W0);
+        image[5] = kz_ref_elem(KZ_DIR_ANY, KZ_UOP_R0);
+        image[6] = kz_ref_loop(0);
+        image[7] = kz_ref_end();
+      end
       default: ;
     endcase
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Cluster model
+  // Companion words
   // ---------------------------------------------------------------------------
-  // Memories of the mask are taken in index order. A memory joins the
-  // current session while the summed weights stay within the budget,
-  // otherwise it opens the next one. A memory heavier than the budget runs
-  // alone. A budget of 0 puts every memory in one session.
+  // pol follows a read's arg, so pol[1] is the even lanes and pol[0] the odd
+  function automatic kz_comp_t kz_ref_comp(input kz_comp_e kind, input logic [1:0] pol = 2'b00);
+    kz_comp_t comp;
+    comp.kind = kind;
+    comp.pol  = (kind == KZ_COMP_NONE) ? 2'b00 : pol;
+    return comp;
+  endfunction
+
+  // Companion polarity of a read op (R0, R1, R10, R01)
+  function automatic logic [1:0] kz_ref_comp_pol(input kz_uop_t read);
+    return read.arg[2:1];
+  endfunction
+
+  function automatic kz_comp_word_t kz_ref_comp_word(
+      input kz_comp_t comp0, input kz_comp_t comp1 = '0, input kz_comp_t comp2 = '0,
+      input kz_comp_t comp3 = '0, input kz_comp_t comp4 = '0, input kz_comp_t comp5 = '0);
+    return {comp5, comp4, comp3, comp2, comp1, comp0};
+  endfunction
+
+  // Companion words of the built-in algorithms, nX expecting X from the
+  // previous element and s0 beside the final read
+  function automatic void kz_ref_rom_comp(input int unsigned alg,
+                                          output kz_comp_word_t image[KZ_UCODE_DEPTH]);
+    kz_comp_t n0;
+    kz_comp_t n1;
+    kz_comp_t s0;
+    foreach (image[i]) image[i] = '0;
+    n0 = kz_ref_comp(KZ_COMP_NEXT, 2'b00);
+    n1 = kz_ref_comp(KZ_COMP_NEXT, 2'b11);
+    s0 = kz_ref_comp(KZ_COMP_SAME, 2'b00);
+    if (alg == 6) begin
+      image[1] = kz_ref_comp_word(n0, n0);
+      image[2] = kz_ref_comp_word(n1, n1);
+      image[3] = kz_ref_comp_word(n0, n0);
+      image[4] = kz_ref_comp_word(n1, n1);
+      image[5] = kz_ref_comp_word(s0);
+    end
+  endfunction
+
+  function automatic bit kz_ref_alg_companions(input int unsigned alg);
+    return alg < 16 && KZ_ALG_COMPANION[alg];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Session planning
+  // ---------------------------------------------------------------------------
+  // Pass 0 of every memory of the mask is planned first, then pass 1 of the
+  // memories that have one, then pass 2. Within a pass, memories are taken
+  // in index order and a memory joins the current session while the summed
+  // weights stay within the budget, otherwise it opens the next one. A
+  // memory heavier than the budget runs alone, and a budget of 0 puts every
+  // memory of the pass in one session. In a run with companions a memory
+  // that takes them counts twice its weight.
+  function automatic int unsigned kz_ref_plan_weight(input kz_mem_cfg_t cfg,
+                                                     input bit companions);
+    if (companions && kz_takes_companion(cfg)) return 2 * int'(cfg.weight);
+    return int'(cfg.weight);
+  endfunction
+
+  function automatic void kz_ref_plan_port_sessions(
+      input kz_cluster_cfg_t cfg, input logic [KZ_NUM_MEMS-1:0] mask, input int unsigned limit,
+      input bit companions, ref logic [KZ_NUM_MEMS-1:0] planned[$], ref int unsigned passes[$]);
+    logic [KZ_NUM_MEMS-1:0] current;
+    int unsigned            weight;
+    int unsigned            own;
+    planned.delete();
+    passes.delete();
+    for (int unsigned pass = 0; pass < KZ_PORTS_MAX - 1; pass++) begin
+      current = '0;
+      weight  = 0;
+      for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+        if (!mask[mem] || kz_port_passes(cfg[mem]) <= pass) continue;
+        own = kz_ref_plan_weight(cfg[mem], companions);
+        if (limit != 0 && current != '0 && weight + own > limit) begin
+          planned.push_back(current);
+          passes.push_back(pass);
+          current = '0;
+          weight  = 0;
+        end
+        current[mem] = 1'b1;
+        weight += own;
+      end
+      if (current != '0) begin
+        planned.push_back(current);
+        passes.push_back(pass);
+      end
+    end
+  endfunction
+
   function automatic void kz_ref_plan_sessions(
       input kz_cluster_cfg_t cfg, input logic [KZ_NUM_MEMS-1:0] mask, input int unsigned limit,
       ref logic [KZ_NUM_MEMS-1:0] planned[$]);
-    logic [KZ_NUM_MEMS-1:0] current;
-    int unsigned            weight;
-    planned.delete();
-    current = '0;
-    weight  = 0;
-    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-      if (!mask[mem]) continue;
-      if (limit != 0 && current != '0 && weight + int'(cfg[mem].weight) > limit) begin
-        planned.push_back(current);
-        current = '0;
-        weight  = 0;
-      end
-      current[mem] = 1'b1;
-      weight += int'(cfg[mem].weight);
-    end
-    if (current != '0) planned.push_back(current);
+    int unsigned passes[$];
+    kz_ref_plan_port_sessions(cfg, mask, limit, 1'b0, planned, passes);
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Ports of a pass
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int unsigned write_port;
+    int unsigned read_port;
+    int unsigned comp_port;
+  } kz_ref_pass_ports_t;
+
+  function automatic kz_ref_pass_ports_t kz_ref_pass_ports(input kz_mem_cfg_t cfg,
+                                                           input int unsigned pass);
+    kz_ref_pass_ports_t ports;
+    ports.write_port = int'(kz_pass_write_port(cfg, pass));
+    ports.read_port  = int'(kz_pass_read_port(cfg, pass));
+    ports.comp_port  = int'(kz_pass_comp_port(cfg, pass));
+    return ports;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cluster model
+  // ---------------------------------------------------------------------------
+  // Calls for tests:
+  //   new(cfg), reset(), clear_errors()
+  //   load_ucode(addr, insn)            also clears the companion word
+  //   load_ucode_comp(addr, word)
+  //   add_fault(mem, fault), clear_faults(), preload(mem, spare, addr, data)
+  //   run(setup)                        sessions, records, counters, verdicts
+  //   start_refusal(setup, busy)        first refusing check or -1
+  //   refusal_bits(setup, busy)         every refusing check
+  //   run_companions(setup), companions_allowed(setup)
+  //   plan_sessions(mask, cap, masks), plan_port_sessions(mask, cap, comp, masks, passes)
+  //   session_cap(setup), run_limit(), session_gaps()
+  // Results: records, fail_count, fail_mask, go, stopped, aborted, no_end,
+  // program_error, stop_point, issue_cycles, ops_issued, pause_total,
+  // sessions, session_passes, session_cycles, session_depths, accesses,
+  // tail, companion_reads, unknown_reads.
   class kz_ref_model;
     kz_cluster_cfg_t           cfg;
     kz_ref_memory              memories[KZ_NUM_MEMS];
     logic [31:0]               ucode[KZ_UCODE_DEPTH];
+    kz_comp_word_t             ucode_comp[KZ_UCODE_DEPTH];
 
     // Ops that may still reach the pins after a stop-on-nth
     int unsigned               tail_limit;
@@ -429,6 +697,7 @@ package kz_ref_pkg;
     bit                        stopped;
     bit                        aborted;
     bit                        no_end;
+    bit                        program_error;
     kz_ctx_t                   stop_point;
     longint unsigned           issue_cycles;
     longint unsigned           ops_issued;
@@ -436,13 +705,15 @@ package kz_ref_pkg;
     int unsigned               largest_depth;
     kz_ref_access_t            accesses[KZ_NUM_MEMS][$];
     kz_ref_access_t            tail[KZ_NUM_MEMS][$];
+    int unsigned               companion_reads[KZ_NUM_MEMS];
     int unsigned               unknown_reads;
     kz_setup_t                 last_setup;
 
-    // Sessions of the last run, with the issue cycles and depth of each.
-    // power_budget stands for POWER_BUDGET, and 0 lifts the cap.
+    // Sessions of the last run, with the port pass, issue cycles and depth
+    // of each. power_budget stands for POWER_BUDGET, and 0 lifts the cap.
     int unsigned               power_budget;
     logic [KZ_NUM_MEMS-1:0]    sessions[$];
+    int unsigned               session_passes[$];
     longint unsigned           session_cycles[$];
     int unsigned               session_depths[$];
 
@@ -453,6 +724,8 @@ package kz_ref_pkg;
 
     // Per-run working state
     protected kz_setup_t       setup;
+    protected bit              comp_allowed;
+    protected int unsigned     port_pass;
     protected int unsigned     visit_log2[KZ_NUM_MEMS];
     protected bit              active[KZ_NUM_MEMS];
     protected int unsigned     fails_seen;
@@ -462,11 +735,14 @@ package kz_ref_pkg;
     protected int unsigned     session_index;
 
     function new(kz_cluster_cfg_t cluster_cfg);
-      cfg        = cluster_cfg;
+      cfg          = cluster_cfg;
       tail_limit   = 256;
       power_budget = 0;
       foreach (memories[i]) memories[i] = new(cfg[i]);
-      foreach (ucode[i]) ucode[i] = '0;
+      foreach (ucode[i]) begin
+        ucode[i]      = '0;
+        ucode_comp[i] = '0;
+      end
       reset();
       clear_results();
     endfunction
@@ -481,8 +757,14 @@ package kz_ref_pkg;
       errors = '0;
     endfunction
 
+    // An instruction write clears the companion word of its entry
     function void load_ucode(int unsigned addr, logic [31:0] insn);
-      ucode[addr%KZ_UCODE_DEPTH] = insn;
+      ucode[addr%KZ_UCODE_DEPTH]      = insn;
+      ucode_comp[addr%KZ_UCODE_DEPTH] = '0;
+    endfunction
+
+    function void load_ucode_comp(int unsigned addr, kz_comp_word_t word);
+      ucode_comp[addr%KZ_UCODE_DEPTH] = word;
     endfunction
 
     function void add_fault(int unsigned mem, kz_fault_t fault);
@@ -497,11 +779,39 @@ package kz_ref_pkg;
       memories[mem].preload(spare, addr, data);
     endfunction
 
-    // Error bit a start would raise, or -1 when it is accepted
+    // The ROM marks its algorithms, and the setup declares them for the RAM
+    function bit run_companions(kz_setup_t run_setup);
+      if (run_setup.alg == 0) return run_setup.companions;
+      return kz_ref_alg_companions(int'(run_setup.alg));
+    endfunction
+
+    function bit companions_allowed(kz_setup_t run_setup);
+      return run_companions(run_setup) && !run_setup.raw && !run_setup.spare_region;
+    endfunction
+
+    // Error bits a start would raise, zero when it is accepted
+    function logic [KZ_ERR_W-1:0] refusal_bits(kz_setup_t start_setup, bit busy);
+      logic [KZ_ERR_W-1:0] bits = '0;
+      bit                  rom_companions;
+      rom_companions = start_setup.alg != 0 && kz_ref_alg_companions(int'(start_setup.alg));
+      if (busy) bits[KZ_ERR_START_BUSY] = 1'b1;
+      if (start_setup.mem_mask == '0) bits[KZ_ERR_START_MASK] = 1'b1;
+      if (int'(start_setup.alg) >= KZ_NUM_ALGS) bits[KZ_ERR_START_ALG] = 1'b1;
+      if (rom_companions && (start_setup.raw || start_setup.spare_region)) begin
+        bits[KZ_ERR_START_ALG] = 1'b1;
+      end
+      if (start_setup.transparent && run_companions(start_setup)) begin
+        bits[KZ_ERR_START_TRANSP] = 1'b1;
+      end
+      return bits;
+    endfunction
+
+    // First error bit a start would raise, or -1 when it is accepted
     function int start_refusal(kz_setup_t start_setup, bit busy);
-      if (busy) return KZ_ERR_START_BUSY;
-      if (start_setup.mem_mask == '0) return KZ_ERR_START_MASK;
-      if (int'(start_setup.alg) >= KZ_NUM_ALGS) return KZ_ERR_START_ALG;
+      logic [KZ_ERR_W-1:0] bits = refusal_bits(start_setup, busy);
+      for (int i = 0; i < KZ_ERR_W; i++) begin
+        if (bits[i]) return i;
+      end
       return -1;
     endfunction
 
@@ -521,13 +831,15 @@ package kz_ref_pkg;
       foreach (accesses[i]) begin
         accesses[i].delete();
         tail[i].delete();
-        fail_count[i] = 0;
+        fail_count[i]      = 0;
+        companion_reads[i] = 0;
       end
       fail_mask     = '0;
       go            = 1'b0;
       stopped       = 1'b0;
       aborted       = 1'b0;
       no_end        = 1'b0;
+      program_error = 1'b0;
       stop_point    = '0;
       issue_cycles  = 0;
       ops_issued    = 0;
@@ -536,7 +848,9 @@ package kz_ref_pkg;
       unknown_reads = 0;
       last_setup    = '0;
       session_index = 0;
+      port_pass     = 0;
       sessions.delete();
+      session_passes.delete();
       session_cycles.delete();
       session_depths.delete();
     endfunction
@@ -616,35 +930,43 @@ package kz_ref_pkg;
     // One operation on every memory of the session
     // -------------------------------------------------------------------------
     protected function void issue(int unsigned elem, bit down, int unsigned step,
-                                  int unsigned op_idx, kz_uop_t uop, kz_bg_e bg);
+                                  int unsigned op_idx, kz_uop_t uop, kz_comp_t comp, kz_bg_e bg);
       stop_now = 1'b0;
       for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-        kz_ref_access_t access;
-        kz_ref_word_t   test_bits;
-        kz_ref_word_t   even_bits;
-        kz_ref_word_t   odd_bits;
-        kz_ref_word_t   pattern;
-        kz_ref_word_t   rdata;
-        kz_ref_word_t   rdata_known;
-        kz_ref_word_t   syndrome;
-        int unsigned    addr;
-        int unsigned    row;
-        bit             row_bit;
-        bit             col_bit;
+        kz_ref_access_t     access;
+        kz_ref_access_t     companion;
+        kz_ref_access_t     cycle_accesses[$];
+        kz_ref_port_op_t    port_ops[$];
+        kz_ref_pass_ports_t ports;
+        kz_ref_word_t       test_bits;
+        kz_ref_word_t       even_bits;
+        kz_ref_word_t       odd_bits;
+        kz_ref_word_t       pattern;
+        int unsigned        depth;
+        int unsigned        addr;
+        int unsigned        row;
+        bit                 row_bit;
+        bit                 col_bit;
+        bit                 has_companion;
 
-        if (!active[mem] || step >= (1 << visit_log2[mem])) continue;
+        depth = 1 << visit_log2[mem];
+        if (!active[mem] || step >= depth) continue;
         locate(mem, down, step, addr, row, row_bit, col_bit);
         if (setup.spare_region && row >= int'(cfg[mem].spare_rows)) continue;
 
-        test_bits        = kz_ref_low_bits(kz_ref_test_width(cfg[mem], 1'b1));
-        even_bits        = lane_bits(mem, 1'b0);
-        odd_bits         = lane_bits(mem, 1'b1);
-        pattern          = background(mem, bg, row_bit, col_bit);
+        ports     = kz_ref_pass_ports(cfg[mem], port_pass);
+        test_bits = kz_ref_low_bits(kz_ref_test_width(cfg[mem], 1'b1));
+        even_bits = lane_bits(mem, 1'b0);
+        odd_bits  = lane_bits(mem, 1'b1);
+        pattern   = background(mem, bg, row_bit, col_bit);
 
         access.we        = uop.write;
         access.spare_row = setup.spare_region;
         access.raw       = setup.raw;
         access.addr      = KZ_ADDR_W'(addr);
+        access.port      = uop.write ? ports.write_port : ports.read_port;
+        access.companion = 1'b0;
+        access.op        = ops_issued;
         if (uop.write) begin
           case (kz_lanes_e'(uop.arg[1:0]))
             KZ_LANES_EVEN: access.wmask = even_bits;
@@ -657,56 +979,77 @@ package kz_ref_pkg;
           access.wmask = kz_ref_low_bits(kz_ref_test_width(cfg[mem], setup.raw));
         end
 
+        // Companion read on the pass's companion port
+        has_companion = comp.kind != KZ_COMP_NONE && kz_takes_companion(cfg[mem]) &&
+            ports.comp_port != access.port;
+        if (has_companion && comp.kind == KZ_COMP_NEXT) begin
+          if (step + 1 < depth) begin
+            int unsigned next_row;
+            locate(mem, down, step + 1, addr, next_row, row_bit, col_bit);
+            if (setup.spare_region && next_row >= int'(cfg[mem].spare_rows)) has_companion = 1'b0;
+          end else begin
+            has_companion = 1'b0;
+          end
+        end
+        if (has_companion) begin
+          companion           = access;
+          companion.we        = 1'b0;
+          companion.addr      = KZ_ADDR_W'(addr);
+          companion.port      = ports.comp_port;
+          companion.companion = 1'b1;
+          companion.wdata     = background(mem, bg, row_bit, col_bit) ^
+              (comp.pol[1] ? even_bits : '0) ^ (comp.pol[0] ? odd_bits : '0);
+          companion.wmask     = kz_ref_low_bits(kz_ref_test_width(cfg[mem], setup.raw));
+        end
+
+        // Both accesses of the op in port order, as the pins show them
+        cycle_accesses.push_back(access);
+        if (has_companion) begin
+          if (companion.port < access.port) cycle_accesses.push_front(companion);
+          else cycle_accesses.push_back(companion);
+        end
+
         if (stopped) begin
-          tail[mem].push_back(access);
+          foreach (cycle_accesses[i]) tail[mem].push_back(cycle_accesses[i]);
           continue;
         end
-        accesses[mem].push_back(access);
-
-        rdata = memories[mem].access(
-            access.we,
-            access.spare_row,
-            access.raw,
-            addr,
-            access.wdata,
-            access.wmask,
-            now,
-            rdata_known
-        );
-        if (access.we) continue;
-        if ((rdata_known & access.wmask) != access.wmask) unknown_reads++;
-        syndrome = (rdata ^ access.wdata) & access.wmask;
-        if (syndrome == '0 || stop_now) continue;
-
-        // Counted fail
-        fails_seen++;
-        if (fail_count[mem] < KZ_REF_COUNT_MAX) fail_count[mem]++;
-        if (fail_count[mem] == KZ_REF_COUNT_MAX) errors[KZ_ERR_SATURATED] = 1'b1;
-        fail_mask[mem] = 1'b1;
-        if (setup.record_en) begin
-          kz_record_t record;
-          record          = '0;
-          record.seq      = seq;
-          record.mem      = KZ_MEM_IDX_W'(mem);
-          record.session  = KZ_SESSION_W'(session_index);
-          record.bg       = bg;
-          record.elem     = KZ_UCODE_ADDR_W'(elem);
-          record.op_idx   = KZ_OP_IDX_W'(op_idx);
-          record.uop      = uop;
-          record.addr     = KZ_ADDR_W'(addr);
-          record.syndrome = syndrome;
-          records.push_back(record);
-          seq++;
+        foreach (cycle_accesses[i]) begin
+          kz_ref_port_op_t port_op;
+          accesses[mem].push_back(cycle_accesses[i]);
+          port_op.port  = cycle_accesses[i].port;
+          port_op.we    = cycle_accesses[i].we;
+          port_op.spare = cycle_accesses[i].spare_row;
+          port_op.raw   = cycle_accesses[i].raw;
+          port_op.addr  = int'(cycle_accesses[i].addr);
+          port_op.wdata = cycle_accesses[i].wdata;
+          port_op.wmask = cycle_accesses[i].wmask;
+          port_ops.push_back(port_op);
         end
-        if (stop_target != 0 && fails_seen == stop_target) begin
-          stop_now           = 1'b1;
-          stop_point.session = KZ_SESSION_W'(session_index);
-          stop_point.bg      = bg;
-          stop_point.elem    = KZ_UCODE_ADDR_W'(elem);
-          stop_point.op_idx  = KZ_OP_IDX_W'(op_idx);
-          stop_point.uop     = uop;
-          stop_point.down    = down;
-          stop_point.step    = KZ_STEP_W'(step);
+        if (has_companion) companion_reads[mem]++;
+
+        if (port_ops.size() == 1) begin
+          port_ops[0].rdata = memories[mem].access(
+              port_ops[0].we,
+              port_ops[0].spare,
+              port_ops[0].raw,
+              port_ops[0].addr,
+              port_ops[0].wdata,
+              port_ops[0].wmask,
+              now,
+              port_ops[0].known,
+              port_ops[0].port
+          );
+        end else begin
+          memories[mem].cycle(port_ops, now);
+        end
+
+        // Primary read first, then the companion
+        for (int pick = 0; pick < 2; pick++) begin
+          foreach (cycle_accesses[i]) begin
+            if (cycle_accesses[i].we || cycle_accesses[i].companion != (pick == 1)) continue;
+            check_read(mem, elem, down, step, op_idx, uop, comp.kind, bg, cycle_accesses[i],
+                       port_ops[i]);
+          end
         end
       end
 
@@ -723,6 +1066,51 @@ package kz_ref_pkg;
       end
     endfunction
 
+    // Compare, count, record and stop on one read of the op
+    protected function void check_read(int unsigned mem, int unsigned elem, bit down,
+                                       int unsigned step, int unsigned op_idx, kz_uop_t uop,
+                                       kz_comp_e comp, kz_bg_e bg, kz_ref_access_t access,
+                                       kz_ref_port_op_t result);
+      kz_ref_word_t syndrome;
+      if ((result.known & access.wmask) != access.wmask) unknown_reads++;
+      syndrome = (result.rdata ^ access.wdata) & access.wmask;
+      if (syndrome == '0 || stop_now) return;
+
+      fails_seen++;
+      if (fail_count[mem] < KZ_REF_COUNT_MAX) fail_count[mem]++;
+      if (fail_count[mem] == KZ_REF_COUNT_MAX) errors[KZ_ERR_SATURATED] = 1'b1;
+      fail_mask[mem] = 1'b1;
+      if (setup.record_en) begin
+        kz_record_t record;
+        record           = '0;
+        record.seq       = seq;
+        record.mem       = KZ_MEM_IDX_W'(mem);
+        record.session   = KZ_SESSION_W'(session_index);
+        record.bg        = bg;
+        record.elem      = KZ_UCODE_ADDR_W'(elem);
+        record.op_idx    = KZ_OP_IDX_W'(op_idx);
+        record.uop       = uop;
+        record.port      = KZ_PORT_W'(access.port);
+        record.companion = access.companion;
+        record.addr      = access.addr;
+        record.syndrome  = syndrome;
+        records.push_back(record);
+        seq++;
+      end
+      if (stop_target != 0 && fails_seen == stop_target) begin
+        stop_now             = 1'b1;
+        stop_point.session   = KZ_SESSION_W'(session_index);
+        stop_point.port_pass = KZ_PORT_PASS_W'(port_pass);
+        stop_point.bg        = bg;
+        stop_point.elem      = KZ_UCODE_ADDR_W'(elem);
+        stop_point.op_idx    = KZ_OP_IDX_W'(op_idx);
+        stop_point.uop       = uop;
+        stop_point.comp      = comp;
+        stop_point.down      = down;
+        stop_point.step      = KZ_STEP_W'(step);
+      end
+    endfunction
+
     // -------------------------------------------------------------------------
     // Session planning
     // -------------------------------------------------------------------------
@@ -734,9 +1122,16 @@ package kz_ref_pkg;
       return field;
     endfunction
 
+    // Sessions of every port pass, without companion weights
     function void plan_sessions(input logic [KZ_NUM_MEMS-1:0] mask, input int unsigned limit,
                                 ref logic [KZ_NUM_MEMS-1:0] planned[$]);
       kz_ref_plan_sessions(cfg, mask, limit, planned);
+    endfunction
+
+    function void plan_port_sessions(input logic [KZ_NUM_MEMS-1:0] mask, input int unsigned limit,
+                                     input bit companions, ref logic [KZ_NUM_MEMS-1:0] planned[$],
+                                     ref int unsigned passes[$]);
+      kz_ref_plan_port_sessions(cfg, mask, limit, companions, planned, passes);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -746,9 +1141,11 @@ package kz_ref_pkg;
       longint unsigned start_cycles;
 
       clear_results();
-      setup      = run_setup;
-      last_setup = run_setup;
-      plan_sessions(setup.mem_mask, session_cap(setup), sessions);
+      setup        = run_setup;
+      last_setup   = run_setup;
+      comp_allowed = companions_allowed(setup);
+      plan_port_sessions(setup.mem_mask, session_cap(setup), run_companions(setup), sessions,
+                         session_passes);
 
       case (setup.stop_mode)
         KZ_STOP_FIRST: stop_target = 1;
@@ -761,6 +1158,7 @@ package kz_ref_pkg;
       foreach (sessions[i]) begin
         if (stopped || aborted) break;
         session_index = i;
+        port_pass     = session_passes[i];
         start_cycles  = issue_cycles;
         run_session(sessions[i]);
         session_cycles.push_back(issue_cycles - start_cycles);
@@ -774,14 +1172,45 @@ package kz_ref_pkg;
       go = !aborted && !stopped && fail_mask == '0;
     endfunction
 
-    protected function void run_session(logic [KZ_NUM_MEMS-1:0] session_mask);
-      logic [31:0]       image[KZ_UCODE_DEPTH];
-      kz_bg_e            backgrounds[$];
-      int unsigned       bg_pos;
-      int unsigned       pc;
+    // The sequencer refuses an instruction before any of its ops is issued
+    // when a companion is not allowed in the run, a same companion sits beside
+    // a write, or a next companion sits in the first element of the pass
+    // (first = the first element after the start or after a loop jump).
+    protected function bit bad_companions(kz_insn_t insn, kz_comp_word_t word, int unsigned count,
+                                          bit first);
+      for (int unsigned op = 0; op < count; op++) begin
+        if (word[op].kind == KZ_COMP_NONE) continue;
+        if (!comp_allowed) return 1'b1;
+        if (word[op].kind == KZ_COMP_SAME && insn.ops[op].write) return 1'b1;
+        if (word[op].kind == KZ_COMP_NEXT && first) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
 
-      if (setup.alg == 0) image = ucode;
-      else kz_ref_rom(int'(setup.alg), image);
+    protected function void run_session(logic [KZ_NUM_MEMS-1:0] session_mask);
+      logic          [31:0] image     [KZ_UCODE_DEPTH];
+      kz_comp_word_t        comp_image[KZ_UCODE_DEPTH];
+      kz_bg_e               backgrounds[$];
+      int unsigned          bg_pos;
+      int unsigned          pc;
+      bit                   first;
+
+      if (setup.alg == 0) begin
+        image      = ucode;
+        comp_image = ucode_comp;
+      end else begin
+        kz_ref_rom(int'(setup.alg), image);
+        kz_ref_rom_comp(int'(setup.alg), comp_image);
+      end
+
+      // Kind code 3 is not defined and is taken as no companion
+      foreach (comp_image[i]) begin
+        foreach (comp_image[i][op]) begin
+          if (comp_image[i][op].kind != KZ_COMP_NEXT && comp_image[i][op].kind != KZ_COMP_SAME) begin
+            comp_image[i][op] = '0;
+          end
+        end
+      end
 
       for (int i = 0; i < 4; i++) begin
         if (setup.bg_set[i]) backgrounds.push_back(kz_bg_e'(i));
@@ -802,6 +1231,7 @@ package kz_ref_pkg;
 
       bg_pos = 0;
       pc     = 0;
+      first  = 1'b1;
 
       forever begin
         kz_insn_t insn;
@@ -820,12 +1250,21 @@ package kz_ref_pkg;
           KZ_INSN_ELEM: begin
             int unsigned count = (int'(insn.count) > KZ_OPS_PER_ELEM) ? KZ_OPS_PER_ELEM : int'(insn.count);
             bit down = insn.dir == KZ_DIR_DOWN;
+            if (bad_companions(insn, comp_image[pc], count, first)) begin
+              if (!stopped) begin
+                program_error          = 1'b1;
+                aborted                = 1'b1;
+                errors[KZ_ERR_PROGRAM] = 1'b1;
+              end
+              break;
+            end
             for (int unsigned step = 0; step < largest_depth; step++) begin
               for (int unsigned op = 0; op < count; op++) begin
                 if (stopped && tail_left == 0) break;
-                issue(pc, down, step, op, insn.ops[op], backgrounds[bg_pos]);
+                issue(pc, down, step, op, insn.ops[op], comp_image[pc][op], backgrounds[bg_pos]);
               end
             end
+            first = 1'b0;
             pc++;
           end
           KZ_INSN_PAUSE: begin
@@ -839,7 +1278,8 @@ package kz_ref_pkg;
           KZ_INSN_LOOP: begin
             if (bg_pos + 1 < backgrounds.size()) begin
               bg_pos++;
-              pc = int'(image[pc][KZ_UCODE_ADDR_W-1:0]);
+              pc    = int'(image[pc][KZ_UCODE_ADDR_W-1:0]);
+              first = 1'b1;
             end else begin
               pc++;
             end
@@ -901,58 +1341,75 @@ package kz_ref_pkg;
 
     // Returns an error message, or an empty string when the access matches.
     // A memory is no longer compared after its first mismatch, because every
-    // later access of a shifted stream would be reported again.
+    // later access of a shifted stream would be reported again. The ports of
+    // one memory are observed in increasing port order within a cycle.
     function string observe(int unsigned mem, kz_mem_req_t req);
+      return observe_port(mem, 0, req.we, req.spare_row, req.raw, req.addr, req.wdata, req.wmask);
+    endfunction
+
+    function string observe_extra(int unsigned mem, int unsigned port, kz_mem_port_req_t req);
+      return observe_port(mem, port, req.we, req.spare_row, 1'bx, req.addr, req.wdata, req.wmask);
+    endfunction
+
+    // raw is x on ports without the raw pin, which is not compared there
+    function string observe_port(int unsigned mem, int unsigned port, logic we, logic spare_row,
+                                 logic raw, logic [KZ_ADDR_W-1:0] addr,
+                                 logic [KZ_TDATA_W-1:0] wdata, logic [KZ_TDATA_W-1:0] wmask);
       kz_ref_access_t want;
       int unsigned    index;
       string          action;
       logic           same_data;
+      logic           same_raw;
       if (!armed || !mask[mem] || broken[mem]) return "";
       index  = seen[mem];
-      action = req.we ? "write" : "read";
+      action = we ? "write" : "read";
       seen[mem]++;
       if (index >= expected[mem].size()) begin
         errors++;
         broken[mem] = 1'b1;
         return $sformatf(
-            "op monitor: mem %0d access %0d is extra (%s 0x%0h spare_row=%b)",
+            "op monitor: mem %0d access %0d is extra (port %0d %s 0x%0h spare_row=%b)",
             mem,
             index,
+            port,
             action,
-            req.addr,
-            req.spare_row
+            addr,
+            spare_row
         );
       end
 
       want      = expected[mem][index];
-      same_data = !want.we || (req.wmask === want.wmask &&
-                               (req.wdata & want.wmask) === (want.wdata & want.wmask));
-      if (req.we === want.we && req.spare_row === want.spare_row && req.raw === want.raw &&
-          req.addr === want.addr && same_data) begin
+      same_data = !want.we || (wmask === want.wmask && (wdata & want.wmask) === (want.wdata & want.wmask));
+      same_raw  = (raw === 1'bx) || raw === want.raw;
+      if (port == want.port && we === want.we && spare_row === want.spare_row && same_raw &&
+          addr === want.addr && same_data) begin
         return "";
       end
       errors++;
       broken[mem] = 1'b1;
       return $sformatf(
           {
-            "op monitor: mem %0d access %0d seen %s addr=0x%0h spare_row=%b raw=%b ",
-            "wdata=0x%0h wmask=0x%0h, expected we=%b addr=0x%0h spare_row=%b ",
-            "raw=%b wdata=0x%0h wmask=0x%0h"
+            "op monitor: mem %0d access %0d seen port %0d %s addr=0x%0h spare_row=%b raw=%b ",
+            "wdata=0x%0h wmask=0x%0h, expected port %0d we=%b addr=0x%0h spare_row=%b ",
+            "raw=%b wdata=0x%0h wmask=0x%0h companion=%b"
           },
           mem,
           index,
+          port,
           action,
-          req.addr,
-          req.spare_row,
-          req.raw,
-          req.wdata,
-          req.wmask,
+          addr,
+          spare_row,
+          raw,
+          wdata,
+          wmask,
+          want.port,
           want.we,
           want.addr,
           want.spare_row,
           want.raw,
           want.wdata,
-          want.wmask
+          want.wmask,
+          want.companion
       );
     endfunction
 
@@ -976,10 +1433,33 @@ package kz_ref_pkg;
   // ---------------------------------------------------------------------------
   // The segment of a memory with D address bits and test width T holds, from
   // the WSO end: ce, we, addr, wdata, wmask, spare_row, raw (input cells) and
-  // the T read-data bits (output cells). Segments follow each other from
-  // memory 0 at the WSO end.
+  // the T read-data bits (output cells) of port 0. Ports 1 to 3 follow in
+  // port order with ce, we if the port writes, addr, wdata and wmask if it
+  // writes, spare_row if the memory has spare rows, and the read data if it
+  // reads. Segments follow each other from memory 0 at the WSO end.
+  function automatic int unsigned kz_ref_wbr_port_length(input kz_mem_cfg_t cfg,
+                                                         input int unsigned port);
+    int unsigned width = kz_ref_test_width(cfg, 1'b1);
+    int unsigned cells;
+    if (port == 0) return 4 + int'(cfg.depth_log2) + 3 * width;
+    if (port >= kz_port_count(cfg)) return 0;
+    cells = 1 + int'(cfg.depth_log2);
+    if (kz_port_writes(cfg, port)) cells += 1 + 2 * width;
+    if (cfg.spare_rows != 0) cells += 1;
+    if (kz_port_reads(cfg, port)) cells += width;
+    return cells;
+  endfunction
+
+  // First cell of a port inside its memory's segment
+  function automatic int unsigned kz_ref_wbr_port_offset(input kz_mem_cfg_t cfg,
+                                                         input int unsigned port);
+    int unsigned offset = 0;
+    for (int unsigned p = 0; p < port; p++) offset += kz_ref_wbr_port_length(cfg, p);
+    return offset;
+  endfunction
+
   function automatic int unsigned kz_ref_wbr_segment(input kz_mem_cfg_t cfg);
-    return 4 + int'(cfg.depth_log2) + 3 * kz_ref_test_width(cfg, 1'b1);
+    return kz_ref_wbr_port_offset(cfg, KZ_PORTS_MAX);
   endfunction
 
   function automatic int unsigned kz_ref_wbr_offset(input kz_cluster_cfg_t cfg,
@@ -991,6 +1471,72 @@ package kz_ref_pkg;
 
   function automatic int unsigned kz_ref_wbr_length(input kz_cluster_cfg_t cfg);
     return kz_ref_wbr_offset(cfg, KZ_NUM_MEMS);
+  endfunction
+
+  // Cells of port 1 to 3 of the memory whose segment starts at offset
+  function automatic void kz_ref_wbr_put_port(ref kz_scan_t bits, input int unsigned offset,
+                                              input kz_mem_cfg_t cfg, input int unsigned port,
+                                              input kz_mem_port_req_t req,
+                                              input kz_ref_word_t rdata);
+    int unsigned depth_bits = int'(cfg.depth_log2);
+    int unsigned width      = kz_ref_test_width(cfg, 1'b1);
+    int unsigned position   = offset + kz_ref_wbr_port_offset(cfg, port);
+    if (port == 0 || port >= kz_port_count(cfg)) return;
+    bits[position++] = req.ce;
+    if (kz_port_writes(cfg, port)) bits[position++] = req.we;
+    for (int unsigned i = 0; i < depth_bits; i++) bits[position++] = req.addr[i];
+    if (kz_port_writes(cfg, port)) begin
+      for (int unsigned i = 0; i < width; i++) bits[position++] = req.wdata[i];
+      for (int unsigned i = 0; i < width; i++) bits[position++] = req.wmask[i];
+    end
+    if (cfg.spare_rows != 0) bits[position++] = req.spare_row;
+    if (kz_port_reads(cfg, port)) begin
+      for (int unsigned i = 0; i < width; i++) bits[position++] = rdata[i];
+    end
+  endfunction
+
+  // Cells a port lacks read as 0
+  function automatic void kz_ref_wbr_get_port(input kz_scan_t bits, input int unsigned offset,
+                                              input kz_mem_cfg_t cfg, input int unsigned port,
+                                              output kz_mem_port_req_t req,
+                                              output kz_ref_word_t rdata);
+    int unsigned depth_bits = int'(cfg.depth_log2);
+    int unsigned width      = kz_ref_test_width(cfg, 1'b1);
+    int unsigned position   = offset + kz_ref_wbr_port_offset(cfg, port);
+    req   = '0;
+    rdata = '0;
+    if (port == 0 || port >= kz_port_count(cfg)) return;
+    req.ce = bits[position++];
+    if (kz_port_writes(cfg, port)) req.we = bits[position++];
+    for (int unsigned i = 0; i < depth_bits; i++) req.addr[i] = bits[position++];
+    if (kz_port_writes(cfg, port)) begin
+      for (int unsigned i = 0; i < width; i++) req.wdata[i] = bits[position++];
+      for (int unsigned i = 0; i < width; i++) req.wmask[i] = bits[position++];
+    end
+    if (cfg.spare_rows != 0) req.spare_row = bits[position++];
+    if (kz_port_reads(cfg, port)) begin
+      for (int unsigned i = 0; i < width; i++) rdata[i] = bits[position++];
+    end
+  endfunction
+
+  // What the input cells of port 1 to 3 take from a system request in
+  // WS_EXTEST. Cells the port lacks stay 0.
+  function automatic kz_mem_port_req_t kz_ref_wbr_capture_port(input kz_mem_cfg_t cfg,
+                                                               input int unsigned port,
+                                                               input kz_sys_req_t sys);
+    kz_mem_port_req_t req;
+    kz_ref_word_t     data_bits;
+    data_bits = kz_ref_low_bits(kz_ref_test_width(cfg, 1'b0));
+    req       = '0;
+    if (port == 0 || port >= kz_port_count(cfg)) return req;
+    req.ce   = sys.ce;
+    req.addr = sys.addr & KZ_ADDR_W'((1 << cfg.depth_log2) - 1);
+    if (kz_port_writes(cfg, port)) begin
+      req.we    = sys.we;
+      req.wdata = kz_ref_word_t'(sys.wdata) & data_bits;
+      req.wmask = kz_ref_word_t'(sys.wmask) & data_bits;
+    end
+    return req;
   endfunction
 
   // Bits above D and T are dropped on the way in and read 0 on the way out

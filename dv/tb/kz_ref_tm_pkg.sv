@@ -23,6 +23,7 @@ package kz_ref_tm_pkg;
   // One expected access at the pins of a memory. Reads carry no data. cycle
   // is the issue cycle counted from the first operation of the run.
   typedef struct packed {
+    logic [KZ_PORT_W-1:0] port;
     logic                 write;
     logic [KZ_ADDR_W-1:0] addr;
     logic [KZ_DATA_W-1:0] data;
@@ -247,6 +248,7 @@ package kz_ref_tm_pkg;
     kz_tm_sig_t             signature[KZ_NUM_MEMS];
     kz_tm_elem_t            elements[$];
     logic [KZ_NUM_MEMS-1:0] sessions[$];
+    int unsigned            session_passes[$];
     int unsigned            session_depths[$];
     longint unsigned        predict_cycles[$];
     longint unsigned        test_cycles[$];
@@ -309,6 +311,7 @@ package kz_ref_tm_pkg;
       unknown_reads = 0;
       elements.delete();
       sessions.delete();
+      session_passes.delete();
       session_depths.delete();
       predict_cycles.delete();
       test_cycles.delete();
@@ -334,6 +337,13 @@ package kz_ref_tm_pkg;
       kz_ref_plan_sessions(cfg, mask, cap, planned);
     endfunction
 
+    // Every port pass is a session of its own with both passes of the run
+    function void plan_port_sessions(input logic [KZ_NUM_MEMS-1:0] mask, input int unsigned cap,
+                                     ref logic [KZ_NUM_MEMS-1:0] planned[$],
+                                     ref int unsigned passes[$]);
+      kz_ref_plan_port_sessions(cfg, mask, cap, 1'b0, planned, passes);
+    endfunction
+
     // -------------------------------------------------------------------------
     // Run
     // -------------------------------------------------------------------------
@@ -350,7 +360,7 @@ package kz_ref_tm_pkg;
         return;
       end
       kz_tm_program(int'(setup.alg), elements);
-      plan_sessions(setup.mem_mask, session_cap(setup), sessions);
+      plan_port_sessions(setup.mem_mask, session_cap(setup), sessions, session_passes);
 
       start = 0;
       foreach (sessions[s]) begin
@@ -364,7 +374,9 @@ package kz_ref_tm_pkg;
         predict_start = start;
         test_start    = predict_start + predict_cycles[s] - 1 + KZ_TM_PASS_GAP;
         for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-          if (sessions[s][mem]) run_memory(mem, largest, predict_start, test_start);
+          if (sessions[s][mem]) begin
+            run_memory(mem, session_passes[s], largest, predict_start, test_start);
+          end
         end
         issue_cycles += predict_cycles[s] + test_cycles[s];
         span_cycles = test_start + test_cycles[s];
@@ -378,8 +390,10 @@ package kz_ref_tm_pkg;
 
     // The memories of a session are independent, so each one runs both of
     // its passes on its own, with the issue cycles of the shared schedule.
-    protected function void run_memory(int unsigned mem, int unsigned largest,
-                                       longint unsigned predict_start, longint unsigned test_start);
+    // The port pass gives the write port and the read port.
+    protected function void run_memory(int unsigned mem, int unsigned port_pass,
+                                       int unsigned largest, longint unsigned predict_start,
+                                       longint unsigned test_start);
       int unsigned     words;
       int unsigned     width;
       longint unsigned cycle;
@@ -391,8 +405,12 @@ package kz_ref_tm_pkg;
       kz_ref_word_t    wmask;
       int unsigned     addr;
       kz_uop_t         uop;
+      int unsigned     write_port;
+      int unsigned     read_port;
 
-      words     = depth(mem);
+      write_port = int'(kz_pass_write_port(cfg[mem], port_pass));
+      read_port  = int'(kz_pass_read_port(cfg[mem], port_pass));
+      words      = depth(mem);
       width     = kz_tm_sig_width(cfg[mem]);
       data_bits = kz_ref_low_bits(int'(cfg[mem].width));
       if (check_restore) begin
@@ -410,7 +428,7 @@ package kz_ref_tm_pkg;
             if (uop.write) continue;
             if (step < words) begin
               addr  = kz_tm_address(cfg[mem], setup.order, elements[e].down, step);
-              rdata = read(mem, addr, cycle);
+              rdata = read(mem, read_port, addr, cycle);
               state = kz_tm_sig_step(state, width,
                                      rdata ^ kz_tm_lane_word(cfg[mem], kz_tm_read_pol(uop)));
             end
@@ -433,9 +451,9 @@ package kz_ref_tm_pkg;
               if (uop.write) begin
                 wdata = base ^ kz_tm_lane_word(cfg[mem], {2{uop.arg[2]}});
                 wmask = kz_tm_lane_word(cfg[mem], kz_tm_write_lanes(uop));
-                write(mem, addr, wdata & data_bits, wmask, cycle);
+                write(mem, write_port, addr, wdata & data_bits, wmask, cycle);
               end else begin
-                rdata = read(mem, addr, cycle);
+                rdata = read(mem, read_port, addr, cycle);
                 state = kz_tm_sig_step(state, width, rdata);
                 if (op == elements[e].first_read) begin
                   base = rdata ^ kz_tm_lane_word(cfg[mem], kz_tm_read_pol(uop));
@@ -456,16 +474,17 @@ package kz_ref_tm_pkg;
       if (signature[mem] != predicted[mem]) fail_mask[mem] = 1'b1;
     endfunction
 
-    protected function kz_ref_word_t read(int unsigned mem, int unsigned addr,
+    protected function kz_ref_word_t read(int unsigned mem, int unsigned port, int unsigned addr,
                                           longint unsigned cycle);
       kz_ref_word_t  rdata;
       kz_ref_word_t  known;
       kz_tm_access_t access;
-      rdata = memories[mem].access(1'b0, 1'b0, 1'b0, addr, '0, '0, now + cycle, known);
+      rdata = memories[mem].access(1'b0, 1'b0, 1'b0, addr, '0, '0, now + cycle, known, port);
       if ((known & kz_ref_low_bits(int'(cfg[mem].width))) != kz_ref_low_bits(int'(cfg[mem].width)))
         unknown_reads++;
       if (keep_accesses) begin
         access       = '0;
+        access.port  = KZ_PORT_W'(port);
         access.addr  = KZ_ADDR_W'(addr);
         access.cycle = 32'(cycle);
         accesses[mem].push_back(access);
@@ -473,12 +492,14 @@ package kz_ref_tm_pkg;
       return rdata;
     endfunction
 
-    protected function void write(int unsigned mem, int unsigned addr, kz_ref_word_t wdata,
-                                  kz_ref_word_t wmask, longint unsigned cycle);
+    protected function void write(int unsigned mem, int unsigned port, int unsigned addr,
+                                  kz_ref_word_t wdata, kz_ref_word_t wmask,
+                                  longint unsigned cycle);
       kz_ref_word_t  known;
       kz_tm_access_t access;
-      void'(memories[mem].access(1'b1, 1'b0, 1'b0, addr, wdata, wmask, now + cycle, known));
+      void'(memories[mem].access(1'b1, 1'b0, 1'b0, addr, wdata, wmask, now + cycle, known, port));
       if (keep_accesses) begin
+        access.port  = KZ_PORT_W'(port);
         access.write = 1'b1;
         access.addr  = KZ_ADDR_W'(addr);
         access.data  = KZ_DATA_W'(wdata);
