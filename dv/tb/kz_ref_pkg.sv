@@ -327,7 +327,8 @@ package kz_ref_pkg;
     // that read one word share one array read. The block never writes a
     // word that another port accesses in the same cycle.
     function void cycle(ref kz_ref_port_op_t ops[$], input longint unsigned now);
-      int unsigned words[$];
+      int unsigned  words[$];
+      kz_ref_word_t known;
       foreach (ops[i]) begin
         if (ops[i].spare && ((ops[i].addr >> cfg.mux_log2) & 3) >= int'(cfg.spare_rows)) begin
           spare_errors++;
@@ -353,7 +354,8 @@ package kz_ref_pkg;
         end
         if (first != i) continue;
         if (readers > 1) double_read(ops[i].spare, words[i]);
-        ops[i].rdata = read_word(ops[i].spare, ops[i].raw, words[i], ops[i].known);
+        ops[i].rdata = read_word(ops[i].spare, ops[i].raw, words[i], known);
+        ops[i].known = known;
         foreach (ops[j]) begin
           if (j <= i || ops[j].we || ops[j].spare != ops[i].spare) continue;
           if (slot(ops[j].spare, words[j]) != slot(ops[i].spare, words[i])) continue;
@@ -364,6 +366,7 @@ package kz_ref_pkg;
 
       // Read data of each port
       foreach (ops[i]) begin
+        kz_ref_word_t rdata;
         if (ops[i].we) continue;
         foreach (faults[f]) begin
           bit aggressor_writes;
@@ -378,7 +381,11 @@ package kz_ref_pkg;
             end
           end
         end
-        data_out(ops[i].port, ops[i].raw, ops[i].rdata, ops[i].known);
+        rdata = ops[i].rdata;
+        known = ops[i].known;
+        data_out(ops[i].port, ops[i].raw, rdata, known);
+        ops[i].rdata = rdata;
+        ops[i].known = known;
       end
 
       // Writes
@@ -1028,6 +1035,7 @@ package kz_ref_pkg;
         if (has_companion) companion_reads[mem]++;
 
         if (port_ops.size() == 1) begin
+          kz_ref_word_t known;
           port_ops[0].rdata = memories[mem].access(
               port_ops[0].we,
               port_ops[0].spare,
@@ -1036,9 +1044,10 @@ package kz_ref_pkg;
               port_ops[0].wdata,
               port_ops[0].wmask,
               now,
-              port_ops[0].known,
+              known,
               port_ops[0].port
           );
+          port_ops[0].known = known;
         end else begin
           memories[mem].cycle(port_ops, now);
         end
