@@ -181,7 +181,7 @@ module kz_cov_monitor
       bins cmd_refused     = {KZ_ERR_CMD_REFUSED};
       bins start_transp    = {KZ_ERR_START_TRANSP};
       bins ring_conflict   = {KZ_ERR_RING_CONFLICT};
-      bins program         = {KZ_ERR_PROGRAM};
+      bins program_error   = {KZ_ERR_PROGRAM};
     }
   endgroup
 
@@ -590,7 +590,7 @@ module kz_cov_monitor
         KZ_INSN_LOOP: begin
           if (bg_left > 0) begin
             bg_left--;
-            pc     = int'(insn.ops[0][KZ_UCODE_ADDR_W-1:0]);
+            pc     = int'(insn[KZ_UCODE_ADDR_W-1:0]);
             first  = 1'b1;
             jumped = 1'b1;
           end else begin
@@ -1040,7 +1040,7 @@ module kz_cov_monitor
     kz_mem_cfg_t      cfg;
     int unsigned      active[$];
     int               found;
-    int unsigned      matches;
+    int unsigned      hits;
     int unsigned      comp;
     cfg = MEM_CFG[mem];
     if (passes_seen[mem] == 4'((1 << kz_port_passes(cfg)) - 1) &&
@@ -1052,7 +1052,7 @@ module kz_cov_monitor
     end
     if (active.size() == 0 || active.size() > 2) return;
 
-    matches = 0;
+    hits = 0;
     found   = -1;
     for (int unsigned pass = 0; pass < kz_port_passes(cfg); pass++) begin
       int unsigned write_port;
@@ -1074,11 +1074,11 @@ module kz_cov_monitor
             (active[1] == read_port && active[0] == comp_port);
       end
       if (match) begin
-        matches++;
+        hits++;
         found = pass;
       end
     end
-    if (matches == 1 && !passes_seen[mem][found]) begin
+    if (hits == 1 && !passes_seen[mem][found]) begin
       passes_seen[mem][found] = 1'b1;
       pass_cov.sample(4 * kind_of(cfg) + found);
     end

@@ -596,54 +596,56 @@ function automatic void mp_check_port_records(input string label, input kz_recor
   check(seen > 0, $sformatf("%s: no record of mem %0d", label, mem));
 endfunction
 
-// Algorithm 6 reads through the faulty port of pass 1 as the companion
-// port of pass 0
-function automatic void mp_check_companion_records(input string label,
-                                                   input kz_record_t records[$],
-                                                   input int unsigned mem,
-                                                   input int unsigned port);
-  bit found;
-  found = 1'b0;
-  foreach (records[i]) begin
-    if (records[i].mem == KZ_MEM_IDX_W'(mem) && records[i].companion &&
-        records[i].port == KZ_PORT_W'(port) && records[i].session == '0) begin
-      found = 1'b1;
-    end
-  end
-  check(found, $sformatf(
-        "%s: no companion record of mem %0d port %0d in session 0", label, mem, port));
-endfunction
-
+// A stuck read-data bit on one read port of each kind. A stuck port fails
+// nearly every read through it, so the runs that keep records stop on the
+// first fail: its session and port show which pass finds the fault, and a
+// first fail in pass 1 means that pass 0 found nothing.
 task automatic mp_fault_data_out();
   /* verilator no_inline_task */
-  kz_setup_t  setup;
-  kz_status_t status;
-  kz_record_t records[$];
+  int unsigned mems[4]  = '{MpTwoPort, MpTwoRead, MpFourPort, MpRegFile};
+  int unsigned ports[4] = '{1, 2, 3, 1};
+  int unsigned passes[4] = '{1, 1, 1, 0};
+  kz_setup_t   setup;
+  kz_status_t  status;
+  kz_record_t  records[$];
 
-  // A stuck read-data bit on one read port of each kind
   mp_add_fault(MpTwoPort, kz_data_out(1, 7, 1'b1));
   mp_add_fault(MpTwoRead, kz_data_out(2, 3, 1'b0));
   mp_add_fault(MpFourPort, kz_data_out(3, 5, 1'b1));
   mp_add_fault(MpRegFile, kz_data_out(1, 2, 1'b0));
 
-  // March C- sees each fault only in the pass that reads through the port,
-  // so the passes through the other ports leave it undetected
-  setup = march_setup(MpKindsMask, 1, 4'b0001);
-  mp_run("march c-", setup, status, records);
-  check(status.fail_mask == MpKindsMask, $sformatf(
-        "march c-: fail_mask 0x%04h", status.fail_mask));
-  mp_check_port_records("march c-", records, MpTwoPort, 1, 1);
-  mp_check_port_records("march c-", records, MpTwoRead, 2, 1);
-  mp_check_port_records("march c-", records, MpFourPort, 3, 1);
-  mp_check_port_records("march c-", records, MpRegFile, 1, 0);
+  // Every fail counted, without records
+  for (int unsigned alg = 1; alg <= 6; alg += 5) begin
+    setup = march_setup(MpKindsMask, alg, 4'b0001, 1'b0);
+    mp_run($sformatf("alg %0d go/no-go", alg), setup, status, records);
+    check(status.fail_mask == MpKindsMask, $sformatf(
+          "alg %0d go/no-go: fail_mask 0x%04h", alg, status.fail_mask));
+  end
 
-  // Algorithm 6 also finds them in pass 0 through the companion port
-  setup.alg = 6;
-  mp_run("alg 6", setup, status, records);
-  check(status.fail_mask == MpKindsMask, $sformatf("alg 6: fail_mask 0x%04h", status.fail_mask));
-  mp_check_companion_records("alg 6", records, MpTwoPort, 1);
-  mp_check_companion_records("alg 6", records, MpTwoRead, 2);
-  mp_check_companion_records("alg 6", records, MpFourPort, 3);
+  foreach (mems[i]) begin
+    string label;
+
+    // March C- finds the fault only in the pass that reads through the port
+    label           = $sformatf("march c- mem %0d", mems[i]);
+    setup           = march_setup(KZ_NUM_MEMS'(1) << mems[i], 1, 4'b0001);
+    setup.stop_mode = KZ_STOP_FIRST;
+    mp_run(label, setup, status, records);
+    mp_check_port_records(label, records, mems[i], ports[i], passes[i]);
+    check(status.stopped && status.stop_point.port_pass == passes[i] && status.stop_point.comp ==
+          KZ_COMP_NONE, $sformatf("%s: stopped %b in port pass %0d", label, status.stopped,
+                                  status.stop_point.port_pass));
+
+    // Algorithm 6 finds it in pass 0 through the companion port
+    if (passes[i] == 0) continue;
+    label     = $sformatf("alg 6 mem %0d", mems[i]);
+    setup.alg = 6;
+    mp_run(label, setup, status, records);
+    check(
+        records.size() == 1 && records[0].companion && records[0].port == KZ_PORT_W'(ports[i]) &&
+          records[0].session == '0 && status.stop_point.port_pass == 0,
+        $sformatf("%s: first fail %s", label,
+                  (records.size() > 0) ? kz_record_str(records[0]) : "missing"));
+  end
   march_release();
 endtask
 
@@ -818,10 +820,10 @@ task automatic mp_rf_stuck_read_drain();
   full_seen = 0;
   u_wsp.idle(KZ_TB_STATUS_AGE + 2);
   forever begin
-    int unsigned before;
-    before = records.size();
+    int unsigned drained;
+    drained = records.size();
     u_wsp.drain_records(records, KZ_FIFO_DEPTH);
-    if (records.size() != before) continue;
+    if (records.size() != drained) continue;
     u_wsp.peek_status(MarchPeekBits, peek);
     if (peek.frozen && int'(peek.record_count) == KZ_FIFO_DEPTH) full_seen++;
     if (!peek.busy && peek.done && !peek.records_waiting) break;
@@ -2482,6 +2484,13 @@ task automatic mp_random();
       setup.stop_count = KZ_COUNT_W'($urandom_range(1, 40));
     end
     repeat ($urandom_range(3)) mp_random_fault(mask);
+
+    // A stuck port fails nearly every read, too many records to drain
+    foreach (kz_fault_list[mem]) begin
+      foreach (kz_fault_list[mem][i]) begin
+        if (kz_fault_list[mem][i].kind == KZ_FAULT_DATA_OUT) setup.record_en = 1'b0;
+      end
+    end
     label = $sformatf("random %0d mask 0x%04h alg %0d bg %04b order %0d budget %0d", run, mask,
                       setup.alg, setup.bg_set, setup.order, setup.budget);
     mp_run(label, setup, status, records);
@@ -2552,7 +2561,8 @@ task automatic mp_ucode_comp();
       '0
   };
   mp_load(insns, comps);
-  setup = mp_comp_setup(KZ_NUM_MEMS'(1) << MpTwoPort);
+  setup           = mp_comp_setup(KZ_NUM_MEMS'(1) << MpTwoPort);
+  setup.record_en = 1'b0;
   mp_run("companion words", setup, status, records);
   check(march_model.companion_reads[MpTwoPort] > 0 && status.fail_count[MpTwoPort] >
         KZ_COUNT_W'(1 << MEM_CFG[MpTwoPort].depth_log2), $sformatf(
