@@ -105,19 +105,16 @@ endfunction
 // -----------------------------------------------------------------------------
 // System requests of every port
 // -----------------------------------------------------------------------------
-// Ports 1 to 3 are driven through the port bundle of the system driver
 task automatic mp_sys_write(input int unsigned mem, input int unsigned port,
                             input int unsigned addr, input logic [KZ_DATA_W-1:0] data);
   /* verilator no_inline_task */
-  if (port == 0) u_sys.sys_write(mem, addr, data);
-  else u_sys.port_write(mem, port, addr, data);
+  u_sys.sys_port_write(mem, port, addr, data);
 endtask
 
 task automatic mp_sys_read(input int unsigned mem, input int unsigned port, input int unsigned addr,
                            output logic [KZ_DATA_W-1:0] data);
   /* verilator no_inline_task */
-  if (port == 0) u_sys.sys_read(mem, addr, data);
-  else u_sys.port_read(mem, port, addr, data);
+  u_sys.sys_port_read(mem, port, addr, data);
 endtask
 
 // Reads through the first port that can read, which is not port 0 on a
