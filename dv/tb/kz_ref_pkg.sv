@@ -555,7 +555,7 @@ package kz_ref_pkg;
   // ---------------------------------------------------------------------------
   // Companion words
   // ---------------------------------------------------------------------------
-  // pol follows a read's arg, so pol[1] is the even lanes and pol[0] the odd
+  // pol[0] is the expected value of the even byte lanes, pol[1] of the odd
   function automatic kz_comp_t kz_ref_comp(input kz_comp_e kind, input logic [1:0] pol = 2'b00);
     kz_comp_t comp;
     comp.kind = kind;
@@ -563,9 +563,9 @@ package kz_ref_pkg;
     return comp;
   endfunction
 
-  // Companion polarity of a read op (R0, R1, R10, R01)
+  // Companion polarity that expects what a read op expects
   function automatic logic [1:0] kz_ref_comp_pol(input kz_uop_t read);
-    return read.arg[2:1];
+    return {read.arg[1], read.arg[2]};
   endfunction
 
   function automatic kz_comp_word_t kz_ref_comp_word(
@@ -1005,7 +1005,7 @@ package kz_ref_pkg;
           companion.port      = ports.comp_port;
           companion.companion = 1'b1;
           companion.wdata     = background(mem, bg, row_bit, col_bit) ^
-              (comp.pol[1] ? even_bits : '0) ^ (comp.pol[0] ? odd_bits : '0);
+              (comp.pol[0] ? even_bits : '0) ^ (comp.pol[1] ? odd_bits : '0);
           companion.wmask     = kz_ref_low_bits(kz_ref_test_width(cfg[mem], setup.raw));
         end
 

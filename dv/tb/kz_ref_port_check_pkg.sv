@@ -345,6 +345,19 @@ package kz_ref_port_check_pkg;
     setup.companions = 1'b1;
     model.run(setup);
     kz_check("same beside write error", model.program_error, 1);
+
+    // Lane polarity of a companion: pol bit 0 is the even lanes
+    model.load_ucode(0, kz_ref_elem(KZ_DIR_ANY, KZ_UOP_W1E));
+    model.load_ucode(1, kz_ref_elem(KZ_DIR_UP, KZ_UOP_R10));
+    model.load_ucode_comp(1, kz_ref_comp_word(kz_ref_comp(KZ_COMP_NEXT, kz_ref_comp_pol(KZ_UOP_R10))));
+    model.load_ucode(2, kz_ref_end());
+    setup            = kz_check_setup(16'h0020, 0);
+    setup.companions = 1'b1;
+    model.run(setup);
+    kz_check("lane pol value", kz_ref_comp_pol(KZ_UOP_R10), 2'b01);
+    kz_check("lane pol go", model.go, 1);
+    kz_check("lane pol data", model.accesses[KZ_CHECK_2RW][513].wdata & 'hFFFF_FFFF, 'h00FF_00FF);
+    kz_check("lane pol companion", model.accesses[KZ_CHECK_2RW][513].companion, 1);
   endfunction
 
   // ---------------------------------------------------------------------------

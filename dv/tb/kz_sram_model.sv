@@ -492,13 +492,13 @@ module kz_sram_model
           access[p].ce = 1'b0;
           continue;
         end
+        // A read-only port has no WE pin and reads, but the block must drive
+        // WE low there. A write-only port does nothing with WE low.
         if (access[p].we && !kz_port_writes(CFG, p)) begin
-          error($sformatf("port %0d: write of 0x%0h through a read-only port", p, access[p].addr));
-          access[p].ce = 1'b0;
-          continue;
+          error($sformatf("port %0d: WE high on a port that cannot write", p));
+          access[p].we = 1'b0;
         end
         if (!access[p].we && !kz_port_reads(CFG, p)) begin
-          error($sformatf("port %0d: read of 0x%0h through a write-only port", p, access[p].addr));
           access[p].ce = 1'b0;
           continue;
         end

@@ -8,11 +8,13 @@ module kz_sys_driver
 #(
     parameter kz_cluster_cfg_t MEM_CFG = KZ_DEFAULT_CFG
 ) (
-    input  logic                                         clk_i,
-    output kz_sys_req_t [KZ_NUM_MEMS-1:0]                req_o,
-    input  logic        [KZ_NUM_MEMS-1:0][KZ_DATA_W-1:0] rdata_i,
-    input  logic        [KZ_NUM_MEMS-1:0]                lock_i,
-    output int unsigned                                  error_count_o
+    input  logic                                                           clk_i,
+    output kz_sys_req_t [KZ_NUM_MEMS-1:0]                                  req_o,
+    input  logic        [KZ_NUM_MEMS-1:0][                KZ_DATA_W-1:0]   rdata_i,
+    output kz_sys_req_t [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1]                port_req_o,
+    input  logic        [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1][KZ_DATA_W-1:0] port_rdata_i,
+    input  logic        [KZ_NUM_MEMS-1:0]                                  lock_i,
+    output int unsigned                                                    error_count_o
 );
 
 
@@ -28,6 +30,7 @@ module kz_sys_driver
   // State
   // ---------------------------------------------------------------------------
   kz_sys_req_t [KZ_NUM_MEMS-1:0] requests;
+  kz_sys_req_t [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1] port_requests;
   shadow_t          shadow      [KZ_NUM_MEMS][int unsigned];
   bit               random_on   [KZ_NUM_MEMS];
   int unsigned      random_busy [KZ_NUM_MEMS];
@@ -43,10 +46,14 @@ module kz_sys_driver
   // copy keeps the memory slots out of that.
   event requests_changed;
 
-  always @(requests_changed) req_o = requests;
+  always @(requests_changed) begin
+    req_o      = requests;
+    port_req_o = port_requests;
+  end
 
   initial begin
     requests       = '0;
+    port_requests  = '0;
     ->requests_changed;
     errors         = 0;
     percent_active = 60;
@@ -67,6 +74,20 @@ module kz_sys_driver
 
   function automatic data_t random_data();
     return data_t'({$urandom(), $urandom(), $urandom()});
+  endfunction
+
+  function automatic int unsigned ports(input int unsigned mem);
+    return kz_port_count(MEM_CFG[mem]);
+  endfunction
+
+  function automatic data_t read_data(input int unsigned mem, input int unsigned port);
+    return (port == 0) ? rdata_i[mem] : port_rdata_i[mem][port];
+  endfunction
+
+  function automatic void set_request(input int unsigned mem, input int unsigned port,
+                                      input kz_sys_req_t request);
+    if (port == 0) requests[mem] = request;
+    else port_requests[mem][port] = request;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -103,6 +124,56 @@ module kz_sys_driver
     data = rdata_i[mem];
   endtask
 
+  // The same through any port, port 0 included
+  task automatic sys_port_write(input int unsigned mem, input int unsigned port,
+                                input int unsigned addr, input data_t data, input data_t mask = '1);
+    kz_sys_req_t request;
+    @(negedge clk_i);
+    request       = '0;
+    request.ce    = 1'b1;
+    request.we    = 1'b1;
+    request.addr  = KZ_ADDR_W'(addr);
+    request.wdata = data;
+    request.wmask = mask;
+    set_request(mem, port, request);
+    ->requests_changed;
+    @(negedge clk_i);
+    set_request(mem, port, '0);
+    ->requests_changed;
+  endtask
+
+  task automatic sys_port_read(input int unsigned mem, input int unsigned port,
+                               input int unsigned addr, output data_t data);
+    kz_sys_req_t request;
+    @(negedge clk_i);
+    request      = '0;
+    request.ce   = 1'b1;
+    request.addr = KZ_ADDR_W'(addr);
+    set_request(mem, port, request);
+    ->requests_changed;
+    @(negedge clk_i);
+    set_request(mem, port, '0);
+    ->requests_changed;
+    repeat (int'(MEM_CFG[mem].read_latency) - 1) @(negedge clk_i);
+    data = read_data(mem, port);
+  endtask
+
+  // One request on every port in the same cycle, for the first cycle after
+  // a reset. Read data comes back in data[port], 0 for a write.
+  task automatic sys_all_ports(input int unsigned mem, input kz_sys_req_t request[KZ_PORTS_MAX],
+                               output data_t data[KZ_PORTS_MAX]);
+    @(negedge clk_i);
+    for (int unsigned port = 0; port < KZ_PORTS_MAX; port++) set_request(mem, port, request[port]);
+    ->requests_changed;
+    @(negedge clk_i);
+    for (int unsigned port = 0; port < KZ_PORTS_MAX; port++) set_request(mem, port, '0);
+    ->requests_changed;
+    repeat (int'(MEM_CFG[mem].read_latency) - 1) @(negedge clk_i);
+    for (int unsigned port = 0; port < KZ_PORTS_MAX; port++) begin
+      data[port] = (request[port].ce && !request[port].we) ? read_data(mem, port) : '0;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------------
@@ -110,8 +181,9 @@ module kz_sys_driver
   // low from the request to the data. A locked memory must return 0.
   // The expected bits are taken when the read is issued, because a write to
   // the same address can be issued before the read data is sampled.
-  task automatic random_check(input int unsigned mem, input int unsigned addr,
-                              input bit locked_at_request, input shadow_t expected);
+  task automatic random_check(input int unsigned mem, input int unsigned port,
+                              input int unsigned addr, input bit locked_at_request,
+                              input shadow_t expected);
     data_t data;
     bit    lock_seen;
     lock_seen = locked_at_request;
@@ -119,16 +191,17 @@ module kz_sys_driver
       @(negedge clk_i);
       lock_seen |= lock_i[mem];
     end
-    data = rdata_i[mem];
+    data = read_data(mem, port);
     if (locked_at_request && lock_i[mem]) begin
       if (data != '0) begin
-        $display("%t ERROR sys %0d: locked read returned 0x%0h", $realtime, mem, data);
+        $display("%t ERROR sys %0d port %0d: locked read returned 0x%0h", $realtime, mem, port,
+                 data);
         errors++;
       end
     end else if (!lock_seen) begin
       if (((data ^ expected.value) & expected.known) != '0 || (data & ~data_mask(mem)) != '0) begin
-        $display("%t ERROR sys %0d: read 0x%0h gave 0x%0h, expected 0x%0h on bits 0x%0h",
-                 $realtime, mem, addr, data, expected.value, expected.known);
+        $display("%t ERROR sys %0d port %0d: read 0x%0h gave 0x%0h, expected 0x%0h on bits 0x%0h",
+                 $realtime, mem, port, addr, data, expected.value, expected.known);
         errors++;
       end
     end
@@ -136,42 +209,67 @@ module kz_sys_driver
     random_busy[mem]--;
   endtask
 
+  // Port 0 draws as a single-port memory always has. The other ports of a
+  // multi-port memory follow in the same cycle, and a port whose address
+  // meets a write of another port, or that would write a word another port
+  // uses, stays idle for the cycle, because the macro leaves such a word
+  // undefined.
   task automatic random_traffic(input int unsigned mem);
     while (random_on[mem]) begin
+      int unsigned used_addr [$];
+      bit          used_write[$];
       @(negedge clk_i);
-      requests[mem] = '0;
+      requests[mem]      = '0;
+      port_requests[mem] = '0;
       ->requests_changed;
       if (!random_on[mem]) break;
-      if ($urandom_range(99) < percent_active) begin
-        int unsigned addr;
-        bit          write;
-        bit          locked;
-        data_t       data;
-        data_t       mask;
-        addr   = $urandom_range(depth(mem) - 1);
-        write  = 1'($urandom_range(1));
-        locked = lock_i[mem];
-        data   = random_data() & data_mask(mem);
-        mask   = ($urandom_range(3) == 0) ? (random_data() & data_mask(mem)) : data_mask(mem);
-        requests[mem].ce    = 1'b1;
-        requests[mem].we    = write;
-        requests[mem].addr  = KZ_ADDR_W'(addr);
-        requests[mem].wdata = data;
-        requests[mem].wmask = write ? mask : '0;
-        ->requests_changed;
-        if (write && !locked) begin
-          shadow_t entry;
-          entry = shadow[mem].exists(addr) ? shadow[mem][addr] : '{value: '0, known: '0};
-          entry.value = (entry.value & ~mask) | (data & mask);
-          entry.known |= mask;
-          shadow[mem][addr] = entry;
-        end else if (!write) begin
-          shadow_t expected;
-          expected = shadow[mem].exists(addr) ? shadow[mem][addr] : '{value: '0, known: '0};
-          random_busy[mem]++;
-          fork
-            random_check(mem, addr, locked, expected);
-          join_none
+      for (int unsigned port = 0; port < ports(mem); port++) begin
+        if ($urandom_range(99) < percent_active) begin
+          int unsigned addr;
+          bit          write;
+          bit          locked;
+          bit          clash;
+          data_t       data;
+          data_t       mask;
+          kz_sys_req_t request;
+          addr   = $urandom_range(depth(mem) - 1);
+          write  = 1'($urandom_range(1));
+          locked = lock_i[mem];
+          data   = random_data() & data_mask(mem);
+          mask   = ($urandom_range(3) == 0) ? (random_data() & data_mask(mem)) : data_mask(mem);
+          if (!kz_port_reads(MEM_CFG[mem], port)) write = 1'b1;
+          if (!kz_port_writes(MEM_CFG[mem], port)) write = 1'b0;
+          clash = 1'b0;
+          foreach (used_addr[u]) begin
+            if (used_addr[u] == addr && (write || used_write[u])) clash = 1'b1;
+          end
+          if (clash) continue;
+          used_addr.push_back(addr);
+          used_write.push_back(write);
+          request       = '0;
+          request.ce    = 1'b1;
+          request.we    = write;
+          request.addr  = KZ_ADDR_W'(addr);
+          request.wdata = data;
+          request.wmask = write ? mask : '0;
+          set_request(mem, port, request);
+          ->requests_changed;
+          if (write && !locked) begin
+            shadow_t entry;
+            entry = shadow[mem].exists(addr) ? shadow[mem][addr] : '{value: '0, known: '0};
+            entry.value = (entry.value & ~mask) | (data & mask);
+            entry.known |= mask;
+            shadow[mem][addr] = entry;
+          end else if (!write) begin
+            shadow_t     expected;
+            int unsigned read_port;
+            expected  = shadow[mem].exists(addr) ? shadow[mem][addr] : '{value: '0, known: '0};
+            read_port = port;
+            random_busy[mem]++;
+            fork
+              random_check(mem, read_port, addr, locked, expected);
+            join_none
+          end
         end
       end
     end
@@ -199,7 +297,8 @@ module kz_sys_driver
   task automatic stop_random();
     foreach (random_on[mem]) random_on[mem] = 1'b0;
     @(negedge clk_i);
-    requests = '0;
+    requests      = '0;
+    port_requests = '0;
     ->requests_changed;
     foreach (random_busy[mem]) wait (random_busy[mem] == 0);
   endtask

@@ -8,6 +8,7 @@
 dv/tb/kz_tb_pkg.sv
 dv/tb/kz_ref_pkg.sv
 dv/tb/kz_ref_tm_pkg.sv
+dv/tb/kz_ref_port_check_pkg.sv
 dv/tb/kz_ref_fuse_pkg.sv
 dv/tb/kz_ref_bira_pkg.sv
 dv/tb/kz_sram_model.sv

@@ -51,6 +51,8 @@ module tb_chain;
   logic [NumInstances-1:0][KZ_NUM_MEMS-1:0] lock;
   kz_mem_req_t [NumInstances-1:0][KZ_NUM_MEMS-1:0] mem_req;
   kz_repair_t [NumInstances-1:0][KZ_NUM_MEMS-1:0]  mem_repair;
+  logic [NumInstances-1:0][KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1][KZ_DATA_W-1:0] sys_port_rdata;
+  kz_mem_port_req_t [NumInstances-1:0][KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1] mem_port_req;
 
   longint unsigned                        seed;
   string                                  test_name;
@@ -126,7 +128,11 @@ module tb_chain;
         .lock_o      (lock[i]),
         .mem_req_o   (mem_req[i]),
         .mem_rdata_i ('0),
-        .mem_repair_o(mem_repair[i])
+        .mem_repair_o(mem_repair[i]),
+        .sys_port_req_i  ('0),
+        .sys_port_rdata_o(sys_port_rdata[i]),
+        .mem_port_req_o  (mem_port_req[i]),
+        .mem_port_rdata_i('0)
     );
 
     // Blank OTP array, so power-up repair loads nothing
@@ -268,6 +274,9 @@ module tb_chain;
     for (int i = 0; i < NumInstances; i++) begin
       for (int mem = 0; mem < KZ_NUM_MEMS; mem++) begin
         if (mem_req[i][mem].ce === 1'b1) ce_cycles[i][mem]++;
+        for (int port = 1; port < KZ_PORTS_MAX; port++) begin
+          if (mem_port_req[i][mem][port].ce === 1'b1) ce_cycles[i][mem]++;
+        end
       end
     end
   end

@@ -62,6 +62,12 @@ module tb_top;
   logic [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] mem_rdata;
   kz_repair_t [KZ_NUM_MEMS-1:0]           mem_repair;
 
+  // Ports 1 to 3 of every memory
+  kz_sys_req_t      [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1]                  sys_port_req;
+  logic             [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1][ KZ_DATA_W-1:0] sys_port_rdata;
+  kz_mem_port_req_t [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1]                  mem_port_req;
+  logic             [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1][KZ_TDATA_W-1:0] mem_port_rdata;
+
   // ---------------------------------------------------------------------------
   // Harness state
   // ---------------------------------------------------------------------------
@@ -185,8 +191,12 @@ module tb_top;
       .lock_o        (lock),
       .mem_req_o     (mem_req),
       .mem_rdata_i   (mem_rdata),
-      .mem_repair_o  (mem_repair),
-      .content_risk_o(content_risk)
+      .mem_repair_o    (mem_repair),
+      .sys_port_req_i  (sys_port_req),
+      .sys_port_rdata_o(sys_port_rdata),
+      .mem_port_req_o  (mem_port_req),
+      .mem_port_rdata_i(mem_port_rdata),
+      .content_risk_o  (content_risk)
   );
 
   // ---------------------------------------------------------------------------
@@ -199,9 +209,11 @@ module tb_top;
     ) u_mem (
         .clk_i        (clk_i),
         .req_i        (mem_req[i]),
+        .port_req_i   (mem_port_req[i]),
         .repair_i     (mem_repair[i]),
         .no_access_i  (expect_no_access[i]),
         .rdata_o      (mem_rdata[i]),
+        .port_rdata_o (mem_port_rdata[i]),
         .write_count_o(mem_writes[i]),
         .read_count_o (mem_reads[i]),
         .error_count_o(mem_errors[i])
@@ -278,6 +290,8 @@ module tb_top;
       .clk_i        (clk_i),
       .req_o        (sys_req),
       .rdata_i      (sys_rdata),
+      .port_req_o   (sys_port_req),
+      .port_rdata_i (sys_port_rdata),
       .lock_i       (lock),
       .error_count_o(sys_errors)
   );
@@ -333,12 +347,15 @@ module tb_top;
       end
       if ($isunknown(mem_repair)) error("mem_repair_o unknown");
       if ($isunknown(lock)) error("lock_o unknown");
+      if ($isunknown(mem_port_req)) error("mem_port_req_o unknown");
+      if ($isunknown(sys_port_rdata)) error("sys_port_rdata_o unknown");
     end
   end
 
   kz_op_monitor u_op_monitor (
-      .clk_i    (clk_i),
-      .mem_req_i(mem_req)
+      .clk_i         (clk_i),
+      .mem_req_i     (mem_req),
+      .mem_port_req_i(mem_port_req)
   );
 
   kz_func_monitor #(
@@ -349,8 +366,12 @@ module tb_top;
       .sys_req_i  (sys_req),
       .sys_rdata_i(sys_rdata),
       .lock_i     (lock),
-      .mem_req_i  (mem_req),
-      .mem_rdata_i(mem_rdata)
+      .mem_req_i       (mem_req),
+      .mem_rdata_i     (mem_rdata),
+      .sys_port_req_i  (sys_port_req),
+      .sys_port_rdata_i(sys_port_rdata),
+      .mem_port_req_i  (mem_port_req),
+      .mem_port_rdata_i(mem_port_rdata)
   );
 
   kz_cov_monitor #(
@@ -405,6 +426,17 @@ module tb_top;
               mem_req[i].we
               ));
       end
+      for (int port = 1; port < KZ_PORTS_MAX; port++) begin
+        if (mem_port_req[i][port].ce !== 1'b0 || mem_port_req[i][port].we !== 1'b0) begin
+          error($sformatf(
+                "mem %0d port %0d active in reset (ce=%b we=%b)",
+                i,
+                port,
+                mem_port_req[i][port].ce,
+                mem_port_req[i][port].we
+                ));
+        end
+      end
     end
   end
 
@@ -430,6 +462,13 @@ module tb_top;
   localparam longint unsigned RepairLoadLimit = 200_000;
   // verilog_format: on
 
+  function automatic bit ports_idle(input int unsigned mem);
+    for (int unsigned port = 1; port < KZ_PORTS_MAX; port++) begin
+      if (mem_port_req[mem][port].ce !== 1'b0 || mem_port_req[mem][port].we !== 1'b0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // Earliest edge after the release of rst_ni at which ready can rise
   function automatic longint unsigned repair_ready_edge();
     return ResetEndEdge + longint'(kz_ref_fuse_pkg::KZ_REF_FUSE_WORDS) *
@@ -454,7 +493,8 @@ module tb_top;
         reports++;
       end
       for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-        if (reports < 4 && (mem_req[mem].ce !== 1'b0 || mem_req[mem].we !== 1'b0)) begin
+        if (reports < 4 && (mem_req[mem].ce !== 1'b0 || mem_req[mem].we !== 1'b0 ||
+                            !ports_idle(mem))) begin
           error($sformatf(
                 "%s: mem %0d accessed at edge %0d of the repair load", label, mem, ready_edge));
           reports++;
@@ -617,6 +657,16 @@ module tb_top;
     run_cov_test(name, known);
   endtask
 
+  // Hand-computed checks of the port model, no design run
+  task automatic dispatch_port_model(input string name, output bit known);
+    /* verilator no_inline_task */
+    int unsigned failures;
+    known = name == "port_model_selftest";
+    if (!known) return;
+    failures = kz_ref_port_check_pkg::kz_ref_port_selftest();
+    if (failures != 0) error($sformatf("port model: %0d checks failed", failures));
+  endtask
+
   task automatic end_test(input string reason = "");
     fold_errors();
     if (reason != "") $display("TEST FAILED: %s", reason);
@@ -685,6 +735,7 @@ module tb_top;
     // Review tests go first, because the group dispatchers set up their
     // models for any name with their prefix
     dispatch_review(test_name, known);
+    if (!known) dispatch_port_model(test_name, known);
     if (!known) dispatch_wsp(test_name, known);
     if (!known) dispatch_march(test_name, known);
     if (!known) dispatch_diag(test_name, known);
