@@ -54,6 +54,9 @@ static const kz_dpi_entry_t kz_dpi_registers[] = {
   KZ_DPI_REG(CONTENT_LOST),
   KZ_DPI_REG(FAIL_COUNT_BASE),
   KZ_DPI_REG(UCODE_BASE),
+#ifdef KZ_REG_UCODE_COMP_BASE
+  KZ_DPI_REG(UCODE_COMP_BASE),
+#endif
   KZ_DPI_REG(REPAIR_BASE),
 };
 
@@ -79,6 +82,13 @@ static const kz_dpi_entry_t kz_dpi_constants[] = {
   KZ_DPI_CONST(ALG_MARCH_RAW),
   KZ_DPI_CONST(ALG_BYTE_MASK),
   KZ_DPI_CONST(ALG_RETENTION),
+#ifdef KZ_ALG_MARCH_CMINUS_COMP
+  KZ_DPI_CONST(ALG_MARCH_CMINUS_COMP),
+  KZ_DPI_CONST(UCODE_COMP_MASK),
+  KZ_DPI_CONST(COMP_NONE),
+  KZ_DPI_CONST(COMP_NEXT),
+  KZ_DPI_CONST(COMP_SAME),
+#endif
   KZ_DPI_CONST(NUM_ALGS),
 };
 
@@ -95,6 +105,11 @@ static const kz_dpi_field_t kz_dpi_fields[] = {
   KZ_DPI_FIELD(SETUP_RAW),
   KZ_DPI_FIELD(SETUP_SPARE_REGION),
   KZ_DPI_FIELD(SETUP_TRANSPARENT),
+#ifdef KZ_SETUP_COMPANIONS_SHIFT
+  KZ_DPI_FIELD(SETUP_COMPANIONS),
+  KZ_DPI_FIELD(COMP_KIND),
+  KZ_DPI_FIELD(COMP_POL),
+#endif
   KZ_DPI_FIELD(SETUP_STOP_MODE),
   KZ_DPI_FIELD(SETUP_BUDGET),
   KZ_DPI_FIELD(PAUSE_CYCLES),
@@ -147,6 +162,10 @@ static const kz_dpi_field_t kz_dpi_fields[] = {
   KZ_DPI_FIELD(ERR_REPAIR_REFUSED),
   KZ_DPI_FIELD(ERR_CMD_REFUSED),
   KZ_DPI_FIELD(ERR_START_TRANSP),
+#ifdef KZ_ERR_PROGRAM_SHIFT
+  KZ_DPI_FIELD(ERR_RING_CONFLICT),
+  KZ_DPI_FIELD(ERR_PROGRAM),
+#endif
 };
 
 #define KZ_DPI_COUNT(table) (sizeof(table) / sizeof((table)[0]))
@@ -203,6 +222,12 @@ int kz_dpi_array(const char *name, int index, int word, int *offset) {
     *offset = (int)KZ_REG_UCODE(index);
     return 1;
   }
+#ifdef KZ_REG_UCODE_COMP_BASE
+  if (strcmp(name, "UCODE_COMP") == 0) {
+    *offset = (int)KZ_REG_UCODE_COMP(index);
+    return 1;
+  }
+#endif
   if (strcmp(name, "REPAIR") == 0) {
     *offset = (int)KZ_REG_REPAIR(index, word);
     return 1;

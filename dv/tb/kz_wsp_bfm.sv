@@ -406,12 +406,25 @@ module kz_wsp_bfm
     end
   endtask
 
+  // An instruction write clears the companion word of the entry
   task automatic ucode_write(input logic [KZ_UCODE_ADDR_W-1:0] addr,
                              input logic [KZ_UCODE_W-1:0] data);
     kz_ucode_dr_t word;
+    word       = '0;
     word.data  = data;
     word.addr  = addr;
     word.write = 1'b1;
+    post_scan(1'b1, KZ_WIR_UCODE, KZ_UCODE_DR_W, kz_scan_t'(word), 1'b1, 1'b1, 1'b0);
+  endtask
+
+  task automatic ucode_comp_write(input logic [KZ_UCODE_ADDR_W-1:0] addr,
+                                  input kz_comp_word_t comp);
+    kz_ucode_dr_t word;
+    word           = '0;
+    word.data      = KZ_UCODE_W'(comp);
+    word.addr      = addr;
+    word.companion = 1'b1;
+    word.write     = 1'b1;
     post_scan(1'b1, KZ_WIR_UCODE, KZ_UCODE_DR_W, kz_scan_t'(word), 1'b1, 1'b1, 1'b0);
   endtask
 
