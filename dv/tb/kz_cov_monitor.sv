@@ -66,7 +66,7 @@ module kz_cov_monitor
     SLOT_UNCOMMITTED
   } slot_state_e;
 
-  // Memory kinds of the specification, by their port counts
+  // Memory kinds by their port counts
   typedef enum int unsigned {
     KIND_1RW,
     KIND_2RW,
@@ -84,7 +84,7 @@ module kz_cov_monitor
     COMP_SAME_READ
   } comp_e;
 
-  // First check of section 22.4 that a program fails
+  // First companion check that a program fails
   typedef enum int unsigned {
     PROG_NONE,
     PROG_FIRST_ELEMENT,
@@ -552,8 +552,8 @@ module kz_cov_monitor
     return comp;
   endfunction
 
-  // The check of section 22.4 that the program of a run fails first, found
-  // by walking its elements, pauses and loops
+  // The companion check that the program of a run fails first, found by
+  // walking its elements, pauses and loops
   function automatic prog_error_e program_error(input kz_setup_t setup);
     kz_insn_t    insn;
     kz_comp_t    comp;

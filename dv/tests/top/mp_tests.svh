@@ -30,8 +30,8 @@ localparam int unsigned            MpSessionPct   = 102;
 localparam int unsigned            MpRandomRuns   = 6;
 // verilog_format: on
 
-// Ports of each pass of the default multi-port kinds, as the specification
-// lists them: write, read and companion port
+// Write, read and companion port of each pass of the default multi-port
+// kinds
 typedef struct {
   int unsigned write_port;
   int unsigned read_port;
@@ -55,8 +55,8 @@ function automatic mp_pass_t mp_spec_pass(input int unsigned mem, input int unsi
   return ports;
 endfunction
 
-// Port passes by the rule of the specification: one per read-write port,
-// or the larger of the write and read port counts of a register file
+// One pass per read-write port, or the larger of the write and read port
+// counts of a register file
 function automatic int unsigned mp_passes(input int unsigned mem);
   if (MEM_CFG[mem].rw_ports != 0) return int'(MEM_CFG[mem].rw_ports);
   return (MEM_CFG[mem].w_ports > MEM_CFG[mem].r_ports) ? int'(MEM_CFG[mem].w_ports) :
@@ -155,8 +155,8 @@ task automatic mp_ucode_write(input int unsigned addr, input logic [KZ_UCODE_W-1
   u_wsp.post_scan(1'b1, KZ_WIR_UCODE, KZ_UCODE_DR_W, kz_scan_t'(word), 1'b1, 1'b1, 1'b0);
 endtask
 
-// Companion field in the encoding of the specification: pol bit 0 is the
-// even byte lanes, bit 1 the odd ones
+// Companion field, pol bit 0 for the even byte lanes and bit 1 for the odd
+// ones
 function automatic kz_comp_t mp_comp(input kz_comp_e kind, input bit even = 1'b0,
                                      input bit odd = 1'b0);
   kz_comp_t comp;
@@ -375,8 +375,8 @@ function automatic void mp_check_segments(input string label);
   end
 endfunction
 
-// Ports that the specification gives for pass j of a memory, with the
-// companion port when the run issues companions there
+// Ports of pass j of a memory, with the companion port when the run issues
+// companions there
 function automatic logic [KZ_PORTS_MAX-1:0] mp_spec_ports(input int unsigned mem,
                                                           input int unsigned pass,
                                                           input bit companions);
@@ -433,7 +433,7 @@ function automatic void mp_add_fault(input int unsigned mem, input kz_fault_t fa
   march_model.add_fault(mem, fault);
 endfunction
 
-// Passes of each default kind, as the specification lists them
+// Passes of each default kind
 function automatic int unsigned mp_spec_passes(input int unsigned mem);
   if (mem == MpFourPort || mem == MpTwoPort || mem == MpTwoRead) return 2;
   return 1;
@@ -1315,8 +1315,8 @@ endtask
 // -----------------------------------------------------------------------------
 // Session plans with and without companions
 // -----------------------------------------------------------------------------
-// The plans are worked out here from the planning rule and the tables of
-// the specification, then held against the model and the pins.
+// The plans are worked out here from the planning rule, then held against
+// the model and the pins.
 function automatic void mp_expect_plan(input string label, input logic [KZ_NUM_MEMS-1:0] masks[$],
                                        input int unsigned passes[$]);
   check(march_model.sessions.size() == masks.size(), $sformatf(
@@ -1371,8 +1371,8 @@ task automatic mp_session_weights();
                 '{16'h0001, 16'h0020, 16'h0440, 16'h0001, 16'h0020, 16'h0040},
                 '{0, 0, 0, 1, 1, 1});
 
-  // The example plan of the specification: all 16 memories under a cap of
-  // 8, with a short program with and without its companion
+  // The example plan, all 16 memories under a cap of 8, with a short
+  // program with and without its companion
   insns = '{kz_ref_elem(KZ_DIR_ANY, KZ_UOP_W0), kz_ref_elem(KZ_DIR_UP, KZ_UOP_R0), kz_ref_end()};
   comps = '{'0, '0, '0};
   mp_load(insns, comps);
@@ -1421,8 +1421,8 @@ endtask
 // -----------------------------------------------------------------------------
 // Boundary register of every port
 // -----------------------------------------------------------------------------
-// Starts of ports 1 to 3 in their segment and their cell counts, from the
-// segment table of the specification
+// Starts of ports 1 to 3 in their segment and their cell counts in the
+// default cluster
 task automatic mp_check_wbr_layout();
   /* verilator no_inline_task */
   int unsigned starts[KZ_NUM_MEMS][KZ_PORTS_MAX];
