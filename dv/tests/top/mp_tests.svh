@@ -791,7 +791,6 @@ task automatic mp_rf_stuck_read_drain();
   kz_record_t      records[$];
   string           messages[$];
   int unsigned     depth;
-  int unsigned     full_seen;
   bit              gap;
 
   mp_add_fault(MpRegFile, kz_data_out(1, 0, 1'b1));
@@ -814,7 +813,6 @@ task automatic mp_rf_stuck_read_drain();
   march_start(setup);
 
   // Drain as fast as the port allows while the run goes on
-  full_seen = 0;
   u_wsp.idle(KZ_TB_STATUS_AGE + 2);
   forever begin
     int unsigned drained;
@@ -822,7 +820,6 @@ task automatic mp_rf_stuck_read_drain();
     u_wsp.drain_records(records, KZ_FIFO_DEPTH);
     if (records.size() != drained) continue;
     u_wsp.peek_status(MarchPeekBits, peek);
-    if (peek.frozen && int'(peek.record_count) == KZ_FIFO_DEPTH) full_seen++;
     if (!peek.busy && peek.done && !peek.records_waiting) break;
   end
   march_drain(records);
