@@ -16,27 +16,37 @@ module kz_collar
     input logic flush_i,
     input logic grant_i,
 
-    // Expected-data descriptor from kz_agen (S3)
-    input logic           read_i,
-    input logic           raw_i,
-    input logic     [1:0] pol_i,
-    input kz_bg_e         bg_i,
-    input logic           row_i,
-    input logic           col_i,
-    input logic           first_i,
-    input kz_pass_e       pass_i,
-    input logic           pass_end_i,
+    // Expected-data descriptors from kz_agen (S3)
+    input logic                        read_i,
+    input logic     [KZ_PORTS_MAX-1:0] read_port_i,
+    input logic                        raw_i,
+    input logic     [             1:0] pol_i,
+    input kz_bg_e                      bg_i,
+    input logic                        row_i,
+    input logic                        col_i,
+    input logic                        comp_read_i,
+    input logic     [KZ_PORTS_MAX-1:0] comp_port_i,
+    // Only slots whose memory takes companions read these
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic     [             1:0] comp_pol_i,
+    input logic                        comp_row_i,
+    input logic                        comp_col_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                        first_i,
+    input kz_pass_e                    pass_i,
+    input logic                        pass_end_i,
 
-    // Row field of the pin address (S3)
+    // Row field of the primary read's pin address (S3)
     input logic [KZ_ROW_W-1:0] row_addr_i,
 
-    // Output cells, S6 for latency 1 and S7 for latency 2
-    input logic [KZ_TDATA_W-1:0] rdata_i,
+    // Output cells of every port, S6 for latency 1 and S7 for latency 2
+    input logic [KZ_PORTS_MAX-1:0][KZ_TDATA_W-1:0] rdata_i,
 
     output logic                  fail_o,
+    output logic                  comp_fail_o,
     output logic [KZ_TDATA_W-1:0] syndrome_o,
 
-    // Every failing read for the analyzer (S8)
+    // Every failing primary read for the analyzer (S8)
     output logic [KZ_TDATA_W-1:0] cmp_syndrome_o,
     output logic [  KZ_ROW_W-1:0] cmp_row_o,
 
@@ -53,7 +63,7 @@ module kz_collar
   localparam int unsigned WIDTH         = 32'(CFG.width);
   localparam int unsigned TEST_W        = 32'(CFG.width) + 32'(CFG.spare_cols);
   localparam int unsigned EXPECT_STAGES = KZ_CMP_CYCLE - 1 - KZ_AGEN_CYCLE;
-  localparam int unsigned PTR_W         = $clog2(KZ_PENDING_DEPTH);
+  localparam int unsigned SELECT_STAGE  = EXPECT_STAGES - 1 - (MAX_LATENCY - LATENCY);
   localparam int unsigned MAIN_ROW_W    = 32'(CFG.depth_log2) - 32'(CFG.mux_log2);
   localparam int unsigned ROW_W         = (MAIN_ROW_W > KZ_SPARE_IDX_W) ? MAIN_ROW_W : KZ_SPARE_IDX_W;
   localparam int unsigned MISR_W        = (WIDTH > KZ_MISR_MIN_W) ? WIDTH : KZ_MISR_MIN_W;
@@ -63,8 +73,34 @@ module kz_collar
   localparam logic [    MISR_W-1:0] MISR_POLY  = MISR_W'(kz_misr_poly(MISR_W));
   // verilog_format: on
 
+  // ---------------------------------------------------------------------------
+  // Ports and fail buffer size
+  // ---------------------------------------------------------------------------
+  // Where two ports read, one op can fail twice, so the buffer holds two
+  // entries per queue slot and takes two in one cycle.
+  // verilog_format: off  Verible does not align localparam values
+  localparam logic        COMPANIONS = kz_takes_companion(CFG);
+  localparam int unsigned BANKS      = kz_two_readers(CFG) ? 2 : 1;
+  localparam int unsigned DEPTH      = BANKS * KZ_PENDING_DEPTH;
+  localparam int unsigned PTR_W      = $clog2(DEPTH);
+  localparam int unsigned COUNT_W    = PTR_W + 1;
+  // verilog_format: on
+
+  typedef logic [KZ_PORTS_MAX-1:0] port_set_t;
+
+  function automatic port_set_t reading_ports();
+    port_set_t ports = '0;
+    for (int unsigned p = 0; p < kz_port_count(CFG); p++) ports[p] = kz_port_reads(CFG, p);
+    return ports;
+  endfunction
+
+  // verilog_format: off  Verible does not align localparam values
+  localparam port_set_t READERS    = reading_ports();
+  localparam logic      ONE_READER = $countones(READERS) == 1;
+  // verilog_format: on
+
   `KZ_ASSERT_INIT(a_latency, LATENCY >= 1 && LATENCY <= MAX_LATENCY)
-  `KZ_ASSERT_INIT(a_depth_pow2, KZ_PENDING_DEPTH == (1 << PTR_W))
+  `KZ_ASSERT_INIT(a_depth_pow2, DEPTH == (1 << PTR_W))
   `KZ_ASSERT_INIT(a_misr_poly, MISR_W <= KZ_MISR_MAX_W && MISR_POLY[0])
 
   // ---------------------------------------------------------------------------
@@ -112,6 +148,20 @@ module kz_collar
 
   assign compare = expect_q[EXPECT_STAGES-1];
 
+  // The read port travels only as far as the read data select
+  port_set_t [SELECT_STAGE:0] read_port_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_port_q <= '0;
+    end else begin
+      read_port_q[0] <= read_port_i;
+      for (int unsigned s = 1; s <= SELECT_STAGE; s++) begin
+        read_port_q[s] <= read_port_q[s-1];
+      end
+    end
+  end
+
   // The row rides beside the descriptor at the memory's own row width
   logic [EXPECT_STAGES-1:0][ROW_W-1:0] row_q;
 
@@ -127,8 +177,18 @@ module kz_collar
   end
 
   // ---------------------------------------------------------------------------
-  // Read latency alignment
+  // Port select and read latency alignment
   // ---------------------------------------------------------------------------
+  // The port selects are registered one-hot values, so the select costs one
+  // AND-OR level ahead of the compare.
+  function automatic logic [KZ_TDATA_W-1:0] port_data(input port_set_t ports);
+    logic [KZ_TDATA_W-1:0] data = '0;
+    for (int unsigned p = 0; p < KZ_PORTS_MAX; p++) begin
+      if (READERS[p] && (ONE_READER || ports[p])) data |= rdata_i[p];
+    end
+    return data;
+  endfunction
+
   logic [KZ_TDATA_W-1:0] read_data;
 
   if (LATENCY < MAX_LATENCY) begin : g_align
@@ -138,13 +198,13 @@ module kz_collar
       if (!rst_ni) begin
         align_q <= '0;
       end else begin
-        align_q <= rdata_i;
+        align_q <= port_data(read_port_q[SELECT_STAGE]);
       end
     end
 
     assign read_data = align_q;
   end else begin : g_direct
-    assign read_data = rdata_i;
+    assign read_data = port_data(read_port_q[SELECT_STAGE]);
   end
 
   // ---------------------------------------------------------------------------
@@ -170,21 +230,98 @@ module kz_collar
   assign syndrome = (read_data ^ expected) & (compare.raw ? TEST_MASK : WIDTH_MASK);
   assign fail_d   = compare.read && (syndrome != '0);
 
+  // ---------------------------------------------------------------------------
+  // Companion compare (S7)
+  // ---------------------------------------------------------------------------
+  // A companion is a plain read of the background with its own polarity. Its
+  // descriptor and port travel like those of the primary read.
+  logic              comp_fail_d;
+  logic [TEST_W-1:0] comp_entry;
+
+  if (COMPANIONS) begin : g_companion
+    typedef struct packed {
+      logic       read;
+      logic [1:0] pol;
+      logic       row;
+      logic       col;
+    } comp_t;
+
+    comp_t     [EXPECT_STAGES-1:0] comp_q;
+    port_set_t [ SELECT_STAGE:0]   port_q;
+    logic      [   KZ_TDATA_W-1:0] comp_data;
+    logic      [   KZ_TDATA_W-1:0] comp_expected;
+    logic      [   KZ_TDATA_W-1:0] comp_syndrome;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        comp_q <= '0;
+        port_q <= '0;
+      end else begin
+        comp_q[0] <= '{read: comp_read_i, pol: comp_pol_i, row: comp_row_i, col: comp_col_i};
+        port_q[0] <= comp_port_i;
+        for (int unsigned s = 1; s < EXPECT_STAGES; s++) begin
+          comp_q[s] <= comp_q[s-1];
+        end
+        for (int unsigned s = 1; s <= SELECT_STAGE; s++) begin
+          port_q[s] <= port_q[s-1];
+        end
+      end
+    end
+
+    if (LATENCY < MAX_LATENCY) begin : g_align
+      logic [KZ_TDATA_W-1:0] align_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          align_q <= '0;
+        end else begin
+          align_q <= port_data(port_q[SELECT_STAGE]);
+        end
+      end
+
+      assign comp_data = align_q;
+    end else begin : g_direct
+      assign comp_data = port_data(port_q[SELECT_STAGE]);
+    end
+
+    kz_pattern #(
+        .CFG(CFG)
+    ) u_pattern (
+        .bg_i  (compare.bg),
+        .pol_i (comp_q[EXPECT_STAGES-1].pol),
+        .row_i (comp_q[EXPECT_STAGES-1].row),
+        .col_i (comp_q[EXPECT_STAGES-1].col),
+        .data_o(comp_expected)
+    );
+
+    assign comp_syndrome = (comp_data ^ comp_expected) & WIDTH_MASK;
+    assign comp_fail_d   = comp_q[EXPECT_STAGES-1].read && (comp_syndrome != '0);
+    assign comp_entry    = comp_syndrome[TEST_W-1:0];
+  end else begin : g_no_companion
+    assign comp_fail_d = 1'b0;
+    assign comp_entry  = '0;
+  end
+
+  logic comp_fail_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fail_q <= 1'b0;
+      fail_q      <= 1'b0;
+      comp_fail_q <= 1'b0;
     end else begin
-      fail_q <= fail_d;
+      fail_q      <= fail_d;
+      comp_fail_q <= comp_fail_d;
     end
   end
 
-  assign fail_o = fail_q;
+  assign fail_o      = fail_q;
+  assign comp_fail_o = comp_fail_q;
 
   // ---------------------------------------------------------------------------
   // Analyzer intake (S8)
   // ---------------------------------------------------------------------------
-  // Loaded on every failing read, records on or off, so the analyzer never
-  // depends on the fail buffer or on grants.
+  // Loaded on every failing primary read, records on or off, so the analyzer
+  // never depends on the fail buffer or on grants.
   logic [TEST_W-1:0] cmp_syndrome_q;
   logic [ ROW_W-1:0] cmp_row_q;
 
@@ -205,30 +342,63 @@ module kz_collar
   // Fail buffer
   // ---------------------------------------------------------------------------
   // The push happens at the edge that loads fail_q, so the entry is in the
-  // buffer by the time the fail bit leaves the collar.
-  logic                        push;
-  logic                        pop;
-  logic [           PTR_W-1:0] write_ptr_q;
-  logic [           PTR_W-1:0] read_ptr_q;
-  logic [KZ_PENDING_CNT_W-1:0] count_q;
-  logic [          TEST_W-1:0] head;
-  logic [      KZ_TDATA_W-1:0] syndrome_d;
-  logic [      KZ_TDATA_W-1:0] syndrome_q;
+  // buffer by the time the fail bit leaves the collar. The primary syndrome
+  // of an op goes in ahead of its companion syndrome.
+  logic [           1:0] push;
+  logic                  pop;
+  logic [     PTR_W-1:0] write_ptr_q;
+  logic [     PTR_W-1:0] read_ptr_q;
+  logic [   COUNT_W-1:0] count_q;
+  logic [    TEST_W-1:0] lead_entry;
+  logic [    TEST_W-1:0] head;
+  logic [KZ_TDATA_W-1:0] syndrome_d;
+  logic [KZ_TDATA_W-1:0] syndrome_q;
 
-  assign push = fail_d && record_en_i && !flush_i;
-  assign pop  = grant_i && !flush_i;
+  assign push[0]    = fail_d && record_en_i && !flush_i;
+  assign push[1]    = comp_fail_d && record_en_i && !flush_i;
+  assign pop        = grant_i && !flush_i;
+  assign lead_entry = push[0] ? syndrome[TEST_W-1:0] : comp_entry;
 
-  kz_ram_1r1w #(
-      .WIDTH(TEST_W),
-      .DEPTH(KZ_PENDING_DEPTH)
-  ) u_buffer (
-      .clk_i  (clk_i),
-      .we_i   (push),
-      .waddr_i(write_ptr_q),
-      .wdata_i(syndrome[TEST_W-1:0]),
-      .raddr_i(read_ptr_q),
-      .rdata_o(head)
-  );
+  if (BANKS == 1) begin : g_one_bank
+    kz_ram_1r1w #(
+        .WIDTH(TEST_W),
+        .DEPTH(DEPTH)
+    ) u_buffer (
+        .clk_i  (clk_i),
+        .we_i   (push != '0),
+        .waddr_i(write_ptr_q),
+        .wdata_i(lead_entry),
+        .raddr_i(read_ptr_q),
+        .rdata_o(head)
+    );
+  end else begin : g_two_banks
+    // Entry e sits in bank e[0] at row e >> 1. The bank of the write pointer
+    // takes the first entry of a cycle and the other bank the second.
+    logic [      PTR_W-2:0] next_row;
+    logic [1:0][TEST_W-1:0] bank_head;
+
+    assign next_row = write_ptr_q[PTR_W-1:1] + (PTR_W - 1)'(write_ptr_q[0]);
+
+    for (genvar b = 0; b < 2; b++) begin : g_bank
+      logic lead;
+
+      assign lead = write_ptr_q[0] == 1'(b);
+
+      kz_ram_1r1w #(
+          .WIDTH(TEST_W),
+          .DEPTH(DEPTH / 2)
+      ) u_buffer (
+          .clk_i  (clk_i),
+          .we_i   (lead ? (push != '0) : (push == 2'b11)),
+          .waddr_i(lead ? write_ptr_q[PTR_W-1:1] : next_row),
+          .wdata_i(lead ? lead_entry : comp_entry),
+          .raddr_i(read_ptr_q[PTR_W-1:1]),
+          .rdata_o(bank_head[b])
+      );
+    end
+
+    assign head = bank_head[read_ptr_q[0]];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,9 +410,9 @@ module kz_collar
       read_ptr_q  <= '0;
       count_q     <= '0;
     end else begin
-      write_ptr_q <= write_ptr_q + PTR_W'(push);
+      write_ptr_q <= write_ptr_q + PTR_W'(push[0]) + PTR_W'(push[1]);
       read_ptr_q  <= read_ptr_q + PTR_W'(pop);
-      count_q     <= count_q + KZ_PENDING_CNT_W'(push) - KZ_PENDING_CNT_W'(pop);
+      count_q     <= count_q + COUNT_W'(push[0]) + COUNT_W'(push[1]) - COUNT_W'(pop);
     end
   end
 
@@ -267,13 +437,13 @@ module kz_collar
   // The prediction pass compacts what a fault-free test pass will read, which
   // is the read data with the lane values of the read applied. Spare columns
   // are never compacted.
-  logic [    WIDTH-1:0] restored;
-  logic [    WIDTH-1:0] compacted;
-  logic [    WIDTH-1:0] base_q;
-  logic [   MISR_W-1:0] misr_next;
-  logic [   MISR_W-1:0] misr_q;
-  logic [   MISR_W-1:0] predicted_q;
-  logic                 verdict_q;
+  logic [ WIDTH-1:0] restored;
+  logic [ WIDTH-1:0] compacted;
+  logic [ WIDTH-1:0] base_q;
+  logic [MISR_W-1:0] misr_next;
+  logic [MISR_W-1:0] misr_q;
+  logic [MISR_W-1:0] predicted_q;
+  logic              verdict_q;
 
   assign restored  = read_data[WIDTH-1:0] ^ expected[WIDTH-1:0];
   assign compacted = (compare.pass == KZ_PASS_PREDICT) ? restored : read_data[WIDTH-1:0];
@@ -323,16 +493,27 @@ module kz_collar
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic [COUNT_W+1:0] filled;
+
+  assign filled = (COUNT_W + 2)'(count_q) + (COUNT_W + 2)'(push[0]) + (COUNT_W + 2)'(push[1])
+                - (COUNT_W + 2)'(pop);
+
   `KZ_ASSERT_KNOWN(a_grant_known, grant_i, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(a_fail_known, fail_q, clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_push_full, push && !pop && (count_q == KZ_PENDING_CNT_W'(KZ_PENDING_DEPTH)),
-                   clk_i, rst_ni)
+  `KZ_ASSERT_KNOWN(a_comp_fail_known, comp_fail_q, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_push_full, (push != '0) && (filled > (COUNT_W + 2)'(DEPTH)), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_two_pushes, (BANKS == 1) && (push == 2'b11), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_grant_empty, grant_i && (count_q == '0), clk_i, rst_ni)
   `KZ_ASSERT(a_syndrome_idle, $past(grant_i) || (syndrome_o == '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_row_range, (row_addr_i >> ROW_W) != '0, clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_count_range, count_q > KZ_PENDING_CNT_W'(KZ_PENDING_DEPTH), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_count_range, count_q > COUNT_W'(DEPTH), clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(a_verdict_known, verdict_q, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_read_and_sign, compare.read && compare.sign, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_sign_at_pass_end, compare.sign && compare.pass_end, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_comp_transparent, comp_read_i && transparent_i, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_comp_raw, comp_read_i && raw_i, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_read_port, read_i && !$onehot(read_port_i & READERS), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_comp_port, comp_read_i && !$onehot(comp_port_i & READERS), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_comp_taken, comp_read_i && !COMPANIONS, clk_i, rst_ni)
 
 endmodule

@@ -20,6 +20,7 @@ module kz_slot
     input  logic                         flush_i,
     input  logic                         grant_i,
     output logic                         fail_o,
+    output logic                         comp_fail_o,
     output logic        [KZ_TDATA_W-1:0] syndrome_o,
     output logic                         verdict_o,
 
@@ -29,13 +30,17 @@ module kz_slot
     input logic testing_i,
 
     // System side
-    input  kz_sys_req_t                 sys_req_i,
-    output logic        [KZ_DATA_W-1:0] sys_rdata_o,
-    output logic                        lock_o,
+    input  kz_sys_req_t                                   sys_req_i,
+    output logic        [   KZ_DATA_W-1:0]                sys_rdata_o,
+    input  kz_sys_req_t [KZ_PORTS_MAX-1:1]                sys_port_req_i,
+    output logic        [KZ_PORTS_MAX-1:1][KZ_DATA_W-1:0] sys_port_rdata_o,
+    output logic                                          lock_o,
 
     // Memory pins
-    output kz_mem_req_t                  mem_req_o,
-    input  logic        [KZ_TDATA_W-1:0] mem_rdata_i,
+    output kz_mem_req_t                                         mem_req_o,
+    input  logic             [  KZ_TDATA_W-1:0]                 mem_rdata_i,
+    output kz_mem_port_req_t [KZ_PORTS_MAX-1:1]                 mem_port_req_o,
+    input  logic             [KZ_PORTS_MAX-1:1][KZ_TDATA_W-1:0] mem_port_rdata_i,
 
     // Redundancy analysis
     input  kz_bira_ctl_t bira_ctl_i,
@@ -51,15 +56,21 @@ module kz_slot
     output logic wbr_so_o,
     input  logic wbr_shift_i,
     input  logic wbr_capture_in_i,
-    input  logic wbr_capture_out_i
+    input  logic wbr_capture_out_i,
+    output logic ring_conflict_o
 );
 
   `include "kz_assert.svh"
 
   // verilog_format: off  Verible does not align localparam values
   localparam int unsigned          APPLY_DELAY = KZ_MEM_CYCLE - KZ_BUS_STAGES;
+  localparam int unsigned          PORTS       = kz_port_count(CFG);
   localparam logic [KZ_DATA_W-1:0] WIDTH_MASK  = KZ_DATA_W'((73'd1 << CFG.width) - 73'd1);
   // verilog_format: on
+
+  if (!kz_ports_legal(CFG)) begin : g_illegal_ports
+    $error("kz_slot: memory %0d has an illegal port mix", INDEX);
+  end
 
   // ---------------------------------------------------------------------------
   // Mode levels
@@ -94,15 +105,22 @@ module kz_slot
   // ---------------------------------------------------------------------------
   // Address and data generation (S3)
   // ---------------------------------------------------------------------------
-  kz_mem_req_t       test_req;
-  logic              read;
-  logic        [1:0] pol;
-  kz_bg_e            bg;
-  logic              row;
-  logic              col;
-  logic              first;
-  kz_pass_e          pass;
-  logic              pass_end;
+  kz_mem_req_t                         test_req;
+  kz_mem_port_req_t [KZ_PORTS_MAX-1:1] test_port_req;
+  logic                                read;
+  logic             [KZ_PORTS_MAX-1:0] read_port;
+  logic             [             1:0] pol;
+  kz_bg_e                              bg;
+  logic                                row;
+  logic                                col;
+  logic                                comp_read;
+  logic             [KZ_PORTS_MAX-1:0] comp_port;
+  logic             [             1:0] comp_pol;
+  logic                                comp_row;
+  logic                                comp_col;
+  logic                                first;
+  kz_pass_e                            pass;
+  logic                                pass_end;
 
   kz_agen #(
       .CFG(CFG)
@@ -113,13 +131,22 @@ module kz_slot
       .order_i       (run_cfg_i.order),
       .spare_region_i(run_cfg_i.spare_region),
       .raw_i         (run_cfg_i.raw),
+      .transparent_i (run_cfg_i.transparent),
+      .port_pass_i   (run_cfg_i.port_pass),
       .testing_i     (testing_i),
       .req_o         (test_req),
+      .port_req_o    (test_port_req),
       .read_o        (read),
+      .read_port_o   (read_port),
       .pol_o         (pol),
       .bg_o          (bg),
       .row_o         (row),
       .col_o         (col),
+      .comp_read_o   (comp_read),
+      .comp_port_o   (comp_port),
+      .comp_pol_o    (comp_pol),
+      .comp_row_o    (comp_row),
+      .comp_col_o    (comp_col),
       .first_o       (first),
       .pass_o        (pass),
       .pass_end_o    (pass_end)
@@ -130,56 +157,77 @@ module kz_slot
   // ---------------------------------------------------------------------------
   // The base word of an element's first read is in the collar by the time its
   // first write leaves kz_agen, because the sequencer holds the write back by
-  // KZ_TM_BUBBLES cycles.
-  kz_mem_req_t           cell_req;
-  logic [KZ_TDATA_W-1:0] base;
+  // KZ_TM_BUBBLES cycles. Only the port that writes takes it.
+  kz_mem_req_t                         cell_req;
+  kz_mem_port_req_t [KZ_PORTS_MAX-1:1] cell_port_req;
+  logic             [  KZ_TDATA_W-1:0] base;
 
   always_comb begin
-    cell_req = test_req;
-    if (run_cfg_i.transparent) begin
+    cell_req      = test_req;
+    cell_port_req = test_port_req;
+    if (run_cfg_i.transparent && test_req.we) begin
       cell_req.wdata = test_req.wdata ^ base;
+    end
+    for (int unsigned p = 1; p < KZ_PORTS_MAX; p++) begin
+      if (run_cfg_i.transparent && test_port_req[p].we) begin
+        cell_port_req[p].wdata = test_port_req[p].wdata ^ base;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Boundary register (S4 and S7)
   // ---------------------------------------------------------------------------
-  logic [KZ_TDATA_W-1:0] test_rdata;
+  logic [KZ_PORTS_MAX-1:0][KZ_TDATA_W-1:0] test_rdata;
 
   kz_wbr #(
       .CFG(CFG)
   ) u_wbr (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .wbr_clk_i    (wbr_clk_i),
-      .functional_i (functional),
-      .apply_i      (apply),
-      .extest_i     (extest),
-      .access_i     (access),
-      .parallel_i   (parallel),
-      .shift_i      (wbr_shift_i),
-      .capture_in_i (wbr_capture_in_i),
-      .capture_out_i(wbr_capture_out_i),
-      .si_i         (wbr_si_i),
-      .so_o         (wbr_so_o),
-      .sys_req_i    (sys_req_i),
-      .sys_rdata_o  (sys_rdata_o),
-      .test_req_i   (cell_req),
-      .test_rdata_o (test_rdata),
-      .mem_req_o    (mem_req_o),
-      .mem_rdata_i  (mem_rdata_i)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wbr_clk_i       (wbr_clk_i),
+      .functional_i    (functional),
+      .apply_i         (apply),
+      .extest_i        (extest),
+      .access_i        (access),
+      .parallel_i      (parallel),
+      .shift_i         (wbr_shift_i),
+      .capture_in_i    (wbr_capture_in_i),
+      .capture_out_i   (wbr_capture_out_i),
+      .si_i            (wbr_si_i),
+      .so_o            (wbr_so_o),
+      .sys_req_i       (sys_req_i),
+      .sys_port_req_i  (sys_port_req_i),
+      .sys_rdata_o     (sys_rdata_o),
+      .sys_port_rdata_o(sys_port_rdata_o),
+      .test_req_i      (cell_req),
+      .test_port_req_i (cell_port_req),
+      .test_rdata_o    (test_rdata),
+      .mem_req_o       (mem_req_o),
+      .mem_rdata_i     (mem_rdata_i),
+      .mem_port_req_o  (mem_port_req_o),
+      .mem_port_rdata_i(mem_port_rdata_i),
+      .ring_conflict_o (ring_conflict_o)
   );
 
   // ---------------------------------------------------------------------------
   // Collar (S8)
   // ---------------------------------------------------------------------------
-  // The repair pins compare the row field of the pin address, which in a
-  // spare-region run is the spare index.
+  // The repair pins compare the row field of the primary read's pin address,
+  // which in a spare-region run is the spare index.
+  logic [ KZ_ADDR_W-1:0] read_addr;
   logic [  KZ_ROW_W-1:0] test_row;
   logic [KZ_TDATA_W-1:0] cmp_syndrome;
   logic [  KZ_ROW_W-1:0] cmp_row;
 
-  assign test_row = KZ_ROW_W'(test_req.addr >> CFG.mux_log2);
+  always_comb begin
+    read_addr = read_port[0] ? test_req.addr : '0;
+    for (int unsigned p = 1; p < PORTS; p++) begin
+      if (read_port[p]) read_addr |= test_port_req[p].addr;
+    end
+  end
+
+  assign test_row = KZ_ROW_W'(read_addr >> CFG.mux_log2);
 
   kz_collar #(
       .CFG(CFG)
@@ -191,17 +239,24 @@ module kz_slot
       .flush_i       (flush_i),
       .grant_i       (grant_i),
       .read_i        (read),
+      .read_port_i   (read_port),
       .raw_i         (test_req.raw),
       .pol_i         (pol),
       .bg_i          (bg),
       .row_i         (row),
       .col_i         (col),
+      .comp_read_i   (comp_read),
+      .comp_port_i   (comp_port),
+      .comp_pol_i    (comp_pol),
+      .comp_row_i    (comp_row),
+      .comp_col_i    (comp_col),
       .first_i       (first),
       .pass_i        (pass),
       .pass_end_i    (pass_end),
       .row_addr_i    (test_row),
       .rdata_i       (test_rdata),
       .fail_o        (fail_o),
+      .comp_fail_o   (comp_fail_o),
       .syndrome_o    (syndrome_o),
       .cmp_syndrome_o(cmp_syndrome),
       .cmp_row_o     (cmp_row),
@@ -229,11 +284,46 @@ module kz_slot
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // A port that writes a word while another port of the memory accesses the
+  // same word, counted where the block drives the pins
+  kz_mem_req_t [KZ_PORTS_MAX-1:0] pins;
+  logic        [KZ_PORTS_MAX-1:0] pin_ce;
+  logic                           port_clash;
+
+  always_comb begin
+    pins[0] = mem_req_o;
+    for (int unsigned p = 1; p < KZ_PORTS_MAX; p++) begin
+      pins[p] = '{
+          ce: mem_port_req_o[p].ce,
+          we: mem_port_req_o[p].we,
+          addr: mem_port_req_o[p].addr,
+          wdata: mem_port_req_o[p].wdata,
+          wmask: mem_port_req_o[p].wmask,
+          spare_row: mem_port_req_o[p].spare_row,
+          raw: 1'b0
+      };
+    end
+
+    for (int unsigned p = 0; p < KZ_PORTS_MAX; p++) pin_ce[p] = pins[p].ce;
+
+    port_clash = 1'b0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      for (int unsigned q = 0; q < PORTS; q++) begin
+        if (p != q && pins[p].we && pins[q].ce && (pins[p].addr == pins[q].addr)
+            && ((CFG.spare_rows == '0) || (pins[p].spare_row == pins[q].spare_row))) begin
+          port_clash = 1'b1;
+        end
+      end
+    end
+  end
+
   `KZ_ASSERT_NEVER(a_testing_unowned, testing_i && !owned_i, clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_locked_access, !functional && !apply && !access && mem_req_o.ce, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_locked_access, !functional && !apply && !access && (pin_ce != '0), clk_i,
+                   rst_ni)
   `KZ_ASSERT_NEVER(a_serial_apply, wbr_serial_i && apply, clk_i, rst_ni)
-  `KZ_ASSERT(a_functional_rdata,
-             !functional || (sys_rdata_o == (mem_rdata_i[KZ_DATA_W-1:0] & WIDTH_MASK)), clk_i,
-             rst_ni)
+  `KZ_ASSERT_NEVER(a_port_clash, !functional && port_clash, clk_i, rst_ni)
+  `KZ_ASSERT(a_functional_rdata, !functional || !kz_port_reads(CFG, 0
+             ) || (sys_rdata_o == (mem_rdata_i[KZ_DATA_W-1:0] & WIDTH_MASK)), clk_i, rst_ni)
+  `KZ_ASSERT(a_ring_conflict_access, !ring_conflict_o || $past(access), clk_i, rst_ni)
 
 endmodule
