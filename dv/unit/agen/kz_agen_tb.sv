@@ -27,10 +27,18 @@ module kz_agen_tb;
       col_inv: 4'h1
   };
 
-  localparam int unsigned NUM_CFGS = 8;
+  localparam int unsigned NUM_CFGS = 14;
 
+  // Configurations 8 and up have several ports: 2RW, 1R1W, 2R1W, 2R2W, 1R2W
+  // and 3R1W
   //                                           log2 width mux lat Rs Cs wt scramble
   localparam kz_mem_cfg_t [NUM_CFGS-1:0] CFGS = '{
+      13: kz_ports(kz_mem(7, 16, 1, 1, 1, 0, 1, SCRAMBLE_INVERT), 0, 1, 3),
+      12: kz_ports(kz_mem(8, 8, 2, 2, 2, 1, 1, KZ_SCRAMBLE_SWAP), 0, 2, 1),
+      11: kz_ports(kz_mem(6, 8, 0, 1, 0, 0, 1, KZ_SCRAMBLE_NONE), 0, 2, 2),
+      10: kz_ports(kz_mem(8, 16, 1, 1, 0, 0, 1, KZ_SCRAMBLE_NONE), 0, 1, 2),
+      9: kz_ports(kz_mem(10, 8, 2, 1, 2, 0, 1, KZ_SCRAMBLE_FOLD), 0, 1, 1),
+      8: kz_ports(kz_mem(9, 32, 2, 1, 2, 2, 2, SCRAMBLE_WIDE), 2, 0, 0),
       0: kz_mem(6, 8, 0, 1, 0, 0, 1, KZ_SCRAMBLE_NONE),
       1: kz_mem(12, 16, 2, 1, 2, 2, 2, SCRAMBLE_WIDE),
       2: kz_mem(14, 32, 4, 2, 2, 2, 4, KZ_SCRAMBLE_FOLD),
@@ -50,20 +58,22 @@ module kz_agen_tb;
   // ---------------------------------------------------------------------------
   // Clock, reset and stimulus
   // ---------------------------------------------------------------------------
-  logic        clk;
-  logic        rst_n;
-  kz_op_t      op;
-  kz_order_e   order;
-  logic        spare_region;
-  logic        raw;
-  logic        testing;
-  int unsigned op_idx;
-  logic        track;
-  logic        check_visits;
-  int unsigned num_ops;
+  logic                             clk;
+  logic                             rst_n;
+  kz_op_t                           op;
+  kz_order_e                        order;
+  logic                             spare_region;
+  logic                             raw;
+  logic                             transparent;
+  logic        [KZ_PORT_PASS_W-1:0] port_pass;
+  logic                             testing;
+  int unsigned                      op_idx;
+  logic                             track;
+  logic                             check_visits;
+  int unsigned                      num_ops;
 
-  int unsigned passed       [NUM_CFGS];
-  int unsigned failed       [NUM_CFGS];
+  int unsigned                      passed       [NUM_CFGS];
+  int unsigned                      failed       [NUM_CFGS];
 
   initial begin
     clk = 1'b0;
@@ -81,6 +91,8 @@ module kz_agen_tb;
         .order_i       (order),
         .spare_region_i(spare_region),
         .raw_i         (raw),
+        .transparent_i (transparent),
+        .port_pass_i   (port_pass),
         .testing_i     (testing),
         .op_idx_i      (op_idx),
         .track_i       (track),
@@ -174,6 +186,25 @@ module kz_agen_tb;
     return result;
   endfunction
 
+  function automatic kz_op_t with_comp(input kz_op_t base, input kz_comp_e kind);
+    kz_op_t result = base;
+    result.comp     = kind;
+    result.comp_pol = (kind == KZ_COMP_NONE) ? 2'b00 : 2'($urandom);
+    return result;
+  endfunction
+
+  // The sequencer never issues a companion in a raw, spare-region or
+  // transparent run, nor a SAME companion beside a write
+  function automatic kz_op_t legal_comp(input kz_op_t base);
+    kz_op_t result = base;
+    if (spare_region || raw || transparent || result.comp == 2'd3) begin
+      result.comp = KZ_COMP_NONE;
+    end
+    if (result.write && result.comp == KZ_COMP_SAME) result.comp = KZ_COMP_NEXT;
+    if (result.comp == KZ_COMP_NONE) result.comp_pol = 2'b00;
+    return result;
+  endfunction
+
   function automatic kz_op_t random_op();
     kz_op_t result;
     result       = kz_op_t'({$urandom, $urandom});
@@ -207,6 +238,8 @@ module kz_agen_tb;
     order        = KZ_ORDER_FAST_COLUMN;
     spare_region = 1'b0;
     raw          = 1'b1;
+    transparent  = 1'b0;
+    port_pass    = '0;
     testing      = 1'b0;
     op_idx       = 0;
     track        = 1'b0;
@@ -233,16 +266,40 @@ module kz_agen_tb;
       end
     end
 
+    // Companion elements in every port pass: NEXT beside write and read, and
+    // NEXT beside the write with SAME beside the read
+    spare_region = 1'b0;
+    raw          = 1'b0;
+    for (int unsigned pass = 0; pass < 3; pass++) begin
+      port_pass = KZ_PORT_PASS_W'(pass);
+      for (int unsigned mode = 0; mode < 2; mode++) begin
+        for (int unsigned o = 0; o < 2; o++) begin
+          for (int unsigned down = 0; down < 2; down++) begin
+            ops[0] = with_comp(write_op(1'($urandom), 2'd0), KZ_COMP_NEXT);
+            ops[1] = with_comp(read_op(1'($urandom), 1'($urandom)),
+                               (mode == 0) ? KZ_COMP_NEXT : KZ_COMP_SAME);
+            run_element(1'b0, kz_order_e'(o), 1'(down), kz_bg_e'($urandom_range(0, 3)), ops, 2,
+                        KZ_PASS_TEST);
+            elements++;
+          end
+        end
+      end
+    end
+
+    port_pass = '0;
+
     // Random ops, run configuration and testing level, with resets in traffic
     for (int unsigned cycle = 0; cycle < RANDOM_CYCLES; cycle++) begin
       @(negedge clk);
-      op      = random_op();
-      testing = ($urandom_range(0, 9) != 0);
       if ($urandom_range(0, 99) == 0) begin
         order        = kz_order_e'($urandom_range(0, 1));
         spare_region = 1'($urandom);
         raw          = 1'($urandom);
+        transparent  = ($urandom_range(0, 3) == 0);
+        port_pass    = KZ_PORT_PASS_W'($urandom_range(0, 2));
       end
+      op      = legal_comp(random_op());
+      testing = ($urandom_range(0, 9) != 0);
       if ($urandom_range(0, 4999) == 0) begin
         rst_n = 1'b0;
       end else begin
