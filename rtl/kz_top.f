@@ -32,6 +32,7 @@ rtl/sched/kz_sched_status.sv
 rtl/apb/kz_apb.sv
 rtl/seq/kz_seq.sv
 rtl/seq/kz_seq_rom.sv
+rtl/seq/kz_seq_fetch.sv
 rtl/bus/kz_bus.sv
 rtl/diag/kz_diag.sv
 rtl/diag/kz_diag_intake.sv

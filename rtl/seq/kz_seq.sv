@@ -15,13 +15,16 @@ module kz_seq
     input  logic     [     KZ_PAUSE_W-1:0] pause_cycles_i,
     input  logic     [      KZ_LOG2_W-1:0] depth_log2_i,
     input  logic     [   KZ_SESSION_W-1:0] session_i,
+    input  logic     [ KZ_PORT_PASS_W-1:0] port_pass_i,
     input  logic                           transparent_i,
     input  kz_pass_e                       pass_i,
+    input  logic                           comp_allowed_i,
     input  logic                           abort_i,
     input  logic                           abort_now_i,
     input  logic                           stop_i,
     input  logic                           credit_i,
     input  logic                           ucode_we_i,
+    input  logic                           ucode_comp_i,
     input  logic     [KZ_UCODE_ADDR_W-1:0] ucode_addr_i,
     input  logic     [     KZ_UCODE_W-1:0] ucode_data_i,
     output kz_op_t                         op_o,
@@ -29,6 +32,7 @@ module kz_seq
     output logic                           busy_o,
     output logic                           done_o,
     output logic                           no_end_o,
+    output logic                           program_error_o,
     output logic                           pausing_o,
     output logic                           frozen_o,
     output logic                           abort_pending_o,
@@ -41,10 +45,8 @@ module kz_seq
   // Local constants and types
   // ---------------------------------------------------------------------------
   // verilog_format: off  Verible does not align localparam values
-  localparam logic [KZ_ALG_W-1:0]  ALG_RAM     = '0;
   localparam logic [KZ_LOG2_W-1:0] LOG2_MAX    = KZ_LOG2_W'(KZ_STEP_W);
   localparam int unsigned          PC_W        = KZ_UCODE_ADDR_W + 1;
-  localparam int unsigned          MAX_OP_IDX  = KZ_OPS_PER_ELEM - 1;
   localparam int unsigned          BG_W        = $bits(kz_bg_e);
   localparam logic [BG_SET_W-1:0]  BG_SOLID    = BG_SET_W'(KZ_BG_SOLID);
   localparam int unsigned          BUBBLE_W    = $clog2(KZ_TM_BUBBLES + 1);
@@ -58,7 +60,8 @@ module kz_seq
   typedef enum logic [1:0] {
     SLOT_ELEM,
     SLOT_END,
-    SLOT_NO_END
+    SLOT_NO_END,
+    SLOT_ERROR
   } slot_kind_e;
 
   `KZ_ASSERT_INIT(step_width_a, KZ_STEP_W == KZ_ADDR_W)
@@ -89,22 +92,24 @@ module kz_seq
   // ---------------------------------------------------------------------------
   // Run setup
   // ---------------------------------------------------------------------------
-  logic                    run_q;
-  logic [    KZ_ALG_W-1:0] alg_q;
-  logic [    BG_SET_W-1:0] bg_set_q;
-  logic [  KZ_PAUSE_W-1:0] pause_len_q;
-  logic [   KZ_STEP_W-1:0] step_penult_q;
-  logic                    single_step_q;
-  logic [KZ_SESSION_W-1:0] session_q;
-  logic                    transparent_q;
-  kz_pass_e                pass_q;
-  logic [   KZ_LOG2_W-1:0] depth_log2;
-  logic [     KZ_STEP_W:0] depth;
-  logic [   KZ_STEP_W-1:0] step_max;
-  logic                    start_transparent;
-  logic [    BG_SET_W-1:0] start_bg_set;
-  logic                    predict;
-  logic                    test_pass;
+  logic                      run_q;
+  logic [      KZ_ALG_W-1:0] alg_q;
+  logic [      BG_SET_W-1:0] bg_set_q;
+  logic [    KZ_PAUSE_W-1:0] pause_len_q;
+  logic [     KZ_STEP_W-1:0] step_penult_q;
+  logic                      single_step_q;
+  logic [  KZ_SESSION_W-1:0] session_q;
+  logic [KZ_PORT_PASS_W-1:0] port_pass_q;
+  logic                      transparent_q;
+  kz_pass_e                  pass_q;
+  logic                      comp_allowed_q;
+  logic [     KZ_LOG2_W-1:0] depth_log2;
+  logic [       KZ_STEP_W:0] depth;
+  logic [     KZ_STEP_W-1:0] step_max;
+  logic                      start_transparent;
+  logic [      BG_SET_W-1:0] start_bg_set;
+  logic                      predict;
+  logic                      test_pass;
 
   assign depth_log2 = (depth_log2_i > LOG2_MAX) ? LOG2_MAX : depth_log2_i;
   assign depth      = (KZ_STEP_W + 1)'(1) << depth_log2;
@@ -121,55 +126,29 @@ module kz_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alg_q         <= '0;
-      bg_set_q      <= '0;
-      pause_len_q   <= '0;
-      step_penult_q <= '0;
-      single_step_q <= 1'b0;
-      session_q     <= '0;
-      transparent_q <= 1'b0;
-      pass_q        <= KZ_PASS_PREDICT;
+      alg_q          <= '0;
+      bg_set_q       <= '0;
+      pause_len_q    <= '0;
+      step_penult_q  <= '0;
+      single_step_q  <= 1'b0;
+      session_q      <= '0;
+      port_pass_q    <= '0;
+      transparent_q  <= 1'b0;
+      pass_q         <= KZ_PASS_PREDICT;
+      comp_allowed_q <= 1'b0;
     end else if (start_i && !run_q) begin
-      alg_q         <= alg_i;
-      bg_set_q      <= start_bg_set;
-      pause_len_q   <= pause_cycles_i;
-      step_penult_q <= step_max - KZ_STEP_W'(1);
-      single_step_q <= (depth_log2 == '0);
-      session_q     <= session_i;
-      transparent_q <= start_transparent;
-      pass_q        <= start_transparent ? pass_i : KZ_PASS_PREDICT;
+      alg_q          <= alg_i;
+      bg_set_q       <= start_bg_set;
+      pause_len_q    <= pause_cycles_i;
+      step_penult_q  <= step_max - KZ_STEP_W'(1);
+      single_step_q  <= (depth_log2 == '0);
+      session_q      <= session_i;
+      port_pass_q    <= port_pass_i;
+      transparent_q  <= start_transparent;
+      pass_q         <= start_transparent ? pass_i : KZ_PASS_PREDICT;
+      comp_allowed_q <= comp_allowed_i;
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Instruction fetch
-  // ---------------------------------------------------------------------------
-  logic     [PC_W-1:0] pc_q;
-  kz_insn_t            ram_insn;
-  kz_insn_t            rom_insn;
-  kz_insn_t            insn;
-  logic                past_end;
-
-  kz_ram_1r1w #(
-      .WIDTH(KZ_UCODE_W),
-      .DEPTH(KZ_UCODE_DEPTH)
-  ) u_ucode_ram (
-      .clk_i  (clk_i),
-      .we_i   (ucode_we_i),
-      .waddr_i(ucode_addr_i),
-      .wdata_i(ucode_data_i),
-      .raddr_i(pc_q[KZ_UCODE_ADDR_W-1:0]),
-      .rdata_o(ram_insn)
-  );
-
-  kz_seq_rom u_rom (
-      .alg_i (alg_q),
-      .addr_i(pc_q[KZ_UCODE_ADDR_W-1:0]),
-      .insn_o(rom_insn)
-  );
-
-  assign insn     = (alg_q == ALG_RAM) ? ram_insn : rom_insn;
-  assign past_end = pc_q[PC_W-1];
 
   // ---------------------------------------------------------------------------
   // Issue control
@@ -180,12 +159,14 @@ module kz_seq
   // current one.
   logic                                                 cand_valid_q;
   kz_uop_t                                              cand_uop_q;
+  kz_comp_t                                             cand_comp_q;
   logic       [                        KZ_OP_IDX_W-1:0] cand_idx_q;
   logic       [                        KZ_OP_IDX_W-1:0] cand_op_idx_q;
   logic       [                          KZ_STEP_W-1:0] cand_step_q;
   logic                                                 cand_last_op_q;
   logic                                                 cand_last_step_q;
   kz_uop_t    [                    KZ_OPS_PER_ELEM-1:0] elem_ops_q;
+  kz_comp_t   [                    KZ_OPS_PER_ELEM-1:0] elem_comps_q;
   logic       [KZ_OPS_PER_ELEM-1:0][    KZ_OP_IDX_W-1:0] elem_op_idx_q;
   logic       [                        KZ_OP_IDX_W-1:0] elem_last_idx_q;
   logic                                                 elem_down_q;
@@ -197,6 +178,7 @@ module kz_seq
   logic                                                 slot_valid_q;
   slot_kind_e                                           slot_kind_q;
   kz_uop_t    [                    KZ_OPS_PER_ELEM-1:0] slot_ops_q;
+  kz_comp_t   [                    KZ_OPS_PER_ELEM-1:0] slot_comps_q;
   logic       [KZ_OPS_PER_ELEM-1:0][    KZ_OP_IDX_W-1:0] slot_op_idx_q;
   logic       [                        KZ_OP_IDX_W-1:0] slot_last_idx_q;
   logic                                                 slot_down_q;
@@ -217,6 +199,7 @@ module kz_seq
   logic                                                 stopping;
   logic                                                 live;
   logic                                                 ready;
+  logic                                                 needs_credit;
   logic                                                 issue;
   logic                                                 hold;
   logic                                                 elem_done;
@@ -239,8 +222,9 @@ module kz_seq
                                     (pending_q && restore_end_q));
   assign live           = run_q && !stopping;
   assign ready          = live && cand_valid_q && (bubble_left_q == '0);
-  assign issue          = ready && (cand_uop_q.write || credit_i);
-  assign hold           = ready && !cand_uop_q.write && !credit_i;
+  assign needs_credit   = !cand_uop_q.write || (cand_comp_q.kind != KZ_COMP_NONE);
+  assign issue          = ready && (!needs_credit || credit_i);
+  assign hold           = ready && needs_credit && !credit_i;
   assign elem_done      = issue && cand_last_op_q && cand_last_step_q;
   assign waiting        = live && !cand_valid_q && !pause_active_q;
   assign pause_last     = live && pause_active_q && (pause_left_q == KZ_PAUSE_W'(1)) &&
@@ -251,8 +235,8 @@ module kz_seq
   assign take_elem      = take_point && slot_valid_q && !slot_pause_due &&
                           (slot_kind_q == SLOT_ELEM);
 
-  // END and NO_END act only in a cycle without an op, so done_o always
-  // follows the last op or pausing cycle by one cycle.
+  // END, NO_END and ERROR act only in a cycle without an op, so done_o
+  // always follows the last op or pausing cycle by one cycle.
   assign finish_prog    = waiting && slot_valid_q && !slot_pause_due &&
                           (slot_kind_q != SLOT_ELEM);
   assign finish         = stopping || finish_prog;
@@ -267,24 +251,34 @@ module kz_seq
   // ---------------------------------------------------------------------------
   // Runs ahead of issue one instruction per cycle. Pauses and loops are
   // resolved here, and the walker stops only on an element or an end that
-  // finds the slot full.
+  // finds the slot full. An illegal element is put in the slot as an end, so
+  // the run stops before its first op at no cost to legal programs.
+  logic       [                               PC_W-1:0] pc_q;
+  kz_insn_kind_e                                        insn_kind;
+  logic                                                 insn_down;
+  logic                                                 insn_restore;
+  logic       [                    KZ_UCODE_ADDR_W-1:0] loop_label;
+  logic                                                 past_end;
   kz_bg_e                                               walk_bg_q;
   logic                                                 walk_active_q;
+  logic                                                 walk_first_q;
   logic       [                        PAUSE_CNT_W-1:0] walk_pauses_q;
   logic                                                 slot_free;
   logic       [                           BG_SET_W-1:0] walk_bgs_above;
   logic                                                 fill;
   slot_kind_e                                           fill_kind;
-  logic       [                        KZ_OP_IDX_W-1:0] elem_last_idx;
   kz_uop_t    [                    KZ_OPS_PER_ELEM-1:0] fill_ops;
+  kz_comp_t   [                    KZ_OPS_PER_ELEM-1:0] fill_comps;
   logic       [KZ_OPS_PER_ELEM-1:0][    KZ_OP_IDX_W-1:0] fill_op_idx;
   logic       [                        KZ_OP_IDX_W-1:0] fill_last_idx;
   logic                                                 fill_write;
+  logic                                                 program_error;
   logic                                                 walk_stop;
   logic                                                 walk_pause;
   logic                                                 walk_jump;
   logic                                                 walk_next;
 
+  assign past_end       = pc_q[PC_W-1];
   assign slot_free      = !slot_valid_q || take_elem;
   assign walk_bgs_above = bgs_above(bg_set_q, walk_bg_q);
 
@@ -302,9 +296,11 @@ module kz_seq
         fill_kind = SLOT_NO_END;
         walk_stop = slot_free;
       end else begin
-        unique case (insn.kind)
+        unique case (insn_kind)
           KZ_INSN_ELEM: begin
             fill      = slot_free;
+            fill_kind = program_error ? SLOT_ERROR : SLOT_ELEM;
+            walk_stop = slot_free && program_error;
             walk_next = slot_free;
           end
           KZ_INSN_PAUSE: begin
@@ -325,71 +321,56 @@ module kz_seq
     end
   end
 
-  // Counts outside 1 to 6 are clamped, so stray microcode cannot run an
-  // element without ops.
-  always_comb begin
-    if (insn.count == '0) begin
-      elem_last_idx = '0;
-    end else if (insn.count > KZ_OP_IDX_W'(KZ_OPS_PER_ELEM)) begin
-      elem_last_idx = KZ_OP_IDX_W'(MAX_OP_IDX);
-    end else begin
-      elem_last_idx = insn.count - KZ_OP_IDX_W'(1);
-    end
-  end
-
-  // Prediction keeps only the reads of an element. They are packed here, when
-  // the slot is filled, so issue needs no cycle and no logic for the writes.
-  // Unused places read as 0000, which issues as R0.
-  always_comb begin
-    logic [KZ_OP_IDX_W-1:0] reads;
-
-    reads         = '0;
-    fill_ops      = insn.ops;
-    fill_last_idx = elem_last_idx;
-    fill_write    = 1'b0;
-    for (int op = 0; op < KZ_OPS_PER_ELEM; op++) begin
-      fill_op_idx[op] = KZ_OP_IDX_W'(op);
-      if (KZ_OP_IDX_W'(op) <= elem_last_idx && insn.ops[op].write) begin
-        fill_write = 1'b1;
-      end
-    end
-
-    if (predict) begin
-      fill_ops = '0;
-      for (int op = 0; op < KZ_OPS_PER_ELEM; op++) begin
-        if (KZ_OP_IDX_W'(op) <= elem_last_idx && !insn.ops[op].write) begin
-          fill_ops[reads]    = insn.ops[op];
-          fill_op_idx[reads] = KZ_OP_IDX_W'(op);
-          reads              = reads + KZ_OP_IDX_W'(1);
-        end
-      end
-      fill_last_idx = (reads == '0) ? '0 : reads - KZ_OP_IDX_W'(1);
-    end
-  end
+  kz_seq_fetch u_fetch (
+      .clk_i         (clk_i),
+      .ucode_we_i    (ucode_we_i),
+      .ucode_comp_i  (ucode_comp_i),
+      .ucode_addr_i  (ucode_addr_i),
+      .ucode_data_i  (ucode_data_i),
+      .alg_i         (alg_q),
+      .addr_i        (pc_q[KZ_UCODE_ADDR_W-1:0]),
+      .predict_i     (predict),
+      .first_elem_i  (walk_first_q),
+      .comp_allowed_i(comp_allowed_q),
+      .kind_o        (insn_kind),
+      .down_o        (insn_down),
+      .restore_o     (insn_restore),
+      .label_o       (loop_label),
+      .ops_o         (fill_ops),
+      .comps_o       (fill_comps),
+      .op_idx_o      (fill_op_idx),
+      .last_idx_o    (fill_last_idx),
+      .write_o       (fill_write),
+      .error_o       (program_error)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pc_q          <= '0;
       walk_bg_q     <= KZ_BGI_SOLID;
       walk_active_q <= 1'b0;
+      walk_first_q  <= 1'b0;
       walk_pauses_q <= '0;
     end else if (start) begin
       pc_q          <= start_transparent ? PC_W'(1) : '0;
       walk_bg_q     <= first_bg(start_bg_set);
       walk_active_q <= 1'b1;
+      walk_first_q  <= 1'b1;
       walk_pauses_q <= '0;
     end else if (finish || walk_stop) begin
       walk_active_q <= 1'b0;
     end else begin
       if (walk_jump) begin
-        pc_q      <= {1'b0, insn[KZ_UCODE_ADDR_W-1:0]};
-        walk_bg_q <= first_bg(walk_bgs_above);
+        pc_q         <= {1'b0, loop_label};
+        walk_bg_q    <= first_bg(walk_bgs_above);
+        walk_first_q <= 1'b1;
       end else if (walk_next) begin
         pc_q <= pc_q + PC_W'(1);
       end
 
       if (fill) begin
         walk_pauses_q <= '0;
+        walk_first_q  <= 1'b0;
       end else if (walk_pause) begin
         walk_pauses_q <= walk_pauses_q + PAUSE_CNT_W'(1);
       end
@@ -404,6 +385,7 @@ module kz_seq
       slot_valid_q    <= 1'b0;
       slot_kind_q     <= SLOT_ELEM;
       slot_ops_q      <= '0;
+      slot_comps_q    <= '0;
       slot_op_idx_q   <= '0;
       slot_last_idx_q <= '0;
       slot_down_q     <= 1'b0;
@@ -419,14 +401,15 @@ module kz_seq
       slot_valid_q    <= 1'b1;
       slot_kind_q     <= fill_kind;
       slot_ops_q      <= fill_ops;
+      slot_comps_q    <= fill_comps;
       slot_op_idx_q   <= fill_op_idx;
       slot_last_idx_q <= fill_last_idx;
-      slot_down_q     <= (insn.dir == KZ_DIR_DOWN);
+      slot_down_q     <= insn_down;
       slot_addr_q     <= pc_q[KZ_UCODE_ADDR_W-1:0];
       slot_bg_q       <= walk_bg_q;
       slot_pauses_q   <= walk_pauses_q;
       slot_bubble_q   <= test_pass && fill_write;
-      slot_restore_q  <= test_pass && insn.restore;
+      slot_restore_q  <= test_pass && insn_restore;
     end else if (take_elem) begin
       slot_valid_q <= 1'b0;
     end else if (start_pause) begin
@@ -496,12 +479,14 @@ module kz_seq
     if (!rst_ni) begin
       cand_valid_q     <= 1'b0;
       cand_uop_q       <= KZ_UOP_NONE;
+      cand_comp_q      <= '0;
       cand_idx_q       <= '0;
       cand_op_idx_q    <= '0;
       cand_step_q      <= '0;
       cand_last_op_q   <= 1'b0;
       cand_last_step_q <= 1'b0;
       elem_ops_q       <= '0;
+      elem_comps_q     <= '0;
       elem_op_idx_q    <= '0;
       elem_last_idx_q  <= '0;
       elem_down_q      <= 1'b0;
@@ -514,12 +499,14 @@ module kz_seq
     end else if (take_elem) begin
       cand_valid_q     <= 1'b1;
       cand_uop_q       <= slot_ops_q[0];
+      cand_comp_q      <= slot_comps_q[0];
       cand_idx_q       <= '0;
       cand_op_idx_q    <= slot_op_idx_q[0];
       cand_step_q      <= '0;
       cand_last_op_q   <= (slot_last_idx_q == '0);
       cand_last_step_q <= single_step_q;
       elem_ops_q       <= slot_ops_q;
+      elem_comps_q     <= slot_comps_q;
       elem_op_idx_q    <= slot_op_idx_q;
       elem_last_idx_q  <= slot_last_idx_q;
       elem_down_q      <= slot_down_q;
@@ -532,11 +519,13 @@ module kz_seq
     end else if (issue) begin
       if (!cand_last_op_q) begin
         cand_uop_q     <= elem_ops_q[cand_idx_q+KZ_OP_IDX_W'(1)];
+        cand_comp_q    <= elem_comps_q[cand_idx_q+KZ_OP_IDX_W'(1)];
         cand_idx_q     <= cand_idx_q + KZ_OP_IDX_W'(1);
         cand_op_idx_q  <= elem_op_idx_q[cand_idx_q+KZ_OP_IDX_W'(1)];
         cand_last_op_q <= (cand_idx_q + KZ_OP_IDX_W'(1) == elem_last_idx_q);
       end else begin
         cand_uop_q       <= elem_ops_q[0];
+        cand_comp_q      <= elem_comps_q[0];
         cand_idx_q       <= '0;
         cand_op_idx_q    <= elem_op_idx_q[0];
         cand_step_q      <= cand_step_q + KZ_STEP_W'(1);
@@ -591,6 +580,7 @@ module kz_seq
   kz_ctx_t ctx_q;
   logic    done_q;
   logic    no_end_q;
+  logic    error_q;
   logic    pausing_q;
   logic    frozen_q;
   kz_op_t  op_d;
@@ -602,13 +592,15 @@ module kz_seq
     op_d.pass_end = pass_end;
     ctx_d         = ctx_q;
     if (issue) begin
-      op_d.valid = 1'b1;
-      op_d.write = cand_uop_q.write;
-      op_d.down  = elem_down_q;
-      op_d.bg    = elem_bg_q;
-      op_d.step  = cand_step_q;
-      op_d.pass  = pass_q;
-      op_d.first = transparent_q && (cand_idx_q == '0);
+      op_d.valid    = 1'b1;
+      op_d.write    = cand_uop_q.write;
+      op_d.down     = elem_down_q;
+      op_d.bg       = elem_bg_q;
+      op_d.step     = cand_step_q;
+      op_d.pass     = pass_q;
+      op_d.first    = transparent_q && (cand_idx_q == '0);
+      op_d.comp     = cand_comp_q.kind;
+      op_d.comp_pol = cand_comp_q.pol;
       if (cand_uop_q.write) begin
         op_d.pol = {2{cand_uop_q.arg[2]}};
         op_d.lanes = (cand_uop_q.arg[1:0] == 2'b11) ? KZ_LANES_ALL
@@ -618,13 +610,15 @@ module kz_seq
         op_d.lanes = KZ_LANES_ALL;
       end
 
-      ctx_d.session = session_q;
-      ctx_d.bg      = elem_bg_q;
-      ctx_d.elem    = elem_addr_q;
-      ctx_d.op_idx  = cand_op_idx_q;
-      ctx_d.uop     = cand_uop_q;
-      ctx_d.down    = elem_down_q;
-      ctx_d.step    = cand_step_q;
+      ctx_d.session   = session_q;
+      ctx_d.port_pass = port_pass_q;
+      ctx_d.bg        = elem_bg_q;
+      ctx_d.elem      = elem_addr_q;
+      ctx_d.op_idx    = cand_op_idx_q;
+      ctx_d.uop       = cand_uop_q;
+      ctx_d.comp      = cand_comp_q.kind;
+      ctx_d.down      = elem_down_q;
+      ctx_d.step      = cand_step_q;
     end
   end
 
@@ -635,6 +629,7 @@ module kz_seq
       ctx_q     <= '0;
       done_q    <= 1'b0;
       no_end_q  <= 1'b0;
+      error_q   <= 1'b0;
       pausing_q <= 1'b0;
       frozen_q  <= 1'b0;
     end else begin
@@ -643,6 +638,7 @@ module kz_seq
       ctx_q     <= ctx_d;
       done_q    <= finish;
       no_end_q  <= finish_prog && (slot_kind_q == SLOT_NO_END);
+      error_q   <= finish_prog && (slot_kind_q == SLOT_ERROR);
       pausing_q <= live && pause_active_q;
       frozen_q  <= hold;
     end
@@ -656,6 +652,7 @@ module kz_seq
   assign pausing_o = pausing_q;
   assign frozen_o  = frozen_q;
 
+  assign program_error_o = error_q;
   assign abort_pending_o = pending_q;
   assign risk_o          = risk_q;
 
@@ -667,6 +664,15 @@ module kz_seq
   `KZ_ASSERT(op_only_busy_a, op_o.valid |-> busy_o, clk_i, rst_ni)
   `KZ_ASSERT(read_needs_credit_a, op_o.valid && !op_o.write |-> $past(credit_i), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(read_without_credit_a, issue && !cand_uop_q.write && !credit_i, clk_i, rst_ni)
+  `KZ_ASSERT(comp_needs_credit_a, op_o.valid && op_o.comp != KZ_COMP_NONE |-> $past(credit_i),
+             clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(comp_without_credit_a, issue && needs_credit && !credit_i, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(same_beside_write_a, op_o.valid && op_o.write && op_o.comp == KZ_COMP_SAME,
+                   clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(comp_not_allowed_a, op_o.valid && op_o.comp != KZ_COMP_NONE && !comp_allowed_q,
+                   clk_i, rst_ni)
+  `KZ_ASSERT(comp_none_pol_a, op_o.valid && op_o.comp == KZ_COMP_NONE |-> op_o.comp_pol == '0,
+             clk_i, rst_ni)
   `KZ_ASSERT(step_in_range_a, op_o.valid |-> (op_o.step & ~(step_penult_q + KZ_STEP_W'(1))) == '0,
              clk_i, rst_ni)
   `KZ_ASSERT_NEVER(op_in_pause_a, op_o.valid && pausing_o, clk_i, rst_ni)
@@ -674,6 +680,11 @@ module kz_seq
   `KZ_ASSERT_NEVER(frozen_in_pause_a, frozen_o && pausing_o, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(issue_in_pause_a, issue && pause_active_q, clk_i, rst_ni)
   `KZ_ASSERT(no_end_with_done_a, no_end_o |-> done_o, clk_i, rst_ni)
+  `KZ_ASSERT(error_with_done_a, program_error_o |-> done_o && !no_end_o && !op_o.pass_end, clk_i,
+             rst_ni)
+  `KZ_ASSERT(no_op_after_error_a,
+             program_error_o |-> !op_o.valid ##1 !op_o.valid ##1 !op_o.valid ##1 !op_o.valid,
+             clk_i, rst_ni)
   `KZ_ASSERT(done_ends_run_a, done_o |-> !run_q, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(pause_count_wrap_a, walk_pause && walk_pauses_q == '1, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(take_empty_slot_a, take_elem && !slot_valid_q, clk_i, rst_ni)
@@ -689,5 +700,6 @@ module kz_seq
   `KZ_ASSERT_KNOWN(op_valid_known_a, op_o.valid, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(busy_known_a, busy_o, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(done_known_a, done_o, clk_i, rst_ni)
+  `KZ_ASSERT_KNOWN(error_known_a, program_error_o, clk_i, rst_ni)
 
 endmodule

@@ -12,6 +12,7 @@ SOURCES := $(CURDIR)/kz_seq_tb.vlt            \
            $(ROOT)/rtl/pkg/kz_pkg.sv           \
            $(ROOT)/rtl/common/kz_ram_1r1w.sv   \
            $(ROOT)/rtl/seq/kz_seq_rom.sv       \
+           $(ROOT)/rtl/seq/kz_seq_fetch.sv    \
            $(ROOT)/rtl/seq/kz_seq.sv           \
            $(ROOT)/dv/formal/kz_seq_props.sv   \
            $(CURDIR)/kz_seq_tb.sv

@@ -23,13 +23,16 @@ module kz_seq_tb;
   logic    [     KZ_PAUSE_W-1:0] pause_cycles;
   logic    [      KZ_LOG2_W-1:0] depth_log2;
   logic    [   KZ_SESSION_W-1:0] session;
+  logic    [ KZ_PORT_PASS_W-1:0] port_pass;
   logic                          transparent;
   kz_pass_e                      pass;
+  logic                          comp_allowed;
   logic                          abort;
   logic                          abort_now;
   logic                          stop;
   logic                          credit;
   logic                          ucode_we;
+  logic                          ucode_comp;
   logic    [KZ_UCODE_ADDR_W-1:0] ucode_addr;
   logic    [     KZ_UCODE_W-1:0] ucode_data;
   kz_op_t                        op;
@@ -37,6 +40,7 @@ module kz_seq_tb;
   logic                          busy;
   logic                          done;
   logic                          no_end;
+  logic                          program_error;
   logic                          pausing;
   logic                          frozen;
   logic                          abort_pending;
@@ -54,13 +58,16 @@ module kz_seq_tb;
       .pause_cycles_i (pause_cycles),
       .depth_log2_i   (depth_log2),
       .session_i      (session),
+      .port_pass_i    (port_pass),
       .transparent_i  (transparent),
       .pass_i         (pass),
+      .comp_allowed_i (comp_allowed),
       .abort_i        (abort),
       .abort_now_i    (abort_now),
       .stop_i         (stop),
       .credit_i       (credit),
       .ucode_we_i     (ucode_we),
+      .ucode_comp_i   (ucode_comp),
       .ucode_addr_i   (ucode_addr),
       .ucode_data_i   (ucode_data),
       .op_o           (op),
@@ -68,6 +75,7 @@ module kz_seq_tb;
       .busy_o         (busy),
       .done_o         (done),
       .no_end_o       (no_end),
+      .program_error_o(program_error),
       .pausing_o      (pausing),
       .frozen_o       (frozen),
       .abort_pending_o(abort_pending),
@@ -178,6 +186,53 @@ module kz_seq_tb;
     return word | 32'h0100_0000;
   endfunction
 
+  // Companion word: one nibble per op, op 0 in bits 3:0, with the kind in
+  // bits 3:2 (1 next, 2 same, 3 reserved) and the expected even and odd lane
+  // values in bits 1 and 0
+  typedef logic [23:0] comp_word_t;
+  typedef comp_word_t comp_prog_t[PROG_LEN];
+
+  function automatic logic [3:0] comp_nibble(input string name);
+    logic [1:0] kind;
+    string      lanes;
+    if (name == "-") return 4'b0000;
+    case (name[0])
+      "n":     kind = 2'd1;
+      "s":     kind = 2'd2;
+      "x":     kind = 2'd3;
+      default: $fatal(1, "unknown companion %s", name);
+    endcase
+    lanes = name.substr(1, name.len() - 1);
+    case (lanes)
+      "0":     return {kind, 2'b00};
+      "1":     return {kind, 2'b11};
+      "10":    return {kind, 2'b10};
+      "01":    return {kind, 2'b01};
+      default: $fatal(1, "unknown companion %s", name);
+    endcase
+    return 4'b0000;
+  endfunction
+
+  // Companion word from a comma-separated list, "-" for none
+  function automatic comp_word_t c_word(input string comps);
+    comp_word_t word;
+    int         index;
+    string      name;
+    word  = '0;
+    index = 0;
+    name  = "";
+    for (int i = 0; i <= comps.len(); i++) begin
+      if (i == comps.len() || comps[i] == ",") begin
+        word[4*index+:4] = comp_nibble(name);
+        index++;
+        name = "";
+      end else begin
+        name = {name, string'(comps[i])};
+      end
+    end
+    return word;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Built-in algorithm listing
   // ---------------------------------------------------------------------------
@@ -227,8 +282,32 @@ module kz_seq_tb;
         prog[5] = w_loop(0);
         prog[6] = W_END;
       end
+      6: begin
+        prog[0] = w_elem("any", "W0");
+        prog[1] = w_elem("up", "R0,W1");
+        prog[2] = w_elem("up", "R1,W0");
+        prog[3] = w_elem("down", "R0,W1");
+        prog[4] = w_elem("down", "R1,W0");
+        prog[5] = w_elem("any", "R0");
+        prog[6] = w_loop(0);
+        prog[7] = W_END;
+      end
       default: ;
     endcase
+  endfunction
+
+  // Companions of the built-in algorithms, March C- with a next companion
+  // beside every op after the first element and a same companion beside
+  // the final reads
+  function automatic void builtin_comps(input int number, output comp_prog_t comps);
+    foreach (comps[i]) comps[i] = '0;
+    if (number == 6) begin
+      comps[1] = c_word("n0,n0");
+      comps[2] = c_word("n1,n1");
+      comps[3] = c_word("n0,n0");
+      comps[4] = c_word("n1,n1");
+      comps[5] = c_word("s0");
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -246,6 +325,7 @@ module kz_seq_tb;
 
   item_t exp_q[$];
   bit    exp_no_end;
+  bit    exp_error;
   int    exp_lead;
   int    exp_bound;
   int    exp_ops;
@@ -257,8 +337,9 @@ module kz_seq_tb;
   endfunction
 
   function automatic item_t op_item(
-      input logic [3:0] uop, input logic [1:0] bg, input bit down, input logic [KZ_STEP_W-1:0] step,
-      input logic [KZ_UCODE_ADDR_W-1:0] elem, input logic [KZ_OP_IDX_W-1:0] index);
+      input logic [3:0] uop, input logic [3:0] comp, input logic [1:0] bg, input bit down,
+      input logic [KZ_STEP_W-1:0] step, input logic [KZ_UCODE_ADDR_W-1:0] elem,
+      input logic [KZ_OP_IDX_W-1:0] index);
     item_t item;
     item.pause        = 1'b0;
     item.idle         = 1'b0;
@@ -270,6 +351,8 @@ module kz_seq_tb;
     item.op.down      = down;
     item.op.bg        = kz_bg_e'(bg);
     item.op.step      = step;
+    item.op.comp      = kz_comp_e'(comp[3:2]);
+    item.op.comp_pol  = (comp[3:2] == 2'd0) ? 2'b00 : comp[1:0];
     if (uop[3]) begin
       item.op.pol = {uop[2], uop[2]};
       item.op.lanes = (uop[1:0] == 2'd1) ? KZ_LANES_EVEN :
@@ -279,13 +362,15 @@ module kz_seq_tb;
       item.op.pol[1] = uop[1];
       item.op.lanes  = KZ_LANES_ALL;
     end
-    item.ctx.session = session;
-    item.ctx.bg      = kz_bg_e'(bg);
-    item.ctx.elem    = elem;
-    item.ctx.op_idx  = index;
-    item.ctx.uop     = uop;
-    item.ctx.down    = down;
-    item.ctx.step    = step;
+    item.ctx.session   = session;
+    item.ctx.port_pass = port_pass;
+    item.ctx.bg        = kz_bg_e'(bg);
+    item.ctx.elem      = elem;
+    item.ctx.op_idx    = index;
+    item.ctx.uop       = uop;
+    item.ctx.comp      = kz_comp_e'(comp[3:2]);
+    item.ctx.down      = down;
+    item.ctx.step      = step;
     return item;
   endfunction
 
@@ -295,9 +380,14 @@ module kz_seq_tb;
   // than the control instructions behind it need. A transparent run starts at
   // entry 1 with the solid background. Its prediction pass keeps the reads
   // only, and its test pass idles for B cycles after the first op of every
-  // step of an element that holds a write.
-  function automatic void expand(input prog_t prog, input logic [3:0] set, input int pause,
-                                 input int log2, input bit transp, input kz_pass_e run_pass);
+  // step of an element that holds a write. An element with an illegal
+  // companion ends the program in place of its ops: a companion in a run
+  // that does not allow them, a same companion beside a write, the reserved
+  // kind, or a next companion in the first element after the start or after
+  // a loop jump.
+  function automatic void expand(input prog_t prog, input comp_prog_t comps, input logic [3:0] set,
+                                 input int pause, input int log2, input bit transp,
+                                 input kz_pass_e run_pass, input bit allowed);
     int    pc;
     int    bg;
     int    depth;
@@ -306,11 +396,13 @@ module kz_seq_tb;
     int    last_cycles;
     bit    seen;
     bit    ended;
+    bit    first_elem;
     item_t pause_item;
     item_t idle_item;
 
     exp_q.delete();
     exp_no_end        = 1'b0;
+    exp_error         = 1'b0;
     exp_lead          = 0;
     exp_bound         = 0;
     exp_ops           = 0;
@@ -328,6 +420,7 @@ module kz_seq_tb;
     last_cycles       = 0;
     seen              = 1'b0;
     ended             = 1'b0;
+    first_elem        = 1'b1;
     bg                = 0;
     for (int b = 3; b >= 0; b--) begin
       if (set[b]) bg = b;
@@ -346,9 +439,24 @@ module kz_seq_tb;
             bit down;
             bit has_write;
             bit restore;
+            bit illegal;
             count = int'(prog[pc][27:25]);
             if (count == 0) count = 1;
             if (count > 6) count = 6;
+            illegal = 1'b0;
+            for (int j = 0; j < count; j++) begin
+              logic [1:0] kind;
+              kind = comps[pc][4*j+2+:2];
+              if (kind != 2'd0 && !allowed) illegal = 1'b1;
+              if (kind == 2'd3) illegal = 1'b1;
+              if (kind == 2'd2 && prog[pc][4*j+3]) illegal = 1'b1;
+              if (kind == 2'd1 && first_elem) illegal = 1'b1;
+            end
+            if (illegal) begin
+              exp_error = 1'b1;
+              ended     = 1'b1;
+              break;
+            end
             down       = (prog[pc][29:28] == 2'd1);
             restore    = transp && run_pass == KZ_PASS_TEST && prog[pc][24];
             has_write  = 1'b0;
@@ -368,6 +476,7 @@ module kz_seq_tb;
                 if (transp && run_pass == KZ_PASS_PREDICT && prog[pc][4*j+3]) continue;
                 item = op_item(
                     prog[pc][4*j+:4],
+                    comps[pc][4*j+:4],
                     2'(bg),
                     down,
                     KZ_STEP_W'(k),
@@ -391,6 +500,7 @@ module kz_seq_tb;
             control     = 0;
             pauses      = 0;
             seen        = 1'b1;
+            first_elem  = 1'b0;
             pc++;
           end
           2'd1: begin
@@ -406,8 +516,9 @@ module kz_seq_tb;
               if (set[b]) next_bg = b;
             end
             if (next_bg >= 0) begin
-              bg = next_bg;
-              pc = int'(prog[pc][4:0]);
+              bg         = next_bg;
+              pc         = int'(prog[pc][4:0]);
+              first_elem = 1'b1;
             end else begin
               pc++;
             end
@@ -431,7 +542,8 @@ module kz_seq_tb;
   // ---------------------------------------------------------------------------
   // Stimulus helpers
   // ---------------------------------------------------------------------------
-  prog_t ram_image;
+  prog_t      ram_image;
+  comp_prog_t comp_image;
 
   task automatic idle_inputs();
     start        = 1'b0;
@@ -440,27 +552,52 @@ module kz_seq_tb;
     pause_cycles = '0;
     depth_log2   = '0;
     session      = '0;
+    port_pass    = '0;
     transparent  = 1'b0;
     pass         = KZ_PASS_PREDICT;
+    comp_allowed = 1'b0;
     abort        = 1'b0;
     abort_now    = 1'b0;
     stop         = 1'b0;
     credit       = 1'b1;
     ucode_we     = 1'b0;
+    ucode_comp   = 1'b0;
     ucode_addr   = '0;
     ucode_data   = '0;
   endtask
 
-  task automatic load_ram(input prog_t prog);
-    for (int i = 0; i < PROG_LEN; i++) begin
-      @(negedge clk);
-      ucode_we   = 1'b1;
-      ucode_addr = KZ_UCODE_ADDR_W'(i);
-      ucode_data = prog[i];
-    end
+  // Every instruction write clears the companion word of its entry
+  task automatic write_insn(input logic [KZ_UCODE_ADDR_W-1:0] index, input word_t word);
     @(negedge clk);
-    ucode_we  = 1'b0;
-    ram_image = prog;
+    ucode_we          = 1'b1;
+    ucode_comp        = 1'b0;
+    ucode_addr        = index;
+    ucode_data        = word;
+    ram_image[index]  = word;
+    comp_image[index] = '0;
+  endtask
+
+  // The bits above the companion word carry noise, which must be ignored
+  task automatic write_comp(input logic [KZ_UCODE_ADDR_W-1:0] index, input comp_word_t word);
+    @(negedge clk);
+    ucode_we          = 1'b1;
+    ucode_comp        = 1'b1;
+    ucode_addr        = index;
+    ucode_data        = {8'(rnd()), word};
+    comp_image[index] = word;
+  endtask
+
+  task automatic ucode_idle();
+    @(negedge clk);
+    ucode_we   = 1'b0;
+    ucode_comp = 1'(rnd());
+    ucode_addr = KZ_UCODE_ADDR_W'(rnd());
+    ucode_data = rnd();
+  endtask
+
+  task automatic load_ram(input prog_t prog);
+    for (int i = 0; i < PROG_LEN; i++) write_insn(KZ_UCODE_ADDR_W'(i), prog[i]);
+    ucode_idle();
   endtask
 
   // Credit pattern: random low cycles plus occasional long bursts
@@ -478,6 +615,11 @@ module kz_seq_tb;
       return 1'b0;
     end
     return (rnd() % 100) >= credit_low_pct;
+  endfunction
+
+  // A read or a companion needs credit, a plain write does not
+  function automatic bit needs_credit(input logic write, input kz_comp_e comp);
+    return !write || comp != KZ_COMP_NONE;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -511,9 +653,15 @@ module kz_seq_tb;
     int         risk_rise;    // hand-computed risk_o edges, 0 for none
     int         risk_fall;
     bit         restart;      // next case starts in the cycle after done
+    bit         allowed;      // comp_allowed_i
+    bit         write_stall;  // a write with a companion must wait for credit
+    bit         error_case;   // the listing must end in a program error
     string      heading;
     bit         load;
     prog_t      prog;
+    comp_prog_t comps;        // companion words written after the program
+    bit [31:0]  comp_mask;
+    bit [31:0]  rewrite;      // instruction words written again afterwards
   } case_t;
 
   int last_run_cycles;
@@ -525,12 +673,14 @@ module kz_seq_tb;
   int risk_carry_at;
 
   task automatic run_case(input case_t tc);
-    prog_t prog;
+    prog_t      prog;
+    comp_prog_t comps;
     int    t;
     int    first;
     int    limit;
     int    bubbles;
     int    frozen_cycles;
+    int    frozen_writes;
     int    pausing_cycles;
     int    ops_seen;
     int    idle_seen;
@@ -559,15 +709,23 @@ module kz_seq_tb;
     credit_low_pct = tc.low_pct;
     burst_left     = 0;
     session        = KZ_SESSION_W'(rnd());
+    port_pass      = KZ_PORT_PASS_W'(rnd() % 3);
 
     // The built-in programs of algorithms 1 to 4 are the ones that run
     // transparently
     transp         = tc.transparent && tc.alg >= 1 && tc.alg <= 4;
     test_run       = transp && tc.pass == KZ_PASS_TEST;
 
-    if (tc.alg == 0) prog = ram_image;
-    else builtin(tc.alg, prog);
-    expand(prog, transp ? 4'b0001 : tc.bg_set, tc.pause, tc.log2, transp, tc.pass);
+    if (tc.alg == 0) begin
+      prog  = ram_image;
+      comps = comp_image;
+    end else begin
+      builtin(tc.alg, prog);
+      builtin_comps(tc.alg, comps);
+    end
+    expand(prog, comps, transp ? 4'b0001 : tc.bg_set, tc.pause, tc.log2, transp, tc.pass,
+           tc.allowed);
+    if (tc.error_case && !exp_error) error("the listing does not end in a program error");
 
     // Start pulse, in the first cycle after a reset when one was just released
     if (!start_now) @(negedge clk);
@@ -579,6 +737,7 @@ module kz_seq_tb;
     depth_log2   = KZ_LOG2_W'(tc.log2);
     transparent  = tc.transparent;
     pass         = tc.pass;
+    comp_allowed = tc.allowed;
     credit       = next_credit();
     prev_credit  = credit;
     @(negedge clk);
@@ -587,11 +746,14 @@ module kz_seq_tb;
     bg_set          = 4'(rnd());
     transparent     = 1'(rnd());
     pass            = kz_pass_e'(rnd());
+    comp_allowed    = 1'(rnd());
+    port_pass       = KZ_PORT_PASS_W'(rnd());
 
     first           = 4 + exp_lead;
     limit           = first + 64 + exp_bound + 40 * (exp_q.size() + 1);
     bubbles         = 0;
     frozen_cycles   = 0;
+    frozen_writes   = 0;
     pausing_cycles  = 0;
     ops_seen        = 0;
     idle_seen       = 0;
@@ -616,12 +778,14 @@ module kz_seq_tb;
         rst_n = 1'b0;
         repeat (3) begin
           @(negedge clk);
-          if (busy || done || op.valid || pausing || frozen || no_end || abort_pending || risk) begin
+          if (busy || done || op.valid || pausing || frozen || no_end || program_error ||
+              abort_pending || risk) begin
             error("outputs active during reset");
           end
         end
         rst_n = 1'b1;
-        if (busy || done || op.valid || pausing || frozen || no_end || abort_pending || risk) begin
+        if (busy || done || op.valid || pausing || frozen || no_end || program_error ||
+            abort_pending || risk) begin
           error("outputs active at reset release");
         end
         stop      = 1'b0;
@@ -669,7 +833,7 @@ module kz_seq_tb;
       if (done) begin
         done_seen    = 1'b1;
         done_cycle   = t;
-        pass_end_exp = transp && !ended_early && !deferred && !exp_no_end;
+        pass_end_exp = transp && !ended_early && !deferred && !exp_no_end && !exp_error;
         if (op.valid || pausing || frozen) error("done together with issue activity");
         if (op.pass_end !== pass_end_exp) begin
           error($sformatf("pass_end %0b, expected %0b", op.pass_end, pass_end_exp));
@@ -677,10 +841,13 @@ module kz_seq_tb;
         if (ended_early) begin
           if (t != end_cycle + 1) error($sformatf("done %0d cycles after stop", t - end_cycle));
           if (no_end) error("no_end after abort or stop");
+          if (program_error) error("program error after abort or stop");
         end else begin
           if (exp_q.size() != 0) error($sformatf("done with %0d items left", exp_q.size()));
           if (no_end != exp_no_end)
             error($sformatf("no_end %0b, expected %0b", no_end, exp_no_end));
+          if (program_error != exp_error)
+            error($sformatf("program_error %0b, expected %0b", program_error, exp_error));
           if (ops_seen == 0 && exp_pause_cycles == 0 && t != 3 + exp_lead) begin
             error($sformatf("done in cycle %0d on an empty program", t));
           end
@@ -710,6 +877,8 @@ module kz_seq_tb;
         error($sformatf("pass_end without done in cycle %0d", t));
       end else if (no_end) begin
         error("no_end without done");
+      end else if (program_error) begin
+        error("program_error without done");
       end else if (ended_early && t > end_cycle) begin
         if (op.valid || pausing || frozen) error("issue after abort or stop");
       end else if (t < first) begin
@@ -729,7 +898,8 @@ module kz_seq_tb;
                   head.ctx
                   ));
           end
-          if (!op.write && !prev_credit) error("read issued without credit");
+          if (needs_credit(op.write, op.comp) && !prev_credit)
+            error("read or companion issued without credit");
           if (frozen || pausing) error("op together with frozen or pausing");
           if (head.restore_last && risk_clear_at < 0) risk_clear_at = t + SPEC_PINS_CYCLE + 1;
         end
@@ -738,9 +908,12 @@ module kz_seq_tb;
       end else if (frozen) begin
         frozen_cycles++;
         if (pausing) error("frozen and pausing together");
-        if (exp_q.size() == 0 || exp_q[0].pause || exp_q[0].idle || exp_q[0].op.write ||
-            prev_credit) begin
-          error($sformatf("frozen in cycle %0d without a waiting read", t));
+        if (exp_q.size() == 0 || exp_q[0].pause || exp_q[0].idle || prev_credit || !needs_credit(
+                exp_q[0].op.write, exp_q[0].op.comp
+            )) begin
+          error($sformatf("frozen in cycle %0d without a waiting read or companion", t));
+        end else if (exp_q[0].op.write) begin
+          frozen_writes++;
         end
         last_item_cycle = t;
       end else if (pausing) begin
@@ -819,6 +992,7 @@ module kz_seq_tb;
     if (ended_early && ops_seen == 0 && exp_ops != 0 && tc.end_at > first) begin
       error("nothing issued before abort or stop");
     end
+    if (tc.write_stall && frozen_writes == 0) error("no write with a companion waited for credit");
     if (tc.risk_rise != 0 && risk_rise != tc.risk_rise) begin
       error($sformatf("risk_o rose in cycle %0d, expected %0d", risk_rise, tc.risk_rise));
     end
@@ -839,10 +1013,10 @@ module kz_seq_tb;
     if (errors == 0) begin
       passed++;
       $display(
-          "  pass %-30s ops %6d  frozen %5d  pausing %4d  idle %4d  bubbles %0d of %0d  %s %0d",
+          "  pass %-30s ops %6d  frozen %5d  pausing %4d  idle %4d  bubbles %0d of %0d  %s %0d%s",
           tc.name, ops_seen, frozen_cycles, pausing_cycles, idle_seen, bubbles, exp_bound,
           (tc.ending == END_RESET) ? "reset" : "done",
-          (tc.ending == END_RESET) ? t : last_run_cycles);
+          (tc.ending == END_RESET) ? t : last_run_cycles, exp_error ? "  program error" : "");
     end else begin
       failed++;
       $display("  FAIL %-34s (%0d errors)", tc.name, errors);
@@ -872,8 +1046,14 @@ module kz_seq_tb;
     tc.risk_rise   = 0;
     tc.risk_fall   = 0;
     tc.restart     = 1'b0;
+    tc.allowed     = 1'(seed_value);
+    tc.write_stall = 1'b0;
+    tc.error_case  = 1'b0;
     tc.heading     = "";
     tc.load        = 1'b0;
+    tc.comps       = '{default: '0};
+    tc.comp_mask   = '0;
+    tc.rewrite     = '0;
     return tc;
   endfunction
 
@@ -885,6 +1065,28 @@ module kz_seq_tb;
     tc             = mk(name, number, 4'b0001, 0, log2, low_pct, seed_value, ending, end_at);
     tc.transparent = 1'b1;
     tc.pass        = run_pass;
+    return tc;
+  endfunction
+
+  // Run of the companion algorithm with companions allowed
+  function automatic case_t mk_comp(input string name, input logic [3:0] set, input int log2,
+                                    input int low_pct, input int seed_value,
+                                    input end_e ending = END_NORMAL, input int end_at = 0);
+    case_t tc;
+    tc         = mk(name, 6, set, 0, log2, low_pct, seed_value, ending, end_at);
+    tc.allowed = 1'b1;
+    return tc;
+  endfunction
+
+  // Run of the instruction RAM that must end in a program error
+  function automatic case_t mk_error(input string name, input logic [3:0] set, input int pause,
+                                     input int log2, input bit allowed, input int seed_value,
+                                     input int done_cycle);
+    case_t tc;
+    tc             = mk(name, 0, set, pause, log2, 0, seed_value);
+    tc.allowed     = allowed;
+    tc.error_case  = 1'b1;
+    tc.expect_done = done_cycle;
     return tc;
   endfunction
 
@@ -917,6 +1119,14 @@ module kz_seq_tb;
     add(tc);
   endfunction
 
+  // Program first, then every companion word that is not empty
+  function automatic void add_with_comps(input case_t tc, input prog_t prog,
+                                         input comp_prog_t comps);
+    tc.comps = comps;
+    foreach (comps[i]) tc.comp_mask[i] = (comps[i] != '0);
+    add_with_program(tc, prog);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Random microcode
   // ---------------------------------------------------------------------------
@@ -946,6 +1156,28 @@ module kz_seq_tb;
     return prog;
   endfunction
 
+  // Companions on random programs. Most are legal, and next companions,
+  // same companions beside writes and the reserved kind are rare enough that
+  // many programs run several elements before an error, if any.
+  function automatic comp_prog_t random_comps(input prog_t prog);
+    comp_prog_t comps;
+    foreach (comps[i]) begin
+      comps[i] = '0;
+      for (int j = 0; j < 6; j++) begin
+        int         pick;
+        logic [1:0] kind;
+        pick = int'(rnd() % 100);
+        if (pick < 45) kind = 2'd0;
+        else if (pick < 70) kind = 2'd1;
+        else if (pick < 98) kind = 2'd2;
+        else kind = 2'd3;
+        if (kind == 2'd2 && prog[i][4*j+3] && rnd() % 8 != 0) kind = 2'd0;
+        comps[i][4*j+:4] = {kind, 2'(rnd())};
+      end
+    end
+    return comps;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Test list
   // ---------------------------------------------------------------------------
@@ -953,8 +1185,9 @@ module kz_seq_tb;
   localparam string PASS_NAMES[2] = '{"predict", "test"};
 
   initial begin
-    prog_t prog;
-    case_t tc;
+    prog_t      prog;
+    comp_prog_t comps;
+    case_t      tc;
     int    march_c_cycles;
 
     passed        = 0;
@@ -1217,6 +1450,213 @@ module kz_seq_tb;
     add(mk("reset_in_pause", 5, 4'b0001, 50, 4, 0, 58, END_RESET, 4 + 16 + 5));
     add(mk("march_c_right_after_reset", 1, 4'b0001, 0, 6, 0, 59));
 
+    // Companion algorithm. Element 0 issues in cycles 4 to 3 + n, so a
+    // run without companions allowed ends in cycle 4 + n.
+    next_heading = "Companion algorithm";
+    tc             = mk_comp("comp_d64_solid", 4'b0001, 6, 0, 500);
+    tc.expect_done = 4 + 10 * 64;
+    add(tc);
+    tc             = mk_comp("comp_d8_two_bg", 4'b0101, 3, 0, 501);
+    tc.expect_done = 4 + 2 * 10 * 8;
+    add(tc);
+    tc             = mk_comp("comp_d64_all_bg_credit", 4'b1111, 6, 30, 502);
+    tc.write_stall = 1'b1;
+    add(tc);
+    tc             = mk_comp("comp_d8_checker_credit", 4'b0010, 3, 50, 503);
+    tc.write_stall = 1'b1;
+    add(tc);
+    add(mk_comp("comp_d2_all_bg_credit", 4'b1111, 1, 40, 504));
+    add(mk_comp("comp_d1_all_bg", 4'b1111, 0, 0, 505));
+    add(mk_comp("comp_d1024_credit", 4'b1001, 10, 20, 506));
+    tc             = mk_comp("comp_d4096_checker", 4'b0010, 12, 0, 507);
+    tc.expect_done = 4 + 10 * 4096;
+    add(tc);
+    tc             = mk_comp("comp_not_allowed", 4'b0011, 3, 0, 508);
+    tc.allowed     = 1'b0;
+    tc.error_case  = 1'b1;
+    tc.expect_done = 4 + 8;
+    add(tc);
+    tc             = mk_comp("comp_transparent_runs_normal", 4'b0011, 3, 20, 509);
+    tc.transparent = 1'b1;
+    tc.pass        = KZ_PASS_TEST;
+    add(tc);
+    add(mk_comp("comp_stop_mid_element", 4'b0011, 6, 20, 510, END_STOP, 300));
+    add(mk_comp("comp_abort_while_frozen", 4'b0001, 6, 95, 511, END_ABORT, 200));
+
+    // Companion words in the instruction RAM: written, cleared by an
+    // instruction write to their entry, and written alone. Words beside
+    // pause, loop and end entries have no effect.
+    next_heading = "Companion RAM";
+    foreach (prog[i]) prog[i] = W_END;
+    foreach (comps[i]) comps[i] = c_word("s1,n0,x1,s10,n01,n1");
+    prog[0]  = w_elem("any", "W1");
+    prog[1]  = w_elem("up", "R1,W0E,R10");
+    prog[2]  = W_PAUSE;
+    prog[3]  = w_elem("down", "R10,W0,R0,W1O");
+    prog[4]  = w_loop(0);
+    prog[5]  = w_elem("any", "R01");
+    prog[6]  = W_END;
+    comps[0] = '0;
+    comps[1] = c_word("n1,n01,s10");
+    comps[3] = c_word("n10,-,s0,n1");
+    comps[5] = c_word("s01");
+    comps[7] = '0;
+    tc       = mk("ram_comp_words", 0, 4'b0111, 2, 3, 25, 520);
+    tc.allowed = 1'b1;
+    add_with_comps(tc, prog, comps);
+    tc         = mk("ram_comp_cleared", 0, 4'b0011, 1, 3, 0, 521);
+    tc.allowed = 1'b1;
+    tc.rewrite = 32'h0000_0002;
+    add(tc);
+    tc           = mk("ram_comp_written_alone", 0, 4'b1001, 0, 2, 30, 522);
+    tc.allowed   = 1'b1;
+    tc.comps[1]  = c_word("s1,-,n0");
+    tc.comps[3]  = c_word("-,n1,-,n1");
+    tc.comp_mask = 32'h0000_000A;
+    add(tc);
+    tc           = mk("ram_comp_write_then_clear", 0, 4'b0001, 0, 2, 0, 523);
+    tc.allowed   = 1'b1;
+    tc.comps[1]  = c_word("n0,n0,n0");
+    tc.comps[3]  = c_word("s1");
+    tc.comp_mask = 32'h0000_000A;
+    tc.rewrite   = 32'h0000_0008;
+    add(tc);
+
+    // Fields past the op count are ignored, also with companions not allowed
+    foreach (prog[i]) prog[i] = W_END;
+    foreach (comps[i]) comps[i] = '0;
+    prog[0]         = w_elem("any", "W0");
+    prog[1]         = w_elem("up", "R0,W1");
+    prog[1][23:8]   = 16'h8C8C;
+    prog[2]         = w_elem("down", "R1");
+    prog[2][27:25]  = 3'd0;
+    prog[2][7:4]    = nibble("W0");
+    prog[3]         = w_elem("any", "R1,W0,R0,W1,R1,W0");
+    prog[3][27:25]  = 3'd7;
+    comps[1]        = c_word("-,-,s0,x1,n0,s1");
+    comps[2]        = c_word("n1,s0");
+    comps[3]        = c_word("n1,-,s0,-,n1,-");
+    tc              = mk("ram_comp_past_count", 0, 4'b0011, 0, 3, 20, 524);
+    tc.allowed      = 1'b1;
+    add_with_comps(tc, prog, comps);
+    comps[2]        = '0;
+    comps[3]        = '0;
+    tc              = mk("ram_comp_past_count_not_allowed", 0, 4'b0011, 0, 3, 0, 525);
+    tc.allowed      = 1'b0;
+    tc.expect_done  = 4 + 8 + 16 + 8 + 48;
+    add_with_comps(tc, prog, comps);
+
+    // Program errors, with the done cycle worked out by hand for D_max = 8:
+    // element 0 issues in cycles 4 to 11, so the error after it ends the run
+    // in cycle 12 plus any pause cycles before the offending element.
+    next_heading = "Program error";
+    foreach (prog[i]) prog[i] = W_END;
+    foreach (comps[i]) comps[i] = '0;
+    prog[0]  = w_elem("any", "W0");
+    prog[1]  = w_elem("up", "R0,W1");
+    comps[1] = c_word("-,s1");
+    add_with_comps(mk_error("error_same_beside_write", 4'b0001, 0, 3, 1'b1, 530, 12), prog, comps);
+    prog[1]  = W_PAUSE;
+    prog[2]  = w_elem("down", "R0,W1,R1");
+    comps[1] = '0;
+    comps[2] = c_word("s0,s1,s1");
+    add_with_comps(mk_error("error_same_after_pause", 4'b0011, 5, 3, 1'b1, 531, 12 + 5), prog,
+                   comps);
+
+    foreach (prog[i]) prog[i] = W_END;
+    foreach (comps[i]) comps[i] = '0;
+    prog[0]  = w_elem("up", "R0");
+    comps[0] = c_word("n0");
+    add_with_comps(mk_error("error_next_at_start", 4'b0001, 0, 3, 1'b1, 532, 3), prog, comps);
+    prog[0]  = W_PAUSE;
+    prog[1]  = W_PAUSE;
+    prog[2]  = w_elem("up", "W0,R0");
+    comps[0] = '0;
+    comps[2] = c_word("-,n0");
+    add_with_comps(mk_error("error_next_after_pauses", 4'b0001, 3, 3, 1'b1, 533, 6 + 6), prog,
+                   comps);
+
+    // Next companions at the loop target. The first background runs every
+    // element, including the target, which then follows element 0.
+    foreach (prog[i]) prog[i] = W_END;
+    foreach (comps[i]) comps[i] = '0;
+    prog[0]  = w_elem("any", "W0");
+    prog[1]  = w_elem("up", "R0,W1");
+    prog[2]  = w_elem("down", "R1,W0");
+    prog[3]  = w_loop(1);
+    comps[1] = c_word("n0,n0");
+    comps[2] = c_word("n1,n1");
+    add_with_comps(mk_error("error_next_at_loop_three_bg", 4'b0111, 0, 3, 1'b1, 534, 4 + 8 + 16 + 16
+                   ), prog, comps);
+    add(mk_error("error_next_at_loop_two_bg", 4'b1010, 0, 3, 1'b1, 535, 4 + 8 + 16 + 16));
+    tc         = mk("error_next_at_loop_one_bg_legal", 0, 4'b0100, 0, 3, 20, 536);
+    tc.allowed = 1'b1;
+    add(tc);
+    foreach (prog[i]) prog[i] = W_END;
+    prog[0]  = w_elem("any", "W0");
+    prog[1]  = W_PAUSE;
+    prog[2]  = w_elem("up", "R0,W1");
+    prog[3]  = w_loop(1);
+    comps[1] = '0;
+    comps[2] = c_word("n0,n0");
+    add_with_comps(mk_error(
+                   "error_next_after_loop_pause", 4'b1111, 2, 3, 1'b1, 537, 4 + 8 + 2 + 16 + 2),
+                   prog, comps);
+
+    // A same companion at the loop target is legal, and the next companion
+    // behind it follows an element of the same background pass
+    foreach (prog[i]) prog[i] = W_END;
+    foreach (comps[i]) comps[i] = '0;
+    prog[0]  = w_elem("any", "W0");
+    prog[1]  = w_elem("any", "R0");
+    prog[2]  = w_elem("up", "R0,W1");
+    prog[3]  = w_elem("down", "R1");
+    prog[4]  = w_loop(1);
+    comps[1] = c_word("s0");
+    comps[2] = c_word("n0,n0");
+    comps[3] = c_word("n1");
+    tc             = mk("loop_target_same_legal", 0, 4'b1111, 0, 3, 0, 538);
+    tc.allowed     = 1'b1;
+    tc.expect_done = 4 + 40 + 3 * 32;
+    add_with_comps(tc, prog, comps);
+    tc            = mk("loop_target_same_legal_credit", 0, 4'b1011, 0, 4, 30, 539);
+    tc.allowed    = 1'b1;
+    add(tc);
+
+    // Companions while they are not allowed, and the reserved kind
+    foreach (prog[i]) prog[i] = W_END;
+    foreach (comps[i]) comps[i] = '0;
+    prog[0]  = w_elem("any", "W0");
+    prog[1]  = w_elem("up", "R0");
+    comps[1] = c_word("s0");
+    add_with_comps(mk_error("error_not_allowed", 4'b0011, 0, 3, 1'b0, 540, 12), prog, comps);
+    tc         = mk("same_allowed", 0, 4'b0011, 0, 3, 0, 541);
+    tc.allowed = 1'b1;
+    add(tc);
+    comps[1] = c_word("x0");
+    add_with_comps(mk_error("error_reserved_kind", 4'b0001, 0, 3, 1'b1, 542, 12), prog, comps);
+
+    // Random microcode with random companions
+    next_heading = "Random companions";
+    for (int i = 0; i < 24; i++) begin
+      seed(600 + i);
+      prog  = random_program(i % 8 != 7);
+      comps = random_comps(prog);
+      tc = mk(
+          $sformatf(
+              "ram_random_comp_%0d", i
+          ),
+          0,
+          4'(rnd()),
+          int'(rnd() % 4),
+          int'(rnd() % 7),
+          int'(rnd() % 3) * 25,
+          700 + i
+      );
+      tc.allowed = (rnd() % 5 != 0);
+      add_with_comps(tc, prog, comps);
+    end
+
     // Run
     idle_inputs();
     rst_n = 1'b0;
@@ -1227,6 +1667,15 @@ module kz_seq_tb;
     foreach (cases[i]) begin
       if (cases[i].heading != "") $display("%s", cases[i].heading);
       if (cases[i].load) load_ram(cases[i].prog);
+      if (cases[i].comp_mask != '0 || cases[i].rewrite != '0) begin
+        for (int e = 0; e < PROG_LEN; e++) begin
+          if (cases[i].comp_mask[e]) write_comp(KZ_UCODE_ADDR_W'(e), cases[i].comps[e]);
+        end
+        for (int e = 0; e < PROG_LEN; e++) begin
+          if (cases[i].rewrite[e]) write_insn(KZ_UCODE_ADDR_W'(e), ram_image[e]);
+        end
+        ucode_idle();
+      end
       run_case(cases[i]);
       if (cases[i].name == "march_c_d4096_checker") march_c_cycles = last_run_cycles;
     end
