@@ -1,5 +1,5 @@
 // =============================================================================
-// kz_seq_props.sv : transparent op stream properties of kz_seq
+// kz_seq_props.sv : op stream properties of kz_seq
 // =============================================================================
 
 `include "kz_assert.svh"
@@ -15,14 +15,17 @@ module kz_seq_props
     input logic abort_i,
     input logic abort_now_i,
     input logic stop_i,
+    input logic credit_i,
     input logic done_o,
+    input logic program_error_o,
     input logic abort_pending_o,
 
     // Fields of op_o
-    input logic op_valid,
-    input logic op_write,
-    input logic op_first,
-    input logic op_pass_end,
+    input logic     op_valid,
+    input logic     op_write,
+    input logic     op_first,
+    input logic     op_pass_end,
+    input kz_comp_e op_comp,
 
     // Run setup
     input logic                         run,
@@ -31,18 +34,22 @@ module kz_seq_props
     input logic     [     KZ_ALG_W-1:0] alg,
     input logic     [              2:0] bg_above_solid,
     input logic     [KZ_UCODE_ADDR_W:0] pc,
+    input logic                         comp_allowed,
 
     // Slot and candidate
-    input logic                          slot_valid,
-    input logic                          slot_elem,
-    input kz_uop_t [KZ_OPS_PER_ELEM-1:0] slot_ops,
-    input logic    [    KZ_OP_IDX_W-1:0] slot_last_idx,
-    input logic                          cand_valid,
-    input logic                          cand_write,
-    input logic    [    KZ_OP_IDX_W-1:0] cand_idx,
-    input logic                          cand_last_op,
-    input kz_uop_t [KZ_OPS_PER_ELEM-1:0] elem_ops,
-    input logic    [    KZ_OP_IDX_W-1:0] elem_last_idx
+    input logic                                slot_valid,
+    input logic                                slot_elem,
+    input kz_uop_t       [KZ_OPS_PER_ELEM-1:0] slot_ops,
+    input kz_comp_word_t                       slot_comps,
+    input logic          [    KZ_OP_IDX_W-1:0] slot_last_idx,
+    input logic                                cand_valid,
+    input logic                                cand_write,
+    input kz_comp_e                            cand_comp,
+    input logic          [    KZ_OP_IDX_W-1:0] cand_idx,
+    input logic                                cand_last_op,
+    input kz_uop_t       [KZ_OPS_PER_ELEM-1:0] elem_ops,
+    input kz_comp_word_t                       elem_comps,
+    input logic          [    KZ_OP_IDX_W-1:0] elem_last_idx
 );
 
   localparam logic [KZ_OP_IDX_W-1:0] MAX_OP_IDX = KZ_OP_IDX_W'(KZ_OPS_PER_ELEM - 1);
@@ -53,16 +60,30 @@ module kz_seq_props
   logic elem_write;
   logic ended_q;
   logic at_once_q;
+  logic credit_q;
+  logic error_seen_q;
+  logic slot_same_write;
+  logic elem_same_write;
+  logic slot_comp;
+  logic elem_comp;
 
   assign predict   = transparent && (pass == KZ_PASS_PREDICT);
   assign test_pass = transparent && (pass == KZ_PASS_TEST);
 
   always_comb begin
-    slot_write = 1'b0;
-    elem_write = 1'b0;
+    slot_write      = 1'b0;
+    elem_write      = 1'b0;
+    slot_same_write = 1'b0;
+    elem_same_write = 1'b0;
+    slot_comp       = 1'b0;
+    elem_comp       = 1'b0;
     for (int op = 0; op < KZ_OPS_PER_ELEM; op++) begin
       slot_write |= slot_ops[op].write;
       elem_write |= elem_ops[op].write;
+      slot_same_write |= slot_ops[op].write && (slot_comps[op].kind == KZ_COMP_SAME);
+      elem_same_write |= elem_ops[op].write && (elem_comps[op].kind == KZ_COMP_SAME);
+      slot_comp |= (slot_comps[op].kind != KZ_COMP_NONE);
+      elem_comp |= (elem_comps[op].kind != KZ_COMP_NONE);
     end
   end
 
@@ -70,11 +91,14 @@ module kz_seq_props
   // Run history
   // ---------------------------------------------------------------------------
   // ended_q marks a run that met an abort or a stop, at_once_q the cycle after
-  // a request that ends issue at once.
+  // a request that ends issue at once, and error_seen_q a run ended by a
+  // program error, up to the next start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ended_q   <= 1'b0;
-      at_once_q <= 1'b0;
+      ended_q      <= 1'b0;
+      at_once_q    <= 1'b0;
+      credit_q     <= 1'b0;
+      error_seen_q <= 1'b0;
     end else begin
       if (start_i && !run) begin
         ended_q <= 1'b0;
@@ -82,6 +106,13 @@ module kz_seq_props
         ended_q <= 1'b1;
       end
       at_once_q <= run && (abort_now_i || stop_i || (abort_i && !test_pass));
+      credit_q  <= credit_i;
+
+      if (start_i && !run) begin
+        error_seen_q <= 1'b0;
+      end else if (program_error_o) begin
+        error_seen_q <= 1'b1;
+      end
     end
   end
 
@@ -92,6 +123,16 @@ module kz_seq_props
   `KZ_ASSERT_NEVER(a_pass_end_valid, op_pass_end && op_valid, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_first_write, op_first && op_write, clk_i, rst_ni)
   `KZ_ASSERT(a_pass_end_done, !op_pass_end || (done_o && transparent), clk_i, rst_ni)
+
+  // ---------------------------------------------------------------------------
+  // Companions and program error
+  // ---------------------------------------------------------------------------
+  `KZ_ASSERT(a_comp_credit, !(op_valid && op_comp != KZ_COMP_NONE) || credit_q, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_same_write, op_valid && op_write && op_comp == KZ_COMP_SAME, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_comp_allowed, op_valid && op_comp != KZ_COMP_NONE && !comp_allowed, clk_i,
+                   rst_ni)
+  `KZ_ASSERT_NEVER(a_error_op, program_error_o && op_valid, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_error_after, error_seen_q && op_valid, clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
   // Abort
@@ -126,6 +167,21 @@ module kz_seq_props
              rst_ni)
   `KZ_ASSERT(i_ended_pending, !(run && ended_q) || abort_pending_o, clk_i, rst_ni)
 
+  // Slot, element and candidate never hold a SAME companion beside a write,
+  // nor any companion in a run that does not allow them. A program error ends
+  // the run, and no run follows before the next start.
+  `KZ_ASSERT(i_slot_same, !(slot_valid && slot_elem) || !slot_same_write, clk_i, rst_ni)
+  `KZ_ASSERT(i_elem_same,
+             !cand_valid || (!elem_same_write && !(cand_write && cand_comp == KZ_COMP_SAME)),
+             clk_i, rst_ni)
+  `KZ_ASSERT(i_slot_allowed, !(slot_valid && slot_elem && !comp_allowed) || !slot_comp, clk_i,
+             rst_ni)
+  `KZ_ASSERT(i_elem_allowed,
+             !(cand_valid && !comp_allowed) || (!elem_comp && cand_comp == KZ_COMP_NONE), clk_i,
+             rst_ni)
+  `KZ_ASSERT(i_error_done, !program_error_o || (done_o && !run), clk_i, rst_ni)
+  `KZ_ASSERT(i_error_seen, !error_seen_q || !run, clk_i, rst_ni)
+
 endmodule
 
 bind kz_seq kz_seq_props u_props (
@@ -135,26 +191,33 @@ bind kz_seq kz_seq_props u_props (
     .abort_i        (abort_i),
     .abort_now_i    (abort_now_i),
     .stop_i         (stop_i),
+    .credit_i       (credit_i),
     .done_o         (done_o),
+    .program_error_o(program_error_o),
     .abort_pending_o(abort_pending_o),
     .op_valid       (op_o.valid),
     .op_write       (op_o.write),
     .op_first       (op_o.first),
     .op_pass_end    (op_o.pass_end),
+    .op_comp        (op_o.comp),
     .run            (run_q),
     .transparent    (transparent_q),
     .pass           (pass_q),
     .alg            (alg_q),
     .bg_above_solid (bg_set_q[3:1]),
     .pc             (pc_q),
+    .comp_allowed   (comp_allowed_q),
     .slot_valid     (slot_valid_q),
     .slot_elem      (slot_kind_q == SLOT_ELEM),
     .slot_ops       (slot_ops_q),
+    .slot_comps     (slot_comps_q),
     .slot_last_idx  (slot_last_idx_q),
     .cand_valid     (cand_valid_q),
     .cand_write     (cand_uop_q.write),
+    .cand_comp      (cand_comp_q.kind),
     .cand_idx       (cand_idx_q),
     .cand_last_op   (cand_last_op_q),
     .elem_ops       (elem_ops_q),
+    .elem_comps     (elem_comps_q),
     .elem_last_idx  (elem_last_idx_q)
 );
