@@ -1156,23 +1156,25 @@ module kz_seq_tb;
     return prog;
   endfunction
 
-  // Companions on random programs. Most are legal, and next companions,
-  // same companions beside writes and the reserved kind are rare enough that
+  // Companions on random programs. Only some entries carry companion words,
+  // and same companions beside writes and the reserved kind are rare, so
   // many programs run several elements before an error, if any.
   function automatic comp_prog_t random_comps(input prog_t prog);
     comp_prog_t comps;
     foreach (comps[i]) begin
       comps[i] = '0;
-      for (int j = 0; j < 6; j++) begin
-        int         pick;
-        logic [1:0] kind;
-        pick = int'(rnd() % 100);
-        if (pick < 45) kind = 2'd0;
-        else if (pick < 70) kind = 2'd1;
-        else if (pick < 98) kind = 2'd2;
-        else kind = 2'd3;
-        if (kind == 2'd2 && prog[i][4*j+3] && rnd() % 8 != 0) kind = 2'd0;
-        comps[i][4*j+:4] = {kind, 2'(rnd())};
+      if (rnd() % 5 < 2) begin
+        for (int j = 0; j < 6; j++) begin
+          int         pick;
+          logic [1:0] kind;
+          pick = int'(rnd() % 100);
+          if (pick < 50) kind = 2'd0;
+          else if (pick < 75) kind = 2'd1;
+          else if (pick < 98) kind = 2'd2;
+          else kind = 2'd3;
+          if (kind == 2'd2 && prog[i][4*j+3] && rnd() % 8 != 0) kind = 2'd0;
+          comps[i][4*j+:4] = {kind, 2'(rnd())};
+        end
       end
     end
     return comps;
@@ -1653,7 +1655,7 @@ module kz_seq_tb;
           int'(rnd() % 3) * 25,
           700 + i
       );
-      tc.allowed = (rnd() % 5 != 0);
+      tc.allowed = (rnd() % 10 != 0);
       add_with_comps(tc, prog, comps);
     end
 
