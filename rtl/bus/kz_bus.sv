@@ -25,11 +25,13 @@ module kz_bus
 
     // Slot side, return
     input logic [KZ_NUM_MEMS-1:0]                 fail_i,
+    input logic [KZ_NUM_MEMS-1:0]                 comp_fail_i,
     input logic [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] syndrome_i,
     input logic [KZ_NUM_MEMS-1:0]                 verdict_i,
 
     // Diagnosis side, return
     output logic [KZ_NUM_MEMS-1:0] fail_o,
+    output logic [KZ_NUM_MEMS-1:0] comp_fail_o,
     output logic [ KZ_TDATA_W-1:0] syndrome_o,
     output logic [KZ_NUM_MEMS-1:0] verdict_o
 );
@@ -112,20 +114,24 @@ module kz_bus
   // Return stages
   // ---------------------------------------------------------------------------
   logic [KZ_BUS_STAGES-1:0][KZ_NUM_MEMS-1:0] fail_q;
+  logic [KZ_BUS_STAGES-1:0][KZ_NUM_MEMS-1:0] comp_fail_q;
   logic [KZ_BUS_STAGES-1:0][KZ_NUM_MEMS-1:0] verdict_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fail_q    <= '0;
-      verdict_q <= '0;
+      fail_q      <= '0;
+      comp_fail_q <= '0;
+      verdict_q   <= '0;
     end else begin
-      fail_q    <= {fail_q[LAST-1:0], fail_i};
-      verdict_q <= {verdict_q[LAST-1:0], verdict_i};
+      fail_q      <= {fail_q[LAST-1:0], fail_i};
+      comp_fail_q <= {comp_fail_q[LAST-1:0], comp_fail_i};
+      verdict_q   <= {verdict_q[LAST-1:0], verdict_i};
     end
   end
 
-  assign fail_o    = fail_q[LAST];
-  assign verdict_o = verdict_q[LAST];
+  assign fail_o      = fail_q[LAST];
+  assign comp_fail_o = comp_fail_q[LAST];
+  assign verdict_o   = verdict_q[LAST];
 
   // Only the granted collar drives a non-zero syndrome, so an OR selects it.
   // Groups of four are merged in the first stage and the groups in the second.
@@ -170,6 +176,7 @@ module kz_bus
 
   `KZ_ASSERT_KNOWN(a_grant_known, grant_o, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(a_fail_known, fail_o, clk_i, rst_ni)
+  `KZ_ASSERT_KNOWN(a_comp_fail_known, comp_fail_o, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(a_verdict_known, verdict_o, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_pass_end_valid, op_i.pass_end && op_i.valid, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_grant_onehot, !$onehot0(grant_o), clk_i, rst_ni)

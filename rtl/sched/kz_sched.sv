@@ -18,6 +18,7 @@ module kz_sched
     input kz_cmd_e                         wsp_cmd_i,
     input kz_setup_t                       wsp_setup_i,
     input logic                            wsp_ucode_we_i,
+    input logic                            wsp_ucode_comp_i,
     input logic      [KZ_UCODE_ADDR_W-1:0] wsp_ucode_addr_i,
     input logic      [     KZ_UCODE_W-1:0] wsp_ucode_data_i,
     input logic                            wir_extest_i,
@@ -30,6 +31,7 @@ module kz_sched
     input  kz_cmd_e                         apb_cmd_i,
     input  kz_setup_t                       apb_setup_i,
     input  logic                            apb_ucode_we_i,
+    input  logic                            apb_ucode_comp_i,
     input  logic      [KZ_UCODE_ADDR_W-1:0] apb_ucode_addr_i,
     input  logic      [     KZ_UCODE_W-1:0] apb_ucode_data_i,
     input  logic      [       KZ_ERR_W-1:0] apb_err_set_i,
@@ -55,20 +57,27 @@ module kz_sched
     output logic     [      KZ_LOG2_W-1:0] seq_depth_log2_o,
     output logic                           seq_transparent_o,
     output kz_pass_e                       seq_pass_o,
+    output logic     [ KZ_PORT_PASS_W-1:0] seq_port_pass_o,
+    output logic                           seq_comp_allowed_o,
     output logic                           seq_abort_o,
     output logic                           seq_abort_now_o,
     output logic                           seq_ucode_we_o,
+    output logic                           seq_ucode_comp_o,
     output logic     [KZ_UCODE_ADDR_W-1:0] seq_ucode_addr_o,
     output logic     [     KZ_UCODE_W-1:0] seq_ucode_data_o,
     input  logic                           seq_busy_i,
     input  logic                           seq_done_i,
     input  logic                           seq_no_end_i,
+    input  logic                           seq_program_error_i,
     input  logic                           seq_abort_pending_i,
     input  logic                           seq_risk_i,
 
     // Run configuration
     output kz_run_cfg_t run_cfg_o,
     output kz_setup_t   run_setup_o,
+
+    // Boundary register ring access refused
+    input logic ring_conflict_i,
 
     // Diagnosis
     output logic            diag_start_o,
@@ -110,7 +119,6 @@ module kz_sched
 
   // A raw run stays busy until the analyzers hold their final verdict
   localparam int unsigned VERDICT_W = $clog2(KZ_BIRA_VERDICT_LAT + 1);
-  localparam int unsigned DEPTH_LEVELS = $clog2(KZ_NUM_MEMS);
 
   sched_state_e                       state_q;
   sched_state_e                       state_d;
@@ -141,6 +149,7 @@ module kz_sched
   logic                               diag_abort_q;
   logic                               diag_abort_d;
   logic                               ucode_we_q;
+  logic                               ucode_comp_q;
   logic         [KZ_UCODE_ADDR_W-1:0] ucode_addr_q;
   logic         [     KZ_UCODE_W-1:0] ucode_data_q;
   logic         [    KZ_NUM_MEMS-1:0] owned_q;
@@ -238,15 +247,24 @@ module kz_sched
 
   // The checks read only part of the setup
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic has_companions(input kz_setup_t setup);
+    return KZ_ALG_COMPANION[setup.alg] | (setup.alg == '0) & setup.companions;
+  endfunction
+
+  // The analyzers take primary reads only, so a ROM algorithm with companions
+  // is refused where they run. Algorithm 0 is refused later by the sequencer,
+  // at the first companion it meets.
   function automatic refuse_t start_checks(input kz_setup_t setup, input logic busy_now,
                                            input logic not_ready, input logic other_owns);
     refuse_t refuse;
     refuse.busy      = busy_now;
     refuse.mask      = (setup.mem_mask == '0);
-    refuse.alg       = (setup.alg >= KZ_ALG_W'(KZ_NUM_ALGS));
+    refuse.alg       = (setup.alg >= KZ_ALG_W'(KZ_NUM_ALGS)) |
+                       KZ_ALG_COMPANION[setup.alg] & (setup.raw | setup.spare_region);
     refuse.not_ready = not_ready;
     refuse.owner     = other_owns;
     refuse.transp    = setup.transparent & (~KZ_ALG_TRANSPARENT[setup.alg] |
+                                            has_companions(setup) |
                                             (setup.bg_set[3:1] != '0) | setup.raw |
                                             setup.spare_region | setup.record_en |
                                             (setup.stop_mode != KZ_STOP_NONE));
@@ -270,18 +288,24 @@ module kz_sched
   assign start_setup = wsp_run ? wsp_setup_i : apb_setup_i;
 
   // Abort causes. The sequencer defers a command abort in the test pass of a
-  // transparent run, but a serial abort or a missing end stops issue at once.
-  assign abort_run = busy & (abort_request | serial_rise | seq_no_end_i);
-  assign abort_now = abort_run & (serial_rise | seq_no_end_i);
+  // transparent run, but a serial abort or a program fault stops issue at
+  // once.
+  logic program_fault;
+
+  assign program_fault = seq_no_end_i | seq_program_error_i;
+  assign abort_run     = busy & (abort_request | serial_rise | program_fault);
+  assign abort_now     = abort_run & (serial_rise | program_fault);
 
   // ---------------------------------------------------------------------------
   // Session planning
   // ---------------------------------------------------------------------------
-  logic [ KZ_SESSION_W:0] plan_index;
-  logic [KZ_NUM_MEMS-1:0] plan_mask;
-  logic                   plan_ready;
-  logic                   plan_exists;
-  logic [ KZ_SESSION_W:0] plan_count;
+  logic [    KZ_SESSION_W:0] plan_index;
+  logic [   KZ_NUM_MEMS-1:0] plan_mask;
+  logic [KZ_PORT_PASS_W-1:0] plan_pass;
+  logic [     KZ_LOG2_W-1:0] plan_log2;
+  logic                      plan_ready;
+  logic                      plan_exists;
+  logic [    KZ_SESSION_W:0] plan_count;
 
   assign plan_index = (state_q == SCHED_PLAN) ? '0 : {1'b0, run_cfg_q.session} + 1'b1;
 
@@ -294,43 +318,16 @@ module kz_sched
       .start_i       (accept),
       .mask_i        (start_setup.mem_mask),
       .budget_i      (start_setup.budget),
+      .companions_i  (has_companions(start_setup)),
+      .spare_region_i(start_setup.spare_region),
       .index_i       (plan_index),
       .session_mask_o(plan_mask),
+      .session_pass_o(plan_pass),
+      .session_log2_o(plan_log2),
       .ready_o       (plan_ready),
       .exists_o      (plan_exists),
       .count_o       (plan_count)
   );
-
-  // ---------------------------------------------------------------------------
-  // Session depth
-  // ---------------------------------------------------------------------------
-  // Largest visited depth over the session that starts next. A memory without
-  // spare rows is idle in a spare-region run and does not widen the session.
-  for (genvar level = 0; level <= DEPTH_LEVELS; level++) begin : g_depth
-    logic [KZ_LOG2_W-1:0] node[KZ_NUM_MEMS>>level];
-
-    if (level == 0) begin : g_leaf
-      for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_mem
-        localparam logic [KZ_LOG2_W-1:0] MAIN_LOG2 = kz_visit_log2(MEM_CFG[m], 1'b0);
-        localparam logic [KZ_LOG2_W-1:0] SPARE_LOG2 = kz_visit_log2(MEM_CFG[m], 1'b1);
-        localparam logic SPARE_USED = (MEM_CFG[m].spare_rows != '0);
-
-        logic [KZ_LOG2_W-1:0] visit_log2;
-
-        assign visit_log2 = !setup_q.spare_region ? MAIN_LOG2 : SPARE_USED ? SPARE_LOG2 : '0;
-        assign node[m]    = plan_mask[m] ? visit_log2 : '0;
-      end
-    end else begin : g_max
-      for (genvar n = 0; n < (KZ_NUM_MEMS >> level); n++) begin : g_node
-        logic [KZ_LOG2_W-1:0] left;
-        logic [KZ_LOG2_W-1:0] right;
-
-        assign left    = g_depth[level-1].node[2*n];
-        assign right   = g_depth[level-1].node[2*n+1];
-        assign node[n] = (left > right) ? left : right;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Run control
@@ -376,6 +373,8 @@ module kz_sched
           state_d                = SCHED_PLAN;
           setup_d                = start_setup;
           pass_d                 = KZ_PASS_PREDICT;
+          run_cfg_d.companions   = has_companions(start_setup);
+          run_cfg_d.port_pass    = '0;
           run_cfg_d.transparent  = start_setup.transparent;
           run_cfg_d.order        = start_setup.order;
           run_cfg_d.raw          = start_setup.raw;
@@ -391,7 +390,8 @@ module kz_sched
       // started yet, so the run drops straight into the drain.
       SCHED_PLAN: begin
         run_cfg_d.session_mask = plan_mask;
-        depth_log2_d           = g_depth[DEPTH_LEVELS].node[0];
+        run_cfg_d.port_pass    = plan_pass;
+        depth_log2_d           = plan_log2;
         skip_d                 = DRAIN_SKIP_W'(DRAIN_SKIP);
         if (abort_run) begin
           state_d = SCHED_DRAIN;
@@ -410,7 +410,8 @@ module kz_sched
         end else if (next_session) begin
           run_cfg_d.session_mask = plan_mask;
           run_cfg_d.session      = plan_index[KZ_SESSION_W-1:0];
-          depth_log2_d           = g_depth[DEPTH_LEVELS].node[0];
+          run_cfg_d.port_pass    = plan_pass;
+          depth_log2_d           = plan_log2;
           pass_d                 = KZ_PASS_PREDICT;
           seq_start_d            = 1'b1;
         end else if (seq_done_i) begin
@@ -545,6 +546,8 @@ module kz_sched
     errors_set[KZ_ERR_SATURATED]       = diag_status_i.saturated & ~saturated_q;
     errors_set[KZ_ERR_CMD_REFUSED]     = refused.owner | release_refused;
     errors_set[KZ_ERR_START_TRANSP]    = refused.transp;
+    errors_set[KZ_ERR_RING_CONFLICT]   = ring_conflict_i;
+    errors_set[KZ_ERR_PROGRAM]         = busy & seq_program_error_i;
   end
 
   assign errors_in = errors_set | fuse_err_set_i | apb_err_set_i;
@@ -571,6 +574,7 @@ module kz_sched
       diag_start_q      <= 1'b0;
       diag_abort_q      <= 1'b0;
       ucode_we_q        <= 1'b0;
+      ucode_comp_q      <= 1'b0;
       ucode_addr_q      <= '0;
       ucode_data_q      <= '0;
       owned_q           <= '0;
@@ -602,6 +606,7 @@ module kz_sched
       diag_start_q      <= diag_start_d;
       diag_abort_q      <= diag_abort_d;
       ucode_we_q        <= wsp_ucode_write | apb_ucode_write;
+      ucode_comp_q      <= wsp_ucode_we_i ? wsp_ucode_comp_i : apb_ucode_comp_i;
       ucode_addr_q      <= wsp_ucode_we_i ? wsp_ucode_addr_i : apb_ucode_addr_i;
       ucode_data_q      <= wsp_ucode_we_i ? wsp_ucode_data_i : apb_ucode_data_i;
       owned_q           <= owned_d;
@@ -629,9 +634,12 @@ module kz_sched
   assign seq_depth_log2_o = depth_log2_q;
   assign seq_transparent_o = setup_q.transparent;
   assign seq_pass_o = pass_q;
+  assign seq_port_pass_o = run_cfg_q.port_pass;
+  assign seq_comp_allowed_o = run_cfg_q.companions & ~run_cfg_q.raw & ~run_cfg_q.spare_region;
   assign seq_abort_o = seq_abort_q;
   assign seq_abort_now_o = seq_abort_now_q;
   assign seq_ucode_we_o = ucode_we_q;
+  assign seq_ucode_comp_o = ucode_comp_q;
   assign seq_ucode_addr_o = ucode_addr_q;
   assign seq_ucode_data_o = ucode_data_q;
   assign run_cfg_o = run_cfg_q;
@@ -714,9 +722,13 @@ module kz_sched
   `KZ_ASSERT(a_end_drained, ~(busy & (state_d == SCHED_IDLE)) | ~seq_busy_i & diag_idle_i, clk_i,
              rst_ni)
   `KZ_ASSERT(a_testing_busy, (testing_q == '0) | busy, clk_i, rst_ni)
+  `KZ_ASSERT(a_session_planned, (state_q != SCHED_RUN) | ({1'b0, run_cfg_q.session} < plan_count),
+             clk_i, rst_ni)
+  `KZ_ASSERT(a_comp_run, ~seq_comp_allowed_o | run_cfg_q.companions & ~run_cfg_q.transparent,
+             clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(a_outputs_known, {seq_start_o, seq_abort_o, seq_abort_now_o, seq_pass_o,
-                                     diag_start_o, diag_abort_o, owned_o, testing_o, run_end_o},
-                   clk_i, rst_ni)
+                                     seq_port_pass_o, seq_comp_allowed_o, diag_start_o,
+                                     diag_abort_o, owned_o, testing_o, run_end_o}, clk_i, rst_ni)
   `KZ_COVER(c_next_session, next_session, clk_i, rst_ni)
   `KZ_COVER(c_next_pass, next_pass, clk_i, rst_ni)
   `KZ_COVER(c_test_lost, lost_set != '0, clk_i, rst_ni)

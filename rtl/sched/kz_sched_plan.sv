@@ -17,27 +17,62 @@ module kz_sched_plan
     input logic                   start_i,
     input logic [KZ_NUM_MEMS-1:0] mask_i,
     input logic [KZ_BUDGET_W-1:0] budget_i,
+    input logic                   companions_i,
+    input logic                   spare_region_i,
 
     // Session lookup
-    input  logic [ KZ_SESSION_W:0] index_i,
-    output logic [KZ_NUM_MEMS-1:0] session_mask_o,
-    output logic                   ready_o,
-    output logic                   exists_o,
-    output logic [ KZ_SESSION_W:0] count_o
+    input  logic [    KZ_SESSION_W:0] index_i,
+    output logic [   KZ_NUM_MEMS-1:0] session_mask_o,
+    output logic [KZ_PORT_PASS_W-1:0] session_pass_o,
+    output logic [     KZ_LOG2_W-1:0] session_log2_o,
+    output logic                      ready_o,
+    output logic                      exists_o,
+    output logic [    KZ_SESSION_W:0] count_o
 );
 
   // ---------------------------------------------------------------------------
   // Constants
   // ---------------------------------------------------------------------------
-  // Sixteen weights of at most 15 sum to 240, so sums and the cap fit in
-  // eight bits. A larger POWER_BUDGET acts as 255.
+  function automatic int unsigned max_passes(input kz_cluster_cfg_t cluster);
+    int unsigned passes;
+    passes = 1;
+    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
+      if (kz_port_passes(cluster[m]) > passes) passes = kz_port_passes(cluster[m]);
+    end
+    return passes;
+  endfunction
+
+  // Sixteen doubled weights of at most 15 sum to 480, so sums and the cap fit
+  // in nine bits. A larger POWER_BUDGET acts as 511.
   // verilog_format: off  Verible does not align localparam values
-  localparam int unsigned      SUM_W      = 8;
+  localparam int unsigned      SUM_W      = 9;
   localparam int unsigned      LEVELS     = $clog2(KZ_NUM_MEMS);
   localparam int unsigned      CAP_MAX    = (1 << SUM_W) - 1;
   localparam logic [SUM_W-1:0] BUDGET_CAP = SUM_W'((POWER_BUDGET > CAP_MAX) ? CAP_MAX
                                                                             : POWER_BUDGET);
+  localparam int unsigned      PASSES     = max_passes(MEM_CFG);
+  localparam int unsigned      COUNT_MAX  = KZ_NUM_MEMS * PASSES;
   // verilog_format: on
+
+  `KZ_ASSERT_INIT(a_passes_fit, PASSES <= (1 << KZ_PORT_PASS_W))
+  `KZ_ASSERT_INIT(a_sessions_fit, COUNT_MAX < (1 << KZ_SESSION_W))
+
+  // Memories with a given port pass, and memory weights with and without
+  // companions
+  logic [     PASSES-1:0][KZ_NUM_MEMS-1:0] pass_mask;
+  logic [KZ_NUM_MEMS-1:0][      SUM_W-1:0] weight_single;
+  logic [KZ_NUM_MEMS-1:0][      SUM_W-1:0] weight_double;
+
+  always_comb begin
+    for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
+      for (int unsigned p = 0; p < PASSES; p++) begin
+        pass_mask[p][m] = (kz_port_passes(MEM_CFG[m]) > p);
+      end
+      weight_single[m] = SUM_W'(MEM_CFG[m].weight);
+      weight_double[m] = kz_takes_companion(MEM_CFG[m]) ? SUM_W'(MEM_CFG[m].weight) << 1
+                                                        : SUM_W'(MEM_CFG[m].weight);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Run cap
@@ -53,29 +88,36 @@ module kz_sched_plan
   // ---------------------------------------------------------------------------
   // The planner takes two cycles per session. The first sums the weights of
   // the memories still unplanned in index order, the second closes the
-  // session where the sum first exceeds the cap.
-  logic [KZ_NUM_MEMS-1:0]                   left_q;
-  logic                                     sum_valid_q;
-  logic [KZ_NUM_MEMS-1:0]                   pending_q;
-  logic [KZ_NUM_MEMS-1:0][       SUM_W-1:0] prefix_q;
-  logic [      SUM_W-1:0]                   cap_q;
-  logic [KZ_NUM_MEMS-1:0]                   run_mask_q;
-  logic [ KZ_SESSION_W:0]                   count_q;
-  logic [KZ_NUM_MEMS-1:0][KZ_SESSION_W-1:0] session_of_q;
+  // session where the sum first exceeds the cap. Pass 0 of every memory of
+  // the run is planned first, then pass 1 of the memories that have one, and
+  // so on.
+  logic [   KZ_NUM_MEMS-1:0]                     left_q;
+  logic                                          sum_valid_q;
+  logic [   KZ_NUM_MEMS-1:0]                     pending_q;
+  logic [   KZ_NUM_MEMS-1:0][         SUM_W-1:0] prefix_q;
+  logic [         SUM_W-1:0]                     cap_q;
+  logic                                          double_q;
+  logic [   KZ_NUM_MEMS-1:0]                     run_mask_q;
+  logic [    KZ_SESSION_W:0]                     count_q;
+  logic [KZ_PORT_PASS_W-1:0]                     pass_q;
+  logic [        PASSES-1:0][    KZ_SESSION_W:0] first_q;
+  logic                                          spare_q;
 
-  logic                                     load;
-  logic [KZ_NUM_MEMS-1:0]                   load_mask;
-  logic [KZ_NUM_MEMS-1:0][       SUM_W-1:0] prefix;
+  logic                                          load;
+  logic [   KZ_NUM_MEMS-1:0]                     load_mask;
+  logic                                          load_double;
+  logic [   KZ_NUM_MEMS-1:0][         SUM_W-1:0] prefix;
 
-  assign load      = start_i || (!sum_valid_q && (left_q != '0));
-  assign load_mask = start_i ? mask_i : left_q;
+  assign load        = start_i || (!sum_valid_q && (left_q != '0));
+  assign load_mask   = start_i ? mask_i : left_q;
+  assign load_double = start_i ? companions_i : double_q;
 
   // Inclusive prefix sum in log2(16) adder levels
   always_comb begin
     logic [KZ_NUM_MEMS-1:0][SUM_W-1:0] level;
     logic [KZ_NUM_MEMS-1:0][SUM_W-1:0] next_level;
     for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
-      level[m] = load_mask[m] ? SUM_W'(MEM_CFG[m].weight) : '0;
+      level[m] = !load_mask[m] ? '0 : load_double ? weight_double[m] : weight_single[m];
     end
     for (int unsigned l = 0; l < LEVELS; l++) begin
       next_level = level;
@@ -96,7 +138,11 @@ module kz_sched_plan
   logic [KZ_NUM_MEMS-1:0] lowest;
   logic [KZ_NUM_MEMS-1:0] fits;
   logic [KZ_NUM_MEMS-1:0] take;
+  logic [KZ_NUM_MEMS-1:0] rest;
+  logic [KZ_NUM_MEMS-1:0] next_pass_mask;
   logic                   close;
+  logic                   pass_done;
+  logic                   pass_step;
 
   assign lowest = pending_q & (~pending_q + 1'b1);
   assign close  = sum_valid_q && !start_i;
@@ -108,6 +154,20 @@ module kz_sched_plan
   end
 
   assign take = pending_q & (fits | lowest);
+  assign rest = pending_q & ~take;
+
+  // The memories of the next port pass, none after the last one
+  always_comb begin
+    next_pass_mask = '0;
+    for (int unsigned p = 1; p < PASSES; p++) begin
+      if (32'(pass_q) + 1 == p) begin
+        next_pass_mask = run_mask_q & pass_mask[p];
+      end
+    end
+  end
+
+  assign pass_done = close && (rest == '0);
+  assign pass_step = pass_done && (next_pass_mask != '0);
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -119,8 +179,12 @@ module kz_sched_plan
       pending_q   <= '0;
       prefix_q    <= '0;
       cap_q       <= '0;
+      double_q    <= 1'b0;
       run_mask_q  <= '0;
       count_q     <= (KZ_SESSION_W + 1)'(1);
+      pass_q      <= '0;
+      first_q     <= '1;
+      spare_q     <= 1'b0;
     end else begin
       sum_valid_q <= load;
       if (load) begin
@@ -131,27 +195,59 @@ module kz_sched_plan
       if (start_i) begin
         left_q     <= '0;
         cap_q      <= start_cap;
+        double_q   <= companions_i;
         run_mask_q <= mask_i;
         count_q    <= '0;
+        pass_q     <= '0;
+        first_q    <= '1;
+        first_q[0] <= '0;
+        spare_q    <= spare_region_i;
       end else if (close) begin
-        left_q  <= pending_q & ~take;
+        left_q  <= pass_step ? next_pass_mask : rest;
         count_q <= count_q + 1'b1;
+        if (pass_step) begin
+          pass_q <= pass_q + 1'b1;
+          for (int unsigned p = 1; p < PASSES; p++) begin
+            if (32'(pass_q) + 1 == p) begin
+              first_q[p] <= count_q + 1'b1;
+            end
+          end
+        end
       end else if (load) begin
         left_q <= '0;
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      session_of_q <= '0;
-    end else if (close) begin
-      for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
-        if (take[m]) begin
-          session_of_q[m] <= count_q[KZ_SESSION_W-1:0];
+  // ---------------------------------------------------------------------------
+  // Session of each memory and pass
+  // ---------------------------------------------------------------------------
+  // A memory has one session per port pass. The sessions are emptied at the
+  // start of a run, so a pass not planned yet matches no index.
+  logic [KZ_NUM_MEMS-1:0] planned_mask;
+
+  for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_mem
+    localparam int unsigned MEM_PASSES = kz_port_passes(MEM_CFG[m]);
+
+    logic [MEM_PASSES-1:0] match;
+
+    for (genvar p = 0; p < MEM_PASSES; p++) begin : g_pass
+      logic [KZ_SESSION_W-1:0] session_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          session_q <= '1;
+        end else if (start_i) begin
+          session_q <= '1;
+        end else if (close && take[m] && (32'(pass_q) == p)) begin
+          session_q <= count_q[KZ_SESSION_W-1:0];
         end
       end
+
+      assign match[p] = ({1'b0, session_q} == index_i);
     end
+
+    assign planned_mask[m] = run_mask_q[m] && (match != '0);
   end
 
   // ---------------------------------------------------------------------------
@@ -159,32 +255,81 @@ module kz_sched_plan
   // ---------------------------------------------------------------------------
   // A session closed in this cycle is passed on directly, so the first
   // session of a run is available one cycle after the start.
-  logic fresh;
-  logic planning;
+  logic                      fresh;
+  logic                      planning;
+  logic [KZ_PORT_PASS_W-1:0] planned_pass;
 
   assign fresh    = close && (count_q == index_i);
   assign planning = sum_valid_q || (left_q != '0);
 
   always_comb begin
-    for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
-      session_mask_o[m] = run_mask_q[m] && ({1'b0, session_of_q[m]} == index_i);
-    end
-    if (fresh) begin
-      session_mask_o = take;
+    planned_pass = '0;
+    for (int unsigned p = 0; p < PASSES; p++) begin
+      if (index_i >= first_q[p]) begin
+        planned_pass = KZ_PORT_PASS_W'(p);
+      end
     end
   end
 
-  assign ready_o  = fresh || (index_i < count_q);
-  assign exists_o = planning || (index_i < count_q);
-  assign count_o  = count_q;
+  assign session_mask_o = fresh ? take : planned_mask;
+  assign session_pass_o = fresh ? pass_q : planned_pass;
+  assign ready_o        = fresh || (index_i < count_q);
+  assign exists_o       = planning || (index_i < count_q);
+  assign count_o        = count_q;
+
+  // ---------------------------------------------------------------------------
+  // Session depth
+  // ---------------------------------------------------------------------------
+  // Largest visited depth over the session looked up. A memory without spare
+  // rows is idle in a spare-region run and does not widen the session.
+  for (genvar level = 0; level <= LEVELS; level++) begin : g_depth
+    logic [KZ_LOG2_W-1:0] node[KZ_NUM_MEMS>>level];
+
+    if (level == 0) begin : g_leaf
+      for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_mem
+        localparam logic [KZ_LOG2_W-1:0] MAIN_LOG2 = kz_visit_log2(MEM_CFG[m], 1'b0);
+        localparam logic [KZ_LOG2_W-1:0] SPARE_LOG2 = kz_visit_log2(MEM_CFG[m], 1'b1);
+        localparam logic SPARE_USED = (MEM_CFG[m].spare_rows != '0);
+
+        logic [KZ_LOG2_W-1:0] visit_log2;
+
+        assign visit_log2 = !spare_q ? MAIN_LOG2 : SPARE_USED ? SPARE_LOG2 : '0;
+        assign node[m]    = session_mask_o[m] ? visit_log2 : '0;
+      end
+    end else begin : g_max
+      for (genvar n = 0; n < (KZ_NUM_MEMS >> level); n++) begin : g_node
+        logic [KZ_LOG2_W-1:0] left;
+        logic [KZ_LOG2_W-1:0] right;
+
+        assign left    = g_depth[level-1].node[2*n];
+        assign right   = g_depth[level-1].node[2*n+1];
+        assign node[n] = (left > right) ? left : right;
+      end
+    end
+  end
+
+  assign session_log2_o = g_depth[LEVELS].node[0];
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic [KZ_NUM_MEMS-1:0] pass_members;
+
+  always_comb begin
+    pass_members = '0;
+    for (int unsigned p = 0; p < PASSES; p++) begin
+      if (32'(pass_q) == p) begin
+        pass_members = run_mask_q & pass_mask[p];
+      end
+    end
+  end
+
   `KZ_ASSERT_NEVER(a_take_empty, close && (pending_q != '0) && (take == '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_close_empty, close && (pending_q == '0), clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_count_over, count_q > (KZ_SESSION_W + 1)'(KZ_NUM_MEMS), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_count_over, count_q > (KZ_SESSION_W + 1)'(COUNT_MAX), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_pass_over, 32'(pass_q) >= PASSES, clk_i, rst_ni)
   `KZ_ASSERT(a_take_in_run, !close || ((take & ~run_mask_q) == '0), clk_i, rst_ni)
-  `KZ_ASSERT_KNOWN(a_plan_known, {ready_o, exists_o, count_o}, clk_i, rst_ni)
+  `KZ_ASSERT(a_take_in_pass, !close || ((take & ~pass_members) == '0), clk_i, rst_ni)
+  `KZ_ASSERT_KNOWN(a_plan_known, {ready_o, exists_o, count_o, session_pass_o}, clk_i, rst_ni)
 
 endmodule
