@@ -52,6 +52,12 @@ module kz_top
     input  logic        [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] mem_rdata_i,
     output kz_repair_t  [KZ_NUM_MEMS-1:0]                 mem_repair_o,
 
+    // Ports 1 to 3 of each memory, system side and memory pins
+    input  kz_sys_req_t      [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1]                 sys_port_req_i,
+    output logic             [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1][ KZ_DATA_W-1:0] sys_port_rdata_o,
+    output kz_mem_port_req_t [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1]                 mem_port_req_o,
+    input  logic             [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1][KZ_TDATA_W-1:0] mem_port_rdata_i,
+
     // Transparent test pass with memory content at risk
     output logic content_risk_o
 );
@@ -74,6 +80,7 @@ module kz_top
   kz_cmd_e                    wsp_cmd;
   kz_setup_t                  wsp_setup;
   logic                       wsp_ucode_we;
+  logic                       wsp_ucode_comp;
   logic [KZ_UCODE_ADDR_W-1:0] wsp_ucode_addr;
   logic [KZ_UCODE_W-1:0]      wsp_ucode_data;
   logic                       wir_extest;
@@ -112,6 +119,7 @@ module kz_top
       .cmd_o            (wsp_cmd),
       .setup_o          (wsp_setup),
       .ucode_we_o       (wsp_ucode_we),
+      .ucode_comp_o     (wsp_ucode_comp),
       .ucode_addr_o     (wsp_ucode_addr),
       .ucode_data_o     (wsp_ucode_data),
       .wir_extest_o     (wir_extest),
@@ -149,15 +157,19 @@ module kz_top
   logic                       seq_abort_now;
   logic                       seq_transparent;
   kz_pass_e                   seq_pass;
+  logic [KZ_PORT_PASS_W-1:0]  seq_port_pass;
+  logic                       seq_comp_allowed;
   logic                       seq_abort_pending;
   logic                       seq_risk;
   logic                       sched_content_risk;
   logic                       seq_ucode_we;
+  logic                       seq_ucode_comp;
   logic [KZ_UCODE_ADDR_W-1:0] seq_ucode_addr;
   logic [KZ_UCODE_W-1:0]      seq_ucode_data;
   logic                       seq_busy;
   logic                       seq_done;
   logic                       seq_no_end;
+  logic                       seq_program_error;
   logic                       seq_pausing;
   logic                       seq_frozen;
   kz_run_cfg_t                run_cfg;
@@ -180,6 +192,7 @@ module kz_top
   kz_cmd_e                        apb_cmd;
   kz_setup_t                      apb_setup;
   logic                           apb_ucode_we;
+  logic                           apb_ucode_comp;
   logic [KZ_UCODE_ADDR_W-1:0]     apb_ucode_addr;
   logic [KZ_UCODE_W-1:0]          apb_ucode_data;
   logic [KZ_ERR_W-1:0]            apb_err_set;
@@ -190,6 +203,11 @@ module kz_top
   logic                           err_event;
   logic                           run_busy;
   kz_bira_ctl_t                   bira_ctl;
+  logic [KZ_NUM_MEMS-1:0]         slot_ring_conflict;
+  logic                           ring_conflict;
+
+  // A refused ring access in any slot sets one sticky error
+  assign ring_conflict = |slot_ring_conflict;
 
   kz_sched #(
       .MEM_CFG     (MEM_CFG),
@@ -201,6 +219,7 @@ module kz_top
       .wsp_cmd_i           (wsp_cmd),
       .wsp_setup_i         (wsp_setup),
       .wsp_ucode_we_i      (wsp_ucode_we),
+      .wsp_ucode_comp_i    (wsp_ucode_comp),
       .wsp_ucode_addr_i    (wsp_ucode_addr),
       .wsp_ucode_data_i    (wsp_ucode_data),
       .wir_extest_i        (wir_extest),
@@ -211,6 +230,7 @@ module kz_top
       .apb_cmd_i           (apb_cmd),
       .apb_setup_i         (apb_setup),
       .apb_ucode_we_i      (apb_ucode_we),
+      .apb_ucode_comp_i    (apb_ucode_comp),
       .apb_ucode_addr_i    (apb_ucode_addr),
       .apb_ucode_data_i    (apb_ucode_data),
       .apb_err_set_i       (apb_err_set),
@@ -234,17 +254,22 @@ module kz_top
       .seq_abort_now_o     (seq_abort_now),
       .seq_transparent_o   (seq_transparent),
       .seq_pass_o          (seq_pass),
+      .seq_port_pass_o     (seq_port_pass),
+      .seq_comp_allowed_o  (seq_comp_allowed),
       .seq_abort_pending_i (seq_abort_pending),
       .seq_risk_i          (seq_risk),
       .content_risk_o      (sched_content_risk),
       .seq_ucode_we_o      (seq_ucode_we),
+      .seq_ucode_comp_o    (seq_ucode_comp),
       .seq_ucode_addr_o    (seq_ucode_addr),
       .seq_ucode_data_o    (seq_ucode_data),
       .seq_busy_i          (seq_busy),
       .seq_done_i          (seq_done),
       .seq_no_end_i        (seq_no_end),
+      .seq_program_error_i (seq_program_error),
       .run_cfg_o           (run_cfg),
       .run_setup_o         (run_setup),
+      .ring_conflict_i     (ring_conflict),
       .diag_start_o        (diag_start),
       .diag_session_start_o(diag_session_start),
       .diag_abort_o        (diag_abort),
@@ -275,6 +300,7 @@ module kz_top
       .cmd_o          (apb_cmd),
       .setup_o        (apb_setup),
       .ucode_we_o     (apb_ucode_we),
+      .ucode_comp_o   (apb_ucode_comp),
       .ucode_addr_o   (apb_ucode_addr),
       .ucode_data_o   (apb_ucode_data),
       .err_set_o      (apb_err_set),
@@ -306,11 +332,14 @@ module kz_top
       .session_i      (run_cfg.session),
       .transparent_i  (seq_transparent),
       .pass_i         (seq_pass),
+      .port_pass_i    (seq_port_pass),
+      .comp_allowed_i (seq_comp_allowed),
       .abort_i        (seq_abort),
       .abort_now_i    (seq_abort_now),
       .stop_i         (diag_stop),
       .credit_i       (diag_credit),
       .ucode_we_i     (seq_ucode_we),
+      .ucode_comp_i   (seq_ucode_comp),
       .ucode_addr_i   (seq_ucode_addr),
       .ucode_data_i   (seq_ucode_data),
       .op_o           (seq_op),
@@ -318,6 +347,7 @@ module kz_top
       .busy_o         (seq_busy),
       .done_o         (seq_done),
       .no_end_o       (seq_no_end),
+      .program_error_o(seq_program_error),
       .pausing_o      (seq_pausing),
       .frozen_o       (seq_frozen),
       .abort_pending_o(seq_abort_pending),
@@ -330,6 +360,7 @@ module kz_top
   logic                    grant_valid;
   logic [KZ_MEM_IDX_W-1:0] grant_mem;
   logic [KZ_NUM_MEMS-1:0]  fail_vec;
+  logic [KZ_NUM_MEMS-1:0]  comp_fail_vec;
   logic [KZ_NUM_MEMS-1:0]  verdict_vec;
   logic [KZ_TDATA_W-1:0]   grant_syndrome;
 
@@ -353,6 +384,7 @@ module kz_top
       .grant_valid_o  (grant_valid),
       .grant_mem_o    (grant_mem),
       .fail_i         (fail_vec),
+      .comp_fail_i    (comp_fail_vec),
       .verdict_i      (verdict_vec),
       .syndrome_i     (grant_syndrome),
       .idle_o         (diag_idle),
@@ -370,6 +402,7 @@ module kz_top
   logic                                   slot_flush;
   logic [KZ_NUM_MEMS-1:0]                 slot_grant;
   logic [KZ_NUM_MEMS-1:0]                 slot_fail;
+  logic [KZ_NUM_MEMS-1:0]                 slot_comp_fail;
   logic [KZ_NUM_MEMS-1:0]                 slot_verdict;
   logic [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] slot_syndrome;
 
@@ -386,9 +419,11 @@ module kz_top
       .flush_o      (slot_flush),
       .grant_o      (slot_grant),
       .fail_i       (slot_fail),
+      .comp_fail_i  (slot_comp_fail),
       .syndrome_i   (slot_syndrome),
       .verdict_i    (slot_verdict),
       .fail_o       (fail_vec),
+      .comp_fail_o  (comp_fail_vec),
       .syndrome_o   (grant_syndrome),
       .verdict_o    (verdict_vec)
   );
@@ -411,6 +446,7 @@ module kz_top
         .owned_i          (owned[m]),
         .testing_i        (testing[m]),
         .fail_o           (slot_fail[m]),
+        .comp_fail_o      (slot_comp_fail[m]),
         .syndrome_o       (slot_syndrome[m]),
         .verdict_o        (slot_verdict[m]),
         .sys_req_i        (sys_req_i[m]),
@@ -418,6 +454,11 @@ module kz_top
         .lock_o           (lock_o[m]),
         .mem_req_o        (mem_req_o[m]),
         .mem_rdata_i      (mem_rdata_i[m]),
+        .sys_port_req_i   (sys_port_req_i[m]),
+        .sys_port_rdata_o (sys_port_rdata_o[m]),
+        .mem_port_req_o   (mem_port_req_o[m]),
+        .mem_port_rdata_i (mem_port_rdata_i[m]),
+        .ring_conflict_o  (slot_ring_conflict[m]),
         .bira_ctl_i       (bira_ctl),
         .segment_i        (segment[m]),
         .bira_sol_o       (bira_sol[m]),
