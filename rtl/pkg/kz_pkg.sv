@@ -1133,4 +1133,27 @@ package kz_pkg;
     logic [KZ_PNR_SPARE_COLS-1:0][KZ_PNR_BIT_IDX_W-1:0] col_bit;
   } kz_pnr_repair_t;
 
+  // Ports 1 to 3 of a cluster are numbered in memory order and then in port
+  // order, leaving out the ports a memory does not have
+  function automatic int unsigned kz_extra_port_base(input kz_cluster_cfg_t cluster,
+                                                     input int unsigned mem);
+    int unsigned base;
+    base = 0;
+    for (int unsigned m = 0; m < mem; m++) begin
+      base += kz_port_count(cluster[m]) - 1;
+    end
+    return base;
+  endfunction
+
+  localparam int unsigned KZ_PNR_PORT_COUNT = kz_extra_port_base(KZ_PNR_CFG, KZ_NUM_MEMS);
+
+  typedef struct packed {
+    logic                      ce;
+    logic                      we;
+    logic [KZ_PNR_ADDR_W-1:0]  addr;
+    logic [KZ_PNR_TDATA_W-1:0] wdata;
+    logic [KZ_PNR_TDATA_W-1:0] wmask;
+    logic                      spare_row;
+  } kz_pnr_mem_port_req_t;
+
 endpackage
