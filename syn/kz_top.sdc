@@ -337,6 +337,14 @@ if {[applies_to kz_slot]} {
   set_max_delay $feedthrough_total \
       -from [required_ports "memory read data" mem_rdata_i*] \
       -to   [required_ports "system read data" sys_rdata_o*]
+
+  # Ports 1 to 3 pass through the WBR mux in the same way
+  set_max_delay $feedthrough_total \
+      -from [required_ports "system port request" sys_port_req_i*] \
+      -to   [required_ports "memory port request" mem_port_req_o*]
+  set_max_delay $feedthrough_total \
+      -from [required_ports "memory port read data" mem_port_rdata_i*] \
+      -to   [required_ports "system port read data" sys_port_rdata_o*]
 }
 
 # -----------------------------------------------------------------------------

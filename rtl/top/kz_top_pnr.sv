@@ -49,6 +49,12 @@ module kz_top_pnr
     input  logic            [KZ_NUM_MEMS-1:0][KZ_PNR_TDATA_W-1:0] mem_rdata_i,
     output kz_pnr_repair_t  [KZ_NUM_MEMS-1:0]                     mem_repair_o,
 
+    // Ports 1 to 3 that the memories have, numbered by kz_extra_port_base
+    input  kz_pnr_sys_req_t      [KZ_PNR_PORT_COUNT-1:0]                     sys_port_req_i,
+    output logic                 [KZ_PNR_PORT_COUNT-1:0][ KZ_PNR_DATA_W-1:0] sys_port_rdata_o,
+    output kz_pnr_mem_port_req_t [KZ_PNR_PORT_COUNT-1:0]                     mem_port_req_o,
+    input  logic                 [KZ_PNR_PORT_COUNT-1:0][KZ_PNR_TDATA_W-1:0] mem_port_rdata_i,
+
     // Transparent test pass with memory content at risk
     output logic content_risk_o
 );
@@ -95,6 +101,11 @@ module kz_top_pnr
   logic        [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] top_mem_rdata;
   kz_repair_t  [KZ_NUM_MEMS-1:0]                 top_mem_repair;
 
+  kz_sys_req_t      [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1]                 top_sys_port_req;
+  logic             [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1][ KZ_DATA_W-1:0] top_sys_port_rdata;
+  kz_mem_port_req_t [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1]                 top_mem_port_req;
+  logic             [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1][KZ_TDATA_W-1:0] top_mem_port_rdata;
+
   // Absent input bits tied low
   always_comb begin
     for (int m = 0; m < KZ_NUM_MEMS; m++) begin
@@ -129,51 +140,83 @@ module kz_top_pnr
     end
   end
 
+  // Ports 1 to 3, those a memory lacks tied low
+  for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_mem
+    for (genvar p = 1; p < KZ_PORTS_MAX; p++) begin : g_port
+      if (p < kz_port_count(KZ_PNR_CFG[m])) begin : g_pin
+        localparam int unsigned PIN = kz_extra_port_base(KZ_PNR_CFG, m) + p - 1;
+
+        assign top_sys_port_req[m][p].ce    = sys_port_req_i[PIN].ce;
+        assign top_sys_port_req[m][p].we    = sys_port_req_i[PIN].we;
+        assign top_sys_port_req[m][p].addr  = KZ_ADDR_W'(sys_port_req_i[PIN].addr);
+        assign top_sys_port_req[m][p].wdata = KZ_DATA_W'(sys_port_req_i[PIN].wdata);
+        assign top_sys_port_req[m][p].wmask = KZ_DATA_W'(sys_port_req_i[PIN].wmask);
+        assign top_mem_port_rdata[m][p]     = KZ_TDATA_W'(mem_port_rdata_i[PIN]);
+
+        assign sys_port_rdata_o[PIN]         = top_sys_port_rdata[m][p][KZ_PNR_DATA_W-1:0];
+        assign mem_port_req_o[PIN].ce        = top_mem_port_req[m][p].ce;
+        assign mem_port_req_o[PIN].we        = top_mem_port_req[m][p].we;
+        assign mem_port_req_o[PIN].addr      = top_mem_port_req[m][p].addr[KZ_PNR_ADDR_W-1:0];
+        assign mem_port_req_o[PIN].wdata     = top_mem_port_req[m][p].wdata[KZ_PNR_TDATA_W-1:0];
+        assign mem_port_req_o[PIN].wmask     = top_mem_port_req[m][p].wmask[KZ_PNR_TDATA_W-1:0];
+        assign mem_port_req_o[PIN].spare_row = top_mem_port_req[m][p].spare_row;
+      end else begin : g_absent
+        assign top_sys_port_req[m][p]   = '0;
+        assign top_mem_port_rdata[m][p] = '0;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Engine
   // ---------------------------------------------------------------------------
   kz_top #(
       .MEM_CFG(KZ_PNR_CFG)
   ) u_top (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .wrck_i        (wrck_i),
-      .wrstn_i       (wrstn_i),
-      .selectwir_i   (selectwir_i),
-      .shiftwr_i     (shiftwr_i),
-      .capturewr_i   (capturewr_i),
-      .updatewr_i    (updatewr_i),
-      .wsi_i         (wsi_i),
-      .wso_o         (wso_o),
-      .psel_i        (psel_i),
-      .penable_i     (penable_i),
-      .pwrite_i      (pwrite_i),
-      .paddr_i       (paddr_i),
-      .pwdata_i      (pwdata_i),
-      .prdata_o      (prdata_o),
-      .pready_o      (pready_o),
-      .pslverr_o     (pslverr_o),
-      .irq_o         (irq_o),
-      .otp_rd_o      (otp_rd_o),
-      .otp_pgm_o     (otp_pgm_o),
-      .otp_addr_o    (otp_addr_o),
-      .otp_wdata_o   (otp_wdata_o),
-      .otp_rdata_i   (otp_rdata_i),
-      .otp_busy_i    (otp_busy_i),
-      .sys_req_i     (top_sys_req),
-      .sys_rdata_o   (top_sys_rdata),
-      .lock_o        (lock_o),
-      .mem_req_o     (top_mem_req),
-      .mem_rdata_i   (top_mem_rdata),
-      .mem_repair_o  (top_mem_repair),
-      .content_risk_o(content_risk_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wrck_i          (wrck_i),
+      .wrstn_i         (wrstn_i),
+      .selectwir_i     (selectwir_i),
+      .shiftwr_i       (shiftwr_i),
+      .capturewr_i     (capturewr_i),
+      .updatewr_i      (updatewr_i),
+      .wsi_i           (wsi_i),
+      .wso_o           (wso_o),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .paddr_i         (paddr_i),
+      .pwdata_i        (pwdata_i),
+      .prdata_o        (prdata_o),
+      .pready_o        (pready_o),
+      .pslverr_o       (pslverr_o),
+      .irq_o           (irq_o),
+      .otp_rd_o        (otp_rd_o),
+      .otp_pgm_o       (otp_pgm_o),
+      .otp_addr_o      (otp_addr_o),
+      .otp_wdata_o     (otp_wdata_o),
+      .otp_rdata_i     (otp_rdata_i),
+      .otp_busy_i      (otp_busy_i),
+      .sys_req_i       (top_sys_req),
+      .sys_rdata_o     (top_sys_rdata),
+      .lock_o          (lock_o),
+      .mem_req_o       (top_mem_req),
+      .mem_rdata_i     (top_mem_rdata),
+      .mem_repair_o    (top_mem_repair),
+      .sys_port_req_i  (top_sys_port_req),
+      .sys_port_rdata_o(top_sys_port_rdata),
+      .mem_port_req_o  (top_mem_port_req),
+      .mem_port_rdata_i(top_mem_port_rdata),
+      .content_risk_o  (content_risk_o)
   );
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  // The interface drives every bit a memory lacks to 0, so the bits cut off
-  // above must be 0 and widening the ports again must give kz_top's values.
+  // The interface drives every bit a memory lacks to 0, so the bits and ports
+  // cut off above must be 0 and widening the ports again must give kz_top's
+  // values.
   // The checks take a reset synchronizer of their own, because rst_ni is
   // asynchronous and kz_top keeps its synchronized copy inside.
   logic rst_clk_n;
@@ -210,7 +253,31 @@ module kz_top_pnr
     end
   end
 
+  logic             [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1][KZ_DATA_W-1:0] kept_sys_port_rdata;
+  kz_mem_port_req_t [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1]                kept_mem_port_req;
+
+  for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_kept
+    for (genvar p = 1; p < KZ_PORTS_MAX; p++) begin : g_port
+      if (p < kz_port_count(KZ_PNR_CFG[m])) begin : g_pin
+        localparam int unsigned PIN = kz_extra_port_base(KZ_PNR_CFG, m) + p - 1;
+
+        assign kept_sys_port_rdata[m][p]         = KZ_DATA_W'(sys_port_rdata_o[PIN]);
+        assign kept_mem_port_req[m][p].ce        = mem_port_req_o[PIN].ce;
+        assign kept_mem_port_req[m][p].we        = mem_port_req_o[PIN].we;
+        assign kept_mem_port_req[m][p].addr      = KZ_ADDR_W'(mem_port_req_o[PIN].addr);
+        assign kept_mem_port_req[m][p].wdata     = KZ_TDATA_W'(mem_port_req_o[PIN].wdata);
+        assign kept_mem_port_req[m][p].wmask     = KZ_TDATA_W'(mem_port_req_o[PIN].wmask);
+        assign kept_mem_port_req[m][p].spare_row = mem_port_req_o[PIN].spare_row;
+      end else begin : g_absent
+        assign kept_sys_port_rdata[m][p] = '0;
+        assign kept_mem_port_req[m][p]   = '0;
+      end
+    end
+  end
+
   `KZ_ASSERT(a_sys_rdata_cut, kept_sys_rdata == top_sys_rdata, clk_i, rst_clk_n)
+  `KZ_ASSERT(a_sys_port_rdata_cut, kept_sys_port_rdata == top_sys_port_rdata, clk_i, rst_clk_n)
+  `KZ_ASSERT(a_mem_port_req_cut, kept_mem_port_req == top_mem_port_req, clk_i, rst_clk_n)
   `KZ_ASSERT(a_mem_req_cut, kept_mem_req == top_mem_req, clk_i, rst_clk_n)
   `KZ_ASSERT(a_mem_repair_cut, kept_mem_repair == top_mem_repair, clk_i, rst_clk_n)
 
