@@ -1053,6 +1053,16 @@ package kz_pkg;
     return (cfg.rw_ports == 2'd2) || (cfg.r_ports >= 2'd2);
   endfunction
 
+  // Most port passes of any memory of a cluster
+  function automatic int unsigned kz_cluster_passes(input kz_cluster_cfg_t cluster);
+    int unsigned passes;
+    passes = 1;
+    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
+      if (kz_port_passes(cluster[m]) > passes) passes = kz_port_passes(cluster[m]);
+    end
+    return passes;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Port widths of a cluster
   // ---------------------------------------------------------------------------
