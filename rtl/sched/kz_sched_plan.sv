@@ -33,15 +33,6 @@ module kz_sched_plan
   // ---------------------------------------------------------------------------
   // Constants
   // ---------------------------------------------------------------------------
-  function automatic int unsigned max_passes(input kz_cluster_cfg_t cluster);
-    int unsigned passes;
-    passes = 1;
-    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
-      if (kz_port_passes(cluster[m]) > passes) passes = kz_port_passes(cluster[m]);
-    end
-    return passes;
-  endfunction
-
   // Sixteen doubled weights of at most 15 sum to 480, so sums and the cap fit
   // in nine bits. A larger POWER_BUDGET acts as 511.
   // verilog_format: off  Verible does not align localparam values
@@ -50,7 +41,7 @@ module kz_sched_plan
   localparam int unsigned      CAP_MAX    = (1 << SUM_W) - 1;
   localparam logic [SUM_W-1:0] BUDGET_CAP = SUM_W'((POWER_BUDGET > CAP_MAX) ? CAP_MAX
                                                                             : POWER_BUDGET);
-  localparam int unsigned      PASSES     = max_passes(MEM_CFG);
+  localparam int unsigned      PASSES     = kz_cluster_passes(MEM_CFG);
   localparam int unsigned      COUNT_MAX  = KZ_NUM_MEMS * PASSES;
   // verilog_format: on
 
@@ -184,6 +175,7 @@ module kz_sched_plan
       count_q     <= (KZ_SESSION_W + 1)'(1);
       pass_q      <= '0;
       first_q     <= '1;
+      first_q[0]  <= '0;
       spare_q     <= 1'b0;
     end else begin
       sum_valid_q <= load;
@@ -223,28 +215,37 @@ module kz_sched_plan
   // Session of each memory and pass
   // ---------------------------------------------------------------------------
   // A memory has one session per port pass. The sessions are emptied at the
-  // start of a run, so a pass not planned yet matches no index.
-  logic [KZ_NUM_MEMS-1:0] planned_mask;
+  // start of a run, so a pass not planned yet matches no index. A pass that
+  // the memory does not have stays empty.
+  localparam logic [KZ_SESSION_W-1:0] NONE = '1;
+
+  logic [KZ_NUM_MEMS-1:0][PASSES-1:0][KZ_SESSION_W-1:0] session_of;
+  logic [KZ_NUM_MEMS-1:0]                               planned_mask;
 
   for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_mem
     localparam int unsigned MEM_PASSES = kz_port_passes(MEM_CFG[m]);
 
     logic [MEM_PASSES-1:0] match;
 
-    for (genvar p = 0; p < MEM_PASSES; p++) begin : g_pass
-      logic [KZ_SESSION_W-1:0] session_q;
+    for (genvar p = 0; p < PASSES; p++) begin : g_pass
+      if (p < MEM_PASSES) begin : g_held
+        logic [KZ_SESSION_W-1:0] session_q;
 
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          session_q <= '1;
-        end else if (start_i) begin
-          session_q <= '1;
-        end else if (close && take[m] && (32'(pass_q) == p)) begin
-          session_q <= count_q[KZ_SESSION_W-1:0];
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            session_q <= NONE;
+          end else if (start_i) begin
+            session_q <= NONE;
+          end else if (close && take[m] && (32'(pass_q) == p)) begin
+            session_q <= count_q[KZ_SESSION_W-1:0];
+          end
         end
-      end
 
-      assign match[p] = ({1'b0, session_q} == index_i);
+        assign session_of[m][p] = session_q;
+        assign match[p]         = ({1'b0, session_q} == index_i);
+      end else begin : g_none
+        assign session_of[m][p] = NONE;
+      end
     end
 
     assign planned_mask[m] = run_mask_q[m] && (match != '0);
@@ -314,16 +315,57 @@ module kz_sched_plan
   // Assertions
   // ---------------------------------------------------------------------------
   logic [KZ_NUM_MEMS-1:0] pass_members;
+  logic [ KZ_SESSION_W:0] pass_first;
 
   always_comb begin
     pass_members = '0;
+    pass_first   = '0;
     for (int unsigned p = 0; p < PASSES; p++) begin
       if (32'(pass_q) == p) begin
         pass_members = run_mask_q & pass_mask[p];
+        pass_first   = first_q[p];
       end
     end
   end
 
+  // Passes before the current one are planned in full and later ones not at
+  // all. A memory of the current pass is planned, left or pending, and a
+  // planned session is closed and lies within the sessions of its pass.
+  for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_check_mem
+    for (genvar p = 0; p < PASSES; p++) begin : g_check_pass
+      logic                  planned;
+      logic                  member;
+      logic [KZ_SESSION_W:0] session;
+      logic [KZ_SESSION_W:0] pass_end;
+
+      assign planned  = (session_of[m][p] != NONE);
+      assign member   = run_mask_q[m] && pass_mask[p][m];
+      assign session  = {1'b0, session_of[m][p]};
+      assign pass_end = (p + 1 < PASSES) ? first_q[(p+1)%PASSES] : '1;
+
+      `KZ_ASSERT(a_planned_closed, !planned || member && (session < count_q), clk_i, rst_ni)
+      `KZ_ASSERT(a_planned_pass, !planned || (first_q[p] <= session) && (session < pass_end), clk_i,
+                 rst_ni)
+      `KZ_ASSERT(a_pass_before, (32'(pass_q) <= p) || !member || planned, clk_i, rst_ni)
+      if (p > 0) begin : g_later
+        `KZ_ASSERT(a_pass_after, (32'(pass_q) >= p) || !planned, clk_i, rst_ni)
+      end
+      `KZ_ASSERT(a_pass_now, (32'(pass_q) != p) || !member || ($countones(
+                 {planned, left_q[m], sum_valid_q && pending_q[m]}) == 1), clk_i, rst_ni)
+    end
+  end
+
+  // The first session of every pass so far, in rising order
+  for (genvar p = 1; p < PASSES; p++) begin : g_check_first
+    `KZ_ASSERT(a_first_rising, (32'(pass_q) < p) || (first_q[p-1] < first_q[p]), clk_i, rst_ni)
+    `KZ_ASSERT(a_first_empty, (32'(pass_q) >= p) || (first_q[p] == '1), clk_i, rst_ni)
+  end
+
+  `KZ_ASSERT(a_first_zero, first_q[0] == '0, clk_i, rst_ni)
+  `KZ_ASSERT(a_first_counted, pass_first <= count_q, clk_i, rst_ni)
+  `KZ_ASSERT(a_sets_in_pass, ((left_q | (sum_valid_q ? pending_q : '0)) & ~pass_members) == '0,
+             clk_i, rst_ni)
+  `KZ_ASSERT(a_plan_done, planning || (next_pass_mask == '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_take_empty, close && (pending_q != '0) && (take == '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_close_empty, close && (pending_q == '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_count_over, count_q > (KZ_SESSION_W + 1)'(COUNT_MAX), clk_i, rst_ni)

@@ -1,0 +1,44 @@
+# =============================================================================
+# Makefile : kz_sched_plan unit testbench build and run
+# =============================================================================
+
+ROOT  := $(abspath ../../..)
+BUILD ?= /tmp/kz_build/sched
+OBJ   := $(BUILD)/obj
+LOG   := $(BUILD)/kz_sched_tb.log
+SIM   := $(OBJ)/Vkz_sched_tb
+
+SOURCES := $(CURDIR)/kz_sched_tb.vlt          \
+           $(ROOT)/rtl/pkg/kz_pkg.sv           \
+           $(ROOT)/rtl/sched/kz_sched_plan.sv  \
+           $(CURDIR)/kz_sched_tb.sv
+
+VFLAGS := --binary --timing --assert -Wall --timescale 1ns/1ps -j 2 \
+          -I$(ROOT)/rtl/common --top-module kz_sched_tb -Mdir $(OBJ)
+
+MAKEFLAGS += --no-print-directory
+
+.PHONY: all test build clean
+
+all: test
+
+build: $(SIM)
+
+$(SIM): $(SOURCES)
+	mkdir -p $(BUILD)
+	verilator $(VFLAGS) $(SOURCES)
+
+# The summary line is printed last so it closes the output
+test: $(SIM)
+	@$(SIM) +verilator+quiet > $(LOG) 2>&1; rc=$$?; \
+	grep -v '^sched: ' $(LOG); \
+	if [ $$rc -eq 0 ] && grep -q '^sched: [0-9]* passed, 0 failed$$' $(LOG); then \
+	  grep '^sched: ' $(LOG); \
+	else \
+	  grep '^sched: FAIL' $(LOG) | head -20; \
+	  grep '^sched: [0-9]* passed' $(LOG) || echo 'sched: 0 passed, 1 failed'; \
+	  exit 1; \
+	fi
+
+clean:
+	rm -rf $(BUILD)

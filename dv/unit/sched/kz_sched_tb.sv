@@ -1,0 +1,306 @@
+// =============================================================================
+// kz_sched_tb.sv : session planner unit testbench
+// =============================================================================
+
+module kz_sched_tb;
+  import kz_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Clusters
+  // ---------------------------------------------------------------------------
+  // The second cluster has a register file with three port passes, heavy
+  // weights and a budget above 255, so doubled sums need the ninth bit.
+  //                                     log2 width mux lat Rs Cs wt scramble
+  localparam kz_cluster_cfg_t WIDE_CFG = '{
+      15: kz_mem(9, 8, 1, 1, 0, 0, 15, KZ_SCRAMBLE_NONE),
+      14: kz_ports(kz_mem(7, 8, 1, 1, 2, 0, 14, KZ_SCRAMBLE_NONE), 2, 0, 0),
+      13: kz_mem(8, 8, 2, 1, 1, 1, 15, KZ_SCRAMBLE_NONE),
+      12: kz_ports(kz_mem(10, 8, 2, 1, 0, 0, 13, KZ_SCRAMBLE_NONE), 0, 2, 2),
+      11: kz_mem(11, 8, 3, 1, 4, 0, 12, KZ_SCRAMBLE_NONE),
+      10: kz_mem(6, 8, 0, 1, 0, 0, 15, KZ_SCRAMBLE_NONE),
+      9: kz_ports(kz_mem(8, 8, 1, 1, 3, 0, 15, KZ_SCRAMBLE_NONE), 2, 0, 0),
+      8: kz_mem(12, 8, 2, 1, 2, 2, 11, KZ_SCRAMBLE_NONE),
+      7: kz_ports(kz_mem(9, 8, 1, 1, 0, 0, 15, KZ_SCRAMBLE_NONE), 0, 2, 1),
+      6: kz_mem(7, 8, 1, 1, 1, 0, 9, KZ_SCRAMBLE_NONE),
+      5: kz_ports(kz_mem(8, 8, 2, 1, 0, 0, 15, KZ_SCRAMBLE_NONE), 0, 1, 1),
+      4: kz_mem(13, 8, 4, 1, 2, 2, 14, KZ_SCRAMBLE_NONE),
+      3: kz_ports(kz_mem(11, 8, 2, 1, 4, 0, 15, KZ_SCRAMBLE_NONE), 0, 1, 3),
+      2: kz_mem(6, 8, 1, 1, 0, 0, 1, KZ_SCRAMBLE_NONE),
+      1: kz_ports(kz_mem(14, 8, 3, 1, 0, 0, 15, KZ_SCRAMBLE_NONE), 0, 1, 2),
+      0: kz_mem(10, 8, 2, 1, 1, 1, 15, KZ_SCRAMBLE_NONE)
+  };
+
+  localparam int unsigned DEFAULT_BUDGET = KZ_DEFAULT_BUDGET;
+  localparam int unsigned WIDE_BUDGET = 300;
+  localparam int unsigned NUM_DUTS = 2;
+  localparam int unsigned RUNS = 400;
+
+  // ---------------------------------------------------------------------------
+  // Clock and DUTs
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [KZ_NUM_MEMS-1:0]    mask;
+    logic [KZ_PORT_PASS_W-1:0] pass;
+    logic [KZ_LOG2_W-1:0]      log2;
+  } session_t;
+
+  logic                                           clk;
+  logic                                           rst_n;
+  logic                                           start;
+  logic [    KZ_NUM_MEMS-1:0]                     mask;
+  logic [    KZ_BUDGET_W-1:0]                     budget;
+  logic                                           companions;
+  logic                                           spare_region;
+  logic [       NUM_DUTS-1:0][  KZ_SESSION_W:0]   index;
+  logic [       NUM_DUTS-1:0][ KZ_NUM_MEMS-1:0]   session_mask;
+  logic [       NUM_DUTS-1:0][KZ_PORT_PASS_W-1:0] session_pass;
+  logic [       NUM_DUTS-1:0][   KZ_LOG2_W-1:0]   session_log2;
+  logic [       NUM_DUTS-1:0]                     ready;
+  logic [       NUM_DUTS-1:0]                     exists;
+  logic [       NUM_DUTS-1:0][  KZ_SESSION_W:0]   count;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  kz_sched_plan #(
+      .MEM_CFG     (KZ_DEFAULT_CFG),
+      .POWER_BUDGET(DEFAULT_BUDGET)
+  ) u_default (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .start_i       (start),
+      .mask_i        (mask),
+      .budget_i      (budget),
+      .companions_i  (companions),
+      .spare_region_i(spare_region),
+      .index_i       (index[0]),
+      .session_mask_o(session_mask[0]),
+      .session_pass_o(session_pass[0]),
+      .session_log2_o(session_log2[0]),
+      .ready_o       (ready[0]),
+      .exists_o      (exists[0]),
+      .count_o       (count[0])
+  );
+
+  kz_sched_plan #(
+      .MEM_CFG     (WIDE_CFG),
+      .POWER_BUDGET(WIDE_BUDGET)
+  ) u_wide (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .start_i       (start),
+      .mask_i        (mask),
+      .budget_i      (budget),
+      .companions_i  (companions),
+      .spare_region_i(spare_region),
+      .index_i       (index[1]),
+      .session_mask_o(session_mask[1]),
+      .session_pass_o(session_pass[1]),
+      .session_log2_o(session_log2[1]),
+      .ready_o       (ready[1]),
+      .exists_o      (exists[1]),
+      .count_o       (count[1])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+  int passed;
+  int failed;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("sched: FAIL %s", what);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Expected plan
+  // ---------------------------------------------------------------------------
+  // Written from the port and weight rules of the interface specification:
+  // passes of a read-write memory are its ports, those of a register file the
+  // larger of its write and read port counts. A memory with two read-capable
+  // ports or a register file counts twice in a run with companions. The
+  // functions read only some fields of a memory.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned passes_of(input kz_mem_cfg_t cfg);
+    int unsigned w;
+    int unsigned r;
+    if (cfg.rw_ports != 0) return int'(cfg.rw_ports);
+    w = int'(cfg.w_ports);
+    r = int'(cfg.r_ports);
+    return (w > r) ? w : r;
+  endfunction
+
+  function automatic int unsigned weight_of(input kz_mem_cfg_t cfg, input bit doubled);
+    bit takes;
+    takes = (cfg.rw_ports == 2) || (cfg.rw_ports == 0);
+    return (doubled && takes) ? 2 * int'(cfg.weight) : int'(cfg.weight);
+  endfunction
+
+  function automatic int unsigned depth_of(input kz_mem_cfg_t cfg, input bit spare);
+    if (!spare) return int'(cfg.depth_log2);
+    if (cfg.spare_rows == 0) return 0;
+    return $clog2(int'(cfg.spare_rows)) + int'(cfg.mux_log2);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic void expected_plan(
+      input kz_cluster_cfg_t cfg, input int unsigned power, input logic [KZ_NUM_MEMS-1:0] run_mask,
+      input int unsigned run_budget, input bit doubled, input bit spare, ref session_t plan[$]);
+    int unsigned cap;
+    session_t    current;
+    int unsigned sum;
+    plan.delete();
+    cap = (run_budget == 0 || run_budget > power) ? power : run_budget;
+    for (int unsigned p = 0; p < 3; p++) begin
+      current = '{mask: '0, pass: KZ_PORT_PASS_W'(p), log2: '0};
+      sum     = 0;
+      for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
+        if (!run_mask[m] || passes_of(cfg[m]) <= p) continue;
+        if (current.mask != '0 && sum + weight_of(cfg[m], doubled) > cap) begin
+          plan.push_back(current);
+          current = '{mask: '0, pass: KZ_PORT_PASS_W'(p), log2: '0};
+          sum     = 0;
+        end
+        current.mask[m] = 1'b1;
+        sum += weight_of(cfg[m], doubled);
+        if (depth_of(cfg[m], spare) > int'(current.log2)) begin
+          current.log2 = KZ_LOG2_W'(depth_of(cfg[m], spare));
+        end
+      end
+      if (current.mask != '0) plan.push_back(current);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One run
+  // ---------------------------------------------------------------------------
+  // The lookups follow the scheduler: index 0 in the cycle after the start,
+  // then each index in turn after a random gap, taken when ready_o is high.
+  task automatic run_plan(input logic [KZ_NUM_MEMS-1:0] run_mask,
+                          input logic [KZ_BUDGET_W-1:0] run_budget, input bit doubled,
+                          input bit spare, input int unsigned max_gap, input string name);
+    session_t expected[NUM_DUTS][$];
+    int unsigned next[NUM_DUTS];
+    int unsigned cycles;
+    bit done;
+
+    expected_plan(KZ_DEFAULT_CFG, DEFAULT_BUDGET, run_mask, int'(run_budget), doubled, spare,
+                  expected[0]);
+    expected_plan(WIDE_CFG, WIDE_BUDGET, run_mask, int'(run_budget), doubled, spare, expected[1]);
+
+    @(negedge clk);
+    start        = 1'b1;
+    mask         = run_mask;
+    budget       = run_budget;
+    companions   = doubled;
+    spare_region = spare;
+    index        = '0;
+    @(negedge clk);
+    start        = 1'b0;
+    mask         = KZ_NUM_MEMS'($urandom());
+    budget       = KZ_BUDGET_W'($urandom());
+    companions   = 1'($urandom());
+    spare_region = 1'($urandom());
+
+    next   = '{default: 0};
+    cycles = 0;
+    done   = 1'b0;
+    while (!done && cycles < 400) begin
+      done = 1'b1;
+      for (int d = 0; d < NUM_DUTS; d++) begin
+        if (next[d] < expected[d].size()) begin
+          done = 1'b0;
+          check(exists[d], $sformatf("%s dut %0d session %0d exists", name, d, next[d]));
+          if (ready[d]) begin
+            check(session_mask[d] == expected[d][next[d]].mask, $sformatf(
+                  "%s dut %0d session %0d mask %h, expected %h",
+                  name,
+                  d,
+                  next[d],
+                  session_mask[d],
+                  expected[d][next[d]].mask
+                  ));
+            check(session_pass[d] == expected[d][next[d]].pass, $sformatf(
+                  "%s dut %0d session %0d pass %0d, expected %0d",
+                  name,
+                  d,
+                  next[d],
+                  session_pass[d],
+                  expected[d][next[d]].pass
+                  ));
+            check(session_log2[d] == expected[d][next[d]].log2, $sformatf(
+                  "%s dut %0d session %0d depth %0d, expected %0d",
+                  name,
+                  d,
+                  next[d],
+                  session_log2[d],
+                  expected[d][next[d]].log2
+                  ));
+            next[d]++;
+            index[d] = (KZ_SESSION_W + 1)'(next[d]);
+          end
+        end
+      end
+      if (!done && max_gap > 0) begin
+        repeat ($urandom_range(max_gap, 0)) @(negedge clk);
+      end
+      @(negedge clk);
+      cycles++;
+    end
+
+    // After the last session the planner has no more and counts them all
+    for (int d = 0; d < NUM_DUTS; d++) begin
+      check(next[d] == expected[d].size(), $sformatf(
+            "%s dut %0d looked up %0d of %0d sessions", name, d, next[d], expected[d].size()));
+      check(!exists[d] && !ready[d], $sformatf("%s dut %0d no session after the last", name, d));
+      check(count[d] == (KZ_SESSION_W + 1)'(expected[d].size()), $sformatf(
+            "%s dut %0d count %0d, expected %0d", name, d, count[d], expected[d].size()));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  initial begin
+    passed       = 0;
+    failed       = 0;
+    rst_n        = 1'b0;
+    start        = 1'b0;
+    mask         = '0;
+    budget       = '0;
+    companions   = 1'b0;
+    spare_region = 1'b0;
+    index        = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Directed plans
+    run_plan('1, KZ_BUDGET_W'(0), 1'b0, 1'b0, 0, "all, default cap");
+    run_plan('1, KZ_BUDGET_W'(8), 1'b0, 1'b0, 0, "all, cap 8");
+    run_plan('1, KZ_BUDGET_W'(8), 1'b1, 1'b0, 0, "all, cap 8, companions");
+    run_plan('1, KZ_BUDGET_W'(1), 1'b1, 1'b0, 0, "all, cap 1, companions");
+    run_plan('1, KZ_BUDGET_W'(0), 1'b1, 1'b0, 2, "all, default cap, companions");
+    run_plan('1, KZ_BUDGET_W'(63), 1'b1, 1'b1, 1, "all, cap 63, companions, spare region");
+    run_plan(16'h0001, KZ_BUDGET_W'(0), 1'b1, 1'b0, 0, "memory 0 alone");
+    run_plan(16'h0461, KZ_BUDGET_W'(2), 1'b1, 1'b0, 3, "multi-port memories, cap 2");
+    run_plan(16'h8000, KZ_BUDGET_W'(0), 1'b0, 1'b1, 0, "memory 15, spare region");
+
+    // Random plans, with gaps that let the planner run ahead or keep pace
+    for (int run = 0; run < RUNS; run++) begin
+      logic [KZ_NUM_MEMS-1:0] run_mask;
+      run_mask = KZ_NUM_MEMS'($urandom());
+      if (run_mask == '0) run_mask = KZ_NUM_MEMS'(1) << $urandom_range(KZ_NUM_MEMS - 1, 0);
+      run_plan(run_mask, KZ_BUDGET_W'($urandom()), 1'($urandom()), 1'($urandom()), $urandom_range(
+               3, 0), $sformatf("random run %0d", run));
+    end
+
+    $display("sched: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
