@@ -27,10 +27,12 @@
 #define KZ_REG_CONTENT_LOST       0x040u
 #define KZ_REG_FAIL_COUNT_BASE    0x100u
 #define KZ_REG_UCODE_BASE         0x200u
+#define KZ_REG_UCODE_COMP_BASE    0x280u
 #define KZ_REG_REPAIR_BASE        0x300u
 
 #define KZ_REG_FAIL_COUNT(mem)    (KZ_REG_FAIL_COUNT_BASE + 4u * (unsigned)(mem))
 #define KZ_REG_UCODE(entry)       (KZ_REG_UCODE_BASE + 4u * (unsigned)(entry))
+#define KZ_REG_UCODE_COMP(entry)  (KZ_REG_UCODE_COMP_BASE + 4u * (unsigned)(entry))
 #define KZ_REG_REPAIR(mem, word)  (KZ_REG_REPAIR_BASE + 16u * (unsigned)(mem) + 4u * (unsigned)(word))
 
 // -----------------------------------------------------------------------------
@@ -39,7 +41,7 @@
 #define KZ_NUM_MEMS               16u
 #define KZ_UCODE_DEPTH            32u
 #define KZ_REPAIR_WORDS           4u
-#define KZ_ID_VALUE               0x4B5A0101u
+#define KZ_ID_VALUE               0x4B5A0102u
 #define KZ_ID_CODE_SHIFT          16u
 #define KZ_ID_MAJOR_SHIFT         8u
 #define KZ_ID_MINOR_SHIFT         0u
@@ -79,6 +81,8 @@
 #define KZ_SETUP_TRANSPARENT_MASK   0x00000080u
 #define KZ_SETUP_STOP_MODE_SHIFT    8u
 #define KZ_SETUP_STOP_MODE_MASK     0x00000300u
+#define KZ_SETUP_COMPANIONS_SHIFT   10u
+#define KZ_SETUP_COMPANIONS_MASK    0x00000400u
 #define KZ_SETUP_BUDGET_SHIFT       16u
 #define KZ_SETUP_BUDGET_MASK        0x003F0000u
 
@@ -86,7 +90,7 @@
 #define KZ_PAUSE_CYCLES_MASK        0x00FFFFFFu
 
 #define KZ_STOP_COUNT_SHIFT         0u
-#define KZ_STOP_COUNT_MASK          0x00FFFFFFu
+#define KZ_STOP_COUNT_MASK          0x07FFFFFFu
 
 // Data backgrounds for SETUP.bg_set
 #define KZ_BG_SOLID                 0x1u
@@ -112,7 +116,24 @@
 #define KZ_ALG_MARCH_RAW          3u
 #define KZ_ALG_BYTE_MASK          4u
 #define KZ_ALG_RETENTION          5u
-#define KZ_NUM_ALGS               6u
+#define KZ_ALG_MARCH_CMINUS_COMP  6u
+#define KZ_NUM_ALGS               7u
+
+// -----------------------------------------------------------------------------
+// UCODE_COMP, companion word of a microcode entry
+// -----------------------------------------------------------------------------
+// Op j of the entry uses bits 4*j+3:4*j, with the kind in the upper two bits
+// and the expected lane values, coded as for a read, in the lower two
+#define KZ_UCODE_COMP_MASK        0x00FFFFFFu
+#define KZ_COMP_OP_SHIFT(op)      (4u * (unsigned)(op))
+#define KZ_COMP_OP_MASK(op)       (0xFu << KZ_COMP_OP_SHIFT(op))
+#define KZ_COMP_KIND_SHIFT        2u
+#define KZ_COMP_KIND_MASK         0xCu
+#define KZ_COMP_POL_SHIFT         0u
+#define KZ_COMP_POL_MASK          0x3u
+#define KZ_COMP_NONE              0u
+#define KZ_COMP_NEXT              1u
+#define KZ_COMP_SAME              2u
 
 // -----------------------------------------------------------------------------
 // STATUS
@@ -140,15 +161,15 @@
 #define KZ_STATUS_RECORD_COUNT_SHIFT    10u
 #define KZ_STATUS_RECORD_COUNT_MASK     0x0000FC00u
 #define KZ_STATUS_SESSION_SHIFT         16u
-#define KZ_STATUS_SESSION_MASK          0x000F0000u
-#define KZ_STATUS_SESSION_COUNT_SHIFT   20u
-#define KZ_STATUS_SESSION_COUNT_MASK    0x01F00000u
-#define KZ_STATUS_TRANSPARENT_SHIFT     25u
-#define KZ_STATUS_TRANSPARENT_MASK      0x02000000u
-#define KZ_STATUS_ABORT_PENDING_SHIFT   26u
-#define KZ_STATUS_ABORT_PENDING_MASK    0x04000000u
-#define KZ_STATUS_CONTENT_RISK_SHIFT    27u
-#define KZ_STATUS_CONTENT_RISK_MASK     0x08000000u
+#define KZ_STATUS_SESSION_MASK          0x003F0000u
+#define KZ_STATUS_SESSION_COUNT_SHIFT   22u
+#define KZ_STATUS_SESSION_COUNT_MASK    0x1FC00000u
+#define KZ_STATUS_TRANSPARENT_SHIFT     29u
+#define KZ_STATUS_TRANSPARENT_MASK      0x20000000u
+#define KZ_STATUS_ABORT_PENDING_SHIFT   30u
+#define KZ_STATUS_ABORT_PENDING_MASK    0x40000000u
+#define KZ_STATUS_CONTENT_RISK_SHIFT    31u
+#define KZ_STATUS_CONTENT_RISK_MASK     0x80000000u
 
 // -----------------------------------------------------------------------------
 // Masks, counters and readouts
@@ -158,8 +179,8 @@
 #define KZ_REPAIRABLE_SHIFT             0u
 #define KZ_REPAIRABLE_MASK              0x0000FFFFu
 #define KZ_FAIL_COUNT_SHIFT             0u
-#define KZ_FAIL_COUNT_MASK              0x00FFFFFFu
-#define KZ_FAIL_COUNT_MAX               0x00FFFFFFu
+#define KZ_FAIL_COUNT_MASK              0x07FFFFFFu
+#define KZ_FAIL_COUNT_MAX               0x07FFFFFFu
 
 #define KZ_SOFT_REPAIR_VALID_SHIFT      0u
 #define KZ_SOFT_REPAIR_VALID_MASK       0x0000FFFFu
@@ -222,6 +243,8 @@
 #define KZ_ERR_REPAIR_REFUSED_SHIFT     12u
 #define KZ_ERR_CMD_REFUSED_SHIFT        13u
 #define KZ_ERR_START_TRANSP_SHIFT       14u
+#define KZ_ERR_RING_CONFLICT_SHIFT      15u
+#define KZ_ERR_PROGRAM_SHIFT            16u
 
 #define KZ_ERR_START_BUSY_MASK          (1u << KZ_ERR_START_BUSY_SHIFT)
 #define KZ_ERR_START_MASK_MASK          (1u << KZ_ERR_START_MASK_SHIFT)
@@ -238,5 +261,7 @@
 #define KZ_ERR_REPAIR_REFUSED_MASK      (1u << KZ_ERR_REPAIR_REFUSED_SHIFT)
 #define KZ_ERR_CMD_REFUSED_MASK         (1u << KZ_ERR_CMD_REFUSED_SHIFT)
 #define KZ_ERR_START_TRANSP_MASK        (1u << KZ_ERR_START_TRANSP_SHIFT)
+#define KZ_ERR_RING_CONFLICT_MASK       (1u << KZ_ERR_RING_CONFLICT_SHIFT)
+#define KZ_ERR_PROGRAM_MASK             (1u << KZ_ERR_PROGRAM_SHIFT)
 
 #endif

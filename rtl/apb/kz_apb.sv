@@ -26,6 +26,7 @@ module kz_apb
     output kz_cmd_e                            cmd_o,
     output kz_setup_t                          setup_o,
     output logic                               ucode_we_o,
+    output logic                               ucode_comp_o,
     output logic         [KZ_UCODE_ADDR_W-1:0] ucode_addr_o,
     output logic         [     KZ_UCODE_W-1:0] ucode_data_o,
     output logic         [       KZ_ERR_W-1:0] err_set_o,
@@ -49,9 +50,7 @@ module kz_apb
   localparam int unsigned INDEX_W           = 6;
   localparam int unsigned BG_SET_W          = $bits(kz_bg_set_e);
 
-  // STATUS and REPAIR word layout
-  localparam int unsigned STATUS_SESSION    = 16;
-  localparam int unsigned STATUS_COUNT      = 20;
+  // REPAIR word layout
   localparam int unsigned REPAIR_ROW_EN     = 4;
   localparam int unsigned REPAIR_COL_EN     = 8;
   localparam int unsigned REPAIR_HIGH       = 16;
@@ -79,11 +78,13 @@ module kz_apb
     REG_CONTENT_LOST,
     REG_FAIL_COUNT,
     REG_UCODE,
+    REG_UCODE_COMP,
     REG_REPAIR
   } reg_e;
 
   typedef struct packed {
     logic [KZ_BUDGET_W-1:0] budget;
+    logic                   companions;
     kz_stop_e               stop_mode;
     logic                   transparent;
     logic                   spare_region;
@@ -92,10 +93,11 @@ module kz_apb
     logic [BG_SET_W-1:0]    bg_set;
   } apb_setup_t;
 
-  // Word offsets of the three arrays
+  // Word offsets of the four arrays
   // verilog_format: off  Verible does not align localparam values
   localparam logic [WORD_W-1:0] FAIL_COUNT_WORD = KZ_REG_FAIL_COUNT[KZ_APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] UCODE_WORD      = KZ_REG_UCODE[KZ_APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] UCODE_COMP_WORD = KZ_REG_UCODE_COMP[KZ_APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] REPAIR_WORD     = KZ_REG_REPAIR[KZ_APB_ADDR_W-1:2];
   localparam int unsigned       REPAIR_COUNT    = KZ_NUM_MEMS * KZ_REPAIR_WORDS;
   // verilog_format: on
@@ -139,6 +141,10 @@ module kz_apb
                      paddr_word < UCODE_WORD + WORD_W'(KZ_UCODE_DEPTH)) begin
           decode_reg   = REG_UCODE;
           decode_index = INDEX_W'(paddr_word - UCODE_WORD);
+        end else if (paddr_word >= UCODE_COMP_WORD &&
+                     paddr_word < UCODE_COMP_WORD + WORD_W'(KZ_UCODE_DEPTH)) begin
+          decode_reg   = REG_UCODE_COMP;
+          decode_index = INDEX_W'(paddr_word - UCODE_COMP_WORD);
         end else if (paddr_word >= REPAIR_WORD &&
                      paddr_word < REPAIR_WORD + WORD_W'(REPAIR_COUNT)) begin
           decode_reg   = REG_REPAIR;
@@ -213,7 +219,8 @@ module kz_apb
   assign write = strobe && req_write_q;
 
   assign read_only = !(req_reg_q inside {REG_CTRL, REG_SETUP, REG_PAUSE, REG_IRQ_STATUS,
-                                          REG_IRQ_ENABLE, REG_STOP_COUNT, REG_UCODE});
+                                          REG_IRQ_ENABLE, REG_STOP_COUNT, REG_UCODE,
+                                          REG_UCODE_COMP});
 
   assign command_bits = req_wdata_q[KZ_CTRL_SOFT_REPAIR:KZ_CTRL_START];
   assign command_multi = (command_bits & (command_bits - 1'b1)) != '0;
@@ -221,7 +228,7 @@ module kz_apb
   // Write decode
   assign request_ctrl    = req_write_q && (req_reg_q == REG_CTRL);
   assign request_command = request_ctrl && (command_bits != '0) && !command_multi;
-  assign request_ucode   = req_write_q && (req_reg_q == REG_UCODE);
+  assign request_ucode   = req_write_q && (req_reg_q inside {REG_UCODE, REG_UCODE_COMP});
   assign ctrl_write      = strobe && request_ctrl;
   assign command_write   = strobe && request_command;
 
@@ -239,6 +246,7 @@ module kz_apb
 
   assign cmd_valid_o  = command_write;
   assign ucode_we_o   = strobe && request_ucode;
+  assign ucode_comp_o = req_reg_q == REG_UCODE_COMP;
   assign ucode_addr_o = req_index_q[KZ_UCODE_ADDR_W-1:0];
   assign ucode_data_o = req_wdata_q;
 
@@ -278,16 +286,17 @@ module kz_apb
         read_value[KZ_APB_SETUP_SPARE]               = setup_q.spare_region;
         read_value[KZ_APB_SETUP_TRANSP]              = setup_q.transparent;
         read_value[KZ_APB_SETUP_STOP+:2]             = setup_q.stop_mode;
+        read_value[KZ_APB_SETUP_COMP]                = setup_q.companions;
         read_value[KZ_APB_SETUP_BUDGET+:KZ_BUDGET_W] = setup_q.budget;
       end
       REG_PAUSE:         read_value[KZ_PAUSE_W-1:0] = pause_q;
       REG_STATUS: begin
-        read_value[STATUS_SESSION-1:0]           = status_i[STATUS_SESSION-1:0];
-        read_value[STATUS_SESSION+:KZ_SESSION_W] = status_i.session;
-        read_value[STATUS_COUNT+:KZ_SESSION_W+1] = status_i.session_count;
-        read_value[KZ_APB_STATUS_TRANSP]         = status_i.transparent;
-        read_value[KZ_APB_STATUS_PENDING]        = status_i.abort_pending;
-        read_value[KZ_APB_STATUS_RISK]           = status_i.content_risk;
+        read_value[KZ_APB_STATUS_SESSION-1:0]           = status_i[KZ_APB_STATUS_SESSION-1:0];
+        read_value[KZ_APB_STATUS_SESSION+:KZ_SESSION_W] = status_i.session;
+        read_value[KZ_APB_STATUS_COUNT+:KZ_SESSION_W+1] = status_i.session_count;
+        read_value[KZ_APB_STATUS_TRANSP]                = status_i.transparent;
+        read_value[KZ_APB_STATUS_PENDING]               = status_i.abort_pending;
+        read_value[KZ_APB_STATUS_RISK]                  = status_i.content_risk;
       end
       REG_ERRORS:        read_value[KZ_ERR_W-1:0] = status_i.errors;
       REG_FAIL_MASK:     read_value[KZ_NUM_MEMS-1:0] = status_i.fail_mask;
@@ -369,6 +378,7 @@ module kz_apb
     setup_o.raw          = setup_q.raw;
     setup_o.spare_region = setup_q.spare_region;
     setup_o.transparent  = setup_q.transparent;
+    setup_o.companions   = setup_q.companions;
     setup_o.stop_mode    = setup_q.stop_mode;
     setup_o.stop_count   = stop_count_q;
     setup_o.pause_cycles = pause_q;
@@ -403,6 +413,7 @@ module kz_apb
           setup_q.spare_region <= req_wdata_q[KZ_APB_SETUP_SPARE];
           setup_q.transparent  <= req_wdata_q[KZ_APB_SETUP_TRANSP];
           setup_q.stop_mode    <= kz_stop_e'(req_wdata_q[KZ_APB_SETUP_STOP+:2]);
+          setup_q.companions   <= req_wdata_q[KZ_APB_SETUP_COMP];
           setup_q.budget       <= req_wdata_q[KZ_APB_SETUP_BUDGET+:KZ_BUDGET_W];
         end
         REG_PAUSE:      pause_q <= req_wdata_q[KZ_PAUSE_W-1:0];

@@ -32,6 +32,7 @@ module kz_diag
     output logic                    grant_valid_o,
     output logic [KZ_MEM_IDX_W-1:0] grant_mem_o,
     input  logic [ KZ_NUM_MEMS-1:0] fail_i,
+    input  logic [ KZ_NUM_MEMS-1:0] comp_fail_i,
     input  logic [  KZ_TDATA_W-1:0] syndrome_i,
     input  logic [ KZ_NUM_MEMS-1:0] verdict_i,
 
@@ -54,6 +55,7 @@ module kz_diag
   logic                                           push_valid;
   kz_ctx_t                                        push_ctx;
   logic    [     KZ_NUM_MEMS-1:0]                 push_bits;
+  logic    [     KZ_NUM_MEMS-1:0]                 push_comp_bits;
   logic    [KZ_PENDING_CNT_W-1:0]                 reads_in_flight;
   kz_ctx_t                                        stop_point;
   logic    [     KZ_NUM_MEMS-1:0][KZ_COUNT_W-1:0] fail_count;
@@ -62,7 +64,9 @@ module kz_diag
   logic    [      KZ_CYCLE_W-1:0]                 frozen_cycles;
   logic    [      KZ_CYCLE_W-1:0]                 pause_cycles;
 
-  kz_diag_intake u_intake (
+  kz_diag_intake #(
+      .MEM_CFG(MEM_CFG)
+  ) u_intake (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .start_i          (start_i),
@@ -73,10 +77,12 @@ module kz_diag
       .seq_pausing_i    (seq_pausing_i),
       .seq_frozen_i     (seq_frozen_i),
       .fail_i           (fail_i),
+      .comp_fail_i      (comp_fail_i),
       .verdict_i        (verdict_i),
       .push_valid_o     (push_valid),
       .push_ctx_o       (push_ctx),
       .push_bits_o      (push_bits),
+      .push_comp_bits_o (push_comp_bits),
       .reads_in_flight_o(reads_in_flight),
       .stop_o           (stop_o),
       .stop_point_o     (stop_point),
@@ -91,26 +97,29 @@ module kz_diag
   // Pending-op queue
   // ---------------------------------------------------------------------------
   logic                           fifo_pop;
+  logic                           grant_comp;
   kz_ctx_t                        grant_ctx;
   logic    [KZ_PENDING_CNT_W-1:0] pending_count;
 
   assign fifo_pop = rec_pop_i && rec_valid_o;
 
   kz_diag_queue u_queue (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (start_i),
-      .session_start_i(session_start_i),
-      .abort_i        (abort_i),
-      .record_en_i    (run_cfg_i.record_en),
-      .push_valid_i   (push_valid),
-      .push_ctx_i     (push_ctx),
-      .push_bits_i    (push_bits),
-      .fifo_pop_i     (fifo_pop),
-      .grant_valid_o  (grant_valid_o),
-      .grant_mem_o    (grant_mem_o),
-      .grant_ctx_o    (grant_ctx),
-      .pending_count_o(pending_count)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (start_i),
+      .session_start_i (session_start_i),
+      .abort_i         (abort_i),
+      .record_en_i     (run_cfg_i.record_en),
+      .push_valid_i    (push_valid),
+      .push_ctx_i      (push_ctx),
+      .push_bits_i     (push_bits),
+      .push_comp_bits_i(push_comp_bits),
+      .fifo_pop_i      (fifo_pop),
+      .grant_valid_o   (grant_valid_o),
+      .grant_mem_o     (grant_mem_o),
+      .grant_comp_o    (grant_comp),
+      .grant_ctx_o     (grant_ctx),
+      .pending_count_o (pending_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -127,6 +136,7 @@ module kz_diag
       .run_cfg_i     (run_cfg_i),
       .grant_valid_i (grant_valid_o),
       .grant_mem_i   (grant_mem_o),
+      .grant_comp_i  (grant_comp),
       .grant_ctx_i   (grant_ctx),
       .syndrome_i    (syndrome_i),
       .rec_valid_o   (rec_valid_o),
@@ -139,23 +149,26 @@ module kz_diag
   // ---------------------------------------------------------------------------
   // Read credit
   // ---------------------------------------------------------------------------
-  // tracked = reads in flight + pending entries, and it grows by at most the
-  // read in op_i per cycle. credit_q in cycle t+1 admits a read that shows in
-  // op_i in cycle t+2, and a read admitted by credit_q in cycle t may still
-  // show in t+1. Hence
+  // A read here is any op with a read or a companion field, because a write
+  // with a companion can fail too. tracked = reads in flight + pending
+  // entries, and it grows by at most the read in op_i per cycle. credit_q in
+  // cycle t+1 admits a read that shows in op_i in cycle t+2, and a read
+  // admitted by credit_q in cycle t may still show in t+1. Hence
   //   tracked(t+3) <= tracked_q(t) + read(t) + credit_q(t) + 1 <= Q.
   // A fail-free march holds KZ_FAIL_LAT = 10 reads in flight, so the sum is
   // 12 and credit stays high, leaving 4 entries of headroom for failing ops.
-  // Collar fail buffers are bounded by the same count. A retired entry pops
-  // its last buffer 3 cycles after retiring, before any read admitted later
-  // can push (9 cycles after its credit), so retired entries need no credit.
-  // A pass end is tracked like a read until its verdict has arrived.
+  // Collar fail buffers are bounded by the same count, twice over where a
+  // memory has two readers. A retired entry pops its last buffer 3 cycles
+  // after retiring, before any read admitted later can push (9 cycles after
+  // its credit), so retired entries need no credit. A pass end is tracked
+  // like a read until its verdict has arrived.
   logic               read_issued;
   logic [TRACK_W-1:0] tracked;
   logic [TRACK_W-1:0] credit_load;
   logic               credit_q;
 
-  assign read_issued = (op_i.valid && !op_i.write) || op_i.pass_end;
+  assign read_issued = (op_i.valid && (!op_i.write || (op_i.comp != KZ_COMP_NONE))) ||
+                       op_i.pass_end;
   assign tracked     = TRACK_W'(reads_in_flight) + TRACK_W'(pending_count);
   assign credit_load = tracked + TRACK_W'(read_issued) + TRACK_W'(credit_q);
 

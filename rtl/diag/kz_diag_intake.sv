@@ -6,7 +6,9 @@
 
 module kz_diag_intake
   import kz_pkg::*;
-(
+#(
+    parameter kz_cluster_cfg_t MEM_CFG = KZ_DEFAULT_CFG
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -15,7 +17,7 @@ module kz_diag_intake
     input kz_stop_e                  stop_mode_i,
     input logic     [KZ_COUNT_W-1:0] stop_count_i,
 
-    // Sequencer issue register, read for valid, write and pass_end only
+    // Sequencer issue register, read for valid, write, comp and pass_end only
     /* verilator lint_off UNUSEDSIGNAL */
     input kz_op_t  op_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -25,12 +27,14 @@ module kz_diag_intake
 
     // Fails and failing signatures, KZ_FAIL_LAT cycles after their op
     input logic [KZ_NUM_MEMS-1:0] fail_i,
+    input logic [KZ_NUM_MEMS-1:0] comp_fail_i,
     input logic [KZ_NUM_MEMS-1:0] verdict_i,
 
     // Counted fails towards the pending-op queue
     output logic                      push_valid_o,
     output kz_ctx_t                   push_ctx_o,
     output logic    [KZ_NUM_MEMS-1:0] push_bits_o,
+    output logic    [KZ_NUM_MEMS-1:0] push_comp_bits_o,
 
     // Tracking and results
     output logic    [KZ_PENDING_CNT_W-1:0]                 reads_in_flight_o,
@@ -46,25 +50,38 @@ module kz_diag_intake
   // verilog_format: off  Verible does not align localparam values
   localparam int unsigned           RING_W      = $bits(kz_ctx_t);
   localparam int unsigned           RING_PTR_W  = $clog2(KZ_FAIL_LAT);
-  localparam int unsigned           PREFIX_W    = $clog2(KZ_NUM_MEMS) + 1;
-  localparam int unsigned           PREFIX_LVLS = $clog2(KZ_NUM_MEMS);
+  localparam int unsigned           READS       = 2 * KZ_NUM_MEMS;
+  localparam int unsigned           PREFIX_W    = $clog2(READS) + 1;
+  localparam int unsigned           PREFIX_LVLS = $clog2(READS);
   localparam logic [RING_PTR_W-1:0] RING_LAST   = RING_PTR_W'(KZ_FAIL_LAT - 1);
   localparam logic [KZ_COUNT_W-1:0] COUNT_MAX   = '1;
   localparam logic [KZ_CYCLE_W-1:0] CYCLE_MAX   = '1;
   // verilog_format: on
 
+  // Memories whose slot has a companion compare path
+  function automatic logic [KZ_NUM_MEMS-1:0] companion_mems(input kz_cluster_cfg_t cfg);
+    logic [KZ_NUM_MEMS-1:0] mems;
+    for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
+      mems[m] = kz_takes_companion(cfg[m]);
+    end
+    return mems;
+  endfunction
+
+  localparam logic [KZ_NUM_MEMS-1:0] COMP_MEMS = companion_mems(MEM_CFG);
+
   // ---------------------------------------------------------------------------
   // Read tracking
   // ---------------------------------------------------------------------------
-  // A pass end takes a slot like a read, so its verdicts arrive with
-  // intake_valid.
+  // Every op that reads, as a read or through a companion, takes a slot. A
+  // pass end takes one too, so its verdicts arrive with intake_valid.
   logic                        read_issued;
   logic [     KZ_FAIL_LAT-1:0] read_pipe_q;
   logic                        intake_valid;
   logic [KZ_PENDING_CNT_W-1:0] in_flight_q;
   logic [KZ_PENDING_CNT_W-1:0] in_flight_d;
 
-  assign read_issued  = (op_i.valid && !op_i.write) || op_i.pass_end;
+  assign read_issued  = (op_i.valid && (!op_i.write || (op_i.comp != KZ_COMP_NONE))) ||
+                        op_i.pass_end;
   assign intake_valid = read_pipe_q[KZ_FAIL_LAT-1];
 
   always_comb begin
@@ -124,32 +141,42 @@ module kz_diag_intake
   // ---------------------------------------------------------------------------
   // Stop-on-nth
   // ---------------------------------------------------------------------------
-  logic    [KZ_NUM_MEMS-1:0]               fail_vec;
-  logic    [KZ_NUM_MEMS-1:0][PREFIX_W-1:0] prefix;
+  // Fails are numbered in record order, so the primary read of memory m sits
+  // at position 2m of the walk vector and its companion at 2m + 1.
+  logic    [KZ_NUM_MEMS-1:0]               comp_vec;
+  logic    [      READS-1:0]               fail_vec;
+  logic    [      READS-1:0][PREFIX_W-1:0] prefix;
   logic                                    stop_enabled;
   logic    [ KZ_COUNT_W-1:0]               stop_target;
   logic    [ KZ_COUNT_W-1:0]               remaining_q;
   logic                                    remaining_large;
-  logic    [KZ_NUM_MEMS-1:0]               in_window;
+  logic    [      READS-1:0]               in_window;
   logic                                    stop_hit;
-  logic    [KZ_NUM_MEMS-1:0]               counted;
+  logic    [      READS-1:0]               counted;
   logic    [   PREFIX_W-1:0]               counted_total;
   logic                                    stopped_q;
   kz_ctx_t                                 stop_point_q;
 
-  assign fail_vec = intake_valid ? fail_i : '0;
+  assign comp_vec = comp_fail_i & COMP_MEMS;
 
-  // Inclusive prefix count in log2(16) adder levels
   always_comb begin
-    logic [KZ_NUM_MEMS-1:0][PREFIX_W-1:0] level;
-    logic [KZ_NUM_MEMS-1:0][PREFIX_W-1:0] next_level;
     for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
-      level[m] = PREFIX_W'(fail_vec[m]);
+      fail_vec[2*m]   = intake_valid && fail_i[m];
+      fail_vec[2*m+1] = intake_valid && comp_vec[m];
+    end
+  end
+
+  // Inclusive prefix count in log2(32) adder levels
+  always_comb begin
+    logic [READS-1:0][PREFIX_W-1:0] level;
+    logic [READS-1:0][PREFIX_W-1:0] next_level;
+    for (int unsigned i = 0; i < READS; i++) begin
+      level[i] = PREFIX_W'(fail_vec[i]);
     end
     for (int unsigned l = 0; l < PREFIX_LVLS; l++) begin
       next_level = level;
-      for (int unsigned m = 1 << l; m < KZ_NUM_MEMS; m++) begin
-        next_level[m] = level[m] + level[m-(1<<l)];
+      for (int unsigned i = 1 << l; i < READS; i++) begin
+        next_level[i] = level[i] + level[i-(1<<l)];
       end
       level = next_level;
     end
@@ -157,7 +184,7 @@ module kz_diag_intake
   end
 
   // The fail count still allowed is loaded at start_i and counted down, so the
-  // intake path holds one 24-bit carry chain only. The setup must be valid in
+  // intake path holds one 27-bit carry chain only. The setup must be valid in
   // the start_i cycle.
   assign stop_enabled = (stop_mode_i == KZ_STOP_FIRST) || (stop_mode_i == KZ_STOP_NTH);
   assign stop_target     = ((stop_mode_i == KZ_STOP_NTH) && (stop_count_i > KZ_COUNT_W'(1)))
@@ -165,13 +192,13 @@ module kz_diag_intake
   assign remaining_large = |remaining_q[KZ_COUNT_W-1:PREFIX_W];
 
   always_comb begin
-    for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
-      in_window[m] = remaining_large || (prefix[m] <= remaining_q[PREFIX_W-1:0]);
+    for (int unsigned i = 0; i < READS; i++) begin
+      in_window[i] = remaining_large || (prefix[i] <= remaining_q[PREFIX_W-1:0]);
     end
   end
 
   assign stop_hit = stop_enabled && !stopped_q && !remaining_large &&
-                    (prefix[KZ_NUM_MEMS-1] >= remaining_q[PREFIX_W-1:0]);
+                    (prefix[READS-1] >= remaining_q[PREFIX_W-1:0]);
 
   always_comb begin
     if (stopped_q) begin
@@ -183,7 +210,7 @@ module kz_diag_intake
     end
   end
 
-  assign counted_total = stop_hit ? remaining_q[PREFIX_W-1:0] : prefix[KZ_NUM_MEMS-1];
+  assign counted_total = stop_hit ? remaining_q[PREFIX_W-1:0] : prefix[READS-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,18 +233,41 @@ module kz_diag_intake
   assign stop_o       = stopped_q;
   assign stop_point_o = stop_point_q;
 
-  assign push_valid_o = |counted;
-  assign push_ctx_o   = intake_ctx;
-  assign push_bits_o  = counted;
+  // Counted fails by memory
+  logic [KZ_NUM_MEMS-1:0] counted_primary;
+  logic [KZ_NUM_MEMS-1:0] counted_comp;
+
+  always_comb begin
+    for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
+      counted_primary[m] = counted[2*m];
+      counted_comp[m]    = counted[2*m+1];
+    end
+  end
+
+  assign push_valid_o     = |counted;
+  assign push_ctx_o       = intake_ctx;
+  assign push_bits_o      = counted_primary;
+  assign push_comp_bits_o = counted_comp;
 
   // ---------------------------------------------------------------------------
   // Fail counters
   // ---------------------------------------------------------------------------
   // A failing signature only marks its memory. It is never counted, so it
-  // cannot reach the queue, the stop count or a saturated counter.
+  // cannot reach the queue, the stop count or a saturated counter. A memory
+  // can count two fails in one cycle, its primary read and its companion.
   logic [KZ_NUM_MEMS-1:0][KZ_COUNT_W-1:0] fail_count_q;
+  logic [KZ_NUM_MEMS-1:0][KZ_COUNT_W-1:0] fail_count_d;
   logic [KZ_NUM_MEMS-1:0]                 fail_mask_q;
   logic [KZ_NUM_MEMS-1:0]                 saturated;
+
+  always_comb begin
+    for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
+      logic [KZ_COUNT_W:0] sum;
+      sum = {1'b0, fail_count_q[m]} + (KZ_COUNT_W + 1)'(counted_primary[m]) +
+          (KZ_COUNT_W + 1)'(counted_comp[m]);
+      fail_count_d[m] = sum[KZ_COUNT_W] ? COUNT_MAX : sum[KZ_COUNT_W-1:0];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,12 +277,8 @@ module kz_diag_intake
       fail_count_q <= '0;
       fail_mask_q  <= '0;
     end else begin
-      fail_mask_q <= fail_mask_q | counted | verdict_i;
-      for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
-        if (counted[m] && !saturated[m]) begin
-          fail_count_q[m] <= fail_count_q[m] + 1'b1;
-        end
-      end
+      fail_count_q <= fail_count_d;
+      fail_mask_q  <= fail_mask_q | counted_primary | counted_comp | verdict_i;
     end
   end
 
@@ -276,7 +322,8 @@ module kz_diag_intake
   // Assertions
   // ---------------------------------------------------------------------------
   `KZ_ASSERT_NEVER(a_flight_over, in_flight_q > KZ_PENDING_CNT_W'(KZ_FAIL_LAT), clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_stale_fail, !intake_valid && (fail_i != '0), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_stale_fail, !intake_valid && ((fail_i | comp_fail_i) != '0), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_comp_fail_slot, (comp_fail_i & ~COMP_MEMS) != '0, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_stale_verdict, !intake_valid && (verdict_i != '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_remaining_zero, stop_enabled && !stopped_q && (remaining_q == '0), clk_i,
                    rst_ni)

@@ -20,6 +20,7 @@ module kz_diag_queue
     input logic                      push_valid_i,
     input kz_ctx_t                   push_ctx_i,
     input logic    [KZ_NUM_MEMS-1:0] push_bits_i,
+    input logic    [KZ_NUM_MEMS-1:0] push_comp_bits_i,
 
     // Record FIFO slot returned by a pop
     input logic fifo_pop_i,
@@ -27,6 +28,7 @@ module kz_diag_queue
     // Grant register
     output logic                       grant_valid_o,
     output logic    [KZ_MEM_IDX_W-1:0] grant_mem_o,
+    output logic                       grant_comp_o,
     output kz_ctx_t                    grant_ctx_o,
 
     // Occupancy for credit and idle
@@ -34,12 +36,15 @@ module kz_diag_queue
 );
 
   // verilog_format: off  Verible does not align localparam values
-  localparam int unsigned ENTRY_W = $bits(kz_ctx_t) + KZ_NUM_MEMS;
+  localparam int unsigned ENTRY_W = $bits(kz_ctx_t) + 2 * KZ_NUM_MEMS;
   localparam int unsigned PTR_W   = $clog2(KZ_PENDING_DEPTH);
+  localparam int unsigned READS   = 2 * KZ_NUM_MEMS;
+  localparam int unsigned READ_W  = KZ_MEM_IDX_W + 1;
   // verilog_format: on
 
   typedef struct packed {
     kz_ctx_t                ctx;
+    logic [KZ_NUM_MEMS-1:0] comp_bits;
     logic [KZ_NUM_MEMS-1:0] bits;
   } entry_t;
 
@@ -63,7 +68,7 @@ module kz_diag_queue
       .clk_i  (clk_i),
       .we_i   (push),
       .waddr_i(wr_ptr_q),
-      .wdata_i({push_ctx_i, push_bits_i}),
+      .wdata_i({push_ctx_i, push_comp_bits_i, push_bits_i}),
       .raddr_i(rd_ptr_q),
       .rdata_o(head_rdata)
   );
@@ -73,25 +78,35 @@ module kz_diag_queue
   // ---------------------------------------------------------------------------
   // Head walk
   // ---------------------------------------------------------------------------
+  // The walk vector puts the primary read of memory m at position 2m and its
+  // companion at 2m + 1, so the lowest bit left is the next record.
   logic [KZ_FIFO_CNT_W-1:0] reserved_q;
-  logic [  KZ_NUM_MEMS-1:0] granted_q;
-  logic [  KZ_NUM_MEMS-1:0] remaining;
-  logic [  KZ_NUM_MEMS-1:0] lowest;
-  logic [ KZ_MEM_IDX_W-1:0] lowest_idx;
+  logic [        READS-1:0] walk;
+  logic [        READS-1:0] granted_q;
+  logic [        READS-1:0] remaining;
+  logic [        READS-1:0] lowest;
+  logic [       READ_W-1:0] lowest_idx;
   logic                     last_bit;
   logic                     fifo_room;
   logic                     grant;
   logic                     retire;
 
-  assign remaining = head.bits & ~granted_q;
+  always_comb begin
+    for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
+      walk[2*m]   = head.bits[m];
+      walk[2*m+1] = head.comp_bits[m];
+    end
+  end
+
+  assign remaining = walk & ~granted_q;
   assign lowest    = remaining & (~remaining + 1'b1);
   assign last_bit  = (remaining & ~lowest) == '0;
 
   always_comb begin
     lowest_idx = '0;
-    for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
-      if (lowest[m]) begin
-        lowest_idx |= KZ_MEM_IDX_W'(m);
+    for (int unsigned i = 0; i < READS; i++) begin
+      if (lowest[i]) begin
+        lowest_idx |= READ_W'(i);
       end
     end
   end
@@ -148,16 +163,19 @@ module kz_diag_queue
   // ---------------------------------------------------------------------------
   logic                       grant_valid_q;
   logic    [KZ_MEM_IDX_W-1:0] grant_mem_q;
+  logic                       grant_comp_q;
   kz_ctx_t                    grant_ctx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_valid_q <= 1'b0;
       grant_mem_q   <= '0;
+      grant_comp_q  <= 1'b0;
     end else begin
       grant_valid_q <= grant;
       if (grant) begin
-        grant_mem_q <= lowest_idx;
+        grant_mem_q  <= lowest_idx[READ_W-1:1];
+        grant_comp_q <= lowest_idx[0];
       end
     end
   end
@@ -169,8 +187,9 @@ module kz_diag_queue
   end
 
   assign grant_valid_o = grant_valid_q;
-  assign grant_mem_o = grant_mem_q;
-  assign grant_ctx_o = grant_ctx_q;
+  assign grant_mem_o   = grant_mem_q;
+  assign grant_comp_o  = grant_comp_q;
+  assign grant_ctx_o   = grant_ctx_q;
 
   assign pending_count_o = count_q;
 
@@ -179,11 +198,11 @@ module kz_diag_queue
   // ---------------------------------------------------------------------------
   `KZ_ASSERT_NEVER(a_push_full, push && (count_q == KZ_PENDING_CNT_W'(KZ_PENDING_DEPTH)), clk_i,
                    rst_ni)
-  `KZ_ASSERT_NEVER(a_push_empty_bits, push && (push_bits_i == '0), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_push_empty_bits, push && ((push_bits_i | push_comp_bits_i) == '0), clk_i,
+                   rst_ni)
   `KZ_ASSERT_NEVER(a_grant_no_bit, grant && (remaining == '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_grant_twice, grant && ((lowest & granted_q) != '0), clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_retire_incomplete, retire && ((granted_q | lowest) != head.bits), clk_i,
-                   rst_ni)
+  `KZ_ASSERT_NEVER(a_retire_incomplete, retire && ((granted_q | lowest) != walk), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_reserve_over, reserved_q > KZ_FIFO_CNT_W'(KZ_FIFO_DEPTH), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_session_busy, session_start_i && (count_q != '0), clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(a_grant_known, grant_valid_o, clk_i, rst_ni)

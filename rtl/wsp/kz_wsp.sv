@@ -22,6 +22,7 @@ module kz_wsp
     output kz_cmd_e                          cmd_o,
     output kz_setup_t                        setup_o,
     output logic                             ucode_we_o,
+    output logic                             ucode_comp_o,
     output logic       [KZ_UCODE_ADDR_W-1:0] ucode_addr_o,
     output logic       [     KZ_UCODE_W-1:0] ucode_data_o,
     output logic                             wir_extest_o,
@@ -173,6 +174,7 @@ module kz_wsp
       .cmd_o       (cmd_o),
       .setup_o     (setup_o),
       .ucode_we_o  (ucode_we_o),
+      .ucode_comp_o(ucode_comp_o),
       .ucode_addr_o(ucode_addr_o),
       .ucode_data_o(ucode_data_o)
   );

@@ -21,6 +21,7 @@ module kz_wsp_cmd
     output kz_cmd_e                         cmd_o,
     output kz_setup_t                       setup_o,
     output logic                            ucode_we_o,
+    output logic                            ucode_comp_o,
     output logic      [KZ_UCODE_ADDR_W-1:0] ucode_addr_o,
     output logic      [     KZ_UCODE_W-1:0] ucode_data_o
 );
@@ -65,6 +66,7 @@ module kz_wsp_cmd
   // ---------------------------------------------------------------------------
   assign cmd_valid_o  = valid && !message_ucode.write;
   assign ucode_we_o   = valid && message_ucode.write;
+  assign ucode_comp_o = message_ucode.companion;
   assign cmd_o        = message_cmd;
   assign ucode_addr_o = message_ucode.addr;
   assign ucode_data_o = message_ucode.data;
