@@ -47,6 +47,7 @@ module kz_wsp_tb;
   kz_cmd_e                    cmd;
   kz_setup_t                  setup;
   logic                       ucode_we;
+  logic                       ucode_comp;
   logic [KZ_UCODE_ADDR_W-1:0] ucode_addr;
   logic [KZ_UCODE_W-1:0]      ucode_data;
   logic                       wir_extest;
@@ -86,6 +87,7 @@ module kz_wsp_tb;
       .cmd_o            (cmd),
       .setup_o          (setup),
       .ucode_we_o       (ucode_we),
+      .ucode_comp_o     (ucode_comp),
       .ucode_addr_o     (ucode_addr),
       .ucode_data_o     (ucode_data),
       .wir_extest_o     (wir_extest),
@@ -175,6 +177,7 @@ module kz_wsp_tb;
     kz_setup_t                  setup;
     logic [KZ_UCODE_ADDR_W-1:0] addr;
     logic [KZ_UCODE_W-1:0]      data;
+    bit                         companion;
   } message_t;
 
   message_t expected[$];
@@ -195,6 +198,7 @@ module kz_wsp_tb;
         check(m.ucode == ucode_we, "message kind");
         if (m.ucode) begin
           check(ucode_addr == m.addr && ucode_data == m.data, "microcode address and data");
+          check(ucode_comp == m.companion, "microcode companion select");
         end else begin
           check(cmd == m.cmd, $sformatf("command %0d expected %0d", cmd, m.cmd));
           check(setup == m.setup, "setup with command");
@@ -345,7 +349,7 @@ module kz_wsp_tb;
     logic [1023:0] out;
     scan(1, KZ_WIR_W, 1024'(code), out);
     check(out[KZ_WIR_W-1:0] == KZ_WIR_CAPTURE, "WIR capture value");
-    if (code == KZ_WIR_BYPASS) expected.push_back('{0, KZ_CMD_BYPASS, setup_model, 0, 0});
+    if (code == KZ_WIR_BYPASS) expected.push_back('{0, KZ_CMD_BYPASS, setup_model, 0, 0, 0});
   endtask
 
   kz_setup_t setup_model = '0;
@@ -363,7 +367,7 @@ module kz_wsp_tb;
     load_wir(KZ_WIR_RUN);
     scan(0, KZ_RUN_DR_W, 1024'(code), out);
     check(out[KZ_RUN_DR_W-1:0] == '0, "run capture value");
-    if (code != 0 && code != 7) expected.push_back('{0, kz_cmd_e'(code), setup_model, 0, 0});
+    if (code != 0 && code != 7) expected.push_back('{0, kz_cmd_e'(code), setup_model, 0, 0, 0});
   endtask
 
   task automatic diag_drain(output kz_record_t r, output bit valid, input bit do_update = 1);
@@ -408,12 +412,12 @@ module kz_wsp_tb;
     check(out[3:0] == 4'b0100, "unused code routes WBY");
 
     // Setup and a run command
-    write_setup('{transparent: 1'b1, budget: 6'h2A, pause_cycles: 24'h123456,
-                stop_count: 24'hABCDEF, stop_mode: KZ_STOP_NTH, spare_region: 1'b0, raw: 1'b1,
+    write_setup('{companions: 1'b0, transparent: 1'b1, budget: 6'h2A, pause_cycles: 24'h123456,
+                stop_count: 27'hABCDEF, stop_mode: KZ_STOP_NTH, spare_region: 1'b0, raw: 1'b1,
                 record_en: 1'b1, order: KZ_ORDER_FAST_ROW, bg_set: 4'b0110, alg: 4'd1,
                 mem_mask: 16'hF00D});
-    write_setup('{transparent: 1'b1, budget: 6'h00, pause_cycles: 24'h000010,
-                stop_count: 24'h000003, stop_mode: KZ_STOP_FIRST, spare_region: 1'b1, raw: 1'b0,
+    write_setup('{companions: 1'b1, transparent: 1'b1, budget: 6'h00, pause_cycles: 24'h000010,
+                stop_count: 27'h000003, stop_mode: KZ_STOP_FIRST, spare_region: 1'b1, raw: 1'b0,
                 record_en: 1'b0, order: KZ_ORDER_FAST_COLUMN, bg_set: 4'b1001, alg: 4'd2,
                 mem_mask: 16'h0421});
     send_run(3'd1);
@@ -427,7 +431,7 @@ module kz_wsp_tb;
     // Updates closer than the rule allows, to see the overrun check fire
     if ($test$plusargs("overrun")) begin
       load_wir(KZ_WIR_UCODE);
-      scan(0, KZ_UCODE_DR_W, 1024'({32'h5, 5'd1, 1'b1}), out);
+      scan(0, KZ_UCODE_DR_W, 1024'({32'h5, 5'd1, 1'b0, 1'b1}), out);
       @(negedge wrck);
       updatewr = 1;
       @(negedge wrck);
@@ -438,19 +442,59 @@ module kz_wsp_tb;
 
     // Microcode writes, back to back at the minimum spacing
     load_wir(KZ_WIR_UCODE);
-    scan(0, KZ_UCODE_DR_W, 1024'({32'hDEADBEEF, 5'd17, 1'b1}), out);
+    scan(0, KZ_UCODE_DR_W, 1024'({32'hDEADBEEF, 5'd17, 1'b0, 1'b1}), out);
     check(out[KZ_UCODE_DR_W-1:0] == '0, "ucode capture value");
-    expected.push_back('{1, KZ_CMD_NONE, setup_model, 5'd17, 32'hDEADBEEF});
+    expected.push_back('{1, KZ_CMD_NONE, setup_model, 5'd17, 32'hDEADBEEF, 0});
     repeat (3) begin
       idle(2);
       @(negedge wrck);
       updatewr = 1;
       @(negedge wrck);
       updatewr = 0;
-      expected.push_back('{1, KZ_CMD_NONE, setup_model, 5'd17, 32'hDEADBEEF});
+      expected.push_back('{1, KZ_CMD_NONE, setup_model, 5'd17, 32'hDEADBEEF, 0});
     end
-    scan(0, KZ_UCODE_DR_W, 1024'({32'h1, 5'd3, 1'b0}), out);
+    scan(0, KZ_UCODE_DR_W, 1024'({32'h1, 5'd3, 1'b0, 1'b0}), out);
     wait_quiet();
+
+    // Companion words: bit 0 write, bit 1 companion select, bits 6:2 entry
+    // and bits 38:7 data, of which the companion word uses 23:0
+    check(KZ_UCODE_DR_W == 39, $sformatf("KZ_UCODE length %0d", KZ_UCODE_DR_W));
+    scan(0, 39, 1024'(39'h55_E6F7_8927), out);
+    expected.push_back('{1, KZ_CMD_NONE, setup_model, 5'd9, 32'hABCD_EF12, 1});
+    wait_quiet();
+    idle(2);
+    scan(0, 39, 1024'(39'h55_E6F7_8925), out);
+    expected.push_back('{1, KZ_CMD_NONE, setup_model, 5'd9, 32'hABCD_EF12, 0});
+    wait_quiet();
+    idle(2);
+    scan(0, 39, 1024'(39'h00_0000_0002), out);
+    wait_quiet();
+
+    // The companions bit is the last bit of KZ_SETUP and travels with a run
+    begin
+      logic [1023:0] setup_bits;
+      kz_setup_t     comp_setup;
+      check(KZ_SETUP_W == 89, $sformatf("KZ_SETUP length %0d", KZ_SETUP_W));
+      setup_bits            = '0;
+      setup_bits[88]        = 1'b1;
+      setup_bits[15:0]      = 16'h0021;
+      setup_bits[19:16]     = 4'd6;
+      comp_setup            = '0;
+      comp_setup.companions = 1'b1;
+      comp_setup.mem_mask   = 16'h0021;
+      comp_setup.alg        = 4'd6;
+      load_wir(KZ_WIR_SETUP);
+      scan(0, KZ_SETUP_W, setup_bits, out);
+      check(out[KZ_SETUP_W-1:0] == setup_model, "setup read-back before companions");
+      setup_model = comp_setup;
+      scan(0, KZ_SETUP_W, setup_bits, out);
+      check(out[88] && out[87:20] == '0 && out[19:0] == 20'h6_0021,
+            "setup read-back of the companions bit");
+      send_run(3'd1);
+      wait_quiet();
+      check(setup.companions && setup.mem_mask == 16'h0021 && setup.alg == 4'd6,
+            "companions bit delivered with the run");
+    end
 
     // Instruction levels
     load_wir(KZ_WIR_EXTEST);
@@ -520,6 +564,29 @@ module kz_wsp_tb;
     diag_drain(r, valid);
     check(!valid && r == '0, "empty FIFO captures zero");
     check(pops == 20, $sformatf("pops %0d", pops));
+
+    // Record layout: valid in bit 0, then seq, mem, session, bg, elem, op_idx,
+    // uop, addr in bits 54:41, port in 56:55, companion in 57, syndrome above
+    begin
+      kz_record_t probe;
+      check(KZ_DIAG_DR_W == 134, $sformatf("KZ_DIAG length %0d", KZ_DIAG_DR_W));
+      probe           = '0;
+      probe.seq       = 16'hBEEF;
+      probe.session   = 6'h2D;
+      probe.addr      = 14'h1234;
+      probe.port      = 2'd2;
+      probe.companion = 1'b1;
+      probe.syndrome  = 76'h1;
+      fifo.push_back(probe);
+      idle(10);
+      scan(0, KZ_DIAG_DR_W, '0, out);
+      check(
+          out[0] && out[16:1] == 16'hBEEF && out[26:21] == 6'h2D && out[54:41] == 14'h1234 &&
+                out[56:55] == 2'd2 && out[57] && out[133:58] == 76'h1,
+          "record field positions in KZ_DIAG");
+      idle(10);
+      check(pops == 21, "layout probe popped once");
+    end
 
     // Update-to-capture distance
     for (int i = 20; i < 30; i++) fifo.push_back(make_record(i));
