@@ -18,7 +18,6 @@ localparam logic [KZ_NUM_MEMS-1:0] MpKindsMask    = 16'h0461;  // the four multi
 localparam logic [KZ_NUM_MEMS-1:0] MpPassOneMask  = 16'h0061;  // memories with a pass 1
 localparam int unsigned            MpSessionGap   = 6;         // last op to first op of the next
 localparam int unsigned            MpPeekSession  = 253;       // status bits up to session_count
-localparam int unsigned            MpPeekErrors   = 97;        // status bits up to errors
 localparam int unsigned            MpPollGap      = 20;        // WRCK cycles between polls
 localparam int unsigned            MpReportLimit  = 10;
 localparam int unsigned            MpRingWait     = 5;         // WRCK cycles, ring update to capture
@@ -26,7 +25,6 @@ localparam int unsigned            MpRingError    = 8;         // clk_i cycles, 
 localparam int unsigned            MpAbortBound   = 40;        // clk_i cycles, arrival to run end
 localparam int unsigned            MpCommandSkew  = 8;         // crossing spread of two commands
 localparam int unsigned            MpTimeSlack    = 100;
-localparam int unsigned            MpSessionPct   = 102;
 localparam int unsigned            MpRandomRuns   = 6;
 // verilog_format: on
 
@@ -419,14 +417,6 @@ task automatic mp_clean_run(input string label, input kz_setup_t setup, output k
                                                kz_status_str(status)));
   mp_check_segments(label);
 endtask
-
-// Session of the last model run that holds pass j of a memory
-function automatic int mp_session_of(input int unsigned mem, input int unsigned pass);
-  foreach (march_model.sessions[s]) begin
-    if (march_model.sessions[s][mem] && march_model.session_passes[s] == pass) return s;
-  end
-  return -1;
-endfunction
 
 function automatic void mp_add_fault(input int unsigned mem, input kz_fault_t fault);
   kz_add_fault(mem, fault);
