@@ -1548,6 +1548,39 @@ package kz_ref_pkg;
     return req;
   endfunction
 
+  // A ring access is not performed when one port has its ce and we cells set
+  // and another port its ce cell, at the same D address bits and spare_row.
+  // Cells a port lacks count as 0.
+  function automatic bit kz_ref_ring_conflict(input kz_mem_cfg_t cfg, input kz_mem_req_t req,
+                                              input kz_mem_port_req_t [KZ_PORTS_MAX-1:1] port_req);
+    logic [KZ_ADDR_W-1:0] addr_bits;
+    bit                   ce   [KZ_PORTS_MAX];
+    bit                   we   [KZ_PORTS_MAX];
+    bit                   spare[KZ_PORTS_MAX];
+    logic [KZ_ADDR_W-1:0] addr [KZ_PORTS_MAX];
+    addr_bits = KZ_ADDR_W'((1 << cfg.depth_log2) - 1);
+    for (int unsigned p = 0; p < KZ_PORTS_MAX; p++) begin
+      if (p == 0) begin
+        ce[p]    = req.ce;
+        we[p]    = req.we;
+        spare[p] = req.spare_row;
+        addr[p]  = req.addr & addr_bits;
+      end else begin
+        ce[p]    = p < kz_port_count(cfg) && port_req[p].ce;
+        we[p]    = kz_port_writes(cfg, p) && port_req[p].we;
+        spare[p] = cfg.spare_rows != 0 && port_req[p].spare_row;
+        addr[p]  = port_req[p].addr & addr_bits;
+      end
+    end
+    for (int unsigned p = 0; p < KZ_PORTS_MAX; p++) begin
+      if (!ce[p] || !we[p]) continue;
+      for (int unsigned q = 0; q < KZ_PORTS_MAX; q++) begin
+        if (q != p && ce[q] && addr[q] == addr[p] && spare[q] == spare[p]) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Bits above D and T are dropped on the way in and read 0 on the way out
   function automatic void kz_ref_wbr_put(ref kz_scan_t bits, input int unsigned offset,
                                          input kz_mem_cfg_t cfg, input kz_mem_req_t req,

@@ -372,6 +372,38 @@ package kz_ref_port_check_pkg;
     kz_check("wbr 1r1w", kz_ref_wbr_segment(KZ_DEFAULT_CFG[KZ_CHECK_1R1W]), 38 + 20);
     kz_check("wbr 1r1w port 1", kz_ref_wbr_port_offset(KZ_DEFAULT_CFG[KZ_CHECK_1R1W], 1), 38);
 
+    // Ring conflicts compare the cells a port has
+    begin
+      kz_mem_req_t                         req;
+      kz_mem_port_req_t [KZ_PORTS_MAX-1:1] port_req;
+      req              = '0;
+      port_req         = '0;
+      req.ce           = 1'b1;
+      req.we           = 1'b1;
+      req.addr         = 'h10;
+      port_req[1].ce   = 1'b1;
+      port_req[1].addr = 'h10;
+      kz_check("ring 2rw conflict", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2RW], req, port_req), 1);
+      kz_check("ring 1r1w conflict", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_1R1W], req, port_req),
+               1);
+      port_req[1].addr = 'h11;
+      kz_check("ring other word", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2RW], req, port_req), 0);
+      req.we           = 1'b0;
+      port_req[1].we   = 1'b1;
+      port_req[1].addr = 'h10;
+      kz_check("ring read port we", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_1R1W], req, port_req),
+               0);
+      kz_check("ring 2rw port 1 writes", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2RW], req,
+                                                               port_req), 1);
+      port_req[1].spare_row = 1'b1;
+      kz_check("ring spare row", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2RW], req, port_req), 0);
+      req              = '0;
+      port_req         = '0;
+      port_req[1].ce   = 1'b1;
+      port_req[2].ce   = 1'b1;
+      kz_check("ring two reads", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2R1W], req, port_req), 0);
+    end
+
     // A transparent March C- runs both passes in every port pass
     tm = new(KZ_DEFAULT_CFG);
     for (int unsigned i = 0; i < 512; i++) tm.preload(KZ_CHECK_2RW, i, 32'(i * 7919));

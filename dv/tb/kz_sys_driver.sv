@@ -109,7 +109,13 @@ module kz_sys_driver
     ->requests_changed;
   endtask
 
+  // A register file cannot read through port 0, so its first read-only port
+  // reads instead
   task automatic sys_read(input int unsigned mem, input int unsigned addr, output data_t data);
+    if (!kz_port_reads(MEM_CFG[mem], 0)) begin
+      sys_port_read(mem, int'(MEM_CFG[mem].w_ports), addr, data);
+      return;
+    end
     @(negedge clk_i);
     requests[mem].ce    = 1'b1;
     requests[mem].we    = 1'b0;
