@@ -514,13 +514,12 @@ module kz_sram_model
       for (int q = 0; q < Ports; q++) begin
         if (q == p || !access[q].ce) continue;
         if (access[q].addr == access[p].addr && access[q].spare_row == access[p].spare_row) begin
+          string region;
+          string action;
+          region = access[p].spare_row ? "spare row" : "main array";
+          action = access[q].we ? "writes" : "reads";
           error($sformatf(
-                "port %0d writes 0x%0h%s while port %0d %s it",
-                p,
-                access[p].addr,
-                access[p].spare_row ? " (spare row)" : "",
-                q,
-                access[q].we ? "writes" : "reads"
+                "port %0d writes %s word 0x%0h while port %0d %s it", p, region, access[p].addr, q, action
                 ));
         end
       end
