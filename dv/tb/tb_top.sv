@@ -244,6 +244,31 @@ module tb_top;
     endcase
   endfunction
 
+  // Pins of any port in the port-0 bundle, raw taken from port 0
+  function automatic kz_mem_req_t mem_pins(input int unsigned mem, input int unsigned port);
+    kz_mem_req_t pins;
+    if (port == 0) return mem_req[mem];
+    pins           = '0;
+    pins.ce        = mem_port_req[mem][port].ce;
+    pins.we        = mem_port_req[mem][port].we;
+    pins.addr      = mem_port_req[mem][port].addr;
+    pins.wdata     = mem_port_req[mem][port].wdata;
+    pins.wmask     = mem_port_req[mem][port].wmask;
+    pins.spare_row = mem_port_req[mem][port].spare_row;
+    pins.raw       = mem_req[mem].raw;
+    return pins;
+  endfunction
+
+  function automatic logic [KZ_TDATA_W-1:0] mem_port_data(input int unsigned mem,
+                                                          input int unsigned port);
+    return (port == 0) ? mem_rdata[mem] : mem_port_rdata[mem][port];
+  endfunction
+
+  function automatic logic [KZ_DATA_W-1:0] sys_port_data(input int unsigned mem,
+                                                         input int unsigned port);
+    return (port == 0) ? sys_rdata[mem] : sys_port_rdata[mem][port];
+  endfunction
+
   // Backdoor write of a main-array word, the counterpart of mem_peek
   function automatic void mem_poke(input int unsigned mem, input int unsigned index,
                                    input logic [KZ_TDATA_W-1:0] value);
