@@ -529,6 +529,14 @@ module kz_cov_monitor
   // A status counts as shifted during a march when the capture saw busy and
   // the march still accessed a memory between the capture and the end of the
   // shift
+  // Status fields by position, because a peek shifts only the low bits
+  // verilog_format: off  Verible does not align localparam values
+  localparam int unsigned StatusErrorsLsb = 80;
+  localparam int unsigned StatusCountLsb  = StatusErrorsLsb + KZ_ERR_W + 8 + $bits(kz_ctx_t) +
+                                            3 * KZ_CYCLE_W + KZ_SESSION_W;
+  localparam int unsigned StatusCountW    = KZ_SESSION_W + 1;
+  // verilog_format: on
+
   function automatic void wsp_scan_end();
     kz_scan_t    bits;
     int unsigned count;
@@ -543,9 +551,11 @@ module kz_cov_monitor
           fill_known = 1'b1;
           fill_seq   = next_seq + KZ_SEQ_W'(31);
         end
-        if (count >= 96) sample_errors(bits[95:80]);
+        if (count >= StatusErrorsLsb + KZ_ERR_W) sample_errors(bits[StatusErrorsLsb+:KZ_ERR_W]);
         if (count >= 8) tm_status(bits[0], bits[1], bits[2], bits[7]);
-        if (count >= 242) status_seen(bits[0], bits[1], int'(bits[241:237]));
+        if (count >= StatusCountLsb + StatusCountW) begin
+          status_seen(bits[0], bits[1], int'(bits[StatusCountLsb+:StatusCountW]));
+        end
         else if (count >= 1 && bits[0] === 1'b0) run_active = 1'b0;
       end
       KZ_WIR_DIAG: begin
@@ -595,7 +605,9 @@ module kz_cov_monitor
         if (bits[KZ_RUN_DR_W-1:0] == KZ_CMD_ABORT) tm_abort();
       end
       KZ_WIR_UCODE: begin
-        if (bits[0] && !run_active) ucode[bits[5:1]] = bits[37:6];
+        kz_ucode_dr_t word;
+        word = kz_ucode_dr_t'(bits[KZ_UCODE_DR_W-1:0]);
+        if (word.write && !word.companion && !run_active) ucode[word.addr] = word.data;
       end
       KZ_WIR_DIAG: begin
         if (record_held) next_seq = held_record.seq + 1'b1;
@@ -682,11 +694,12 @@ module kz_cov_monitor
           apb_setup.raw          = pwdata_i[5];
           apb_setup.spare_region = pwdata_i[6];
           apb_setup.transparent  = pwdata_i[KZ_APB_SETUP_TRANSP];
+          apb_setup.companions   = pwdata_i[KZ_APB_SETUP_COMP];
           apb_setup.stop_mode    = kz_stop_e'(pwdata_i[9:8]);
           apb_setup.budget       = pwdata_i[21:16];
         end
         3:       apb_setup.pause_cycles = pwdata_i[23:0];
-        14:      apb_setup.stop_count = pwdata_i[23:0];
+        14:      apb_setup.stop_count = pwdata_i[KZ_COUNT_W-1:0];
         17:      ucode[paddr_i[6:2]] = pwdata_i;
         default: ;
       endcase
@@ -694,9 +707,10 @@ module kz_cov_monitor
       case (reg_index)
         4: begin
           tm_status(prdata_i[0], prdata_i[1], prdata_i[2], prdata_i[7]);
-          status_seen(prdata_i[0], prdata_i[1], int'(prdata_i[24:20]));
+          status_seen(prdata_i[0], prdata_i[1],
+                      int'(prdata_i[KZ_APB_STATUS_COUNT+:KZ_SESSION_W+1]));
         end
-        5:       sample_errors(prdata_i[15:0]);
+        5:       sample_errors(prdata_i[KZ_ERR_W-1:0]);
         18: begin
           if (paddr_i[3:2] == 2'd0 && prdata_i[0]) begin
             verdict_cov.sample(spare_pair(int'(paddr_i[7:4])), prdata_i[1]);

@@ -421,27 +421,20 @@ package kz_ref_pkg;
   // ---------------------------------------------------------------------------
   // Session budget field
   // ---------------------------------------------------------------------------
-  // The budget field is placed in KZ_SETUP bits 83:78, above pause_cycles. It
-  // is reached by position, so that the model also builds with a setup type
-  // that ends at pause_cycles, where the field then reads 0.
   // verilog_format: off  Verible does not align localparam values
-  localparam int unsigned KZ_REF_BUDGET_LSB  = 78;
-  localparam int unsigned KZ_REF_BUDGET_W    = 6;
   localparam int unsigned KZ_REF_SESSION_GAP = 5;    // cycles without issue
   // verilog_format: on
 
-  typedef logic [127:0] kz_ref_setup_bits_t;
-
   function automatic int unsigned kz_ref_setup_budget(input kz_setup_t setup);
-    kz_ref_setup_bits_t bits = kz_ref_setup_bits_t'(setup);
-    return int'(bits[KZ_REF_BUDGET_LSB+:KZ_REF_BUDGET_W]);
+    return int'(setup.budget);
   endfunction
 
   function automatic kz_setup_t kz_ref_with_budget(input kz_setup_t setup,
                                                    input int unsigned budget);
-    kz_ref_setup_bits_t bits = kz_ref_setup_bits_t'(setup);
-    bits[KZ_REF_BUDGET_LSB+:KZ_REF_BUDGET_W] = KZ_REF_BUDGET_W'(budget);
-    return kz_setup_t'(bits[KZ_SETUP_W-1:0]);
+    kz_setup_t result;
+    result        = setup;
+    result.budget = KZ_BUDGET_W'(budget);
+    return result;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -84,6 +84,25 @@ package kz_ref_port_check_pkg;
     kz_check("plan comp session 6", masks[6], 16'h0061);
     kz_check("plan comp pass 6", passes[6], 1);
 
+    // The budget field of the setup, capped by POWER_BUDGET
+    begin
+      kz_ref_model model;
+      kz_setup_t   setup;
+      model              = new(KZ_DEFAULT_CFG);
+      model.power_budget = KZ_DEFAULT_BUDGET;
+      setup              = kz_ref_with_budget(kz_check_setup('1, 6), 8);
+      kz_check("budget field", setup.budget, 8);
+      kz_check("budget read", kz_ref_setup_budget(setup), 8);
+      kz_check("budget cap", model.session_cap(setup), 8);
+      model.plan_port_sessions(setup.mem_mask, model.session_cap(setup), model.run_companions(setup),
+                               masks, passes);
+      kz_check("budget comp sessions", masks.size(), 7);
+      setup = kz_ref_with_budget(setup, 0);
+      model.plan_port_sessions(setup.mem_mask, model.session_cap(setup), model.run_companions(setup),
+                               masks, passes);
+      kz_check("default budget comp sessions", masks.size(), 2);
+    end
+
     // Memory 5 alone at weight 4 is heavier than a budget of 3
     kz_ref_plan_port_sessions(KZ_DEFAULT_CFG, 16'h0020, 3, 1'b1, masks, passes);
     kz_check("plan heavy sessions", masks.size(), 2);
