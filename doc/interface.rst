@@ -7,12 +7,14 @@ Konstanz-MBIST Interface Specification
 Design
 ======
 
-Konstanz-MBIST tests up to 16 external single-port SRAMs in parallel at one
-operation per memory per clock. A microcoded sequencer issues one broadcast
-operation per cycle. Each memory slot turns it into an address, write data and
-expected data, applies it through the wrapper boundary register and compares
-the read data locally. Failing reads return to a central diagnosis unit, which
-counts them and turns them into ordered fail records for the tester.
+Konstanz-MBIST tests up to 16 external memories in parallel at one operation
+per memory per clock. A memory is a single-port SRAM, a two-port SRAM or a
+register file with up to four ports. A microcoded sequencer issues one
+broadcast operation per cycle. Each memory slot turns it into an address,
+write data and expected data, applies it through the wrapper boundary register
+and compares the read data locally. Failing reads return to a central
+diagnosis unit, which counts them and turns them into ordered fail records for
+the tester.
 
 Two ports control the engine. The IEEE 1500 wrapper serial port (WSP) runs on
 ``wrck_i`` and is the tester's path. The APB3 slave runs on ``clk_i`` and is
@@ -52,7 +54,7 @@ effects given below.
 =========================  ==================================================
 Reset                      Effect
 =========================  ==================================================
-``rst_ni`` alone           Any run stops at once. CE and WE of every memory
+``rst_ni`` alone           Any run stops at once. CE and WE of every port
                            go inactive in the same instant and every memory
                            is locked. Counters, fail mask, record FIFO,
                            record sequence number, ownership and sticky
@@ -94,6 +96,8 @@ POWER_BUDGET  KZ_DEFAULT_BUDGET     Session power budget in weight units
 
 The ports are listed below. Types come from the package ``kz_pkg``. Arrays
 indexed by memory have 16 entries, and memory 0 is the least significant.
+Arrays indexed by memory and port have three entries per memory, for ports
+1 to 3, and port 1 is the least significant within a memory.
 
 =================  ===  ==========================  ===============================
 Port               Dir  Type or width               Description
@@ -129,6 +133,10 @@ lock_o             out  [16]                        Memory locked out of functio
 mem_req_o          out  kz_mem_req_t [16]           Memory pins per memory
 mem_rdata_i        in   [16][76]                    Memory read data per memory
 mem_repair_o       out  kz_repair_t [16]            Repair pins per memory
+sys_port_req_i     in   kz_sys_req_t [16][3]        System request of ports 1 to 3
+sys_port_rdata_o   out  [16][3][72]                 System read data of ports 1 to 3
+mem_port_req_o     out  kz_mem_port_req_t [16][3]   Memory pins of ports 1 to 3
+mem_port_rdata_i   in   [16][3][76]                 Memory read data of ports 1 to 3
 content_risk_o     out  1                           Memory content differs from its
                                                     original in a transparent test
                                                     pass (section 21.8)
@@ -153,8 +161,34 @@ mem_req_o.spare_row    1      Access a spare row instead of a main row
 mem_req_o.raw          1      Repair bypassed and spare columns visible
 =====================  =====  ===============================================
 
+Port 0 of every memory uses ``sys_req_i``, ``sys_rdata_o``, ``mem_req_o``
+and ``mem_rdata_i``. Ports 1 to 3 use the bundles indexed by memory and
+port, which have the same fields as those of port 0 except ``raw``
+(``kz_mem_port_req_t``). ``raw`` and ``mem_repair_o`` exist on port 0 only
+and act on every port of the memory. ``lock_o`` covers every port of its
+memory. Every port of a memory has the memory's read latency and runs on
+``clk_i`` whenever the block tests the memory, and the integration must
+connect it that way.
+
 Bits that a memory does not have are driven 0 on every output and ignored on
-every input.
+every input, and so are the inputs of a port that the memory does not have
+and ``we``, ``wdata`` and ``wmask`` of the system request of a port that
+cannot write. The outputs below are driven 0.
+
+==================================  ===================================================
+Case                                Outputs driven 0
+==================================  ===================================================
+Port that the memory does not have  Every field of ``mem_port_req_o``, and
+                                    ``sys_port_rdata_o``
+Port that cannot write              ``we``, ``wdata`` and ``wmask`` of its memory pins
+Port that cannot read               Its system read data, also for port 0 of a
+                                    register file
+Memory without spare rows           ``spare_row`` of ports 1 to 3
+==================================  ===================================================
+
+Port 0 of a register file cannot read but keeps its read-data cells in the
+boundary register (section 16.1), which capture ``mem_rdata_i``. The
+integration must therefore tie ``mem_rdata_i`` of such a memory to 0.
 
 Memories
 ========
@@ -175,8 +209,31 @@ read_latency  1 or 2       Cycles from the address edge to read data
 spare_rows    0 to 4       Spare rows Rs
 spare_cols    0 to 4       Spare columns Cs
 weight        0 to 15      Power weight for session planning
+rw_ports      0 to 2       Read-write ports
+w_ports       0 to 2       Write-only ports
+r_ports       0 to 3       Read-only ports
 scramble      see below    Logical-to-physical address mapping
 ============  ===========  =================================================
+
+A memory has either one or two read-write ports and no other port, or no
+read-write port, one or two write-only ports, at least one read-only port
+and at most four ports in all. Every slot checks this rule at elaboration.
+Ports are numbered from 0, read-write ports first, then write-only ports,
+then read-only ports. The legal kinds are listed below.
+
+=====  ========  ========  ========  ===========================================
+Kind   rw_ports  w_ports   r_ports   Ports
+=====  ========  ========  ========  ===========================================
+1RW    1         0         0         0 read-write (single-port SRAM)
+2RW    2         0         0         0 and 1 read-write (two-port SRAM)
+1R1W   0         1         1         0 write, 1 read
+1R2W   0         2         1         0 and 1 write, 2 read
+2R1W   0         1         2         0 write, 1 and 2 read
+2R2W   0         2         2         0 and 1 write, 2 and 3 read
+3R1W   0         1         3         0 write, 1 to 3 read
+=====  ========  ========  ========  ===========================================
+
+A memory with ``rw_ports`` 0 is called a register file in this document.
 
 A word address holds a row field (upper ``depth_log2 - mux_log2`` bits) and a
 column select (lower ``mux_log2`` bits). The scramble maps them to the
@@ -191,55 +248,65 @@ The default cluster ``KZ_DEFAULT_CFG`` is listed below. Scramble NONE is the
 identity. SWAP exchanges row bits 0 and 1, inverts row bit 0 and exchanges
 column bits 0 and 1. FOLD exchanges row bits 1 and 2 and inverts column bit 0.
 
-======  =======  =====  ===  =======  ==  ==  ======  ========
-Memory  Words    Width  Mux  Latency  Rs  Cs  Weight  Scramble
-======  =======  =====  ===  =======  ==  ==  ======  ========
-0       64       8      1    1        0   0   1       NONE
-1       16,384   32     16   2        2   2   4       FOLD
-2       4,096    16     4    1        2   2   2       SWAP
-3       1,024    72     4    2        4   4   3       SWAP
-4       2,048    64     8    2        2   2   3       NONE
-5       512      32     4    1        2   2   2       SWAP
-6       256      16     2    1        0   0   1       NONE
-7       8,192    36     8    2        4   4   3       FOLD
-8       128      24     2    1        2   2   1       FOLD
-9       4,096    72     4    2        2   2   4       NONE
-10      1,024    8      4    1        2   0   1       FOLD
-11      2,048    40     8    1        0   2   2       NONE
-12      512      64     4    2        4   4   3       SWAP
-13      8,192    16     16   1        2   2   2       NONE
-14      256      48     2    2        2   2   2       FOLD
-15      1,024    12     4    1        2   2   1       NONE
-======  =======  =====  ===  =======  ==  ==  ======  ========
+======  =======  =====  ===  =======  ==  ==  ======  ========  =====
+Memory  Words    Width  Mux  Latency  Rs  Cs  Weight  Scramble  Kind
+======  =======  =====  ===  =======  ==  ==  ======  ========  =====
+0       64       8      1    1        0   0   1       NONE      2R2W
+1       16,384   32     16   2        2   2   4       FOLD      1RW
+2       4,096    16     4    1        2   2   2       SWAP      1RW
+3       1,024    72     4    2        4   4   3       SWAP      1RW
+4       2,048    64     8    2        2   2   3       NONE      1RW
+5       512      32     4    1        2   2   2       SWAP      2RW
+6       256      16     2    1        0   0   1       NONE      2R1W
+7       8,192    36     8    2        4   4   3       FOLD      1RW
+8       128      24     2    1        2   2   1       FOLD      1RW
+9       4,096    72     4    2        2   2   4       NONE      1RW
+10      1,024    8      4    1        2   0   1       FOLD      1R1W
+11      2,048    40     8    1        0   2   2       NONE      1RW
+12      512      64     4    2        4   4   3       SWAP      1RW
+13      8,192    16     16   1        2   2   2       NONE      1RW
+14      256      48     2    2        2   2   2       FOLD      1RW
+15      1,024    12     4    1        2   2   1       NONE      1RW
+======  =======  =====  ===  =======  ==  ==  ======  ========  =====
 
 Memory pins
 -----------
 
-Every memory is a synchronous single-port SRAM. At a rising ``clk_i`` edge
-with CE high, WE high writes the bits whose write enable is set and WE low
-reads. Read data is valid ``read_latency`` cycles after that edge. With
-``spare_row`` high the access goes to spare row ``addr[mux_log2 +: 2]`` at
-column select ``addr[mux_log2-1:0]``. With ``raw`` high the memory's repair
-is bypassed and its spare columns appear as data bits W to W+Cs-1, so the
-test width is W+Cs bits. With ``raw`` low the repair pins apply and only W
-bits are visible.
+Every port of a memory is synchronous. At a rising ``clk_i`` edge with CE
+high, WE high writes the bits whose write enable is set and WE low reads. A
+port that cannot write has no WE and always reads, and a port that cannot
+read does nothing with WE low. Read data is valid ``read_latency`` cycles
+after that edge on the read data of the same port. With ``spare_row`` high
+the access goes to spare row ``addr[mux_log2 +: 2]`` at column select
+``addr[mux_log2-1:0]``. With ``raw`` high the memory's repair is bypassed
+and its spare columns appear as data bits W to W+Cs-1 on every port, so the
+test width is W+Cs bits. With ``raw`` low the repair pins apply to every
+port and only W bits are visible.
+
+The ports of a memory act independently in one cycle, except that a write
+through one port and any access through another port to the same word in
+the same cycle leave the word and the read data undefined. Two-port macros
+such as those of the IHP SG13G2 PDK have no conflict handling.
 
 Modes
 -----
 
-Each memory is in one of the modes below at any time.
+Each memory is in one of the modes below at any time, and the mode applies
+to every port of the memory at once.
 
 ==============  ==========================================  =====================================================
 Mode            Condition                                   Behaviour
 ==============  ==========================================  =====================================================
-Functional      not owned and not in reset                  Memory pins equal the system request bit for bit
-                                                            below W, spare_row and raw low, sys_rdata_o
-                                                            equals the memory read data for bits below W
-                                                            and 0 above. lock_o low.
-Locked          owned and not tested, or in reset           CE and WE low, system requests dropped,
-                                                            sys_rdata_o zero, lock_o high.
-Parallel test   owned and part of the running session       Pins driven by the boundary register with one new
-                                                            operation per cycle. System side as locked.
+Functional      not owned and not in reset                  The memory pins of every port equal its system
+                                                            request bit for bit below W, spare_row and raw
+                                                            low. The system read data of every port that
+                                                            reads equals its memory read data for bits below
+                                                            W and 0 above. lock_o low.
+Locked          owned and not tested, or in reset           CE and WE of every port low, system requests
+                                                            dropped, system read data zero, lock_o high.
+Parallel test   owned and part of the running session       Pins of every port driven by the boundary
+                                                            register with one new operation per cycle
+                                                            (section 22). System side as locked.
 ==============  ==========================================  =====================================================
 
 After a release, a memory turns functional once its last test operation has
@@ -284,13 +351,13 @@ instruction takes effect on its update. The codes are listed below.
 Code  Instruction      DR length   Data register
 ====  ===============  ==========  =============================================
 0x0   WS_BYPASS        1           WBY, captures 0
-0x1   WS_EXTEST        2,003       Boundary register (External test)
-0x2   WS_INTEST_RING   2,003       Boundary register (External test)
-0x3   KZ_SETUP         84          Setup (section 6), captures its update stage
+0x1   WS_EXTEST        2,241       Boundary register (External test)
+0x2   WS_INTEST_RING   2,241       Boundary register (External test)
+0x3   KZ_SETUP         89          Setup (section 6), captures its update stage
 0x4   KZ_RUN           3           Command code (section 7), captures 0
-0x5   KZ_STATUS        649         Status snapshot (section 8)
-0x6   KZ_DIAG          129         Valid bit and fail record (section 9)
-0x7   KZ_UCODE         38          Microcode write (section 10.3), captures 0
+0x5   KZ_STATUS        727         Status snapshot (section 8)
+0x6   KZ_DIAG          134         Valid bit and fail record (section 9)
+0x7   KZ_UCODE         39          Microcode write (section 10.3), captures 0
 0x8   KZ_REPAIR        197         Read view of a memory's repair (section 5.6)
 0x9   KZ_FUSE_PGM      1           Fuse programming request, captures 0
 0xA   KZ_FUSE_READ     197         Read view of an OTP word (section 5.6)
@@ -395,11 +462,13 @@ Bits     Field         Meaning
 26       raw           Repair bypassed, spare columns tested
 27       spare_region  Visit the spare rows instead of the main array
 29:28    stop_mode     0 none, 1 stop on first fail, 2 stop on nth fail
-53:30    stop_count    n for stop on nth fail (0 and 1 mean the first)
-77:54    pause_cycles  Length of each retention pause in clk_i cycles
-83:78    budget        Session power cap in weight units, 0 for
+56:30    stop_count    n for stop on nth fail (0 and 1 mean the first)
+80:57    pause_cycles  Length of each retention pause in clk_i cycles
+86:81    budget        Session power cap in weight units, 0 for
                        POWER_BUDGET (section Sessions)
-84       transparent   Transparent, non-destructive run (section 21)
+87       transparent   Transparent, non-destructive run (section 21)
+88       companions    The instruction RAM program has companion reads
+                       (section 22.4)
 =======  ============  =====================================================
 
 A run uses the setup delivered with its RUN command. Later KZ_SETUP updates
@@ -425,13 +494,14 @@ Code  Command      Action
                    KZ_RUN it has no effect.
 ====  ===========  ==============================================================
 
-A run is accepted when no run is busy, the repair path is not busy, the
-memory mask is not zero, the algorithm exists, the memories are out of
-reset, the WIR does not hold WS_EXTEST or WS_INTEST_RING and no memory is
-owned by an APB run, and, for a transparent run, the checks of section 21.2
-pass. On acceptance every memory in the mask becomes
-owned and stays owned until a release. Memories owned by an earlier run stay
-owned. A refused run changes nothing but its error bit.
+A run is accepted when no run is busy, the repair path is not busy, the memory
+mask is not zero, the algorithm exists and, for algorithm 6, neither ``raw``
+nor ``spare_region`` is set (section 22.4), the memories are out of reset, the
+WIR does not hold WS_EXTEST or WS_INTEST_RING and no memory is owned by an APB
+run, and, for a transparent run, the checks of section 21.2 pass. On
+acceptance every memory in the mask becomes owned and stays owned until a
+release. Memories owned by an earlier run stay owned. A refused run changes
+nothing but its error bit.
 
 Status
 ======
@@ -450,7 +520,8 @@ Bits       Field            Meaning
 4          records_waiting  The record FIFO is not empty
 5          frozen           Issue is held for diagnosis credit
 6          stopped          The stop-on-nth condition ended the run
-7          aborted          The run ended by abort or by a program error
+7          aborted          The run ended by abort, by a missing end or by a
+                            program error
 8          ready            The memories are out of reset
 9          wbr_on_wrck      The boundary register is not clocked by clk_i
 15:10      record_count     Records in the FIFO, 0 to 32
@@ -459,23 +530,23 @@ Bits       Field            Meaning
 47:32      owned            Memories owned by a run
 63:48      repairable_mask  Memories whose valid solution is repairable
 79:64      solution_valid   Memories with a valid analyzer solution
-95:80      errors           Sticky error bits (section 12)
-103:96     snapshot         Snapshot refresh counter
-136:104    stop_point       Context of the nth fail (kz_ctx_t, section 9)
-168:137    frozen_cycles    Cycles with issue held for credit
-200:169    pause_cycles     Cycles spent in retention pauses
-232:201    run_cycles       Cycles of the last or current run
-236:233    session          Session being run, or the last one of an ended run
-241:237    session_count    Sessions planned for the run, 1 to 16
-248:242    reserved         0
-264:249    fuse             Repair path summary (``kz_fuse_status_t``,
+96:80      errors           Sticky error bits (section 12)
+104:97     snapshot         Snapshot refresh counter
+143:105    stop_point       Context of the nth fail (kz_ctx_t, section 9)
+175:144    frozen_cycles    Cycles with issue held for credit
+207:176    pause_cycles     Cycles spent in retention pauses
+239:208    run_cycles       Cycles of the last or current run
+245:240    session          Session being run, or the last one of an ended run
+252:246    session_count    Sessions planned for the run, 1 to 48
+259:253    reserved         0
+275:260    fuse             Repair path summary (``kz_fuse_status_t``,
                             section 18)
-648:265    fail_count       24-bit saturating fail counter per memory,
-                            memory 0 in bits 288:265
-649        transparent      The current or last run is transparent
-650        abort_pending    An abort waits for a restore point (section 21.7)
-651        content_risk     Level of ``content_risk_o`` (section 21.8)
-667:652    content_lost     Memories whose content a transparent run left
+707:276    fail_count       27-bit saturating fail counter per memory,
+                            memory 0 in bits 302:276
+708        transparent      The current or last run is transparent
+709        abort_pending    An abort waits for a restore point (section 21.7)
+710        content_risk     Level of ``content_risk_o`` (section 21.8)
+726:711    content_lost     Memories whose content a transparent run left
                             undefined, sticky (section 21.6)
 =========  ===============  ==================================================
 
@@ -492,44 +563,51 @@ Format
 
 A fail record (``kz_record_t``) describes one failing read of one memory. Its
 fields are listed below, bit 0 first. In the KZ_DIAG register the record sits
-in bits 128:1 above the valid bit.
+in bits 133:1 above the valid bit.
 
-=======  ========  ===========================================================
-Bits     Field     Meaning
-=======  ========  ===========================================================
-15:0     seq       Sequence number, +1 per record, from 0 after rst_ni
-19:16    mem       Memory index
-23:20    session   Session index
-25:24    bg        Background index: 0 solid, 1 checkerboard, 2 row, 3 column
-30:26    elem      Program address of the element
-33:31    op_idx    Position of the operation in the element, from 0
-37:34    uop       Operation nibble (section 10.2)
-51:38    addr      Logical word address (section 10.4)
-127:52   syndrome  Read data XOR expected data over the test width
-=======  ========  ===========================================================
+=======  =========  ===========================================================
+Bits     Field      Meaning
+=======  =========  ===========================================================
+15:0     seq        Sequence number, +1 per record, from 0 after rst_ni
+19:16    mem        Memory index
+25:20    session    Session index
+27:26    bg         Background index: 0 solid, 1 checkerboard, 2 row, 3 column
+32:28    elem       Program address of the element
+35:33    op_idx     Position of the operation in the element, from 0
+39:36    uop        Operation nibble (section 10.2)
+53:40    addr       Logical word address read (sections 10.4 and 22.6)
+55:54    port       Port that made the failing read, 0 for a single-port
+                    memory (section 22.6)
+56       companion  1 for a companion read, 0 for the read of the operation
+132:57   syndrome   Read data XOR expected data over the test width
+=======  =========  ===========================================================
 
 The stop point in the status has the layout of ``kz_ctx_t``: step in bits
-13:0, direction (1 down) in bit 14, uop in bits 18:15, op_idx in bits 21:19,
-elem in bits 26:22, bg in bits 28:27 and session in bits 32:29.
+13:0, direction (1 down) in bit 14, companion kind in bits 16:15, uop in bits
+20:17, op_idx in bits 23:21, elem in bits 28:24, bg in bits 30:29, port pass
+in bits 32:31 and session in bits 38:33. The companion kind is that of the
+operation's companion field (0 none, 1 next, 2 same), whether or not the
+memory issued the companion.
 
 Order and loss
 --------------
 
-Records are written in the order in which their operations were issued, and
-for one operation in increasing memory index. Every failing read of a memory
-in the run is counted once and, in record mode, recorded once. None is lost
-or duplicated. When the FIFO is full, issue freezes until the tester drains
-it, and then resumes at exactly the next operation. The FIFO holds 32 records.
-Records of an earlier run stay in the FIFO until they are drained or
-``rst_ni`` is asserted.
+Records are written in the order in which their operations were issued, for
+one operation in increasing memory index, and for one memory the read of the
+operation before its companion. Every failing read of a memory in the run is
+counted once and, in record mode, recorded once. None is lost or duplicated.
+When the FIFO is full, issue freezes until the tester drains it, and then
+resumes at exactly the next operation. The FIFO holds 32 records. Records of
+an earlier run stay in the FIFO until they are drained or ``rst_ni`` is
+asserted.
 
 Fail counting
 -------------
 
-Each failing read increments its memory's counter once, whatever the number
-of failing bits. A counter saturates at 2^24-1 and sets error bit
-KZ_ERR_SATURATED. A read fails when any of the W+Cs compared bits (W bits
-with ``raw`` low) differs from the expected value.
+Each failing read, companions included, increments its memory's counter
+once, whatever the number of failing bits. A counter saturates at 2^27-1
+and sets error bit KZ_ERR_SATURATED. A read fails when any of the W+Cs
+compared bits (W bits with ``raw`` low) differs from the expected value.
 
 With ``stop_mode`` set, fails are numbered in record order. The nth fail is
 counted and recorded, and every later fail in the same run is neither
@@ -564,11 +642,14 @@ Alg  Name         Program                                                       
 4    Byte mask    0 any(W0) 1 up(R0,W1E,R10,W1O,R1) 2 down(R1,W0O,R10,W0E,R0)       11n
                   3 loop 0 4 end
 5    Retention    0 any(W0) 1 pause 2 any(R0,W1) 3 pause 4 any(R1) 5 loop 0 6 end   4n
+6    March C-     March C- with companion reads (section 22.5)                      10n
+     companions
 ===  ===========  ================================================================  ======
 
 W1E writes 1 to the even byte lanes only, W0O writes 0 to the odd lanes only,
 and R10 expects 1 in the even lanes and 0 in the odd lanes. Issue counts are
-for one background, and each loop pass repeats them.
+for one background and one session, and each loop pass repeats them.
+Algorithms 7 to 15 do not exist.
 
 Instruction format
 ------------------
@@ -578,7 +659,8 @@ element, 1 pause, 2 loop, 3 end. For an element, bits 29:28 give the
 direction (0 up, 1 down, 2 any), bits 27:25 the operation count (1 to 6),
 bit 24 the restore mark (section 21.3) and bits 23:0 six operation nibbles,
 the first in bits 3:0. The restore mark is ignored in the instruction RAM,
-whose programs never run transparently. A loop carries its
+whose programs never run transparently. Each instruction also has a companion
+word (section 22.3), which is held apart from the 32 bits. A loop carries its
 label (a program address) in bits 4:0. An element count of 0 runs one
 operation and a count of 7 runs six. The operation nibbles are listed below,
 and a nibble 0000 inside the count acts as R0.
@@ -611,10 +693,25 @@ the end of the 32 entries without an end instruction ends the run with
 Microcode load
 --------------
 
-The KZ_UCODE register (``kz_ucode_dr_t``) holds the write bit in bit 0, the
-entry address in bits 5:1 and the instruction in bits 37:6. An update with the
-write bit set writes the entry while no run is busy, and is refused with
-KZ_ERR_UCODE_BUSY otherwise. The RAM keeps its contents through ``rst_ni``.
+The KZ_UCODE register (``kz_ucode_dr_t``) is listed below, bit 0 first.
+
+=====  =========  ==============================================================
+Bits   Field      Meaning
+=====  =========  ==============================================================
+0      write      Write the entry on the update
+1      companion  0 writes the instruction, 1 writes the companion word
+6:2    addr       Entry address, 0 to 31
+38:7   data       Instruction, or the companion word in bits 30:7
+=====  =========  ==============================================================
+
+An update with ``write`` set and ``companion`` 0 writes the instruction of
+the entry and clears its companion word. An update with ``write`` and
+``companion`` set writes the companion word of the entry from bits 30:7 and
+leaves the instruction unchanged, and bits 38:31 are ignored. Either write
+is taken while no run is busy and is refused with KZ_ERR_UCODE_BUSY
+otherwise. Both kinds are microcode writes in the rest of this document.
+The instruction RAM and the companion RAM keep their contents through
+``rst_ni``.
 
 Operation order and addressing
 ------------------------------
@@ -664,13 +761,15 @@ Diagnosis under load
 ====================
 
 A failing read enters a pending queue with its operation context. Syndromes
-are collected from the memories one per cycle in record order. When the
-pending queue and the reads in flight reach the queue depth, no further read
-is issued until the queue drains, so the march freezes instead of dropping
-fails. An abort discards the pending queue, because those fails are already
-counted, and the run ends within 40 cycles of the command's arrival in the
-``clk_i`` domain. Records that reach the FIFO after an abort form a prefix of
-the run's fail list in record order.
+are collected from the memories one per cycle in record order. The queue depth
+is 16 operations. An operation that has a read or a companion field of kind
+next or same (section 22.6) takes credit. When the pending queue and the
+operations in flight that take credit reach the queue depth, no further
+operation that takes credit is issued until the queue drains, so the march
+freezes instead of dropping fails. An abort discards the pending queue,
+because those fails are already counted, and the run ends within 40 cycles of
+the command's arrival in the ``clk_i`` domain. Records that reach the FIFO
+after an abort form a prefix of the run's fail list in record order.
 
 Errors
 ======
@@ -686,7 +785,8 @@ Bit  Name                     Cause and action
                               busy, or an APB start in the same cycle as
                               a WSP start, refused
 1    KZ_ERR_START_MASK        Run with an empty mask, refused
-2    KZ_ERR_START_ALG         Run with algorithm 6 to 15, refused
+2    KZ_ERR_START_ALG         Run with algorithm 7 to 15, or with algorithm
+                              6 and ``raw`` or ``spare_region`` set, refused
 3    KZ_ERR_START_NOT_READY   Run while in reset, with WS_EXTEST or
                               WS_INTEST_RING current, or before the boundary
                               register is back on clk_i, refused
@@ -705,9 +805,10 @@ Bit  Name                     Cause and action
                               than one command bit, refused
 14   KZ_ERR_START_TRANSP      Transparent run with a setup that cannot run
                               transparently (section 21.2), refused
+15   KZ_ERR_RING_CONFLICT     Ring access with a port conflict, not
+                              performed (section 16.3)
+16   KZ_ERR_PROGRAM           Program error, run aborted (section 22.4)
 ===  =======================  ==============================================
-
-Bit 15 reads 0.
 
 Meeting requests
 ================
@@ -753,6 +854,8 @@ CTRL write with more than one command bit         Refused, KZ_ERR_CMD_REFUSED, n
                                                   CTRL keeps its value
 KZ_SETUP update or SETUP write while busy         Affects the next run only
 Microcode write from either port while busy       Refused, KZ_ERR_UCODE_BUSY
+Companion word write from either port while busy  Refused, KZ_ERR_UCODE_BUSY, the companion word
+                                                  is unchanged
 WSP microcode write in the first access cycle of  The WSP write is taken, the APB write is refused
 an APB microcode write                            with KZ_ERR_UCODE_BUSY
 Microcode write and a start in the same cycle     The write is taken and the run uses it
@@ -779,7 +882,24 @@ to the first access cycle of an APB start         own checks and the view is rea
 IRQ_STATUS clear in the cycle of a new event      The bit stays set
 KZ_STATUS capture or APB read during a run        Allowed, never delays issue
 KZ_DIAG drain during a run                        Allowed, the freeze lifts as records leave
+Operation with a companion field while the        Held by the credit rule (section 11) like a read,
+record FIFO is full                               also a write. No fail is lost, and issue resumes
+                                                  at that operation
 WS_EXTEST or WS_INTEST_RING update while busy     Run aborted, KZ_ERR_SERIAL_ABORT
+WS_EXTEST or WS_INTEST_RING update in a session   As in session 0: the run is aborted at once with
+of port pass 1 or 2                               KZ_ERR_SERIAL_ABORT and no later session starts.
+                                                  In a transparent test pass ``content_lost`` is
+                                                  set for the session (section 21.7)
+Abort from either port in a session of port pass  As in session 0: issue stops and no later
+1 or 2                                            session starts, deferred to the next restore mark
+                                                  in a transparent test pass
+``rst_ni`` in a session of port pass 1 or 2       As in session 0 (section 2): the run stops at
+                                                  once, CE and WE of every port go inactive and
+                                                  every memory is locked
+``wrstn_i`` in a session of port pass 1 or 2      The run goes on through its remaining sessions
+Ring access with a port conflict (section 16.3)   Not performed, every CE of that memory low,
+                                                  KZ_ERR_RING_CONFLICT. The accesses of the other
+                                                  memories are made
 WS_EXTEST update right after a RUN update         Refused with KZ_ERR_START_NOT_READY, or
                                                   started and aborted with KZ_ERR_SERIAL_ABORT
 Two command updates closer than 4 WRCK cycles     Not allowed, the later command can be lost
@@ -802,43 +922,61 @@ Planning
 --------
 
 A run is split into sessions so that the memories exercised together stay
-within the power budget. The cap of a run is the instance parameter
-POWER_BUDGET when the setup field ``budget`` is 0, and otherwise the smaller
-of ``budget`` and POWER_BUDGET. KZ_DEFAULT_BUDGET is 40, above the summed
-weight of the default cluster (35), so a run of all 16 default memories is
-one session unless a smaller cap is set.
+within the power budget, and so that every port of a multi-port memory is
+tested in a port pass of its own (section 22.2). The cap of a run is the
+instance parameter POWER_BUDGET when the setup field ``budget`` is 0, and
+otherwise the smaller of ``budget`` and POWER_BUDGET.
 
-The memories of the mask are taken in increasing index order. A memory joins
-the current session when that session is empty or when the summed weight of
-its memories, the new one included, stays at or below the cap. Otherwise the
-current session is closed and the memory opens the next one. A memory
-heavier than the cap therefore runs alone. Sessions are numbered from 0 in
-the order in which they run. The plan depends only on the mask, the weights
-and the cap, so it is the same in spare-region runs, where a memory without
-spare rows idles through its session.
+A session holds one port pass. Pass 0 of the memories of the mask is planned
+first, then pass 1 of every memory of the mask that has one, then pass 2.
+Within a pass the memories are taken in increasing index order. A memory
+joins the current session when that session is empty or when the summed
+weight of its memories, the new one included, stays at or below the cap.
+Otherwise the current session is closed and the memory opens the next one.
+The last session of a pass is closed at the end of the pass, so a session
+never holds two passes. A memory heavier than the cap runs alone. Sessions
+are numbered from 0 in the order in which they run, and a run has at most 48
+of them.
 
-The plan of the default cluster with all 16 memories and ``budget`` 8 is
-given below as an example.
+In a run with companions (section 22.4), every memory that takes companions
+counts twice its weight in every pass, because a companion is a second
+access in the cycle. The plan depends only on the mask, the weights, the
+port counts, the companions of the run and the cap, so it is the same in
+spare-region runs, where a memory without spare rows idles through its
+session.
 
-=======  =========  ======
-Session  Memories   Weight
-=======  =========  ======
-0        0 to 2     7
-1        3 to 5     8
-2        6 to 8     5
-3        9 to 11    7
-4        12 to 15   8
-=======  =========  ======
+KZ_DEFAULT_BUDGET is 40. The summed weight of the default cluster is 35, or
+40 with companions, so a run of all 16 default memories is two sessions
+unless a smaller cap is set: pass 0 of all 16 memories, then pass 1 of
+memories 0, 5 and 6. The plan of the default cluster with all 16 memories
+and ``budget`` 8 is given below as an example, without and with companions.
+
+=======  ====  =============  ======  =============  ======
+Session  Pass  Memories       Weight  Memories with  Weight
+                                      companions
+=======  ====  =============  ======  =============  ======
+0        0     0 to 2         7       0 to 2         8
+1        0     3 to 5         8       3 and 4        6
+2        0     6 to 8         5       5 and 6        6
+3        0     9 to 11        7       7 to 9         8
+4        0     12 to 15       8       10 to 12       7
+5        1     0, 5 and 6     4       13 to 15       5
+6        1     -              -       0, 5 and 6     8
+=======  ====  =============  ======  =============  ======
+
+In the run with companions session 5 is still of pass 0, and session 6 is
+pass 1.
 
 Execution
 ---------
 
 Each session runs the whole program over its own largest visited depth and
 uses the setup of the run. Only the memories of the current session are
-exercised. The other memories of the run are owned and locked from the
-acceptance of the run, and they stay owned until a release. The next session
-is planned while the current one runs, and it starts without waiting for the
-fails of the current session to be recorded.
+exercised, through the ports of the session's pass (section 22.2). The other
+memories of the run are owned and locked from the acceptance of the run, and
+they stay owned until a release. The next session is planned while the current
+one runs, and it starts without waiting for the fails of the current session
+to be recorded.
 
 With no freeze and no pause, the first operation of session s+1 is issued
 exactly 6 cycles after the last operation of session s, leaving 5 cycles
@@ -864,12 +1002,13 @@ every operation of session s+1.
   issue stops and no later session starts. The nth fail can be seen after
   the next session has started, and the 16-operation bound of section 9.3
   still holds.
-- An abort stops issue in the current session, and no later session starts.
+- An abort or a program error stops issue in the current session, and no
+  later session starts.
 - A full record FIFO freezes issue in whichever session is running, and a
   freeze can hold the first read of a session.
 - The redundancy analyzers see one start when the run is accepted and one
   finish after the last operation of the last session. Each memory is
-  analysed over the operations of its own session.
+  analysed over the operations of its own sessions, one per port pass.
 - A release during a run of several sessions is applied when the run ends.
 
 APB3 registers
@@ -909,15 +1048,15 @@ below, and PRDATA is 0 then:
 
 - The address is not in the register map or ``paddr_i[1:0]`` is not 0.
 - A write goes to a read-only register.
-- The write is refused (CTRL and UCODE below).
+- The write is refused (CTRL, UCODE and UCODE_COMP below).
 
 A refused write changes nothing except the error bits that report its
 refusal, and a refused CTRL write stores neither ``mem_mask`` nor ``alg``.
 PSLVERR is low in every other cycle, and PRDATA is 0 outside the access
 phase of a read.
 
-Reserved bits read 0 and ignore writes. The microcode window is write-only
-and reads 0 without an error.
+Reserved bits read 0 and ignore writes. The microcode windows UCODE and
+UCODE_COMP are write-only and read 0 without an error.
 
 While ``rst_ni`` is asserted and until its release has passed the internal
 synchronizer, no transfer is accepted. Transfers keep their wait state, and
@@ -944,12 +1083,12 @@ cleared by writing 1.
 =============  ==============  ======  ===========  ================================================
 Offset         Register        Access  Reset        Content
 =============  ==============  ======  ===========  ================================================
-0x000          ID              RO      0x4B5A_0101  Block identification
+0x000          ID              RO      0x4B5A_0102  Block identification
 0x004          CTRL            RW      0            Memory mask, algorithm and commands
 0x008          SETUP           RW      0            Run options
 0x00C          PAUSE           RW      0            ``pause_cycles`` in bits 23:0
 0x010          STATUS          RO                   Run state (below)
-0x014          ERRORS          RO      0            ``errors`` in bits 15:0 (section 12)
+0x014          ERRORS          RO      0            ``errors`` in bits 16:0 (section 12)
 0x018          FAIL_MASK       RO      0            ``fail_mask`` in bits 15:0
 0x01C          REPAIRABLE      RO      0            ``repairable_mask`` in bits 15:0
 0x020          IRQ_STATUS      W1C     0            Interrupt events (below)
@@ -959,12 +1098,14 @@ Offset         Register        Access  Reset        Content
 0x030          RUN_CYCLES      RO      0            ``run_cycles``
 0x034          SOFT_REPAIR     RO                   ``solution_valid`` in bits 15:0, ``fuse`` in
                                                     bits 31:16
-0x038          STOP_COUNT      RW      0            ``stop_count`` in bits 23:0
+0x038          STOP_COUNT      RW      0            ``stop_count`` in bits 26:0
 0x03C          OWNED           RO      0            ``owned`` in bits 15:0, bit 16 set when the
                                                     owner is an APB run
 0x040          CONTENT_LOST    RO      0            ``content_lost`` in bits 15:0
-0x100 + 4*m    FAIL_COUNT[m]   RO      0            ``fail_count`` of memory m in bits 23:0
+0x100 + 4*m    FAIL_COUNT[m]   RO      0            ``fail_count`` of memory m in bits 26:0
 0x200 + 4*i    UCODE[i]        WO      0            Microcode entry i, 0 to 31
+0x280 + 4*i    UCODE_COMP[i]   WO      0            Companion word of microcode entry i in bits
+                                                    23:0
 0x300 + 16*m   REPAIR[m]       RO      0            Four words of analyzer solution of memory m
 =============  ==============  ======  ===========  ================================================
 
@@ -973,7 +1114,8 @@ KZ_STATUS (section 8) and are read live, not from the snapshot.
 
 The ID register holds the block code 0x4B5A (``KZ``) in bits 31:16, the
 major version in bits 15:8 and the minor version in bits 7:0. This document
-describes version 1.1, which adds transparent runs (section 21) to 1.0.
+describes version 1.2, which adds multi-port memories (section 22) to
+version 1.1. Version 1.1 added transparent runs (section 21) to 1.0.
 
 Control
 -------
@@ -1019,12 +1161,16 @@ Bits   Field         Meaning
 6      spare_region  Visit the spare rows instead of the main array
 7      transparent   Transparent, non-destructive run (section 21)
 9:8    stop_mode     0 none, 1 stop on first fail, 2 stop on nth fail
+10     companions    The instruction RAM program has companion reads
 21:16  budget        Session power cap, 0 for POWER_BUDGET
 =====  ============  ===========================================================
 
 A write to UCODE[i] stores the instruction in entry i of the instruction RAM
-when no run is busy and no WSP microcode write arrives in the same cycle.
-Otherwise it is refused with KZ_ERR_UCODE_BUSY.
+and clears the companion word of entry i. A write to UCODE_COMP[i] stores
+``pwdata_i[23:0]`` as the companion word of entry i (section 22.3), and bits
+31:24 are ignored. Either write is taken when no run is busy and no WSP
+microcode write arrives in the same cycle. Otherwise it is refused with
+KZ_ERR_UCODE_BUSY.
 
 Ownership
 ---------
@@ -1046,11 +1192,11 @@ The STATUS fields are listed below.
 Bits   Field             Meaning
 =====  ================  ========================================================
 15:0   status[15:0]      Bits 15:0 of KZ_STATUS, from ``busy`` to ``record_count``
-19:16  session           Session being run, or the last one of an ended run
-24:20  session_count     Sessions planned for the run
-25     transparent       ``transparent`` of KZ_STATUS
-26     abort_pending     ``abort_pending`` of KZ_STATUS
-27     content_risk      ``content_risk`` of KZ_STATUS
+21:16  session           Session being run, or the last one of an ended run
+28:22  session_count     Sessions planned for the run
+29     transparent       ``transparent`` of KZ_STATUS
+30     abort_pending     ``abort_pending`` of KZ_STATUS
+31     content_risk      ``content_risk`` of KZ_STATUS
 =====  ================  ========================================================
 
 Each of the four REPAIR[m] words holds part of the analyzer solution of
@@ -1104,9 +1250,9 @@ other instruction its cells are neither shifted nor captured and WSO does not
 see them.
 
 A memory with D address bits (``depth_log2``) and a test width of T = W + Cs
-bits has a segment of 4 + D + 3T cells. The cells of one segment are listed
-below, bit 0 nearest to WSO. Input cells drive the memory, output cells take
-its read data.
+bits has a port 0 part of 4 + D + 3T cells, whatever its kind. The cells of
+port 0 are listed below, bit 0 nearest to WSO. Input cells drive the memory,
+output cells take its read data.
 
 =====================  ====  ======  ==========================================
 Segment bits           Kind  Pin     Description
@@ -1121,40 +1267,59 @@ D+2T+3                 in    raw     ``raw``
 D+3T+3:D+2T+4          out   rdata   Read data bits 0 to T-1
 =====================  ====  ======  ==========================================
 
-The segments of the default cluster are listed below. Memory m starts at
-the sum of the lengths of memories 0 to m-1, and the register is 2,003 bits
-long.
+The cells of ports 1 to 3 follow those of port 0 in the same segment, in
+increasing port order. Each port has the cells below, in the order of
+port 0 without ``raw`` and with only the pins that the port has. Every
+field follows the previous one without a gap, least significant bit first.
 
-======  ==  ==  ======  ======
-Memory  D   T   Offset  Length
-======  ==  ==  ======  ======
-0       6   8   0       34
-1       14  34  34      120
-2       12  18  154     70
-3       10  76  224     242
-4       11  66  466     213
-5       9   34  679     115
-6       8   16  794     60
-7       13  40  854     137
-8       7   26  991     89
-9       12  74  1,080   238
-10      10  8   1,318   38
-11      11  42  1,356   141
-12      9   68  1,497   217
-13      13  18  1,714   71
-14      8   50  1,785   162
-15      10  14  1,947   56
-======  ==  ==  ======  ======
+======  =====  ============================  ====================================
+Field   Cells  Present                       Pin
+======  =====  ============================  ====================================
+ce      1      Always                        Chip enable
+we      1      The port can write            Write enable
+addr    D      Always                        Address bits 0 to D-1
+wdata   T      The port can write            Write data bits 0 to T-1
+wmask   T      The port can write            Bit write enables 0 to T-1
+spare   1      The memory has spare rows     ``spare_row``
+rdata   T      The port can read             Read data bits 0 to T-1 (output)
+======  =====  ============================  ====================================
+
+A port that can write and read therefore has 2 + D + 3T cells, a write-only
+port 2 + D + 2T, and a read-only port 1 + D + T, each with one more cell
+when the memory has spare rows. The segments of the default cluster are
+listed below. Memory m starts at the sum of the lengths of memories 0 to
+m-1, and the register is 2,241 bits long.
+
+======  ==  ==  ======  ======  ======================================
+Memory  D   T   Offset  Length  Ports 1 to 3 (start in segment, cells)
+======  ==  ==  ======  ======  ======================================
+0       6   8   0       88      1 at 34 (24), 2 at 58 (15), 3 at 73 (15)
+1       14  34  88      120
+2       12  18  208     70
+3       10  76  278     242
+4       11  66  520     213
+5       9   34  733     229     1 at 115 (114)
+6       8   16  962     110     1 at 60 (25), 2 at 85 (25)
+7       13  40  1,072   137
+8       7   26  1,209   89
+9       12  74  1,298   238
+10      10  8   1,536   58      1 at 38 (20)
+11      11  42  1,594   141
+12      9   68  1,735   217
+13      13  18  1,952   71
+14      8   50  2,023   162
+15      10  14  2,185   56
+======  ==  ==  ======  ======  ======================================
 
 Modes
 -----
 
-While WS_EXTEST or WS_INTEST_RING is current and no run is busy, every
-memory is in the mode of that instruction, whether it is owned or not.
-WS_EXTEST gives external test and WS_INTEST_RING gives ring test, as listed
-below. In both modes the cells keep the value they held when the mode began,
-which is 0 after ``rst_ni`` or the last test word of a run, until the tester
-shifts new values in. UpdateWR changes no cell.
+While WS_EXTEST or WS_INTEST_RING is current and no run is busy, every memory
+is in the mode of that instruction, whether it is owned or not. WS_EXTEST
+gives external test and WS_INTEST_RING gives ring test, as listed below for
+every port of the memory. In both modes the cells keep the value they held
+when the mode began, which is 0 after ``rst_ni`` or the last test word of a
+run, until the tester shifts new values in. UpdateWR changes no cell.
 
 ==============  ================================  ================================  ================================
 Mode            Memory pins                       System side                       CaptureWR
@@ -1167,10 +1332,14 @@ Ring test       All pins from the input cells.    Requests dropped, sys_rdata_o 
                 access cycle of an UpdateWR.                                        their value.
 ==============  ================================  ================================  ================================
 
-In external test the input cells capture ``ce``, ``we``, the D address bits
-and the W data and mask bits of the system request. Data and mask cells at W
-and above, ``spare_row`` and ``raw`` capture 0. The cells sample the request
-on WRCK, so it must be stable around the CaptureWR edge.
+In external test the input cells of a port capture ``ce``, ``we``, the D
+address bits and the W data and mask bits of the port's system request, as
+far as the port has these cells. Data and mask cells at W and above,
+``spare_row`` and ``raw`` capture 0. The cells sample the request on WRCK,
+so it must be stable around the CaptureWR edge. A memory pin without a cell
+(``we`` of a read-only port, ``spare_row`` of ports 1 to 3 of a memory
+without spare rows) is driven 0, and the system read data of a port that
+cannot read is 0 in both modes.
 
 When the instruction changes away from WS_EXTEST or WS_INTEST_RING, a memory
 that is not owned turns functional at once and an owned memory is locked
@@ -1188,7 +1357,24 @@ cells. CE and WE follow their cells for one ``clk_i`` cycle, which begins
 within 4 ``clk_i`` cycles of the UpdateWR edge, and are low at every other
 time, so shifting never reaches a memory. A ``ce`` cell of 0 gives no
 access. The access follows the memory pin rules (section 4.2), so a read
-with ``raw`` low returns W bits through the repair.
+with ``raw`` low returns W bits through the repair. On a multi-port memory
+every port whose ``ce`` cell is 1 is driven in the same access cycle.
+
+A ring access of a memory has a port conflict when one port has its ``ce``
+and ``we`` cells at 1, another port has its ``ce`` cell at 1, and both carry
+the same D address bits and the same ``spare_row``. A port without a ``we``
+cell never counts as writing, and a port without a ``spare`` cell carries
+``spare_row`` 0. A conflicting access is not performed: CE and WE of every
+port of that memory stay low for it, and KZ_ERR_RING_CONFLICT is set within
+8 ``clk_i`` cycles of the UpdateWR edge. The accesses of the other memories
+in the same update are made, and the next update without a conflict is
+performed as usual. A capture after a conflicting access loads the read data
+pins as they are, which hold no new read.
+
+The rule compares the cells as they are. The tester must therefore keep the
+``spare`` cell of port 0 at 0 on a memory without spare rows, and keep address
+bits ``mux_log2 + 2`` and above at 0 while ``spare_row`` is 1, so that two
+accesses of one word always carry the same cell values.
 
 After an UpdateWR the tester waits at least 4 WRCK cycles before the next
 CaptureWR or ShiftWR. The CaptureWR that follows then loads the read data of
@@ -1232,13 +1418,13 @@ until ``wrstn_i`` is asserted.
 Redundancy analysis
 ===================
 
-Every memory has its own analyzer (``kz_bira``) beside its collar. It
-follows every read of a raw run at the compare stage, allocates spare rows
-and spare columns while the march runs and gives the memory's verdict once
-the run has ended. The verdict is held as a solution (``kz_bira_sol_t``),
-which the repair path copies into the repair pins and which KZ_REPAIR reads.
-Runs with ``raw`` low leave the analyzers unchanged, except that a
-transparent run clears ``valid`` (section 21.6).
+Every memory has its own analyzer (``kz_bira``) beside its collar. It follows
+every read of a raw run at the compare stage, in every port pass, allocates
+spare rows and spare columns while the march runs and gives the memory's
+verdict once the run has ended. The verdict is held as a solution
+(``kz_bira_sol_t``), which the repair path copies into the repair pins and
+which KZ_REPAIR reads. Runs with ``raw`` low leave the analyzers unchanged,
+except that a transparent run clears ``valid`` (section 21.6).
 
 In this section W, Rs and Cs are the width, spare rows and spare columns of
 one memory. The row of a read is the row field of the word address on the
@@ -2007,7 +2193,7 @@ Operation
 A transparent run tests memories in the field and leaves every word with the
 value it held before the run, so firmware can run it periodically without
 saving the memories. It is selected by the ``transparent`` bit of the setup
-(KZ_SETUP bit 84, APB SETUP bit 7) and runs one of the built-in algorithms
+(KZ_SETUP bit 87, APB SETUP bit 7) and runs one of the built-in algorithms
 March C-, MATS+, March RAW or the byte-mask march. Ownership, locking,
 sessions and release are those of any other run.
 
@@ -2030,7 +2216,8 @@ A transparent run is refused with KZ_ERR_START_TRANSP when any of the cases
 below holds. The checks of section 7 apply as well, and a refused run sets
 the bit of every check that it failed.
 
-- ``alg`` is not 1, 2, 3 or 4.
+- ``alg`` is not 1, 2, 3 or 4, so algorithm 6 and the instruction RAM,
+  which can carry companions, are refused.
 - ``bg_set`` is neither 0 nor 1, so a background other than solid would run.
 - ``raw``, ``spare_region`` or ``record_en`` is set.
 - ``stop_mode`` is not 0.
@@ -2059,7 +2246,7 @@ Alg  Name         Restore marks     Reads per address
 For an operation with lane values ``p`` (``pol`` of ``kz_op_t``, even lanes
 in bit 0 and odd lanes in bit 1), ``D(p)`` is the W-bit word whose bit b is
 the value of the lane ``b / 8``. This is the solid-background data word of
-section 10.6. Let ``a`` be the content of a word when the run starts. The
+section 10.5. Let ``a`` be the content of a word when the run starts. The
 program is transformed as follows.
 
 - A read with lane values ``p`` returns ``a ^ D(p)`` in a fault-free memory.
@@ -2075,9 +2262,10 @@ and element 2 (R1, W0) reads ``~a`` and writes ``a`` back.
 Passes
 ------
 
-Each session runs its prediction pass and then its test pass, both over the
+Each session runs its prediction pass and then its test pass, through the
+ports of the session's port pass (section 22.7), both over the
 session's largest visited depth n in the element and address order of
-section 10.5. The passes are listed below.
+section 10.4. The passes are listed below.
 
 ==========  =================================================  ============================================
 Pass        Issue                                              Compacted into the MISR
@@ -2237,16 +2425,16 @@ Content risk output
 -------------------
 
 ``content_risk_o`` is high while the memories of a transparent test pass may
-hold a word that differs from its original value, so that the integration
-can treat a ``rst_ni`` in that time as a loss of the memories' content. It
-rises no later than the cycle in which the first write of a test pass, or
-the first write after an element with the restore mark, drives the memory
-pins. It falls no earlier than the cycle after the last write of an element
-with the restore mark drives the memory pins, and at most 8 cycles after that
-write was issued. When a WS_EXTEST or WS_INTEST_RING update ends a test pass
-between two restore marks, it stays high until the run ends. It is low from
-the cycle after the run ends, and ``rst_ni`` clears it. ``content_risk`` in KZ_STATUS and APB STATUS bit 27
-show the same level.
+hold a word that differs from its original value, so that the integration can
+treat a ``rst_ni`` in that time as a loss of the memories' content. It rises
+no later than the cycle in which the first write of a test pass, or the first
+write after an element with the restore mark, drives the memory pins. It falls
+no earlier than the cycle after the last write of an element with the restore
+mark drives the memory pins, and at most 8 cycles after that write was issued.
+When a WS_EXTEST or WS_INTEST_RING update ends a test pass between two restore
+marks, it stays high until the run ends. It is low from the cycle after the
+run ends, and ``rst_ni`` clears it. ``content_risk`` in KZ_STATUS and APB
+STATUS bit 31 show the same level.
 
 Run timing
 ----------
@@ -2267,3 +2455,254 @@ Alg  Name         Prediction  Test                 Total
 
 A transparent March C- on one memory of 4,096 words therefore ends within
 30n + 100 cycles of ``run_cycles``.
+
+Multi-port memories
+===================
+
+Operation
+---------
+
+A memory with several ports (section 4.1) is tested through each of its
+ports by running the whole program once per port pass. Port passes are
+planned as sessions (section 14.1), so the op stream, the sequencer and the
+session mechanics are those of single-port memories. A session holds one
+port pass, and every memory of the session writes through the write port of
+that pass and reads through its read port. The other ports of the memory
+keep CE low in that session, except for companion reads.
+
+Faults between ports need two ports active in one cycle. An operation of an
+element can therefore carry a companion read, which a second port of the
+memory performs in the same cycle as the operation. A companion costs no
+issue cycle. It is compared like a read, and a failing companion is counted
+and recorded as a failing read of its memory.
+
+The block never drives a cycle in which one port writes a word while another
+port of the same memory accesses that word. In parallel test this follows
+from the companion rules below, and in ring test from the conflict rule of
+section 16.3. In functional mode the system is responsible for it.
+
+Port passes
+-----------
+
+A memory has ``P`` port passes, where ``P = rw_ports`` for a memory with
+read-write ports and ``P = max(w_ports, r_ports)`` for a register file. The
+ports of pass j (0 to P-1) are the following.
+
+=================  ==================================  ====================================
+Port               Read-write memory                   Register file
+=================  ==================================  ====================================
+Write port         j                                   ``j mod w_ports``
+Read port          j                                   ``w_ports + (j mod r_ports)``
+Companion port     ``(j + 1) mod rw_ports``            ``w_ports + ((j + 1) mod r_ports)``
+=================  ==================================  ====================================
+
+The companion port is the next read-capable port after the read port, in
+cyclic order among the read-capable ports. It equals the read port when the
+memory has only one read-capable port. The passes of every legal kind
+follow from the rule and are listed below as write, read and companion
+port.
+
+=====  ======  ==========  ==========  ==========  ============================
+Kind   Passes  Pass 0      Pass 1      Pass 2      Companions issued
+=====  ======  ==========  ==========  ==========  ============================
+1RW    1       0, 0, 0     -           -           Never
+2RW    2       0, 0, 1     1, 1, 0     -           Beside every operation
+1R1W   1       0, 1, 1     -           -           Beside writes only
+1R2W   2       0, 2, 2     1, 2, 2     -           Beside writes only
+2R1W   2       0, 1, 2     0, 2, 1     -           Beside every operation
+2R2W   2       0, 2, 3     1, 3, 2     -           Beside every operation
+3R1W   3       0, 1, 2     0, 2, 3     0, 3, 1     Beside every operation
+=====  ======  ==========  ==========  ==========  ============================
+
+A memory takes companions when it has two read-write ports or is a register
+file. A session of port pass j holds only memories that have a pass j. The
+default cluster therefore has pass 1 for memories 0, 5 and 6 and no pass 2.
+
+Companion reads
+---------------
+
+Every instruction of a program has a companion word (``kz_comp_word_t``) of
+24 bits beside it, which holds one 4-bit companion field for each operation
+position. Field i sits in bits ``4i+3:4i`` and belongs to operation i of the
+element. Its bits are listed below.
+
+=====  =====  ============================================================
+Bits   Field  Meaning
+=====  =====  ============================================================
+1:0    pol    Expected value of the even byte lanes in bit 0 and of the odd
+              byte lanes in bit 1, as the ``pol`` of a read
+3:2    kind   0 none, 1 next, 2 same, 3 reserved
+=====  =====  ============================================================
+
+Kind 3 must not be used. The fields of positions that the element does not
+run (section 10.2 gives the count) and the companion words of pause, loop
+and end instructions must be 0. The built-in algorithms 1 to 5 have no
+companions.
+
+A companion field of kind next or same is issued on a memory of the session
+when all of the following hold:
+
+- the run has companions and is neither a raw nor a spare-region run,
+- the memory takes companions,
+- the memory takes part in the operation (step k < D_i),
+- the pass's companion port differs from the operation's own port, which is
+  the write port for a write and the read port for a read,
+- for kind next, step k+1 exists in the memory's own visited depth
+  (k + 1 < D_i).
+
+A single-port memory therefore never gets a companion, a register file with
+one read port gets one only beside writes, and every other multi-port
+memory gets one beside every operation that asks for it.
+
+The address of a companion at step k is a logical word address of the same
+memory, formed by the rules of section 10.4 from the index below and mapped
+to the physical row and column by the memory's scramble.
+
+=====  ==============================================  =======================
+Kind   Address                                         Index j
+=====  ==============================================  =======================
+same   The address of the operation                    k (up), D_i-1-k (down)
+next   The address that the element visits at step     k+1 (up), D_i-2-k
+       k+1 in the memory                               (down)
+=====  ==============================================  =======================
+
+An element of direction any runs up. The expected data of a companion is
+the background of section 10.5 at the companion's physical address XOR the
+lane values of ``pol``, over all W bits, so a companion is a plain read of
+the whole word. It fails when any of those bits differs.
+
+A next companion reads the word that the element visits at the following
+step, which still holds what the element before it left. ``pol`` must give
+that value. A same companion beside a read reads the word that the
+operation reads in the same cycle through the other port.
+
+Companion programs
+------------------
+
+A run has companions when its algorithm is 6, or when its algorithm is 0 and
+the setup bit ``companions`` (KZ_SETUP bit 88, APB SETUP bit 10) is set.
+The bit is ignored for the algorithms 1 to 15. A run with companions is
+planned with doubled weights (section 14.1), whether or not any companion is
+issued.
+
+A start is refused with KZ_ERR_START_ALG when the algorithm is 6 and
+``raw`` or ``spare_region`` is set, because the redundancy analyzers take
+one read per memory per cycle. Algorithm 6 cannot run transparently
+(section 21.2).
+
+The sequencer checks every instruction each time it fetches it. A program
+error ends the run before any operation of the offending instruction is
+issued, in each of the cases below.
+
+- A same companion beside a write.
+- A next companion in the first element that a session executes, or in the
+  first element executed after a loop jump. A next companion there would
+  read the content from before the session or the previous background.
+- Any companion field of kind next or same while the run has no companions,
+  or in a raw or a spare-region run. This covers a RAM program with
+  companions that the setup does not declare.
+
+A program error sets ``aborted`` and KZ_ERR_PROGRAM. The run then ends as
+after an abort command (section 11) that arrives in the cycle in which the
+first operation of the offending instruction would have been issued, and no
+later session starts. The checks depend on the program and the setup only,
+not on the memories of the session.
+
+The companion words of the instruction RAM are held in a companion RAM of
+32 words beside it, written as in section 10.3. Writing an instruction
+clears its companion word, so a program that never writes a companion word
+has no companions.
+
+March C- with companions
+------------------------
+
+Algorithm 6 is March C- with companion reads. Its program is listed below,
+where ``+N0`` is a next companion expecting 0 in all lanes, ``+N1`` a next
+companion expecting 1 and ``+S0`` a same companion expecting 0. The
+companion word is given in hexadecimal.
+
+=====  ==================  ====================  ===============
+Entry  Instruction         Operations            Companion word
+=====  ==================  ====================  ===============
+0      Element, any        W0                    0x00_0000
+1      Element, up         R0+N0, W1+N0          0x00_0044
+2      Element, up         R1+N1, W0+N1          0x00_0077
+3      Element, down       R0+N0, W1+N0          0x00_0044
+4      Element, down       R1+N1, W0+N1          0x00_0077
+5      Element, any        R0+S0                 0x00_0008
+6      Loop 0
+7      End
+=====  ==================  ====================  ===============
+
+It issues 10n operations per background, as March C-, and is not
+transparent. With both address orders, the next companions beside writes
+cover coupling between ports on the neighbouring row and column, the next
+companions beside reads cover read disturb by a concurrent read of the
+neighbour, and the same companions cover concurrent reads of one word.
+
+Diagnosis
+---------
+
+A memory can fail twice in one operation, once in the read of the operation
+(the primary read) and once in its companion. The fail vector at the
+diagnosis unit carries a primary and a companion bit per memory, and the
+pending queue holds both bits of every operation. Syndromes are collected
+one per cycle, for the oldest operation first, in increasing memory index
+and with the primary read of a memory before its companion. Records
+therefore follow the order of section 9.2.
+
+The credit rule of section 11 counts every operation that has a read or a
+companion field of kind next or same, whether or not a memory of the session
+issues the companion, because a write with a companion can fail as well.
+
+A record of a multi-port memory has the fields below in addition to those of
+a single-port memory. The other fields (``session``, ``bg``, ``elem``,
+``op_idx`` and ``uop``) are those of the operation, also for a companion
+beside a write.
+
+=========  ====================================  ==============================
+Field      Primary read                          Companion
+=========  ====================================  ==============================
+port       Read port of the session's pass       Companion port of that pass
+companion  0                                     1
+addr       Logical address of the operation      Logical address of the
+                                                 companion (section 22.3)
+syndrome   Read data XOR expected data           Companion data XOR expected
+                                                 companion data
+=========  ====================================  ==============================
+
+A failing companion is counted, enters the fail mask and takes part in
+stop-on-nth like any failing read (section 9.3), and a counter covers every
+port pass of its memory in the run. The redundancy analyzer of a memory takes the primary reads of all its sessions
+and gives its verdict after the last of them. Companions never reach it,
+because they are not issued in raw runs. ``stop_point`` holds the context
+of the operation, with its port pass and its companion kind.
+
+Transparent runs
+----------------
+
+A transparent run on a multi-port memory runs a prediction pass and a test
+pass (section 21.4) in every session, so every port pass has its own pair of
+passes and its own signature comparison. The prediction pass reads through
+the pass's read port. In the test pass the first read of an element at an
+address loads the base register from the read port, and the writes go
+through the write port. A memory fails when the signatures of any of its
+sessions differ, and its ``content_lost`` bit is then set. A transparent run
+has no companions.
+
+Run timing and targets
+----------------------
+
+A run over several port passes has one session per pass, and the timing of
+sections 10.6 and 14.2 applies to each. Companions add no issue cycle. The
+targets below hold with no fail and no pause.
+
+- March C- (algorithm 1) on memory 5 of the default cluster alone (n = 512,
+  two sessions) ends within 20n + 100 cycles of ``run_cycles``.
+- Algorithm 6 on memory 5 alone, with the same setup and a budget that
+  holds the doubled weight, has a ``run_cycles`` no larger than that of
+  March C-.
+- In a March C- run of all 16 default memories with the default budget,
+  session 0 holds pass 0 of every memory. The cycles from the start of
+  ``run_cycles`` to the issue of its last operation are at most 1.02 times
+  the ``run_cycles`` of March C- on memory 1 alone.

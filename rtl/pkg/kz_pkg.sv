@@ -262,7 +262,7 @@ package kz_pkg;
     KZ_COMP_SAME = 2'd2   // the op's own address, beside reads only
   } kz_comp_e;
 
-  // pol holds the expected value of even and odd byte lanes, as a read's arg
+  // pol holds the expected value of the even (bit 0) and odd (bit 1) byte lanes
   typedef struct packed {
     kz_comp_e   kind;
     logic [1:0] pol;
@@ -1053,6 +1053,16 @@ package kz_pkg;
     return (cfg.rw_ports == 2'd2) || (cfg.r_ports >= 2'd2);
   endfunction
 
+  // Most port passes of any memory of a cluster
+  function automatic int unsigned kz_cluster_passes(input kz_cluster_cfg_t cluster);
+    int unsigned passes;
+    passes = 1;
+    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
+      if (kz_port_passes(cluster[m]) > passes) passes = kz_port_passes(cluster[m]);
+    end
+    return passes;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Port widths of a cluster
   // ---------------------------------------------------------------------------
@@ -1132,5 +1142,28 @@ package kz_pkg;
     logic [KZ_PNR_SPARE_COLS-1:0]                       col_en;
     logic [KZ_PNR_SPARE_COLS-1:0][KZ_PNR_BIT_IDX_W-1:0] col_bit;
   } kz_pnr_repair_t;
+
+  // Ports 1 to 3 of a cluster are numbered in memory order and then in port
+  // order, leaving out the ports a memory does not have
+  function automatic int unsigned kz_extra_port_base(input kz_cluster_cfg_t cluster,
+                                                     input int unsigned mem);
+    int unsigned base;
+    base = 0;
+    for (int unsigned m = 0; m < mem; m++) begin
+      base += kz_port_count(cluster[m]) - 1;
+    end
+    return base;
+  endfunction
+
+  localparam int unsigned KZ_PNR_PORT_COUNT = kz_extra_port_base(KZ_PNR_CFG, KZ_NUM_MEMS);
+
+  typedef struct packed {
+    logic                      ce;
+    logic                      we;
+    logic [KZ_PNR_ADDR_W-1:0]  addr;
+    logic [KZ_PNR_TDATA_W-1:0] wdata;
+    logic [KZ_PNR_TDATA_W-1:0] wmask;
+    logic                      spare_row;
+  } kz_pnr_mem_port_req_t;
 
 endpackage
