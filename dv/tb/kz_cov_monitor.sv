@@ -746,6 +746,14 @@ module kz_cov_monitor
   // ---------------------------------------------------------------------------
   // Wrapper serial port
   // ---------------------------------------------------------------------------
+  // Status fields by position, because a peek shifts only the low bits
+  // verilog_format: off  Verible does not align localparam values
+  localparam int unsigned StatusErrorsLsb = 80;
+  localparam int unsigned StatusCountLsb  = StatusErrorsLsb + KZ_ERR_W + 8 + $bits(kz_ctx_t) +
+                                            3 * KZ_CYCLE_W + KZ_SESSION_W;
+  localparam int unsigned StatusCountW    = KZ_SESSION_W + 1;
+  // verilog_format: on
+
   // A status counts as shifted during a march when the capture saw busy and
   // the march still accessed a memory between the capture and the end of the
   // shift
@@ -763,9 +771,11 @@ module kz_cov_monitor
           fill_known = 1'b1;
           fill_seq   = next_seq + KZ_SEQ_W'(31);
         end
-        if (count >= 97) sample_errors(bits[96:80]);
+        if (count >= StatusErrorsLsb + KZ_ERR_W) sample_errors(bits[StatusErrorsLsb+:KZ_ERR_W]);
         if (count >= 8) tm_status(bits[0], bits[1], bits[2], bits[7]);
-        if (count >= 253) status_seen(bits[0], bits[1], int'(bits[252:246]));
+        if (count >= StatusCountLsb + StatusCountW) begin
+          status_seen(bits[0], bits[1], int'(bits[StatusCountLsb+:StatusCountW]));
+        end
         else if (count >= 1 && bits[0] === 1'b0) run_active = 1'b0;
       end
       KZ_WIR_DIAG: begin
@@ -812,12 +822,14 @@ module kz_cov_monitor
         if (bits[KZ_RUN_DR_W-1:0] == KZ_CMD_ABORT) tm_abort();
       end
       KZ_WIR_UCODE: begin
-        if (bits[0] && !run_active) begin
-          if (bits[1]) begin
-            ucode_comp[bits[6:2]] = bits[KZ_COMP_W+6:7];
+        kz_ucode_dr_t word;
+        word = kz_ucode_dr_t'(bits[KZ_UCODE_DR_W-1:0]);
+        if (word.write && !run_active) begin
+          if (word.companion) begin
+            ucode_comp[word.addr] = word.data[KZ_COMP_W-1:0];
           end else begin
-            ucode[bits[6:2]]      = bits[38:7];
-            ucode_comp[bits[6:2]] = '0;
+            ucode[word.addr]      = word.data;
+            ucode_comp[word.addr] = '0;
           end
         end
       end
@@ -926,7 +938,8 @@ module kz_cov_monitor
       case (reg_index)
         4: begin
           tm_status(prdata_i[0], prdata_i[1], prdata_i[2], prdata_i[7]);
-          status_seen(prdata_i[0], prdata_i[1], int'(prdata_i[28:22]));
+          status_seen(prdata_i[0], prdata_i[1],
+                      int'(prdata_i[KZ_APB_STATUS_COUNT+:KZ_SESSION_W+1]));
         end
         5:       sample_errors(prdata_i[KZ_ERR_W-1:0]);
         18: begin

@@ -421,27 +421,20 @@ package kz_ref_pkg;
   // ---------------------------------------------------------------------------
   // Session budget field
   // ---------------------------------------------------------------------------
-  // The budget field is placed in KZ_SETUP bits 83:78, above pause_cycles. It
-  // is reached by position, so that the model also builds with a setup type
-  // that ends at pause_cycles, where the field then reads 0.
   // verilog_format: off  Verible does not align localparam values
-  localparam int unsigned KZ_REF_BUDGET_LSB  = 78;
-  localparam int unsigned KZ_REF_BUDGET_W    = 6;
   localparam int unsigned KZ_REF_SESSION_GAP = 5;    // cycles without issue
   // verilog_format: on
 
-  typedef logic [127:0] kz_ref_setup_bits_t;
-
   function automatic int unsigned kz_ref_setup_budget(input kz_setup_t setup);
-    kz_ref_setup_bits_t bits = kz_ref_setup_bits_t'(setup);
-    return int'(bits[KZ_REF_BUDGET_LSB+:KZ_REF_BUDGET_W]);
+    return int'(setup.budget);
   endfunction
 
   function automatic kz_setup_t kz_ref_with_budget(input kz_setup_t setup,
                                                    input int unsigned budget);
-    kz_ref_setup_bits_t bits = kz_ref_setup_bits_t'(setup);
-    bits[KZ_REF_BUDGET_LSB+:KZ_REF_BUDGET_W] = KZ_REF_BUDGET_W'(budget);
-    return kz_setup_t'(bits[KZ_SETUP_W-1:0]);
+    kz_setup_t result;
+    result        = setup;
+    result.budget = KZ_BUDGET_W'(budget);
+    return result;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1546,6 +1539,39 @@ package kz_ref_pkg;
       req.wmask = kz_ref_word_t'(sys.wmask) & data_bits;
     end
     return req;
+  endfunction
+
+  // A ring access is not performed when one port has its ce and we cells set
+  // and another port its ce cell, at the same D address bits and spare_row.
+  // Cells a port lacks count as 0.
+  function automatic bit kz_ref_ring_conflict(input kz_mem_cfg_t cfg, input kz_mem_req_t req,
+                                              input kz_mem_port_req_t [KZ_PORTS_MAX-1:1] port_req);
+    logic [KZ_ADDR_W-1:0] addr_bits;
+    bit                   ce   [KZ_PORTS_MAX];
+    bit                   we   [KZ_PORTS_MAX];
+    bit                   spare[KZ_PORTS_MAX];
+    logic [KZ_ADDR_W-1:0] addr [KZ_PORTS_MAX];
+    addr_bits = KZ_ADDR_W'((1 << cfg.depth_log2) - 1);
+    for (int unsigned p = 0; p < KZ_PORTS_MAX; p++) begin
+      if (p == 0) begin
+        ce[p]    = req.ce;
+        we[p]    = req.we;
+        spare[p] = req.spare_row;
+        addr[p]  = req.addr & addr_bits;
+      end else begin
+        ce[p]    = p < kz_port_count(cfg) && port_req[p].ce;
+        we[p]    = kz_port_writes(cfg, p) && port_req[p].we;
+        spare[p] = cfg.spare_rows != 0 && port_req[p].spare_row;
+        addr[p]  = port_req[p].addr & addr_bits;
+      end
+    end
+    for (int unsigned p = 0; p < KZ_PORTS_MAX; p++) begin
+      if (!ce[p] || !we[p]) continue;
+      for (int unsigned q = 0; q < KZ_PORTS_MAX; q++) begin
+        if (q != p && ce[q] && addr[q] == addr[p] && spare[q] == spare[p]) return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Bits above D and T are dropped on the way in and read 0 on the way out

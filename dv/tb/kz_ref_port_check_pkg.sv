@@ -84,6 +84,25 @@ package kz_ref_port_check_pkg;
     kz_check("plan comp session 6", masks[6], 16'h0061);
     kz_check("plan comp pass 6", passes[6], 1);
 
+    // The budget field of the setup, capped by POWER_BUDGET
+    begin
+      kz_ref_model model;
+      kz_setup_t   setup;
+      model              = new(KZ_DEFAULT_CFG);
+      model.power_budget = KZ_DEFAULT_BUDGET;
+      setup              = kz_ref_with_budget(kz_check_setup('1, 6), 8);
+      kz_check("budget field", setup.budget, 8);
+      kz_check("budget read", kz_ref_setup_budget(setup), 8);
+      kz_check("budget cap", model.session_cap(setup), 8);
+      model.plan_port_sessions(setup.mem_mask, model.session_cap(setup), model.run_companions(setup),
+                               masks, passes);
+      kz_check("budget comp sessions", masks.size(), 7);
+      setup = kz_ref_with_budget(setup, 0);
+      model.plan_port_sessions(setup.mem_mask, model.session_cap(setup), model.run_companions(setup),
+                               masks, passes);
+      kz_check("default budget comp sessions", masks.size(), 2);
+    end
+
     // Memory 5 alone at weight 4 is heavier than a budget of 3
     kz_ref_plan_port_sessions(KZ_DEFAULT_CFG, 16'h0020, 3, 1'b1, masks, passes);
     kz_check("plan heavy sessions", masks.size(), 2);
@@ -371,6 +390,38 @@ package kz_ref_port_check_pkg;
     kz_check("wbr 2r1w", kz_ref_wbr_segment(KZ_DEFAULT_CFG[KZ_CHECK_2R1W]), 60 + 25 + 25);
     kz_check("wbr 1r1w", kz_ref_wbr_segment(KZ_DEFAULT_CFG[KZ_CHECK_1R1W]), 38 + 20);
     kz_check("wbr 1r1w port 1", kz_ref_wbr_port_offset(KZ_DEFAULT_CFG[KZ_CHECK_1R1W], 1), 38);
+
+    // Ring conflicts compare the cells a port has
+    begin
+      kz_mem_req_t                         req;
+      kz_mem_port_req_t [KZ_PORTS_MAX-1:1] port_req;
+      req              = '0;
+      port_req         = '0;
+      req.ce           = 1'b1;
+      req.we           = 1'b1;
+      req.addr         = 'h10;
+      port_req[1].ce   = 1'b1;
+      port_req[1].addr = 'h10;
+      kz_check("ring 2rw conflict", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2RW], req, port_req), 1);
+      kz_check("ring 1r1w conflict", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_1R1W], req, port_req),
+               1);
+      port_req[1].addr = 'h11;
+      kz_check("ring other word", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2RW], req, port_req), 0);
+      req.we           = 1'b0;
+      port_req[1].we   = 1'b1;
+      port_req[1].addr = 'h10;
+      kz_check("ring read port we", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_1R1W], req, port_req),
+               0);
+      kz_check("ring 2rw port 1 writes", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2RW], req,
+                                                               port_req), 1);
+      port_req[1].spare_row = 1'b1;
+      kz_check("ring spare row", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2RW], req, port_req), 0);
+      req              = '0;
+      port_req         = '0;
+      port_req[1].ce   = 1'b1;
+      port_req[2].ce   = 1'b1;
+      kz_check("ring two reads", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2R1W], req, port_req), 0);
+    end
 
     // A transparent March C- runs both passes in every port pass
     tm = new(KZ_DEFAULT_CFG);

@@ -161,36 +161,36 @@ module tb_top;
       .MEM_CFG     (MEM_CFG),
       .POWER_BUDGET(KZ_DEFAULT_BUDGET)
   ) u_dut (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .wrck_i        (wrck_i),
-      .wrstn_i       (wrstn),
-      .selectwir_i   (selectwir),
-      .shiftwr_i     (shiftwr),
-      .capturewr_i   (capturewr),
-      .updatewr_i    (updatewr),
-      .wsi_i         (wsi),
-      .wso_o         (wso),
-      .psel_i        (psel),
-      .penable_i     (penable),
-      .pwrite_i      (pwrite),
-      .paddr_i       (paddr),
-      .pwdata_i      (pwdata),
-      .prdata_o      (prdata),
-      .pready_o      (pready),
-      .pslverr_o     (pslverr),
-      .irq_o         (irq),
-      .otp_rd_o      (otp_rd),
-      .otp_pgm_o     (otp_pgm),
-      .otp_addr_o    (otp_addr),
-      .otp_wdata_o   (otp_wdata),
-      .otp_rdata_i   (otp_rdata),
-      .otp_busy_i    (otp_busy),
-      .sys_req_i     (sys_req),
-      .sys_rdata_o   (sys_rdata),
-      .lock_o        (lock),
-      .mem_req_o     (mem_req),
-      .mem_rdata_i   (mem_rdata),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wrck_i          (wrck_i),
+      .wrstn_i         (wrstn),
+      .selectwir_i     (selectwir),
+      .shiftwr_i       (shiftwr),
+      .capturewr_i     (capturewr),
+      .updatewr_i      (updatewr),
+      .wsi_i           (wsi),
+      .wso_o           (wso),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .prdata_o        (prdata),
+      .pready_o        (pready),
+      .pslverr_o       (pslverr),
+      .irq_o           (irq),
+      .otp_rd_o        (otp_rd),
+      .otp_pgm_o       (otp_pgm),
+      .otp_addr_o      (otp_addr),
+      .otp_wdata_o     (otp_wdata),
+      .otp_rdata_i     (otp_rdata),
+      .otp_busy_i      (otp_busy),
+      .sys_req_i       (sys_req),
+      .sys_rdata_o     (sys_rdata),
+      .lock_o          (lock),
+      .mem_req_o       (mem_req),
+      .mem_rdata_i     (mem_rdata),
       .mem_repair_o    (mem_repair),
       .sys_port_req_i  (sys_port_req),
       .sys_port_rdata_o(sys_port_rdata),
@@ -242,6 +242,31 @@ module tb_top;
       15:      return g_mem[15].u_mem.main_array[index];
       default: return '0;
     endcase
+  endfunction
+
+  // Pins of any port in the port-0 bundle, raw taken from port 0
+  function automatic kz_mem_req_t mem_pins(input int unsigned mem, input int unsigned port);
+    kz_mem_req_t pins;
+    if (port == 0) return mem_req[mem];
+    pins           = '0;
+    pins.ce        = mem_port_req[mem][port].ce;
+    pins.we        = mem_port_req[mem][port].we;
+    pins.addr      = mem_port_req[mem][port].addr;
+    pins.wdata     = mem_port_req[mem][port].wdata;
+    pins.wmask     = mem_port_req[mem][port].wmask;
+    pins.spare_row = mem_port_req[mem][port].spare_row;
+    pins.raw       = mem_req[mem].raw;
+    return pins;
+  endfunction
+
+  function automatic logic [KZ_TDATA_W-1:0] mem_port_data(input int unsigned mem,
+                                                          input int unsigned port);
+    return (port == 0) ? mem_rdata[mem] : mem_port_rdata[mem][port];
+  endfunction
+
+  function automatic logic [KZ_DATA_W-1:0] sys_port_data(input int unsigned mem,
+                                                         input int unsigned port);
+    return (port == 0) ? sys_rdata[mem] : sys_port_rdata[mem][port];
   endfunction
 
   // Backdoor write of a main-array word, the counterpart of mem_peek
