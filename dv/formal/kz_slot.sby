@@ -14,6 +14,9 @@ mem0: read_slang -D FORMAL -G INDEX=0 --top kz_slot_formal --blackboxed-module k
 mem3: read_slang -D FORMAL -G INDEX=3 --top kz_slot_formal --blackboxed-module kz_agen --blackboxed-module kz_collar --blackboxed-module kz_bira kz_misr_pkg.sv kz_pkg.sv kz_ram_1r1w.sv kz_pattern.sv kz_agen.sv kz_collar.sv kz_bira_sub.sv kz_bira_find.sv kz_bira_lines.sv kz_bira_spares.sv kz_bira_select.sv kz_bira.sv kz_wbr_in_cell.sv kz_wbr_out_cell.sv kz_wbr.sv kz_slot.sv kz_slot_props.sv kz_slot_formal.sv
 cutpoint -blackbox
 prep -top kz_slot_formal
+# The port conflict check depends on kz_agen, which this proof cuts, so it
+# is proven in kz_slot_ports instead
+chformal -assert -remove */*.a_port_clash
 
 [files]
 ../../rtl/pkg/kz_misr_pkg.sv

@@ -206,6 +206,7 @@ module kz_wbr
   // place toward so_o, and si_i enters the last cell of the last port.
   logic        [      LENGTH:0]                 chain;
   kz_mem_req_t [KZ_PORTS_MAX-1:0]                 cell_req;
+  kz_mem_req_t [KZ_PORTS_MAX-1:0]                 cell_state;
   logic        [KZ_PORTS_MAX-1:0][KZ_TDATA_W-1:0] out_q;
 
   assign chain[LENGTH] = si_i;
@@ -241,7 +242,8 @@ module kz_wbr
         );
       end
 
-      assign cell_req[p] = unpack(MAX_IN'(in_cfo), p);
+      assign cell_req[p]   = unpack(MAX_IN'(in_cfo), p);
+      assign cell_state[p] = unpack(MAX_IN'(chain[OFFSET+:NUM_IN]), p);
 
       for (genvar b = 0; b < NUM_OUT; b++) begin : g_out
         kz_wbr_out_cell u_cell (
@@ -262,8 +264,9 @@ module kz_wbr
         assign out_q[p][KZ_TDATA_W-1:NUM_OUT] = '0;
       end
     end else begin : g_absent
-      assign cell_req[p] = '0;
-      assign out_q[p]    = '0;
+      assign cell_req[p]   = '0;
+      assign cell_state[p] = '0;
+      assign out_q[p]      = '0;
     end
   end
 
@@ -279,7 +282,8 @@ module kz_wbr
   // conflict_q samples the cells on clk_i while ring test clocks them by
   // WRCK. The cells are still for several clk_i cycles before an access
   // pulse, because the update behind it first passes a synchronizer, so the
-  // sample that the pulse uses is settled.
+  // sample that the pulse uses is settled. Registering the check keeps it
+  // off the CE path to the memory.
   logic conflict;
   logic conflict_q;
   logic ring_conflict_q;
@@ -288,9 +292,9 @@ module kz_wbr
     conflict = 1'b0;
     for (int unsigned p = 0; p < PORTS; p++) begin
       for (int unsigned q = 0; q < PORTS; q++) begin
-        if (p != q && cell_req[p].ce && cell_req[p].we && cell_req[q].ce
-            && (cell_req[p].addr == cell_req[q].addr)
-            && (!SPARE_ROWS || (cell_req[p].spare_row == cell_req[q].spare_row))) begin
+        if (p != q && cell_state[p].ce && cell_state[p].we && cell_state[q].ce
+            && (cell_state[p].addr == cell_state[q].addr)
+            && (!SPARE_ROWS || (cell_state[p].spare_row == cell_state[q].spare_row))) begin
           conflict = 1'b1;
         end
       end
