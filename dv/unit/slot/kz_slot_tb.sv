@@ -47,6 +47,20 @@ module kz_slot_tb;
   localparam int unsigned CORRUPT_BIT  = 37;
   // verilog_format: on
 
+  // Multi-port slots: 2RW, 1R1W, 2R1W and 2R2W, each checked against its own
+  // model
+  localparam int unsigned NUM_KINDS = 4;
+
+  //                                               log2 width mux lat Rs Cs wt scramble
+  localparam kz_mem_cfg_t [NUM_KINDS-1:0] KIND_CFGS = '{
+      0: kz_ports(kz_mem(7, 16, 2, 1, 1, 1, 1, KZ_SCRAMBLE_SWAP), 2, 0, 0),
+      1: kz_ports(kz_mem(8, 8, 2, 2, 2, 0, 1, KZ_SCRAMBLE_FOLD), 0, 1, 1),
+      2: kz_ports(kz_mem(6, 16, 1, 1, 0, 0, 1, KZ_SCRAMBLE_NONE), 0, 1, 2),
+      3: kz_ports(kz_mem(6, 8, 0, 2, 0, 0, 1, KZ_SCRAMBLE_NONE), 0, 2, 2)
+  };
+
+  localparam string KIND_NAMES[NUM_KINDS] = '{"2RW", "1R1W", "2R1W", "2R2W"};
+
   // The short slot is 40 bits wide, which makes its MISR as wide as the word.
   // It is half as deep as the session and idles through the second half of
   // every element.
@@ -90,6 +104,14 @@ module kz_slot_tb;
   kz_mem_req_t                                 short_req;
   logic        [KZ_TDATA_W-1:0]                short_rdata;
 
+  // Ports 1 to 3, which a single-port memory lacks
+  kz_sys_req_t      [KZ_PORTS_MAX-1:1]                                 sys_port_req;
+  logic             [KZ_PORTS_MAX-1:1][KZ_TDATA_W-1:0]                 port_noise;
+  logic             [   TM_SLOTS-1:0]                                  comp_fail;
+  logic             [   TM_SLOTS-1:0]                                  ring_conflict;
+  logic             [   TM_SLOTS-1:0][KZ_PORTS_MAX-1:1][KZ_DATA_W-1:0] sys_port_rdata;
+  kz_mem_port_req_t [   TM_SLOTS-1:0][KZ_PORTS_MAX-1:1]                mem_port_req;
+
   initial begin
     clk = 1'b0;
     forever #5 clk = !clk;
@@ -106,6 +128,7 @@ module kz_slot_tb;
         .flush_i          (flush),
         .grant_i          (grant),
         .fail_o           (fail[s]),
+        .comp_fail_o      (comp_fail[s]),
         .syndrome_o       (syndrome[s]),
         .verdict_o        (verdict[s]),
         .ready_i          (rst_n),
@@ -113,9 +136,13 @@ module kz_slot_tb;
         .testing_i        (testing),
         .sys_req_i        (sys_req),
         .sys_rdata_o      (sys_rdata[s]),
+        .sys_port_req_i   (sys_port_req),
+        .sys_port_rdata_o (sys_port_rdata[s]),
         .lock_o           (lock[s]),
         .mem_req_o        (mem_req[s]),
         .mem_rdata_i      (mem_rdata[s] | spare_noise),
+        .mem_port_req_o   (mem_port_req[s]),
+        .mem_port_rdata_i (port_noise),
         .wbr_clk_i        (clk),
         .wbr_serial_i     (wbr_serial),
         .wbr_ring_i       (wbr_ring),
@@ -124,7 +151,8 @@ module kz_slot_tb;
         .wbr_so_o         (wbr_so[s]),
         .wbr_shift_i      (wbr_shift),
         .wbr_capture_in_i (wbr_capture_in),
-        .wbr_capture_out_i(wbr_capture_out)
+        .wbr_capture_out_i(wbr_capture_out),
+        .ring_conflict_o  (ring_conflict[s])
     );
 
     kz_slot_sram #(
@@ -147,6 +175,7 @@ module kz_slot_tb;
       .flush_i          (flush),
       .grant_i          (1'b0),
       .fail_o           (short_fail),
+      .comp_fail_o      (comp_fail[SHORT]),
       .syndrome_o       (short_syndrome),
       .verdict_o        (short_verdict),
       .ready_i          (rst_n),
@@ -154,9 +183,13 @@ module kz_slot_tb;
       .testing_i        (testing),
       .sys_req_i        (sys_req),
       .sys_rdata_o      (),
+      .sys_port_req_i   (sys_port_req),
+      .sys_port_rdata_o (sys_port_rdata[SHORT]),
       .lock_o           (),
       .mem_req_o        (short_req),
       .mem_rdata_i      (short_rdata | short_spare_noise),
+      .mem_port_req_o   (mem_port_req[SHORT]),
+      .mem_port_rdata_i (port_noise),
       .bira_ctl_i       ('0),
       .segment_i        ('0),
       .bira_sol_o       (),
@@ -168,7 +201,8 @@ module kz_slot_tb;
       .wbr_so_o         (),
       .wbr_shift_i      (wbr_shift),
       .wbr_capture_in_i (wbr_capture_in),
-      .wbr_capture_out_i(wbr_capture_out)
+      .wbr_capture_out_i(wbr_capture_out),
+      .ring_conflict_o  (ring_conflict[SHORT])
   );
 
   kz_slot_sram #(
@@ -214,6 +248,38 @@ module kz_slot_tb;
               "slot %0d fail %b, expected %b", s, fail[s], expect_fail[FAIL_CYCLES-1]));
       end
     end
+  end
+
+  // A single-port slot drives every bit of ports 1 to 3 to zero and never
+  // fails a companion or refuses a ring access
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int unsigned s = 0; s < TM_SLOTS; s++) begin
+        check(mem_port_req[s] == '0 && sys_port_rdata[s] == '0, $sformatf(
+              "slot %0d drives a port it lacks", s));
+        check(!comp_fail[s] && !ring_conflict[s], $sformatf(
+              "slot %0d companion fail %b ring conflict %b", s, comp_fail[s], ring_conflict[s]));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multi-port slots
+  // ---------------------------------------------------------------------------
+  logic        [NUM_KINDS-1:0] kind_done;
+  int unsigned                 kind_passed[NUM_KINDS];
+  int unsigned                 kind_failed[NUM_KINDS];
+
+  for (genvar k = 0; k < NUM_KINDS; k++) begin : g_kind
+    kz_slot_ports_check #(
+        .CFG  (KIND_CFGS[k]),
+        .LABEL(KIND_NAMES[k])
+    ) u_check (
+        .clk_i   (clk),
+        .done_o  (kind_done[k]),
+        .passed_o(kind_passed[k]),
+        .failed_o(kind_failed[k])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -330,7 +396,12 @@ module kz_slot_tb;
   task automatic random_system(input int unsigned cycles, input bit locked);
     repeat (cycles) begin
       @(negedge clk);
-      sys_req     = kz_sys_req_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      sys_req = kz_sys_req_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      for (int unsigned p = 1; p < KZ_PORTS_MAX; p++) begin
+        sys_port_req[p] = kz_sys_req_t'({$urandom, $urandom, $urandom, $urandom, $urandom,
+                                          $urandom});
+        port_noise[p]   = KZ_TDATA_W'({$urandom, $urandom, $urandom});
+      end
       wbr_si          = 1'($urandom);
       wbr_shift       = 1'($urandom);
       wbr_capture_in  = 1'($urandom);
@@ -423,11 +494,11 @@ module kz_slot_tb;
     segment_t    expected;
     kz_sys_req_t req;
     int unsigned accesses[NUM_SLOTS];
-    foreach (accesses[s]) accesses[s] = sram_accesses(s);
 
     @(negedge clk);
     wbr_serial = 1'b1;
     wbr_ring   = 1'b0;
+    foreach (accesses[s]) accesses[s] = sram_accesses(s);
     for (int round = 0; round < 4; round++) begin
       shifted = random_segment();
       req     = kz_sys_req_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
@@ -1113,6 +1184,8 @@ module kz_slot_tb;
     owned         = 1'b0;
     testing       = 1'b0;
     sys_req       = '0;
+    sys_port_req  = '0;
+    port_noise    = '0;
     wbr_serial      = 1'b0;
     wbr_ring        = 1'b0;
     wbr_access      = 1'b0;
@@ -1243,6 +1316,11 @@ module kz_slot_tb;
     owned = 1'b0;
     random_system(20, 1'b0);
 
+    wait (kind_done == '1);
+    for (int unsigned k = 0; k < NUM_KINDS; k++) begin
+      passed += kind_passed[k];
+      failed += kind_failed[k];
+    end
     $display("slot: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "slot: mismatches found");
