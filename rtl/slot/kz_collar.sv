@@ -215,7 +215,6 @@ module kz_collar
   logic [KZ_TDATA_W-1:0] expected;
   logic [KZ_TDATA_W-1:0] syndrome;
   logic                  fail_d;
-  logic                  fail_q;
 
   kz_pattern #(
       .CFG(CFG)
@@ -302,6 +301,10 @@ module kz_collar
     assign comp_entry  = '0;
   end
 
+  // ---------------------------------------------------------------------------
+  // Fail bits (S8)
+  // ---------------------------------------------------------------------------
+  logic fail_q;
   logic comp_fail_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
