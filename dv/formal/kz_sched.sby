@@ -1,3 +1,7 @@
+[tasks]
+control
+passes
+
 [options]
 mode prove
 depth 8
@@ -10,6 +14,11 @@ read_slang -D FORMAL --top kz_sched_formal kz_pkg.sv kz_sched_plan.sv kz_sched_s
 prep -top kz_sched_formal
 chformal -remove c:*a_plan_late c:*a_session_empty
 select -assert-none c:*a_plan_late c:*a_session_empty
+select -assert-min 20 c:*u_plan.*a_*
+chformal -assert2assume c:*u_plan.*a_*
+select -assert-min 6 c:*u_props.*a_port_*
+control: chformal -remove c:*u_props.*a_port_*
+passes: chformal -assert2assume c:* c:*u_props.*a_port_* %d
 
 [files]
 ../../rtl/pkg/kz_pkg.sv

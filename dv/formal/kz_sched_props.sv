@@ -1,12 +1,15 @@
 // =============================================================================
-// kz_sched_props.sv : ownership and transparent run properties of kz_sched
+// kz_sched_props.sv : ownership, pass and session properties of kz_sched
 // =============================================================================
 
 `include "kz_assert.svh"
 
 module kz_sched_props
   import kz_pkg::*;
-(
+#(
+    parameter kz_cluster_cfg_t MEM_CFG = KZ_DEFAULT_CFG,
+    parameter int unsigned     PASSES  = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -15,7 +18,9 @@ module kz_sched_props
     input logic seq_busy_i,
     input logic seq_done_i,
     input logic seq_no_end_i,
+    input logic seq_program_error_i,
     input logic diag_idle_i,
+    input logic stopped,
 
     // Ownership
     input logic                   busy,
@@ -30,11 +35,15 @@ module kz_sched_props
     input logic [KZ_NUM_MEMS-1:0] session_mask,
 
     // Session planner
-    input logic                   plan_sum_valid,
-    input logic [KZ_NUM_MEMS-1:0] plan_pending,
-    input logic [KZ_NUM_MEMS-1:0] plan_left,
-    input logic [KZ_NUM_MEMS-1:0] plan_run_mask,
-    input logic [ KZ_SESSION_W:0] plan_count,
+    input logic                                                     plan_sum_valid,
+    input logic [KZ_NUM_MEMS-1:0]                                   plan_pending,
+    input logic [KZ_NUM_MEMS-1:0]                                   plan_left,
+    input logic [KZ_NUM_MEMS-1:0]                                   plan_run_mask,
+    input logic [ KZ_SESSION_W:0]                                   plan_count,
+    input logic                                                     plan_ready,
+    input logic                                                     plan_exists,
+    input logic [KZ_NUM_MEMS-1:0][    PASSES-1:0][KZ_SESSION_W-1:0] plan_session_of,
+    input logic [     PASSES-1:0][KZ_SESSION_W:0]                   plan_first,
 
     // Start checks
     input logic      wsp_run,
@@ -44,9 +53,22 @@ module kz_sched_props
     input kz_setup_t wsp_setup,
     input kz_setup_t apb_setup,
     input logic      transp_error,
+    input logic      alg_error,
+    input kz_setup_t setup_q,
+
+    // Port passes and companions
+    input logic [KZ_PORT_PASS_W-1:0] port_pass_q,
+    input logic [KZ_PORT_PASS_W-1:0] port_pass_d,
+    input logic                      cfg_companions,
+    input logic                      comp_allowed,
+    input logic                      next_state_drain,
+    input logic                      program_error,
+    input logic                      ring_conflict_i,
+    input logic                      ring_error,
 
     // Passes
     input logic                        run_state,
+    input logic                        plan_state,
     input logic                        transparent,
     input logic                        cfg_transparent,
     input logic                        bira_transparent,
@@ -75,8 +97,6 @@ module kz_sched_props
     input logic [KZ_NUM_MEMS-1:0] lost_d
 );
 
-  localparam int unsigned PLAN_W = KZ_SESSION_W + 2;
-
   // Setups that cannot run transparently, written out apart from the RTL.
   // The check reads only part of the setup.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -90,6 +110,24 @@ module kz_sched_props
                                  setup.record_en || (setup.stop_mode != KZ_STOP_NONE));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Companions and port passes of the cluster, written out apart from kz_pkg
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic companion_run(input kz_setup_t setup);
+    return (setup.alg == 4'd6) || (setup.alg == 4'd0) && setup.companions;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic int unsigned passes_of(input int unsigned mem);
+    int unsigned rw;
+    int unsigned w;
+    int unsigned r;
+    rw = 32'(MEM_CFG[mem].rw_ports);
+    w  = 32'(MEM_CFG[mem].w_ports);
+    r  = 32'(MEM_CFG[mem].r_ports);
+    if (rw != 0) return rw;
+    return (w > r) ? w : r;
+  endfunction
 
   logic                   seq_busy_q;
   logic                   seq_start_q;
@@ -122,6 +160,11 @@ module kz_sched_props
   `KZ_ASSUME(e_seq_done, !seq_done_i || seq_busy_i, clk_i, rst_ni)
   `KZ_ASSUME(e_seq_after_done, !seq_done_q || !seq_busy_i, clk_i, rst_ni)
   `KZ_ASSUME(e_seq_no_end, !seq_no_end_i || seq_done_i, clk_i, rst_ni)
+  `KZ_ASSUME(e_seq_program_error, !seq_program_error_i || seq_done_i, clk_i, rst_ni)
+
+  // The shortest session of the sequencer lasts longer than the two cycles
+  // in which the next one is planned (a_plan_late checks it in simulation)
+  `KZ_ASSUME(e_plan_ahead, !(run_state && seq_done_i && plan_exists && !plan_ready), clk_i, rst_ni)
   `KZ_ASSUME(e_diag_wake, diag_idle_i || !diag_idle_q || seq_busy_i, clk_i, rst_ni)
 
   // The sequencer is started and runs only inside a run
@@ -148,9 +191,6 @@ module kz_sched_props
   `KZ_ASSERT(a_plan_one_set, !plan_sum_valid || ((plan_left == '0) && (plan_pending != '0)), clk_i,
              rst_ni)
   `KZ_ASSERT(a_plan_in_run, ((plan_pending | plan_left) & ~plan_run_mask) == '0, clk_i, rst_ni)
-  `KZ_ASSERT(a_plan_budget, PLAN_W'(plan_count) + PLAN_W'($countones(plan_left)
-             ) + PLAN_W'(plan_sum_valid ? $countones(plan_pending) : 0) <= PLAN_W'(KZ_NUM_MEMS),
-             clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
   // Transparent start checks
@@ -207,59 +247,188 @@ module kz_sched_props
              !transparent || ((fail_mask & ~fail_mask_q & run_mask & ~lost_d) == '0), clk_i, rst_ni)
   `KZ_ASSERT(a_lost_clear, clear_request || ((lost_q & ~lost_d) == '0), clk_i, rst_ni)
 
+  // ---------------------------------------------------------------------------
+  // Companion start checks and errors
+  // ---------------------------------------------------------------------------
+  logic wsp_comp_refused;
+  logic apb_comp_refused;
+
+  assign wsp_comp_refused = wsp_run && (wsp_setup.alg == 4'd6) &&
+                            (wsp_setup.raw || wsp_setup.spare_region);
+  assign apb_comp_refused = apb_run && (apb_setup.alg == 4'd6) &&
+                            (apb_setup.raw || apb_setup.spare_region);
+
+  `KZ_ASSERT_NEVER(a_comp_wsp_taken, wsp_accept && wsp_comp_refused, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_comp_apb_taken, apb_accept && apb_comp_refused, clk_i, rst_ni)
+  `KZ_ASSERT(a_comp_error, !(wsp_comp_refused || apb_comp_refused) || alg_error, clk_i, rst_ni)
+
+  logic wsp_comp_transparent;
+  logic apb_comp_transparent;
+  logic run_companions;
+
+  assign wsp_comp_transparent = wsp_accept && wsp_setup.transparent && companion_run(wsp_setup);
+  assign apb_comp_transparent = apb_accept && apb_setup.transparent && companion_run(apb_setup);
+  assign run_companions       = companion_run(setup_q);
+
+  `KZ_ASSERT_NEVER(a_comp_transparent, wsp_comp_transparent || apb_comp_transparent, clk_i, rst_ni)
+
+  logic comp_expected;
+
+  assign comp_expected = run_companions && !setup_q.raw && !setup_q.spare_region;
+
+  `KZ_ASSERT(a_comp_flags, (cfg_companions == run_companions) && (comp_allowed == comp_expected),
+             clk_i, rst_ni)
+
+  // A program error ends the run at once with its own error, and a refused
+  // ring access sets its error whether a run is active or not
+  `KZ_ASSERT(a_program_end, !(run_state && seq_program_error_i) || next_state_drain && !seq_start_d,
+             clk_i, rst_ni)
+  `KZ_ASSERT(a_program_error, !(busy && seq_program_error_i) || program_error, clk_i, rst_ni)
+  `KZ_ASSERT(a_ring_error, !ring_conflict_i || ring_error, clk_i, rst_ni)
+
+  // ---------------------------------------------------------------------------
+  // Port passes
+  // ---------------------------------------------------------------------------
+  // Sessions run in index order, each with the memories the planner gave its
+  // index in its own pass. A memory therefore runs each pass once, a pass
+  // only after the session of the pass before it, and all its passes before
+  // the last session of the run ends.
+  logic session_start;
+  logic last_session_end;
+
+  assign session_start = seq_start_d && (pass_d == KZ_PASS_PREDICT);
+
+  // The last session ends without an abort or a stop
+  assign last_session_end = run_state && seq_done_i && !abort_run && !aborted_q && !stopped &&
+                            !(transparent && (pass_q == KZ_PASS_PREDICT)) && !plan_exists;
+
+  `KZ_ASSERT(a_port_index,
+             !session_start || ({1'b0, session_d} == (plan_state ? '0 : {1'b0, session_q} + 1'b1)),
+             clk_i, rst_ni)
+
+  for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_mem
+    localparam int unsigned MEM_PASSES = passes_of(m);
+
+    `KZ_ASSERT(a_port_exists,
+               !(session_start && session_mask_d[m]) || (32'(port_pass_d) < MEM_PASSES), clk_i,
+               rst_ni)
+
+    for (genvar p = 0; p < PASSES; p++) begin : g_pass
+      logic [KZ_SESSION_W-1:0] planned_session;
+      logic [ KZ_SESSION_W:0] pass_end;
+      logic                    running;
+
+      assign planned_session = plan_session_of[m][p];
+      assign pass_end        = (p + 1 < PASSES) ? plan_first[(p+1)%PASSES] : '1;
+      assign running         = run_state && (32'(port_pass_q) == p);
+
+      if (p > 0) begin : g_later
+        `KZ_ASSERT(a_port_order,
+                   !(running && session_mask[m]) ||
+                   plan_session_of[m][p-1] != '1 && (plan_session_of[m][p-1] < session_q),
+                   clk_i, rst_ni)
+      end
+
+      if (p < MEM_PASSES) begin : g_done
+        `KZ_ASSERT(a_port_done,
+                   !(last_session_end && run_mask[m]) || (planned_session != '1) &&
+                   (planned_session <= session_q),
+                   clk_i, rst_ni)
+      end
+
+      // Inductive strengthening: the session running is the one the planner
+      // gave this index, within the sessions of its pass
+      `KZ_ASSERT(a_port_member,
+                 !running || (session_mask[m] == (run_mask[m] && (planned_session == session_q))),
+                 clk_i, rst_ni)
+      `KZ_ASSERT(a_port_in_pass,
+                 !running || (plan_first[p] <= {1'b0, session_q}) && ({1'b0, session_q} < pass_end),
+                 clk_i, rst_ni)
+    end
+  end
+
+  // The plan state is the cycle after the start, with the first session
+  // closing in the planner
+  logic plan_fresh;
+
+  assign plan_fresh = (plan_count == '0) && plan_sum_valid && (plan_pending == plan_run_mask);
+
+  `KZ_ASSERT(a_port_clear, !plan_state || (session_q == '0) && plan_fresh, clk_i, rst_ni)
+  `KZ_ASSERT(a_port_in_range, 32'(port_pass_q) < PASSES, clk_i, rst_ni)
+
 endmodule
 
-bind kz_sched kz_sched_props u_props (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .seq_start_o     (seq_start_o),
-    .seq_busy_i      (seq_busy_i),
-    .seq_done_i      (seq_done_i),
-    .seq_no_end_i    (seq_no_end_i),
-    .diag_idle_i     (diag_idle_i),
-    .busy            (busy),
-    .verdict         (state_q == SCHED_VERDICT),
-    .accept          (accept),
-    .run_end         (run_end),
-    .start_mask      (start_setup.mem_mask),
-    .owned_q         (owned_q),
-    .owned_d         (owned_d),
-    .testing_o       (testing_o),
-    .run_mask        (setup_q.mem_mask),
-    .session_mask    (run_cfg_q.session_mask),
-    .plan_sum_valid  (u_plan.sum_valid_q),
-    .plan_pending    (u_plan.pending_q),
-    .plan_left       (u_plan.left_q),
-    .plan_run_mask   (u_plan.run_mask_q),
-    .plan_count      (u_plan.count_q),
-    .wsp_run         (wsp_run),
-    .apb_run         (apb_run),
-    .wsp_accept      (wsp_accept),
-    .apb_accept      (apb_accept),
-    .wsp_setup       (wsp_setup_i),
-    .apb_setup       (apb_setup_i),
-    .transp_error    (errors_set[KZ_ERR_START_TRANSP]),
-    .run_state       (state_q == SCHED_RUN),
-    .transparent     (setup_q.transparent),
-    .cfg_transparent (run_cfg_q.transparent),
-    .bira_transparent(bira_ctl_q.transparent),
-    .pass_q          (pass_q),
-    .pass_d          (pass_d),
-    .seq_start_d     (seq_start_d),
-    .session_mask_d  (run_cfg_d.session_mask),
-    .session_q       (run_cfg_q.session),
-    .session_d       (run_cfg_d.session),
-    .depth_log2_q    (depth_log2_q),
-    .depth_log2_d    (depth_log2_d),
-    .aborted_q       (aborted_q),
-    .abort_run       (abort_run),
-    .abort_request   (abort_request),
-    .serial_rise     (serial_rise),
-    .seq_abort_d     (seq_abort_d),
-    .seq_abort_now_d (seq_abort_now_d),
-    .clear_request   (clear_request),
-    .fail_mask       (diag_status_i.fail_mask),
-    .fail_mask_q     (u_status.fail_mask_q),
-    .lost_q          (u_status.content_lost_q),
-    .lost_d          (u_status.content_lost_d)
+bind kz_sched kz_sched_props #(
+    .MEM_CFG(MEM_CFG),
+    .PASSES (kz_pkg::kz_cluster_passes(MEM_CFG))
+) u_props (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .seq_start_o        (seq_start_o),
+    .seq_busy_i         (seq_busy_i),
+    .seq_done_i         (seq_done_i),
+    .seq_no_end_i       (seq_no_end_i),
+    .seq_program_error_i(seq_program_error_i),
+    .diag_idle_i        (diag_idle_i),
+    .stopped            (diag_status_i.stopped),
+    .busy               (busy),
+    .verdict            (state_q == SCHED_VERDICT),
+    .accept             (accept),
+    .run_end            (run_end),
+    .start_mask         (start_setup.mem_mask),
+    .owned_q            (owned_q),
+    .owned_d            (owned_d),
+    .testing_o          (testing_o),
+    .run_mask           (setup_q.mem_mask),
+    .session_mask       (run_cfg_q.session_mask),
+    .plan_sum_valid     (u_plan.sum_valid_q),
+    .plan_pending       (u_plan.pending_q),
+    .plan_left          (u_plan.left_q),
+    .plan_run_mask      (u_plan.run_mask_q),
+    .plan_count         (u_plan.count_q),
+    .plan_ready         (plan_ready),
+    .plan_exists        (plan_exists),
+    .plan_session_of    (u_plan.session_of),
+    .plan_first         (u_plan.first_q),
+    .wsp_run            (wsp_run),
+    .apb_run            (apb_run),
+    .wsp_accept         (wsp_accept),
+    .apb_accept         (apb_accept),
+    .wsp_setup          (wsp_setup_i),
+    .apb_setup          (apb_setup_i),
+    .transp_error       (errors_set[KZ_ERR_START_TRANSP]),
+    .alg_error          (errors_set[KZ_ERR_START_ALG]),
+    .setup_q            (setup_q),
+    .port_pass_q        (run_cfg_q.port_pass),
+    .port_pass_d        (run_cfg_d.port_pass),
+    .cfg_companions     (run_cfg_q.companions),
+    .comp_allowed       (seq_comp_allowed_o),
+    .next_state_drain   (state_d == SCHED_DRAIN),
+    .program_error      (errors_set[KZ_ERR_PROGRAM]),
+    .ring_conflict_i    (ring_conflict_i),
+    .ring_error         (errors_set[KZ_ERR_RING_CONFLICT]),
+    .run_state          (state_q == SCHED_RUN),
+    .plan_state         (state_q == SCHED_PLAN),
+    .transparent        (setup_q.transparent),
+    .cfg_transparent    (run_cfg_q.transparent),
+    .bira_transparent   (bira_ctl_q.transparent),
+    .pass_q             (pass_q),
+    .pass_d             (pass_d),
+    .seq_start_d        (seq_start_d),
+    .session_mask_d     (run_cfg_d.session_mask),
+    .session_q          (run_cfg_q.session),
+    .session_d          (run_cfg_d.session),
+    .depth_log2_q       (depth_log2_q),
+    .depth_log2_d       (depth_log2_d),
+    .aborted_q          (aborted_q),
+    .abort_run          (abort_run),
+    .abort_request      (abort_request),
+    .serial_rise        (serial_rise),
+    .seq_abort_d        (seq_abort_d),
+    .seq_abort_now_d    (seq_abort_now_d),
+    .clear_request      (clear_request),
+    .fail_mask          (diag_status_i.fail_mask),
+    .fail_mask_q        (u_status.fail_mask_q),
+    .lost_q             (u_status.content_lost_q),
+    .lost_d             (u_status.content_lost_d)
 );

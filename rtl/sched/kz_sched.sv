@@ -717,6 +717,7 @@ module kz_sched
   `KZ_ASSERT_NEVER(a_two_aborts, seq_abort_q & seq_abort_now_q, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_ucode_busy, ucode_we_q & seq_busy_i, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_two_starts, wsp_accept & apb_accept, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_start_empty, accept & (start_setup.mem_mask == '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_two_owners, accept & (owned_q != '0) & (owner_apb_q != apb_accept), clk_i,
                    rst_ni)
   `KZ_ASSERT(a_end_drained, ~(busy & (state_d == SCHED_IDLE)) | ~seq_busy_i & diag_idle_i, clk_i,

@@ -316,6 +316,8 @@ module kz_sched_plan
   // ---------------------------------------------------------------------------
   logic [KZ_NUM_MEMS-1:0] pass_members;
   logic [ KZ_SESSION_W:0] pass_first;
+  logic [KZ_NUM_MEMS-1:0] remaining;
+  logic [ KZ_MEM_IDX_W:0] boundary;
 
   always_comb begin
     pass_members = '0;
@@ -324,6 +326,18 @@ module kz_sched_plan
       if (32'(pass_q) == p) begin
         pass_members = run_mask_q & pass_mask[p];
         pass_first   = first_q[p];
+      end
+    end
+  end
+
+  // Lowest memory of the current pass still to plan, KZ_NUM_MEMS for none
+  assign remaining = left_q | (sum_valid_q ? pending_q : '0);
+
+  always_comb begin
+    boundary = (KZ_MEM_IDX_W + 1)'(KZ_NUM_MEMS);
+    for (int m = KZ_NUM_MEMS - 1; m >= 0; m--) begin
+      if (remaining[m]) begin
+        boundary = (KZ_MEM_IDX_W + 1)'(m);
       end
     end
   end
@@ -350,19 +364,30 @@ module kz_sched_plan
       if (p > 0) begin : g_later
         `KZ_ASSERT(a_pass_after, (32'(pass_q) >= p) || !planned, clk_i, rst_ni)
       end
+      `KZ_ASSERT(a_planned_below,
+                 (32'(pass_q) != p) || !planned || ((KZ_MEM_IDX_W + 1)'(m) < boundary), clk_i,
+                 rst_ni)
       `KZ_ASSERT(a_pass_now, (32'(pass_q) != p) || !member || ($countones(
                  {planned, left_q[m], sum_valid_q && pending_q[m]}) == 1), clk_i, rst_ni)
     end
   end
 
-  // The first session of every pass so far, in rising order
+  // The first session of every pass so far, in rising order. Memories are
+  // planned in index order and every session takes one at least, so a pass
+  // has no more sessions than memories below the first one still to plan.
   for (genvar p = 1; p < PASSES; p++) begin : g_check_first
     `KZ_ASSERT(a_first_rising, (32'(pass_q) < p) || (first_q[p-1] < first_q[p]), clk_i, rst_ni)
+    `KZ_ASSERT(a_first_step,
+               (32'(pass_q) < p) || ({1'b0, first_q[p]} <= {1'b0, first_q[p-1]} +
+               (KZ_SESSION_W + 2)'(KZ_NUM_MEMS)),
+               clk_i, rst_ni)
     `KZ_ASSERT(a_first_empty, (32'(pass_q) >= p) || (first_q[p] == '1), clk_i, rst_ni)
   end
 
   `KZ_ASSERT(a_first_zero, first_q[0] == '0, clk_i, rst_ni)
   `KZ_ASSERT(a_first_counted, pass_first <= count_q, clk_i, rst_ni)
+  `KZ_ASSERT(a_pass_sessions,
+             {1'b0, count_q} <= {1'b0, pass_first} + (KZ_SESSION_W + 2)'(boundary), clk_i, rst_ni)
   `KZ_ASSERT(a_sets_in_pass, ((left_q | (sum_valid_q ? pending_q : '0)) & ~pass_members) == '0,
              clk_i, rst_ni)
   `KZ_ASSERT(a_plan_done, planning || (next_pass_mask == '0), clk_i, rst_ni)

@@ -1,0 +1,79 @@
+// =============================================================================
+// kz_sched_plan_formal.sv : proof harness of kz_sched_plan
+// =============================================================================
+
+`include "kz_assert.svh"
+
+module kz_sched_plan_formal
+  import kz_pkg::*;
+(
+    input logic                   clk_i,
+    input logic                   start_i,
+    input logic [KZ_NUM_MEMS-1:0] mask_i,
+    input logic [KZ_BUDGET_W-1:0] budget_i,
+    input logic                   companions_i,
+    input logic                   spare_region_i,
+    input logic [ KZ_SESSION_W:0] index_i
+);
+
+  logic rst_ni = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    rst_ni <= 1'b1;
+  end
+
+`ifdef KZ_PLAN_WIDE
+  // The wide cluster adds memories with three port passes (1W3R) and a
+  // budget above the widest single-weight sum
+  // verilog_format: off  Verible does not keep the columns of the cluster table
+  //                                   log2 width mux lat Rs Cs wt scramble
+  localparam kz_cluster_cfg_t MEM_CFG = '{
+    15: kz_mem(9, 8, 1, 1, 0, 0, 15, KZ_SCRAMBLE_NONE),
+    14: kz_ports(kz_mem(7, 8, 1, 1, 2, 0, 14, KZ_SCRAMBLE_NONE), 2, 0, 0),
+    13: kz_mem(8, 8, 2, 1, 1, 1, 15, KZ_SCRAMBLE_NONE),
+    12: kz_ports(kz_mem(10, 8, 2, 1, 0, 0, 13, KZ_SCRAMBLE_NONE), 0, 2, 2),
+    11: kz_mem(11, 8, 3, 1, 4, 0, 12, KZ_SCRAMBLE_NONE),
+    10: kz_mem(6, 8, 0, 1, 0, 0, 15, KZ_SCRAMBLE_NONE),
+    9:  kz_ports(kz_mem(8, 8, 1, 1, 3, 0, 15, KZ_SCRAMBLE_NONE), 2, 0, 0),
+    8:  kz_mem(12, 8, 2, 1, 2, 2, 11, KZ_SCRAMBLE_NONE),
+    7:  kz_ports(kz_mem(9, 8, 1, 1, 0, 0, 15, KZ_SCRAMBLE_NONE), 0, 2, 1),
+    6:  kz_mem(7, 8, 1, 1, 1, 0, 9, KZ_SCRAMBLE_NONE),
+    5:  kz_ports(kz_mem(8, 8, 2, 1, 0, 0, 15, KZ_SCRAMBLE_NONE), 0, 1, 1),
+    4:  kz_mem(13, 8, 4, 1, 2, 2, 14, KZ_SCRAMBLE_NONE),
+    3:  kz_ports(kz_mem(11, 8, 2, 1, 4, 0, 15, KZ_SCRAMBLE_NONE), 0, 1, 3),
+    2:  kz_mem(6, 8, 1, 1, 0, 0, 1, KZ_SCRAMBLE_NONE),
+    1:  kz_ports(kz_mem(14, 8, 3, 1, 0, 0, 15, KZ_SCRAMBLE_NONE), 0, 1, 2),
+    0:  kz_mem(10, 8, 2, 1, 1, 1, 15, KZ_SCRAMBLE_NONE)
+  };
+  // verilog_format: on
+
+  localparam int unsigned POWER_BUDGET = 300;
+`else
+  localparam kz_cluster_cfg_t MEM_CFG = KZ_DEFAULT_CFG;
+  localparam int unsigned POWER_BUDGET = KZ_DEFAULT_BUDGET;
+`endif
+
+  // kz_sched refuses a start with an empty mask
+  `KZ_ASSUME(e_start_mask, !start_i || (mask_i != '0), clk_i, rst_ni)
+
+  kz_sched_plan #(
+      .MEM_CFG     (MEM_CFG),
+      .POWER_BUDGET(POWER_BUDGET)
+  ) u_plan (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_i),
+      .mask_i        (mask_i),
+      .budget_i      (budget_i),
+      .companions_i  (companions_i),
+      .spare_region_i(spare_region_i),
+      .index_i       (index_i),
+      .session_mask_o(),
+      .session_pass_o(),
+      .session_log2_o(),
+      .ready_o       (),
+      .exists_o      (),
+      .count_o       ()
+  );
+
+endmodule
