@@ -10,25 +10,27 @@ module kz_sched_tb;
   // ---------------------------------------------------------------------------
   // The second cluster has a register file with three port passes, heavy
   // weights and a budget above 255, so doubled sums need the ninth bit.
+  // verilog_format: off  Verible does not keep the columns of the cluster table
   //                                     log2 width mux lat Rs Cs wt scramble
   localparam kz_cluster_cfg_t WIDE_CFG = '{
-      15: kz_mem(9, 8, 1, 1, 0, 0, 15, KZ_SCRAMBLE_NONE),
-      14: kz_ports(kz_mem(7, 8, 1, 1, 2, 0, 14, KZ_SCRAMBLE_NONE), 2, 0, 0),
-      13: kz_mem(8, 8, 2, 1, 1, 1, 15, KZ_SCRAMBLE_NONE),
-      12: kz_ports(kz_mem(10, 8, 2, 1, 0, 0, 13, KZ_SCRAMBLE_NONE), 0, 2, 2),
-      11: kz_mem(11, 8, 3, 1, 4, 0, 12, KZ_SCRAMBLE_NONE),
-      10: kz_mem(6, 8, 0, 1, 0, 0, 15, KZ_SCRAMBLE_NONE),
-      9: kz_ports(kz_mem(8, 8, 1, 1, 3, 0, 15, KZ_SCRAMBLE_NONE), 2, 0, 0),
-      8: kz_mem(12, 8, 2, 1, 2, 2, 11, KZ_SCRAMBLE_NONE),
-      7: kz_ports(kz_mem(9, 8, 1, 1, 0, 0, 15, KZ_SCRAMBLE_NONE), 0, 2, 1),
-      6: kz_mem(7, 8, 1, 1, 1, 0, 9, KZ_SCRAMBLE_NONE),
-      5: kz_ports(kz_mem(8, 8, 2, 1, 0, 0, 15, KZ_SCRAMBLE_NONE), 0, 1, 1),
-      4: kz_mem(13, 8, 4, 1, 2, 2, 14, KZ_SCRAMBLE_NONE),
-      3: kz_ports(kz_mem(11, 8, 2, 1, 4, 0, 15, KZ_SCRAMBLE_NONE), 0, 1, 3),
-      2: kz_mem(6, 8, 1, 1, 0, 0, 1, KZ_SCRAMBLE_NONE),
-      1: kz_ports(kz_mem(14, 8, 3, 1, 0, 0, 15, KZ_SCRAMBLE_NONE), 0, 1, 2),
-      0: kz_mem(10, 8, 2, 1, 1, 1, 15, KZ_SCRAMBLE_NONE)
+    15: kz_mem(9, 8, 1, 1, 0, 0, 15, KZ_SCRAMBLE_NONE),
+    14: kz_ports(kz_mem(7, 8, 1, 1, 2, 0, 14, KZ_SCRAMBLE_NONE), 2, 0, 0),
+    13: kz_mem(8, 8, 2, 1, 1, 1, 15, KZ_SCRAMBLE_NONE),
+    12: kz_ports(kz_mem(10, 8, 2, 1, 0, 0, 13, KZ_SCRAMBLE_NONE), 0, 2, 2),
+    11: kz_mem(11, 8, 3, 1, 4, 0, 12, KZ_SCRAMBLE_NONE),
+    10: kz_mem(6, 8, 0, 1, 0, 0, 15, KZ_SCRAMBLE_NONE),
+    9:  kz_ports(kz_mem(8, 8, 1, 1, 3, 0, 15, KZ_SCRAMBLE_NONE), 2, 0, 0),
+    8:  kz_mem(12, 8, 2, 1, 2, 2, 11, KZ_SCRAMBLE_NONE),
+    7:  kz_ports(kz_mem(9, 8, 1, 1, 0, 0, 15, KZ_SCRAMBLE_NONE), 0, 2, 1),
+    6:  kz_mem(7, 8, 1, 1, 1, 0, 9, KZ_SCRAMBLE_NONE),
+    5:  kz_ports(kz_mem(8, 8, 2, 1, 0, 0, 15, KZ_SCRAMBLE_NONE), 0, 1, 1),
+    4:  kz_mem(13, 8, 4, 1, 2, 2, 14, KZ_SCRAMBLE_NONE),
+    3:  kz_ports(kz_mem(11, 8, 2, 1, 4, 0, 15, KZ_SCRAMBLE_NONE), 0, 1, 3),
+    2:  kz_mem(6, 8, 1, 1, 0, 0, 1, KZ_SCRAMBLE_NONE),
+    1:  kz_ports(kz_mem(14, 8, 3, 1, 0, 0, 15, KZ_SCRAMBLE_NONE), 0, 1, 2),
+    0:  kz_mem(10, 8, 2, 1, 1, 1, 15, KZ_SCRAMBLE_NONE)
   };
+  // verilog_format: on
 
   localparam int unsigned DEFAULT_BUDGET = KZ_DEFAULT_BUDGET;
   localparam int unsigned WIDE_BUDGET = 300;
