@@ -95,8 +95,10 @@ Status mailbox            clk_i registers of ``u_mailbox.u_handshake``    12.5 n
 Record prefetch           clk_i registers of ``u_prefetch.u_handshake``   12.5 ns     Held until confirmed
 Synchronizer inputs       Into the first stage of ``kz_sync``             false       Metastability resolved by stage 2
 Reset inputs              From ``rst_ni`` and ``wrstn_i``                 false       Asynchronous assertion
-System to memory          ``sys_req_i`` to ``mem_req_o``                  2.0 ns      Combinational WBR mux
-Memory to system          ``mem_rdata_i`` to ``sys_rdata_o``              2.0 ns      Combinational WBR mux
+System to memory          ``sys_req_i`` to ``mem_req_o``, and             2.0 ns      Combinational WBR mux
+                          ``sys_port_req_i`` to ``mem_port_req_o``
+Memory to system          ``mem_rdata_i`` to ``sys_rdata_o``, and         2.0 ns      Combinational WBR mux
+                          ``mem_port_rdata_i`` to ``sys_port_rdata_o``
 WBR on WRCK               clk_i into a cell on wrck_i, and back           12.5 ns     Levels and a synchronized access
 WSP to WBR on clk_i       wrck_i into a cell on clk_i, and back           false       Gated by the mux state
 ========================  ==============================================  ==========  ==================================
@@ -117,7 +119,12 @@ A path into a cell is picked by the data pin of the cell register, which ends
 it, and a path out of a cell by the output pin, which starts it. The launch
 and capture clocks then tell the mux state. A path that a cell launches on one
 clock and another cell captures on the other matches both kinds, and the
-false path takes precedence over the crossing limit.
+false path takes precedence over the crossing limit. The cells of ports 1 to
+3 are found by the same pattern as those of port 0. The ring-conflict flop of
+each boundary register samples the cells on ``clk_i`` and has no exception
+of its own. Its path from a cell on ``wrck_i`` starts at a cell output pin
+and therefore takes the crossing limit of WBR on WRCK (section Multi-port
+memories, Timing).
 
 The two feedthrough limits are the share of the ``clk_i`` cycle that the block
 may use between a system pin and a memory pin. Because the port delays count
@@ -143,13 +150,13 @@ The instances in ``kz_wsp`` are listed below.
 ==========================  ===========  ====  ==============================================
 Instance                    Direction    Bits  Word and release
 ==========================  ===========  ====  ==============================================
-``u_cmd.u_handshake``       WRCK to clk  125   Command, microcode write and KZ_SETUP update
+``u_cmd.u_handshake``       WRCK to clk  131   Command, microcode write and KZ_SETUP update
                                                stage, released at the take
 ``u_view.u_handshake``      WRCK to clk  10    View selection or fuse programming request,
                                                released at the take
-``u_mailbox.u_handshake``   clk to WRCK  846   Status snapshot and read view, released at the
+``u_mailbox.u_handshake``   clk to WRCK  924   Status snapshot and read view, released at the
                                                take and sent again once the source is free
-``u_prefetch.u_handshake``  clk to WRCK  128   Oldest fail record, released by the update
+``u_prefetch.u_handshake``  clk to WRCK  133   Oldest fail record, released by the update
                                                that confirms it
 ==========================  ===========  ====  ==============================================
 
@@ -463,10 +470,415 @@ because every prediction pass writes it before its test pass compares it.
 The verdict is registered at S8 beside ``fail_o``, crosses the two return
 stages of the bus and sets ``fail_mask`` in ``kz_diag`` one cycle later.
 
-The slot XORs the base register into the write data of the address
-generator, which for a solid background is ``D(v)``, before the input cells
-take it at S4. With B = 4 a write reaches S3 in the cycle after its first
-read has loaded the base register.
+The slot XORs the base register into the write data that the address generator
+gives the writing port, which for a solid background is ``D(v)``, before the
+input cells take it at S4. With B = 4 a write reaches S3 in the cycle after
+its first read has loaded the base register.
+
+Multi-port memories
+===================
+
+A port pass runs as a session of its own, so the sequencer, the bus and the
+session mechanics are those of single-port memories. Inside the slot the pass
+number selects the ports that are driven, and a companion read is issued on a
+second port in the cycle of its op. The collar compares the companion in a
+second path and returns a second fail bit beside the first, which the
+diagnosis unit treats as a further read of the same op. The units share the
+work as listed below.
+
+=============  ==============================================================
+Unit           Multi-port work
+=============  ==============================================================
+kz_agen        Ports of the pass, companion decision and address, one request
+               per port at S3
+kz_wbr         Cells of ports 1 to 3, ring-conflict check
+kz_slot        Pins of ports 1 to 3, row of the read port for the repair
+               compare, port-clash assertion
+kz_collar      Read-port select, companion compare, fail buffer of 2Q entries
+kz_bus         Companion fail bits through the return stages
+kz_seq         Companion fields beside the ops, credit for companions,
+               program error
+kz_seq_fetch   Companion RAM, companion words of the ROM, program checks
+kz_sched       Start checks, companion permission, port pass of each
+               session, ring-conflict and program errors
+kz_sched_plan  Sessions planned pass by pass, doubled weights
+kz_diag        Two fail bits per memory, port and companion fields of the
+               records
+kz_wsp         Companion select of microcode writes, ``companions`` setup bit
+kz_apb         Companion window, SETUP bit 10, STATUS fields
+kz_top         Ports 1 to 3 of every memory, OR of the ring conflicts
+=============  ==============================================================
+
+Pipeline stages
+---------------
+
+S0 is the issue register of the sequencer, and the fail bits of an op reach
+``kz_diag`` at S10 (``KZ_FAIL_LAT``). The decisions that the feature adds are
+made in the stages listed below.
+
+==============  =============  ===============================================
+Stage           Unit           Decision or work
+==============  =============  ===============================================
+Walker          kz_seq_fetch   Companion word read with its instruction,
+                               fields past the op count dropped, program
+                               checks
+S0              kz_seq         Companion kind and polarity into the op, port
+                               pass and kind into the context, credit for an
+                               op with a read or a companion field
+S3              kz_agen        Write, read and companion port of the pass,
+                               companion issued or not and its address, the
+                               requests of all ports registered
+S4              kz_wbr         Input cells of every port loaded
+S6 or S7        kz_collar      Output cells of the read port and of the
+                               companion port selected, at S6 with a register
+                               to S7 for latency 1 and at S7 for latency 2
+S7              kz_collar      Primary and companion compare
+S8              kz_collar      ``fail_o`` and ``comp_fail_o`` registered, both
+                               syndromes pushed into the fail buffer
+S10             kz_diag        Both bits counted, stop-on-nth window in record
+                               order, both bits into the pending entry
+Grant           kz_diag        Head walk over 32 positions, one grant a cycle
+Record stage 1  kz_diag        Port, companion flag and step of the
+                               companion address
+==============  =============  ===============================================
+
+No stage gains a cycle. The companion is decided and addressed in the logic
+in front of the ``kz_agen`` output register, beside the primary address, and
+leaves S3 in the same register. The companion compare runs beside the
+primary compare at S7. In the sequencer the companion fields enter the slot,
+element and candidate registers in the same cycles as the ops, so the issue
+path only adds a kind compare to the credit check, which still gates the
+load of the issue register alone. The program checks run in the walker ahead
+of issue, and an element that fails them is placed in the slot as an error
+entry. The error entry acts like an end, in the first cycle without a
+candidate op, so a legal program loses no cycle between elements or on a
+change of direction.
+
+The ring-conflict check is not part of the op pipeline. It samples the input
+cells in each ``clk_i`` cycle, as described under Boundary register below.
+
+Registers
+---------
+
+The registers that the feature adds are listed below. A register marked
+"companion slots" exists only where the memory takes companions
+(``kz_takes_companion``), and one marked "two readers" only where two ports
+can read (``kz_two_readers``). In the other slots the companion descriptor
+of ``kz_agen`` and ``comp_fail_q`` of the collar hold a constant 0, and so
+does ``conflict_q`` in a slot with one port.
+
+=============  ==========================  ====================================  ================
+Unit           Register                    Content                               Present in
+=============  ==========================  ====================================  ================
+kz_agen        ``port_q`` of ports 1 to 3  Requests of ports 1 to 3 at S3        Ports present
+kz_agen        ``read_port_q``,            One-hot read and companion port       Every slot
+               ``comp_port_q``
+kz_agen        ``comp_read_q``,            Companion descriptor at S3            Every slot
+               ``comp_pol_q``,
+               ``comp_row_q``,
+               ``comp_col_q``
+kz_wbr         ``g_port[1..3]`` cells      Input and output cells                Ports present
+kz_wbr         ``conflict_q``,             Conflict sample, refused access       Every slot
+               ``ring_conflict_q``
+kz_collar      ``read_port_q``             Read port up to the select stage      Every slot
+kz_collar      ``comp_q``, ``port_q``      Companion descriptor and port         Companion slots
+kz_collar      ``align_q`` of the          Companion data aligned to S7          Companion slots
+               companion                                                         of latency 1
+kz_collar      ``comp_fail_q``             Companion fail bit at S8              Every slot
+kz_collar      Second fail-buffer bank     Q syndromes of the tested width       Two readers
+kz_bus         ``comp_fail_q``             Two return stages of 16 bits          Instance
+kz_seq         ``slot_comps_q``,           Companion fields of the slot, the     Instance
+               ``elem_comps_q``,           element and the candidate op
+               ``cand_comp_q``
+kz_seq         ``port_pass_q``,            Pass and permission of the run,       Instance
+               ``comp_allowed_q``,         first element after a start or a
+               ``walk_first_q``,           loop jump, program error pulse
+               ``error_q``
+kz_seq_fetch   ``u_comp_ram``              32 companion words of 24 bits         Instance
+kz_sched       ``ucode_comp_q``            Companion select of a microcode       Instance
+                                           write
+kz_sched_plan  ``double_q``, ``pass_q``,   Doubled weights, pass being planned,  Instance
+               ``first_q``, ``spare_q``    first session of each pass, spare
+                                           region for the depth
+kz_sched_plan  ``session_q`` per pass      Session of each memory in each of     Instance
+                                           its passes
+kz_diag        ``comp_bits`` of the        Companion fail vector of each         Instance
+               pending entries             pending op
+kz_diag        ``grant_comp_q``,           Companion bit of the grant and of     Instance
+               ``ctx_comp_q``              the record line
+kz_apb         ``setup_q.companions``      SETUP bit 10                          Instance
+=============  ==========================  ====================================  ================
+
+The shared types also widen registers that exist already. The fail counters
+and the stop count have 27 bits, the session number 6 bits, the context of
+an op carries its port pass and companion kind, and the record holds 133 bits
+with its port and companion flag.
+
+Address generator
+-----------------
+
+``kz_agen`` turns the port pass into three one-hot port sets, taken from
+constant tables that the pass functions of ``kz_pkg`` fill at elaboration
+(``WRITE_PORTS``, ``READ_PORTS`` and ``COMP_PORTS``). A pass number that the
+memory lacks takes the ports of pass 0, and ``a_pass_range`` asserts that an
+active op never carries one. Two further tables tell, for each pass, whether
+a companion may ride beside a write and beside a read. Both are set only
+where the memory takes companions and the companion port differs from the
+port of the op.
+
+A companion is issued when the op is active at the memory, the table allows
+it, its kind is next at a step below the memory's last step or same beside a
+read, and the run is neither raw, spare-region nor transparent. A next
+companion takes its address from a second copy of the main-array mapping at
+step k+1 in the element's order, with its own row and column bits for the
+background. A same companion takes the address and bits of the op.
+
+The requests of all ports are formed in one loop. The primary port takes the
+address, data, mask and ``spare_row`` of the op. The companion port takes its
+own address with CE high, WE low, mask 0 and ``spare_row`` 0. A port that
+cannot write has WE, data and mask forced to 0, ``raw`` exists on port 0 only,
+and ports that the memory lacks are 0. Address and data of a port change only
+on an active step, as on port 0.
+
+The two accesses of one op never meet on one word, because a same companion
+is never issued beside a write and a next companion addresses the following
+step. ``a_port_clash`` checks this at the output register, and
+``a_two_writes``, ``a_we_without_ce`` and ``a_step_past_depth`` check every
+port.
+
+Boundary register
+-----------------
+
+Port 0 keeps the segment of a single-port memory. The cells of ports 1 to 3
+follow in port order, each port with ``ce``, ``we`` where it writes, the D
+address bits, data and mask where it writes and ``spare_row`` where the
+memory has spare rows, and then its read data where it reads. The cell
+offsets and the segment length are computed at elaboration
+(``port_offset``), and each port has its cells in a generate block of its own
+(``g_port``). Port 0 of a register file keeps its read-data cells, but its
+system read data is 0 because the port cannot read. The mode levels apply to
+all ports at once.
+
+The ring-conflict check compares the input cells of every pair of ports.
+A pair conflicts when one port has ``ce`` and ``we`` at 1, the other has
+``ce`` at 1, and both hold the same address and, where the memory has spare
+rows, the same ``spare_row``. The result is registered on ``clk_i`` in
+``conflict_q``, and the pins of an access cycle are driven only while
+``conflict_q`` is low, which keeps the compare off the CE path. The access
+pulse follows the last cell change by several ``clk_i`` cycles, because the
+update behind it passes a synchronizer first, so the sample it uses has
+settled. ``ring_conflict_o`` rises in the cycle after an access with
+``conflict_q`` high, ``kz_top`` ORs it over the 16 slots, and ``kz_sched``
+sets KZ_ERR_RING_CONFLICT at the next edge. Each slot drops only its own
+access.
+
+The repair compare of the collar takes the row of the read port's pin
+address.
+
+Three assertions guard the ports. ``a_port_clash`` of ``kz_slot`` forms the
+same pair compare on the memory pins and must never hold while the memory is
+not functional, which covers parallel test and ring test. It counts WE of
+the writing port without its CE. ``a_conflict_access`` of ``kz_wbr`` asserts
+that no CE reaches the pins in an access with ``conflict_q`` high, and
+``a_ring_conflict_access`` of ``kz_slot`` that ``ring_conflict_o`` follows an
+access cycle.
+
+Collar
+------
+
+The read port travels beside the expected-data descriptor as a one-hot set
+up to the read data select, and the companion port in the same way. The
+select is one AND-OR level over the output cells of the ports that read, and
+it is left out where only one port reads. The companion compare uses the
+background of the op with its own polarity and row and column bits, over W
+bits, because companions never run raw. The analyzer, the base register and
+the MISR of a transparent run take the read data of the read port only.
+
+The fail buffer holds 2Q entries where two ports can read, which is 32 for
+memories 0, 5 and 6 of the default cluster, and Q (16) elsewhere. A buffer
+of 2Q is built from two banks of Q. Entry e sits in bank e[0] at row e/2. In
+a cycle with two fails the bank at the write pointer takes the primary
+syndrome and the other bank the companion syndrome, and the pointer advances
+by two. The head is read from the bank of the read pointer, and ``grant_i``
+pops one entry a cycle, so the primary syndrome of an op is granted before
+its companion syndrome. A register file with one read port keeps one bank of
+Q, because its companions ride beside writes only and an op fails at most
+once there (``a_two_pushes``).
+
+``kz_bus`` passes ``comp_fail`` through the two return stages beside
+``fail``, so both bits of an op reach ``kz_diag`` in the same cycle.
+
+Sequencer
+---------
+
+``kz_seq_fetch`` holds the fetch of the sequencer: the instruction RAM, the
+ROM, a companion RAM of 32 words of 24 bits beside the instruction RAM, the
+op count clamp and the prediction packing. A microcode write with
+``ucode_comp_i`` low writes the instruction and clears the companion word of
+its entry, and one with ``ucode_comp_i`` high writes only the companion word
+from the low 24 data bits. ``kz_seq_rom`` gives a companion word beside every
+instruction, which is nonzero only in entries 1 to 5 of algorithm 6.
+
+The fetch drops the fields past the op count and passes kind none with
+polarity 0. It flags an element as a program error when a field holds the
+reserved kind, when a same companion sits beside a write, when a next
+companion sits in the first element after the start or a loop jump
+(``walk_first_q``), or when any companion is present while the run does not
+allow companions. In prediction the companion fields are packed together
+with their reads.
+
+``needs_credit`` is high for an op with a read or with a companion field of
+kind next or same, so a write with a companion waits for credit like a read.
+The issue register carries ``comp`` and ``comp_pol`` in the op and
+``port_pass`` and ``comp`` in the context. The port pass and the companion
+permission are taken at the start. ``error_q`` is registered together with
+``done_o``, so no op of the offending instruction is issued
+(``no_op_after_error_a``).
+
+``kz_seq_rom`` checks its table at elaboration (``companion_table_a``).
+``KZ_ALG_COMPANION`` must name exactly the algorithms that have companion
+words and none that may run transparently, and every built-in program must
+pass the checks of the fetch.
+
+Scheduler
+---------
+
+A run has companions when the ROM flag of its algorithm is set or when it
+runs algorithm 0 with the setup bit ``companions``. The start checks refuse a
+ROM algorithm with companions in a raw or spare-region run with
+KZ_ERR_START_ALG, and a transparent run with companions with
+KZ_ERR_START_TRANSP. ``seq_comp_allowed_o`` is the companions flag of the run
+without raw and spare region. A program error counts as a program fault like
+a missing end, so it stops issue at once, sets ``aborted`` and
+KZ_ERR_PROGRAM, and no further session starts. ``ring_conflict_i`` sets
+KZ_ERR_RING_CONFLICT whether a run is busy or not. The companion select of a
+microcode write is registered together with its address and data.
+
+``kz_sched_plan`` plans pass 0 of every memory of the mask first, then pass 1
+of the memories that have one, and so on, two cycles per session as before.
+When the pending set of a pass is used up, the memories of the next pass are
+loaded as the new set and the first session of that pass is kept in
+``first_q``. Every memory holds one session register for each of its passes,
+so a lookup gives the session mask from these registers and the pass from
+``first_q``. In a run with companions the weights of the memories that take
+companions are doubled, and the sums have 9 bits. The session count is at
+most 16 times the largest number of passes in the cluster, 32 for the
+default cluster. The depth tree of the session moved from ``kz_sched`` into
+the planner and follows the mask that the lookup gives.
+
+Diagnosis
+---------
+
+The credit of ``kz_diag`` and the read tracking of the intake count every op
+with a read or a companion field, so a write with a companion takes a place
+like a read whether or not a memory of the session issues the companion. The
+fail buffers are bounded by the same count, twice over where a memory has
+two readers.
+
+At the intake the two fail vectors form a walk vector of 32 positions, the
+primary read of memory m at 2m and its companion at 2m + 1, which is the
+record order. The stop-on-nth window is a prefix count over that vector in
+five adder levels. A fail counter adds both bits of its memory in one cycle
+and saturates. The pending entry holds both vectors beside the context, the
+head walk grants the lowest remaining position each cycle, and the grant
+register carries the memory index and a companion bit.
+
+The record line takes the port from two constant tables by memory and port
+pass, the read port for a primary read and the companion port for a
+companion. A next companion has its address formed from step k+1. The
+record FIFO is split into a syndrome array and an array of the other fields,
+because 32 records of 133 bits exceed the 4,096 bits of ``kz_ram_1r1w``.
+
+Serial port, APB and top level
+------------------------------
+
+``kz_wsp`` carries the companion select of the KZ_UCODE data register and the
+setup bit ``companions`` in the command word and brings out ``ucode_comp_o``.
+``kz_apb`` decodes the window ``KZ_REG_UCODE_COMP`` (0x280, 32 words) as a
+writable array that reads 0, and writes it through the microcode path with
+``ucode_comp_o`` high, so the scheduler refuses it while busy as it does a
+UCODE write. SETUP bit 10 holds ``companions``, and STATUS places the
+session, the session count and its three flags at the ``KZ_APB_STATUS_``
+positions of ``kz_pkg``.
+
+``kz_top`` brings out ports 1 to 3 of every memory as four bundles indexed by
+memory and port, and ORs ``ring_conflict_o`` of the slots into
+``ring_conflict_i`` of the scheduler. ``kz_top_pnr`` brings out only the
+ports that memories of ``KZ_PNR_CFG`` have, numbered in memory and then port
+order (``kz_extra_port_base``), which are port 1 of memories 5 and 6. It ties
+the other port inputs of ``kz_top`` to 0 and asserts that the port outputs
+it leaves out are 0 (``a_sys_port_rdata_cut``, ``a_mem_port_req_cut``).
+
+Port proof
+----------
+
+The proof ``kz_slot_ports`` (``dv/formal/kz_slot_ports.sby``) proves on
+``kz_slot`` that no cycle with the memory locked out of function
+(``lock_o`` high) writes through one port while another port accesses the
+same word. The property module ``kz_slot_ports_props`` is bound into the
+slot and compares CE, WE, the address and, where the memory has spare rows,
+``spare_row`` of the pins of every pair of ports. Its property counts a
+write only with CE high. The RTL assertions are left out of the read. The
+two tasks are listed below.
+
+=====  ==============================================================  =====
+Task   Memory                                                          Depth
+=====  ==============================================================  =====
+rw2    Two-port SRAM of 64 words of 8 bits, column mux of 2, latency   8
+       1, one spare row and one spare column, swap scramble
+r2w2   2R2W register file of 64 words of 8 bits, no column mux, no     8
+       spares
+=====  ==============================================================  =====
+
+``kz_collar`` and ``kz_bira`` are black boxes, so their outputs are free,
+the base word of transparent runs among them. ``kz_agen`` and ``kz_wbr`` are
+proved as written. The op stream, the run configuration and the system
+requests are free in every cycle, so the proof also covers op streams that
+the sequencer never issues, such as a same companion beside a write or a
+pass number that the memory lacks. The boundary register runs on ``clk_i``,
+and reset is applied in the first cycle only. The harness assumes the rules
+below.
+
+- ``testing_i`` is high only for an owned memory.
+- The serial mode is entered only while ``testing_i`` is low and has been low
+  for the two cycles of the apply delay.
+- The cells are shifted or captured only in the serial mode.
+- No access pulse comes in the cycle after a shift or an input capture.
+
+Both tasks were proved, by k-induction at depth 8, with ``taskset -c 0,1
+nice -n 5 python3 dv/formal/run.py --build <folder> kz_slot_ports_rw2
+kz_slot_ports_r2w2`` on the current tree, in 10 s and 12 s. The proof does
+not cover WRCK running apart from ``clk_i`` in ring test, register files of
+the 1R1W and 2R1W kinds, or a reset during operation.
+
+Timing
+------
+
+The boundary register of ports 1 to 3 needs two exceptions of its own, the
+feedthrough limits from ``sys_port_req_i`` to ``mem_port_req_o`` and from
+``mem_port_rdata_i`` to ``sys_port_rdata_o``. They take the share of port 0
+(section Timing exceptions) and apply to the whole instance and to
+``kz_slot``. The cells of ports 1 to 3 sit under the same generate names as
+those of port 0 (``u_wbr.g_port[p].g_cells``), so the pattern of the two WBR
+exceptions takes them without a lookup of their own.
+
+``conflict_q`` is a new crossing. In ring test it samples on ``clk_i`` the
+input cells, which then run on ``wrck_i``. The SDC gives it no exception of
+its own. The path starts at a cell output pin, which the pattern of the WBR
+outputs holds, so it takes the crossing limit of the exception WBR on WRCK.
+The flop is not a synchronizer, and its sample counts only in an access
+cycle, when the cells have been still for several ``clk_i`` cycles.
+
+This was checked on two slot netlists outside the flow of ``make synth``.
+``kz_slot`` with memory 5 of ``KZ_PNR_CFG`` (2RW) and with memory 0 of
+``KZ_DEFAULT_CFG`` (2R2W) was synthesized by plain Yosys and ABC for the
+slow-corner Liberty and read by OpenSTA with ``syn/kz_top.sdc``. Every lookup
+matched, and every path between the clock groups had an exception (402 and
+274 endpoints). The path from the cells to ``conflict_q`` took the crossing
+limit and met it with 10.9 ns and 10.8 ns of slack. ``make synth`` and
+``make pnr`` have not been run on the multi-port tree. The slot of the
+unit-by-unit layout carries memory 3, which has one port, so its ports 1 to 3
+carry no logic.
 
 Formal proofs
 =============
@@ -1231,8 +1643,8 @@ memory 9 with 3,957.
 
 The collars take 29,579 cells, 18.1 % of the block after the rework, though
 no single collar exceeds 3 %. About 9,500 of their 12,117 flops are the fail
-buffers, which hold 16 syndromes of the tested width (data and spare
-columns) per memory.
+buffers, which held 16 syndromes of the tested width (data and spare
+columns) per memory in that run.
 
 ``kz_diag`` takes 16,666 cells after the rework, 10.2 % of the block. About
 4,100 of its 6,044 flops hold the record FIFO, 32 records of 128 bits in
@@ -1243,6 +1655,12 @@ multiplexer of that FIFO.
 (2,928 before) hold the 649-bit status three times, in the ``clk_i`` snapshot, in the WRCK hold register and
 in the shift register of the data registers. One of these copies is more
 than the capture needs, and the view is held in the same way.
+
+All figures of this section were measured before the multi-port RTL, and
+``make synth`` has not been run on it. The multi-port RTL doubles the fail
+buffers of memories 0, 5 and 6 to 32 syndromes, widens the record to 133
+bits and the fail counters to 27 bits, and adds the registers listed in
+section Multi-port memories, Registers.
 
 Layout
 ======
