@@ -309,7 +309,7 @@ module kz_slot
     port_clash = 1'b0;
     for (int unsigned p = 0; p < PORTS; p++) begin
       for (int unsigned q = 0; q < PORTS; q++) begin
-        if (p != q && pins[p].we && pins[q].ce && (pins[p].addr == pins[q].addr)
+        if (p != q && pins[p].ce && pins[p].we && pins[q].ce && (pins[p].addr == pins[q].addr)
             && ((CFG.spare_rows == '0) || (pins[p].spare_row == pins[q].spare_row))) begin
           port_clash = 1'b1;
         end
