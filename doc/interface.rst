@@ -1362,19 +1362,19 @@ every port whose ``ce`` cell is 1 is driven in the same access cycle.
 
 A ring access of a memory has a port conflict when one port has its ``ce``
 and ``we`` cells at 1, another port has its ``ce`` cell at 1, and both carry
-the same D address bits and the same ``spare_row``. A port without a ``we``
-cell never counts as writing, and a port without a ``spare`` cell carries
-``spare_row`` 0. A conflicting access is not performed: CE and WE of every
+the same D address bits and, on a memory with spare rows, the same
+``spare_row``. A port without a ``we`` cell never counts as writing, and the
+``spare`` cells are left out of the comparison on a memory without spare
+rows. A conflicting access is not performed: CE and WE of every
 port of that memory stay low for it, and KZ_ERR_RING_CONFLICT is set within
 8 ``clk_i`` cycles of the UpdateWR edge. The accesses of the other memories
 in the same update are made, and the next update without a conflict is
 performed as usual. A capture after a conflicting access loads the read data
 pins as they are, which hold no new read.
 
-The rule compares the cells as they are. The tester must therefore keep the
-``spare`` cell of port 0 at 0 on a memory without spare rows, and keep address
-bits ``mux_log2 + 2`` and above at 0 while ``spare_row`` is 1, so that two
-accesses of one word always carry the same cell values.
+The rule compares the address cells as they are. The tester must therefore
+keep address bits ``mux_log2 + 2`` and above at 0 while ``spare_row`` is 1, so
+that two accesses of one spare word always carry the same address.
 
 After an UpdateWR the tester waits at least 4 WRCK cycles before the next
 CaptureWR or ShiftWR. The CaptureWR that follows then loads the read data of
