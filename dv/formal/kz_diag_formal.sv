@@ -17,6 +17,7 @@ module kz_diag_formal
     input logic                          seq_pausing_i,
     input logic                          seq_frozen_i,
     input logic        [KZ_NUM_MEMS-1:0] fail_i,
+    input logic        [KZ_NUM_MEMS-1:0] comp_fail_i,
     input logic        [ KZ_TDATA_W-1:0] syndrome_i,
     input logic        [KZ_NUM_MEMS-1:0] verdict_i,
     input logic                          rec_pop_i
@@ -46,6 +47,7 @@ module kz_diag_formal
       .grant_valid_o  (),
       .grant_mem_o    (),
       .fail_i         (fail_i),
+      .comp_fail_i    (comp_fail_i),
       .syndrome_i     (syndrome_i),
       .verdict_i      (verdict_i),
       .idle_o         (),

@@ -6,7 +6,14 @@
 
 module kz_diag_queue
   import kz_pkg::*;
-(
+#(
+    // The proof of the queue runs a smaller instance
+    parameter  int unsigned NUM_MEMS   = KZ_NUM_MEMS,
+    parameter  int unsigned DEPTH      = KZ_PENDING_DEPTH,
+    parameter  int unsigned FIFO_DEPTH = KZ_FIFO_DEPTH,
+    localparam int unsigned MEM_IDX_W  = $clog2(NUM_MEMS),
+    localparam int unsigned COUNT_W    = $clog2(DEPTH) + 1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -17,35 +24,36 @@ module kz_diag_queue
     input logic record_en_i,
 
     // Counted fails from the intake
-    input logic                      push_valid_i,
-    input kz_ctx_t                   push_ctx_i,
-    input logic    [KZ_NUM_MEMS-1:0] push_bits_i,
-    input logic    [KZ_NUM_MEMS-1:0] push_comp_bits_i,
+    input logic                   push_valid_i,
+    input kz_ctx_t                push_ctx_i,
+    input logic    [NUM_MEMS-1:0] push_bits_i,
+    input logic    [NUM_MEMS-1:0] push_comp_bits_i,
 
     // Record FIFO slot returned by a pop
     input logic fifo_pop_i,
 
     // Grant register
-    output logic                       grant_valid_o,
-    output logic    [KZ_MEM_IDX_W-1:0] grant_mem_o,
-    output logic                       grant_comp_o,
-    output kz_ctx_t                    grant_ctx_o,
+    output logic                    grant_valid_o,
+    output logic    [MEM_IDX_W-1:0] grant_mem_o,
+    output logic                    grant_comp_o,
+    output kz_ctx_t                 grant_ctx_o,
 
     // Occupancy for credit and idle
-    output logic [KZ_PENDING_CNT_W-1:0] pending_count_o
+    output logic [COUNT_W-1:0] pending_count_o
 );
 
   // verilog_format: off  Verible does not align localparam values
-  localparam int unsigned ENTRY_W = $bits(kz_ctx_t) + 2 * KZ_NUM_MEMS;
-  localparam int unsigned PTR_W   = $clog2(KZ_PENDING_DEPTH);
-  localparam int unsigned READS   = 2 * KZ_NUM_MEMS;
-  localparam int unsigned READ_W  = KZ_MEM_IDX_W + 1;
+  localparam int unsigned ENTRY_W      = $bits(kz_ctx_t) + 2 * NUM_MEMS;
+  localparam int unsigned PTR_W        = $clog2(DEPTH);
+  localparam int unsigned READS        = 2 * NUM_MEMS;
+  localparam int unsigned READ_W       = MEM_IDX_W + 1;
+  localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH) + 1;
   // verilog_format: on
 
   typedef struct packed {
-    kz_ctx_t                ctx;
-    logic [KZ_NUM_MEMS-1:0] comp_bits;
-    logic [KZ_NUM_MEMS-1:0] bits;
+    kz_ctx_t             ctx;
+    logic [NUM_MEMS-1:0] comp_bits;
+    logic [NUM_MEMS-1:0] bits;
   } entry_t;
 
   // ---------------------------------------------------------------------------
@@ -53,7 +61,7 @@ module kz_diag_queue
   // ---------------------------------------------------------------------------
   logic   [           PTR_W-1:0] wr_ptr_q;
   logic   [           PTR_W-1:0] rd_ptr_q;
-  logic   [KZ_PENDING_CNT_W-1:0] count_q;
+  logic   [         COUNT_W-1:0] count_q;
   logic                          aborted_q;
   logic                          push;
   logic   [         ENTRY_W-1:0] head_rdata;
@@ -63,7 +71,7 @@ module kz_diag_queue
 
   kz_ram_1r1w #(
       .WIDTH(ENTRY_W),
-      .DEPTH(KZ_PENDING_DEPTH)
+      .DEPTH(DEPTH)
   ) u_pending (
       .clk_i  (clk_i),
       .we_i   (push),
@@ -80,7 +88,7 @@ module kz_diag_queue
   // ---------------------------------------------------------------------------
   // The walk vector puts the primary read of memory m at position 2m and its
   // companion at 2m + 1, so the lowest bit left is the next record.
-  logic [KZ_FIFO_CNT_W-1:0] reserved_q;
+  logic [ FIFO_COUNT_W-1:0] reserved_q;
   logic [        READS-1:0] walk;
   logic [        READS-1:0] granted_q;
   logic [        READS-1:0] remaining;
@@ -92,7 +100,7 @@ module kz_diag_queue
   logic                     retire;
 
   always_comb begin
-    for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
+    for (int unsigned m = 0; m < NUM_MEMS; m++) begin
       walk[2*m]   = head.bits[m];
       walk[2*m+1] = head.comp_bits[m];
     end
@@ -112,7 +120,7 @@ module kz_diag_queue
   end
 
   // Every grant reserves a FIFO slot, so its syndrome can always be written
-  assign fifo_room = reserved_q < KZ_FIFO_CNT_W'(KZ_FIFO_DEPTH);
+  assign fifo_room = reserved_q < FIFO_COUNT_W'(FIFO_DEPTH);
   assign grant     = (count_q != '0) && !aborted_q && !abort_i && fifo_room;
   assign retire    = grant && last_bit;
 
@@ -136,7 +144,7 @@ module kz_diag_queue
       end else if (grant) begin
         granted_q <= granted_q | lowest;
       end
-      count_q <= count_q + KZ_PENDING_CNT_W'(push) - KZ_PENDING_CNT_W'(retire);
+      count_q <= count_q + COUNT_W'(push) - COUNT_W'(retire);
     end
   end
 
@@ -154,17 +162,17 @@ module kz_diag_queue
     if (!rst_ni) begin
       reserved_q <= '0;
     end else begin
-      reserved_q <= reserved_q + KZ_FIFO_CNT_W'(grant) - KZ_FIFO_CNT_W'(fifo_pop_i);
+      reserved_q <= reserved_q + FIFO_COUNT_W'(grant) - FIFO_COUNT_W'(fifo_pop_i);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Grant register
   // ---------------------------------------------------------------------------
-  logic                       grant_valid_q;
-  logic    [KZ_MEM_IDX_W-1:0] grant_mem_q;
-  logic                       grant_comp_q;
-  kz_ctx_t                    grant_ctx_q;
+  logic                    grant_valid_q;
+  logic    [MEM_IDX_W-1:0] grant_mem_q;
+  logic                    grant_comp_q;
+  kz_ctx_t                 grant_ctx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,14 +204,13 @@ module kz_diag_queue
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `KZ_ASSERT_NEVER(a_push_full, push && (count_q == KZ_PENDING_CNT_W'(KZ_PENDING_DEPTH)), clk_i,
-                   rst_ni)
+  `KZ_ASSERT_NEVER(a_push_full, push && (count_q == COUNT_W'(DEPTH)), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_push_empty_bits, push && ((push_bits_i | push_comp_bits_i) == '0), clk_i,
                    rst_ni)
   `KZ_ASSERT_NEVER(a_grant_no_bit, grant && (remaining == '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_grant_twice, grant && ((lowest & granted_q) != '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_retire_incomplete, retire && ((granted_q | lowest) != walk), clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_reserve_over, reserved_q > KZ_FIFO_CNT_W'(KZ_FIFO_DEPTH), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_reserve_over, reserved_q > FIFO_COUNT_W'(FIFO_DEPTH), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_session_busy, session_start_i && (count_q != '0), clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(a_grant_known, grant_valid_o, clk_i, rst_ni)
 
