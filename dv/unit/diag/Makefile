@@ -18,7 +18,8 @@ RTL := $(ROOT)/rtl/pkg/kz_pkg.sv \
 
 TB  := $(ROOT)/dv/unit/diag/kz_diag_tb_pkg.sv \
        $(ROOT)/dv/unit/diag/kz_diag_tb.sv \
-       $(ROOT)/dv/formal/kz_diag_props.sv
+       $(ROOT)/dv/formal/kz_diag_props.sv \
+       $(ROOT)/dv/formal/kz_diag_queue_props.sv
 
 # The clocked testbench models use blocking assignments on purpose, and the
 # saturation test forces a counter register, which counts as a second driver.

@@ -58,6 +58,7 @@ module kz_diag_tb;
   logic                                               grant_valid;
   logic            [KZ_MEM_IDX_W-1:0]                 grant_mem;
   logic            [ KZ_NUM_MEMS-1:0]                 fail_vec;
+  logic            [ KZ_NUM_MEMS-1:0]                 comp_fail_vec;
   logic            [  KZ_TDATA_W-1:0]                 grant_syndrome;
   logic                                               idle;
   logic                                               rec_valid;
@@ -72,6 +73,7 @@ module kz_diag_tb;
   logic                                               slot_flush;
   logic            [ KZ_NUM_MEMS-1:0]                 slot_grant;
   logic            [ KZ_NUM_MEMS-1:0]                 slot_fail;
+  logic            [ KZ_NUM_MEMS-1:0]                 slot_comp_fail;
   logic            [ KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] slot_syndrome;
   logic            [ KZ_NUM_MEMS-1:0]                 slot_verdict;
   logic            [ KZ_NUM_MEMS-1:0]                 verdict_vec;
@@ -96,6 +98,7 @@ module kz_diag_tb;
       .grant_valid_o  (grant_valid),
       .grant_mem_o    (grant_mem),
       .fail_i         (fail_vec),
+      .comp_fail_i    (comp_fail_vec),
       .syndrome_i     (grant_syndrome),
       .verdict_i      (verdict_vec),
       .idle_o         (idle),
@@ -125,6 +128,19 @@ module kz_diag_tb;
       .verdict_o    (verdict_vec)
   );
 
+  // Companion fails return through two stages like the primary fails
+  logic [KZ_BUS_STAGES-1:0][KZ_NUM_MEMS-1:0] comp_return;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comp_return <= '0;
+    end else begin
+      comp_return <= {comp_return[KZ_BUS_STAGES-2:0], slot_comp_fail};
+    end
+  end
+
+  assign comp_fail_vec = comp_return[KZ_BUS_STAGES-1];
+
   // ---------------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------------
@@ -135,6 +151,7 @@ module kz_diag_tb;
   kz_ctx_t                       ref_stop_point;
   kz_record_t                    ref_records    [          $];
   int unsigned                   ref_seq;
+  int unsigned                   next_records;
 
   function automatic void ref_clear_run();
     foreach (ref_count[m]) ref_count[m] = 0;
@@ -151,47 +168,76 @@ module kz_diag_tb;
     return 1;
   endfunction
 
-  // Fails are numbered in issue order, then memory index
+  // An op takes credit when it reads or carries a companion. Only valid,
+  // write and comp of the op are looked at.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit op_reads(input kz_op_t op);
+    return op.valid && (!op.write || op.comp != KZ_COMP_NONE);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic void ref_read(input stream_op_t item, input int unsigned mem,
+                                   input bit companion);
+    kz_record_t  record;
+    int unsigned pass;
+    int unsigned step;
+    if (ref_count[mem] < COUNT_MAX) begin
+      ref_count[mem]++;
+    end
+    ref_mask[mem] = 1'b1;
+    if (run_cfg.record_en) begin
+      pass = int'(item.ctx.port_pass);
+      step = int'(item.ctx.step);
+      if (companion && item.ctx.comp == KZ_COMP_NEXT) begin
+        step++;
+      end
+      record           = '0;
+      record.mem       = KZ_MEM_IDX_W'(mem);
+      record.session   = item.ctx.session;
+      record.bg        = item.ctx.bg;
+      record.elem      = item.ctx.elem;
+      record.op_idx    = item.ctx.op_idx;
+      record.uop       = item.ctx.uop;
+      record.companion = companion;
+      record.port      = KZ_PORT_W'(companion ? comp_port(MEM_CFG[mem], pass)
+                                              : read_port(MEM_CFG[mem], pass));
+      record.addr      = KZ_ADDR_W'(word_addr(
+          MEM_CFG[mem],
+          run_cfg.spare_region,
+          run_cfg.order == KZ_ORDER_FAST_ROW,
+          item.ctx.down,
+          step
+      ));
+      record.syndrome  = companion ? item.comp_syndrome[mem] : item.syndrome[mem];
+      ref_records.push_back(record);
+      if (companion && item.ctx.comp == KZ_COMP_NEXT) begin
+        next_records++;
+      end
+    end
+    if (stop_mode != KZ_STOP_NONE) begin
+      ref_total++;
+      if (ref_total == stop_target()) begin
+        ref_stopped    = 1'b1;
+        ref_stop_point = item.ctx;
+      end
+    end
+  endfunction
+
+  // Fails are numbered in issue order, then memory index, then primary read
+  // before companion
   function automatic void ref_issue(input stream_op_t item);
-    kz_record_t record;
     if (item.op.pass_end) begin
       ref_mask = ref_mask | item.verdict;
     end
-    if (!item.op.valid || item.op.write) begin
+    if (!op_reads(item.op)) begin
       return;
     end
     for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
-      if (ref_stopped || !item.fails[m]) begin
-        continue;
+      if (!ref_stopped && !item.op.write && item.fails[m]) begin
+        ref_read(item, m, 1'b0);
       end
-      if (ref_count[m] < COUNT_MAX) begin
-        ref_count[m]++;
-      end
-      ref_mask[m] = 1'b1;
-      if (run_cfg.record_en) begin
-        record = '0;
-        record.mem = KZ_MEM_IDX_W'(m);
-        record.session = item.ctx.session;
-        record.bg = item.ctx.bg;
-        record.elem = item.ctx.elem;
-        record.op_idx = item.ctx.op_idx;
-        record.uop = item.ctx.uop;
-        record.addr = KZ_ADDR_W'(word_addr(
-            MEM_CFG[m],
-            run_cfg.spare_region,
-            run_cfg.order == KZ_ORDER_FAST_ROW,
-            item.ctx.down,
-            int'(item.ctx.step)
-        ));
-        record.syndrome = item.syndrome[m];
-        ref_records.push_back(record);
-      end
-      if (stop_mode != KZ_STOP_NONE) begin
-        ref_total++;
-        if (ref_total == stop_target()) begin
-          ref_stopped    = 1'b1;
-          ref_stop_point = item.ctx;
-        end
+      if (!ref_stopped && item.comp_fails[m]) begin
+        ref_read(item, m, 1'b1);
       end
     end
   endfunction
@@ -233,7 +279,7 @@ module kz_diag_tb;
         if ($urandom_range(999) < pause_permille) begin
           seq_pausing <= 1'b1;
           tb_pause_cycles++;
-        end else if (!stream[0].op.write && !credit) begin
+        end else if (op_reads(stream[0].op) && !credit) begin
           seq_frozen <= 1'b1;
           tb_frozen_cycles++;
         end else begin
@@ -241,7 +287,7 @@ module kz_diag_tb;
           seq_ctx <= stream[0].ctx;
           ref_issue(stream[0]);
           collar_issue(stream[0]);
-          if (stream[0].op.valid && !stream[0].op.write) begin
+          if (op_reads(stream[0].op)) begin
             last_read_cycle = cycle + 1;
           end
           if (stream[0].op.pass_end) begin
@@ -275,7 +321,9 @@ module kz_diag_tb;
   endfunction
 
   always_comb begin
-    slot_fail    = collar_pipe[COLLAR_STAGES-1].valid ? collar_pipe[COLLAR_STAGES-1].fails : '0;
+    slot_fail = collar_pipe[COLLAR_STAGES-1].valid ? collar_pipe[COLLAR_STAGES-1].fails : '0;
+    slot_comp_fail = collar_pipe[COLLAR_STAGES-1].valid ? collar_pipe[COLLAR_STAGES-1].comp_fails
+                                                        : '0;
     slot_verdict = collar_pipe[COLLAR_STAGES-1].pass_end ? collar_pipe[COLLAR_STAGES-1].verdict
                                                          : '0;
   end
@@ -298,9 +346,11 @@ module kz_diag_tb;
           if (slot_op !== forward[0].op) begin
             error($sformatf("bus op %h, expected %h", slot_op, forward[0].op));
           end
-          entry.valid    = !forward[0].op.write;
-          entry.fails    = forward[0].fails;
-          entry.syndrome = forward[0].syndrome;
+          entry.valid         = op_reads(forward[0].op);
+          entry.fails         = forward[0].fails;
+          entry.syndrome      = forward[0].syndrome;
+          entry.comp_fails    = forward[0].comp_fails;
+          entry.comp_syndrome = forward[0].comp_syndrome;
           void'(forward.pop_front());
         end
       end else if (slot_op.pass_end) begin
@@ -326,17 +376,20 @@ module kz_diag_tb;
         end
       end
 
-      // Push at the edge that loads the fail register
+      // Push at the edge that loads the fail register, primary read first
       if (collar_pipe[COLLAR_STAGES-2].valid && slot_run_cfg.record_en) begin
         for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
           if (collar_pipe[COLLAR_STAGES-2].fails[m]) begin
             fail_buffer[m].push_back(collar_pipe[COLLAR_STAGES-2].syndrome[m]);
-            if (fail_buffer[m].size() > buffer_peak) begin
-              buffer_peak = fail_buffer[m].size();
-            end
-            if (fail_buffer[m].size() > KZ_PENDING_DEPTH) begin
-              error($sformatf("fail buffer %0d overflow", m));
-            end
+          end
+          if (collar_pipe[COLLAR_STAGES-2].comp_fails[m]) begin
+            fail_buffer[m].push_back(collar_pipe[COLLAR_STAGES-2].comp_syndrome[m]);
+          end
+          if (fail_buffer[m].size() > buffer_peak) begin
+            buffer_peak = fail_buffer[m].size();
+          end
+          if (fail_buffer[m].size() > buffer_depth(MEM_CFG[m])) begin
+            error($sformatf("fail buffer %0d overflow", m));
           end
         end
       end
@@ -360,6 +413,8 @@ module kz_diag_tb;
   bit          stall_enable;
   int unsigned stall_left;
   int unsigned records_seen;
+  int unsigned comp_records_seen;
+  logic [7:0]  ports_seen;
   int unsigned writes_total;
   int unsigned write_run;
   int unsigned write_run_peak;
@@ -410,6 +465,10 @@ module kz_diag_tb;
   function automatic void check_record(input kz_record_t seen);
     kz_record_t expected;
     records_seen++;
+    if (seen.companion) begin
+      comp_records_seen++;
+    end
+    ports_seen[{seen.companion, seen.port}] = 1'b1;
     if (ref_records.size() == 0) begin
       error($sformatf("unexpected record %s", record_text(seen)));
       return;
@@ -509,17 +568,34 @@ module kz_diag_tb;
     return uop;
   endfunction
 
+  // Companion beside an op, never a same companion beside a write
+  function automatic kz_comp_e random_comp(input bit write, input int unsigned comp_permille);
+    if (comp_permille == 0 || $urandom_range(999) >= comp_permille) begin
+      return KZ_COMP_NONE;
+    end
+    if (write || $urandom_range(1) == 0) begin
+      return KZ_COMP_NEXT;
+    end
+    return KZ_COMP_SAME;
+  endfunction
+
   // Element-shaped stream with a random element address, 1 to 6 ops per step
-  // and a run of consecutive steps in one direction
-  task automatic add_ops(input int unsigned count, input int unsigned read_permille,
-                         input int unsigned fail_permille,
-                         input logic [KZ_NUM_MEMS-1:0] always_fail = '0, input bit single = 1'b0);
+  // and a run of consecutive steps in one direction. Companion fails follow
+  // the slot's issue rules for the session's port pass.
+  task automatic add_ops(
+      input int unsigned count, input int unsigned read_permille, input int unsigned fail_permille,
+      input logic [KZ_NUM_MEMS-1:0] always_fail = '0, input bit single = 1'b0,
+      input int unsigned comp_permille = 0, input int unsigned comp_fail_permille = 0,
+      input logic [KZ_NUM_MEMS-1:0] always_comp_fail = '0);
     int unsigned depth;
     int unsigned added;
+    int unsigned pass;
     depth = max_depth(run_cfg.session_mask, run_cfg.spare_region);
+    pass  = int'(run_cfg.port_pass);
     added = 0;
     while (added < count) begin
       kz_uop_t                           uops   [KZ_OPS_PER_ELEM];
+      kz_comp_e                          comps  [KZ_OPS_PER_ELEM];
       int unsigned                       ops;
       int unsigned                       length;
       int unsigned                       first;
@@ -533,26 +609,34 @@ module kz_diag_tb;
       length = $urandom_range(48, 1);
       first  = $urandom_range(depth - 1);
       foreach (uops[j]) uops[j] = random_uop(read_permille);
+      foreach (comps[j]) comps[j] = random_comp(uops[j].write, comp_permille);
       for (int unsigned i = 0; i < length && added < count; i++) begin
         int unsigned step;
         step = (first + i) % depth;
         for (int unsigned j = 0; j < ops && added < count; j++) begin
           stream_op_t item;
-          item             = '{default: '0};
-          item.op.valid    = 1'b1;
-          item.op.write    = uops[j].write;
-          item.op.pol      = uops[j].write ? {2{uops[j].arg[2]}} : {uops[j].arg[1], uops[j].arg[2]};
-          item.op.lanes    = uops[j].write ? kz_lanes_e'(uops[j].arg[1:0]) : KZ_LANES_ALL;
-          item.op.down     = down;
-          item.op.bg       = bg;
-          item.op.step     = KZ_STEP_W'(step);
-          item.ctx.session = run_cfg.session;
-          item.ctx.bg      = bg;
-          item.ctx.elem    = elem;
-          item.ctx.op_idx  = KZ_OP_IDX_W'(j);
-          item.ctx.uop     = uops[j];
-          item.ctx.down    = down;
-          item.ctx.step    = KZ_STEP_W'(step);
+          item              = '{default: '0};
+          item.op.valid     = 1'b1;
+          item.op.write     = uops[j].write;
+          item.op.pol       = uops[j].write ? {2{uops[j].arg[2]}}
+                                            : {uops[j].arg[1], uops[j].arg[2]};
+          item.op.lanes     = uops[j].write ? kz_lanes_e'(uops[j].arg[1:0]) : KZ_LANES_ALL;
+          item.op.down      = down;
+          item.op.bg        = bg;
+          item.op.step      = KZ_STEP_W'(step);
+          item.op.comp      = comps[j];
+          item.ctx.session  = run_cfg.session;
+          item.ctx.port_pass = run_cfg.port_pass;
+          item.ctx.bg       = bg;
+          item.ctx.elem     = elem;
+          item.ctx.op_idx   = KZ_OP_IDX_W'(j);
+          item.ctx.uop      = uops[j];
+          item.ctx.comp     = comps[j];
+          item.ctx.down     = down;
+          item.ctx.step     = KZ_STEP_W'(step);
+          if (comps[j] != KZ_COMP_NONE) begin
+            item.op.comp_pol = 2'($urandom);
+          end
           if (!uops[j].write) begin
             for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
               bit active;
@@ -565,22 +649,94 @@ module kz_diag_tb;
                 item.syndrome[m] = random_syndrome(m);
               end
             end
-            // Keep one failing memory per op, picked at random
-            if (single && item.fails != '0) begin
-              int unsigned keep;
-              keep = $urandom_range(KZ_NUM_MEMS - 1);
-              while (!item.fails[keep]) begin
-                keep = (keep + 1) % KZ_NUM_MEMS;
+          end
+          if (comps[j] != KZ_COMP_NONE) begin
+            for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
+              bit active;
+              bit hit;
+              active = run_cfg.session_mask[m] && step_active(
+                  MEM_CFG[m], run_cfg.spare_region, run_cfg.order == KZ_ORDER_FAST_ROW, down, step)
+                  && comp_issued(
+                  MEM_CFG[m], pass, uops[j].write, comps[j], run_cfg.spare_region, step);
+              hit = always_comp_fail[m] || ($urandom_range(999) < comp_fail_permille);
+              if (active && hit) begin
+                item.comp_fails[m]    = 1'b1;
+                item.comp_syndrome[m] = random_syndrome(m);
               end
-              item.fails = '0;
-              item.fails[keep] = 1'b1;
             end
+          end
+          // Keep one failing read per op, picked at random
+          if (single && item.comp_fails != '0) begin
+            int unsigned keep;
+            keep = $urandom_range(2 * KZ_NUM_MEMS - 1);
+            while (!(keep % 2 == 0 ? item.fails[keep/2] : item.comp_fails[keep/2])) begin
+              keep = (keep + 1) % (2 * KZ_NUM_MEMS);
+            end
+            if (keep % 2 == 0) begin
+              item.fails = '0;
+              item.comp_fails = '0;
+              item.fails[keep/2] = 1'b1;
+            end else begin
+              item.fails = '0;
+              item.comp_fails = '0;
+              item.comp_fails[keep/2] = 1'b1;
+            end
+          end else if (single && item.fails != '0) begin
+            int unsigned keep;
+            keep = $urandom_range(KZ_NUM_MEMS - 1);
+            while (!item.fails[keep]) begin
+              keep = (keep + 1) % KZ_NUM_MEMS;
+            end
+            item.fails = '0;
+            item.fails[keep] = 1'b1;
           end
           stream.push_back(item);
           added++;
         end
       end
     end
+  endtask
+
+  // One op at a given step with chosen fails, for directed cases. A fail that
+  // the slot could not report is a bench error.
+  task automatic add_op(input bit write, input kz_comp_e comp, input int unsigned step,
+                        input bit down, input logic [KZ_NUM_MEMS-1:0] fails,
+                        input logic [KZ_NUM_MEMS-1:0] comp_fails);
+    stream_op_t item;
+    int unsigned pass;
+    pass               = int'(run_cfg.port_pass);
+    item               = '{default: '0};
+    item.op.valid      = 1'b1;
+    item.op.write      = write;
+    item.op.down       = down;
+    item.op.step       = KZ_STEP_W'(step);
+    item.op.comp       = comp;
+    item.op.comp_pol   = (comp == KZ_COMP_NONE) ? 2'b00 : 2'b01;
+    item.ctx.session   = run_cfg.session;
+    item.ctx.port_pass = run_cfg.port_pass;
+    item.ctx.elem      = KZ_UCODE_ADDR_W'(stream.size());
+    item.ctx.op_idx    = KZ_OP_IDX_W'(write);
+    item.ctx.uop       = write ? KZ_UOP_W1 : KZ_UOP_R0;
+    item.ctx.comp      = comp;
+    item.ctx.down      = down;
+    item.ctx.step      = KZ_STEP_W'(step);
+    for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
+      if (fails[m]) begin
+        if (write) begin
+          error("directed op fails a primary read beside a write");
+        end
+        item.fails[m]    = 1'b1;
+        item.syndrome[m] = random_syndrome(m);
+      end
+      if (comp_fails[m]) begin
+        if (!comp_issued(MEM_CFG[m], pass, write, comp, run_cfg.spare_region, step)) begin
+          error($sformatf("directed companion fail on memory %0d is never issued", m));
+        end
+        item.comp_fails[m]    = 1'b1;
+        item.comp_syndrome[m] = random_syndrome(m);
+      end
+    end
+    stream.push_back(item);
   endtask
 
   // Pass end with a random set of failing signatures among the session's
@@ -616,6 +772,7 @@ module kz_diag_tb;
     run_cfg.record_en    <= record_en;
     run_cfg.session_mask <= mask;
     run_cfg.session      <= '0;
+    run_cfg.port_pass    <= '0;
     stop_mode            <= mode;
     stop_count           <= count;
     start                <= 1'b1;
@@ -635,11 +792,13 @@ module kz_diag_tb;
 
   // A further session of the same run, started once the previous one is idle
   task automatic begin_session(input logic [KZ_NUM_MEMS-1:0] mask, input bit spare_region,
-                               input logic [KZ_SESSION_W-1:0] session);
+                               input logic [KZ_SESSION_W-1:0] session,
+                               input logic [KZ_PORT_PASS_W-1:0] port_pass = '0);
     @(posedge clk);
     run_cfg.session_mask <= mask;
     run_cfg.spare_region <= spare_region;
     run_cfg.session      <= session;
+    run_cfg.port_pass    <= port_pass;
     session_start        <= 1'b1;
     @(posedge clk);
     session_start <= 1'b0;
@@ -873,7 +1032,7 @@ module kz_diag_tb;
   endtask
 
   // Abort while the march is frozen on a full FIFO, or in full flow
-  task automatic test_abort(input bit frozen);
+  task automatic test_abort(input bit frozen, input bit companions = 1'b0);
     int unsigned errors_before;
     int unsigned waited;
     longint      took;
@@ -882,7 +1041,11 @@ module kz_diag_tb;
     drain_permille = 600;
     stall_enable   = 1'b0;
     begin_run(1'b1, 16'hFFFF);
-    add_ops(4000, 900, frozen ? 150 : 30);
+    if (companions) begin
+      add_ops(4000, 700, frozen ? 150 : 30, '0, 1'b0, 700, frozen ? 150 : 30);
+    end else begin
+      add_ops(4000, 900, frozen ? 150 : 30);
+    end
     waited = 0;
     while (frozen && !(seq_frozen && status.record_count == 6'(KZ_FIFO_DEPTH)) &&
            waited < RUN_TIMEOUT) begin
@@ -911,7 +1074,9 @@ module kz_diag_tb;
     drain_all();
     ref_records.delete();
     check_status(1'b1);
-    report($sformatf("abort frozen=%0d idle after %0d cycles", frozen, took), errors_before);
+    report($sformatf(
+           "abort frozen=%0d companions=%0d idle after %0d cycles", frozen, companions, took),
+           errors_before);
   endtask
 
   // Go/no-go passes that end with verdicts only. Every pass end must hold
@@ -1004,6 +1169,244 @@ module kz_diag_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Companion tests
+  // ---------------------------------------------------------------------------
+  // Companions on every op of a fail-free march must not withdraw credit
+  task automatic test_fail_free_companion();
+    int unsigned errors_before;
+    errors_before = errors;
+    drain_enable  = 1'b1;
+    begin_run(1'b1, 16'hFFFF);
+    add_ops(4000, 500, 0, '0, 1'b0, 1000, 0);
+    end_session();
+    check_status(1'b1);
+    if (credit_low_cycles != 0 || tb_frozen_cycles != 0) begin
+      error($sformatf("fail-free march with companions lost credit in %0d cycles", credit_low_cycles
+            ));
+    end
+    report("fail_free_companion_credit", errors_before);
+  endtask
+
+  // Random primary and companion fails in port passes 0 and 1 with random
+  // drain and long stalls. The second session holds the multi-port memories
+  // alone, so the small ones see fails too, and every port shows in the
+  // records as primary and as companion.
+  task automatic test_companion_random(input int unsigned ops, input int unsigned fail_permille,
+                                       input int unsigned comp_fail_permille,
+                                       input int unsigned drain_rate);
+    int unsigned errors_before;
+    int unsigned comp_before;
+    int unsigned next_before;
+    errors_before  = errors;
+    comp_before    = comp_records_seen;
+    next_before    = next_records;
+    ports_seen     = '0;
+    drain_enable   = 1'b1;
+    drain_permille = drain_rate;
+    stall_enable   = 1'b1;
+    pause_permille = 5;
+    begin_run(1'b1, 16'hFFFF);
+    add_ops(ops, 600, fail_permille, '0, 1'b0, 700, comp_fail_permille);
+    end_session();
+    begin_session(16'h0461, 1'b0, 1, 0);
+    add_ops(ops / 2, 600, fail_permille, '0, 1'b0, 700, comp_fail_permille);
+    end_session();
+    begin_session(16'h0061, 1'b0, 2, 1);
+    add_ops(ops / 2, 600, fail_permille, '0, 1'b0, 700, comp_fail_permille);
+    end_session();
+    drain_all();
+    check_status(1'b1);
+    pause_permille = 0;
+    if (comp_records_seen == comp_before || next_records == next_before) begin
+      error("no companion record or no next companion record");
+    end
+    if (ports_seen != 8'hFF) begin
+      error($sformatf("ports seen %b, expected every port as primary and companion", ports_seen));
+    end
+    report($sformatf(
+           "companion_random fail=%0d/1000 comp=%0d/1000 drain=%0d/1000 frozen=%0d",
+           fail_permille,
+           comp_fail_permille,
+           drain_rate,
+           tb_frozen_cycles
+           ), errors_before);
+  endtask
+
+  // Every read and every companion fails, so most ops hold both bits of a
+  // memory and records are written on every cycle
+  task automatic test_companion_both();
+    int unsigned errors_before;
+    errors_before  = errors;
+    drain_enable   = 1'b1;
+    drain_permille = 1000;
+    stall_enable   = 1'b0;
+    write_run_peak = 0;
+    begin_run(1'b1, 16'hFFFF);
+    add_ops(300, 700, 1000, '0, 1'b0, 1000, 1000);
+    end_session();
+    drain_all();
+    check_status(1'b1);
+    if (write_run_peak < KZ_FIFO_DEPTH) begin
+      error($sformatf("longest run of back-to-back records %0d", write_run_peak));
+    end
+    report("companion_both_bits", errors_before);
+  endtask
+
+  // Writes with next companions only on the multi-port memories, every
+  // companion failing, drained slowly so the FIFO fills on companion fails
+  // beside writes
+  task automatic test_companion_writes();
+    int unsigned errors_before;
+    int unsigned full_before;
+    errors_before  = errors;
+    full_before    = fifo_full_cycles;
+    drain_enable   = 1'b1;
+    drain_permille = 5;
+    stall_enable   = 1'b1;
+    begin_run(1'b1, 16'h0461);
+    add_ops(400, 0, 0, '0, 1'b0, 1000, 1000);
+    end_session();
+    drain_all();
+    check_status(1'b1);
+    if (fifo_full_cycles == full_before || tb_frozen_cycles == 0) begin
+      error("companion fails beside writes never filled the FIFO");
+    end
+    report($sformatf("companion_writes_fifo_full frozen=%0d", tb_frozen_cycles), errors_before);
+  endtask
+
+  // A 1R1W register file whose read port is stuck: every read and every
+  // companion beside a write fails, drained slowly with stalls
+  task automatic test_stuck_read_port();
+    int unsigned errors_before;
+    int unsigned full_before;
+    errors_before  = errors;
+    full_before    = fifo_full_cycles;
+    drain_enable   = 1'b1;
+    drain_permille = 8;
+    stall_enable   = 1'b1;
+    begin_run(1'b1, 16'h0400);
+    add_ops(1200, 500, 0, 16'h0400, 1'b0, 1000, 0, 16'h0400);
+    end_session();
+    drain_all();
+    check_status(1'b1);
+    if (fifo_full_cycles == full_before || tb_frozen_cycles == 0) begin
+      error("the stuck read port never filled the FIFO");
+    end
+    report($sformatf("stuck_read_port_1r1w count=%0d frozen=%0d", ref_count[10], tb_frozen_cycles),
+           errors_before);
+  endtask
+
+  // The nth fail is a companion: later fails of the same op, primary or
+  // companion, are neither counted nor recorded
+  task automatic test_stop_on_companion();
+    int unsigned errors_before;
+    kz_ctx_t     stop_ctx;
+    errors_before  = errors;
+    drain_enable   = 1'b1;
+    drain_permille = 500;
+    stall_enable   = 1'b0;
+    begin_run(1'b1, 16'hFFFF, KZ_STOP_NTH, 2);
+    add_op(1'b0, KZ_COMP_NONE, 5, 1'b0, 16'h0008, '0);
+    add_op(1'b0, KZ_COMP_SAME, 6, 1'b0, 16'h0020, 16'h0021);
+    stop_ctx = stream[1].ctx;
+    add_ops(200, 600, 100, '0, 1'b0, 700, 100);
+    end_session();
+    drain_all();
+    check_status(1'b1);
+    if (!stop || status.stop_point != stop_ctx) begin
+      error("run did not stop on the companion of memory 0");
+    end
+    if (status.fail_count[3] != 1 || status.fail_count[0] != 1 || status.fail_count[5] != 0 ||
+        records_seen == 0) begin
+      error($sformatf(
+            "counts after the stop: mem3 %0d mem0 %0d mem5 %0d",
+            status.fail_count[3],
+            status.fail_count[0],
+            status.fail_count[5]
+            ));
+    end
+    report("stop_on_companion", errors_before);
+
+    // First fail is a next companion beside a write on the 1R1W memory
+    errors_before = errors;
+    begin_run(1'b1, 16'hFFFF, KZ_STOP_FIRST, 0);
+    add_op(1'b1, KZ_COMP_NEXT, 9, 1'b1, '0, 16'h0400);
+    stop_ctx = stream[0].ctx;
+    add_ops(200, 600, 100, '0, 1'b0, 700, 100);
+    end_session();
+    drain_all();
+    check_status(1'b1);
+    if (!stop || status.stop_point != stop_ctx || status.fail_count[10] != 1 ||
+        status.fail_mask != 16'h0400) begin
+      error("run did not stop on the companion beside a write");
+    end
+    report("stop_on_companion_beside_write", errors_before);
+  endtask
+
+  // Random stop on the nth fail with companion fails in the stream
+  task automatic test_stop_companion_random(input logic [KZ_COUNT_W-1:0] count,
+                                            input logic record_en);
+    int unsigned errors_before;
+    errors_before  = errors;
+    drain_enable   = 1'b1;
+    drain_permille = 500;
+    stall_enable   = 1'b0;
+    begin_run(record_en, 16'hFFFF, KZ_STOP_NTH, count);
+    add_ops(3000, 700, 80, '0, 1'b0, 700, 80);
+    end_session();
+    drain_all();
+    check_status(1'b1);
+    if (!ref_stopped) begin
+      error("stream ended before the stop point");
+    end
+    report($sformatf("stop_companion n=%0d record=%0d", count, record_en), errors_before);
+  endtask
+
+  // Counters at the 27-bit maximum: two fails per op on memories 0 and 5,
+  // one on memory 3, from preloaded values just below the maximum. Memory 0
+  // goes from one below the maximum to the maximum in one op.
+  task automatic test_saturation_companion();
+    int unsigned                            errors_before;
+    logic [KZ_NUM_MEMS-1:0][KZ_COUNT_W-1:0] preload;
+    errors_before = errors;
+    drain_enable  = 1'b0;
+    if (COUNT_MAX != COUNT_MAX_27 || KZ_COUNT_W != 27) begin
+      error($sformatf("counter width %0d", KZ_COUNT_W));
+    end
+    begin_run(1'b0, 16'h0029);
+    seq_enable = 1'b0;
+    preload    = '0;
+    preload[0] = KZ_COUNT_W'(COUNT_MAX_27 - 1);
+    preload[3] = KZ_COUNT_W'(COUNT_MAX_27 - 2);
+    preload[5] = KZ_COUNT_W'(COUNT_MAX_27 - 6);
+    @(negedge clk);
+    force dut.u_intake.fail_count_q = preload;
+    @(negedge clk);
+    release dut.u_intake.fail_count_q;
+    ref_count[0] = COUNT_MAX_27 - 1;
+    ref_count[3] = COUNT_MAX_27 - 2;
+    ref_count[5] = COUNT_MAX_27 - 6;
+    seq_enable   = 1'b1;
+    for (int unsigned k = 0; k < 3; k++) begin
+      add_op(1'b0, KZ_COMP_SAME, 2 * k, 1'b0, 16'h0029, 16'h0021);
+    end
+    end_session();
+    check_status(1'b1);
+    if (!status.saturated || status.fail_count[5] != KZ_COUNT_W'(COUNT_MAX_27)) begin
+      error($sformatf("memory 5 at %0d, saturated %0d", status.fail_count[5], status.saturated));
+    end
+    add_op(1'b0, KZ_COMP_SAME, 7, 1'b0, 16'h0029, 16'h0021);
+    end_session();
+    check_status(1'b1);
+    if (!status.saturated || status.fail_count[0] != KZ_COUNT_W'(COUNT_MAX_27) ||
+        status.fail_count[3] != KZ_COUNT_W'(COUNT_MAX_27)) begin
+      error($sformatf("memories 0 and 3 at %0d and %0d", status.fail_count[0], status.fail_count[3]
+            ));
+    end
+    report("counter_saturation_27bit", errors_before);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -1017,6 +1420,9 @@ module kz_diag_tb;
     write_run        = 0;
     write_run_peak   = 0;
     records_seen     = 0;
+    comp_records_seen = 0;
+    ports_seen       = '0;
+    next_records     = 0;
     fifo_full_cycles = 0;
     stall_left       = 0;
     stall_enable     = 1'b0;
@@ -1060,6 +1466,19 @@ module kz_diag_tb;
     test_reset_mid_traffic();
     test_saturation();
     test_go_nogo();
+
+    test_fail_free_companion();
+    test_companion_random(4000, 20, 20, 400);
+    test_companion_random(4000, 100, 150, 150);
+    test_companion_both();
+    test_companion_writes();
+    test_stuck_read_port();
+    test_stop_on_companion();
+    test_stop_companion_random(37, 1'b1);
+    test_stop_companion_random(211, 1'b0);
+    test_abort(1'b1, 1'b1);
+    test_abort(1'b0, 1'b1);
+    test_saturation_companion();
 
     $display("fail buffer peak %0d, FIFO full for %0d cycles, %0d records checked", buffer_peak,
              fifo_full_cycles, records_seen);

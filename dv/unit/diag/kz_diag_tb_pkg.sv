@@ -11,6 +11,8 @@ package kz_diag_tb_pkg;
 
   localparam int unsigned COUNT_MAX = (1 << KZ_COUNT_W) - 1;
 
+  localparam int unsigned COUNT_MAX_27 = 134217727;
+
   // One op of the sequencer stream with the fails its collars will report,
   // or a pass end with the failing signatures of the pass
   typedef struct {
@@ -18,6 +20,8 @@ package kz_diag_tb_pkg;
     kz_ctx_t                                ctx;
     logic [KZ_NUM_MEMS-1:0]                 fails;
     logic [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] syndrome;
+    logic [KZ_NUM_MEMS-1:0]                 comp_fails;
+    logic [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] comp_syndrome;
     logic [KZ_NUM_MEMS-1:0]                 verdict;
   } stream_op_t;
 
@@ -26,6 +30,8 @@ package kz_diag_tb_pkg;
     logic                                   valid;
     logic [KZ_NUM_MEMS-1:0]                 fails;
     logic [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] syndrome;
+    logic [KZ_NUM_MEMS-1:0]                 comp_fails;
+    logic [KZ_NUM_MEMS-1:0][KZ_TDATA_W-1:0] comp_syndrome;
     logic                                   pass_end;
     logic [KZ_NUM_MEMS-1:0]                 verdict;
   } collar_op_t;
@@ -88,11 +94,82 @@ package kz_diag_tb_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  // Read-write ports come first, then write-only, then read-only ports
+  function automatic bit register_file(input kz_mem_cfg_t cfg);
+    return cfg.rw_ports == 0;
+  endfunction
+
+  function automatic int unsigned readers(input kz_mem_cfg_t cfg);
+    return register_file(cfg) ? int'(cfg.r_ports) : int'(cfg.rw_ports);
+  endfunction
+
+  function automatic int unsigned first_reader(input kz_mem_cfg_t cfg);
+    return register_file(cfg) ? int'(cfg.w_ports) : 0;
+  endfunction
+
+  function automatic int unsigned passes(input kz_mem_cfg_t cfg);
+    if (!register_file(cfg)) begin
+      return int'(cfg.rw_ports);
+    end
+    return (cfg.w_ports > cfg.r_ports) ? int'(cfg.w_ports) : int'(cfg.r_ports);
+  endfunction
+
+  function automatic int unsigned write_port(input kz_mem_cfg_t cfg, input int unsigned pass);
+    return register_file(cfg) ? pass % int'(cfg.w_ports) : pass;
+  endfunction
+
+  function automatic int unsigned read_port(input kz_mem_cfg_t cfg, input int unsigned pass);
+    return first_reader(cfg) + pass % readers(cfg);
+  endfunction
+
+  // The reader after the pass's read port, wrapping to the first reader
+  function automatic int unsigned comp_port(input kz_mem_cfg_t cfg, input int unsigned pass);
+    int unsigned port;
+    port = read_port(cfg, pass) + 1;
+    if (port == first_reader(cfg) + readers(cfg)) begin
+      port = first_reader(cfg);
+    end
+    return port;
+  endfunction
+
+  function automatic bit has_comp_path(input kz_mem_cfg_t cfg);
+    return readers(cfg) >= 2 || register_file(cfg);
+  endfunction
+
+  function automatic int unsigned buffer_depth(input kz_mem_cfg_t cfg);
+    return (readers(cfg) >= 2) ? 2 * KZ_PENDING_DEPTH : KZ_PENDING_DEPTH;
+  endfunction
+
+  // The slot issues a companion where its port differs from the op's own port
+  // and, for a next companion, the element has a further step in this memory
+  function automatic bit comp_issued(input kz_mem_cfg_t cfg, input int unsigned pass,
+                                     input bit write, input kz_comp_e comp, input bit spare_region,
+                                     input int unsigned step);
+    int unsigned own;
+    if (comp == KZ_COMP_NONE || !has_comp_path(cfg)) begin
+      return 1'b0;
+    end
+    own = write ? write_port(cfg, pass) : read_port(cfg, pass);
+    if (comp_port(cfg, pass) == own) begin
+      return 1'b0;
+    end
+    if (comp == KZ_COMP_NEXT && step + 1 >= (1 << visited_bits(cfg, spare_region))) begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Records
   // ---------------------------------------------------------------------------
   function automatic string record_text(input kz_record_t record);
     return $sformatf(
-        "seq=%0d mem=%0d session=%0d bg=%0d elem=%0d op=%0d uop=%h addr=%h syn=%h",
+        {
+          "seq=%0d mem=%0d session=%0d bg=%0d elem=%0d op=%0d uop=%h addr=%h port=%0d",
+          " comp=%0d syn=%h"
+        },
         record.seq,
         record.mem,
         record.session,
@@ -101,6 +178,8 @@ package kz_diag_tb_pkg;
         record.op_idx,
         record.uop,
         record.addr,
+        record.port,
+        record.companion,
         record.syndrome
     );
   endfunction
