@@ -121,25 +121,14 @@ module kz_diag_tb;
       .flush_o      (slot_flush),
       .grant_o      (slot_grant),
       .fail_i       (slot_fail),
+      .comp_fail_i  (slot_comp_fail),
       .syndrome_i   (slot_syndrome),
       .fail_o       (fail_vec),
+      .comp_fail_o  (comp_fail_vec),
       .syndrome_o   (grant_syndrome),
       .verdict_i    (slot_verdict),
       .verdict_o    (verdict_vec)
   );
-
-  // Companion fails return through two stages like the primary fails
-  logic [KZ_BUS_STAGES-1:0][KZ_NUM_MEMS-1:0] comp_return;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      comp_return <= '0;
-    end else begin
-      comp_return <= {comp_return[KZ_BUS_STAGES-2:0], slot_comp_fail};
-    end
-  end
-
-  assign comp_fail_vec = comp_return[KZ_BUS_STAGES-1];
 
   // ---------------------------------------------------------------------------
   // Reference model
