@@ -543,7 +543,10 @@ in clock cycles, or in global steps for the handshake.
      - As built
      - PREADY is low in the first access cycle and high in every other
        cycle. PSLVERR is raised only in the last cycle of a transfer, and
-       PRDATA is nonzero only in a read access. A CTRL write starts at most
+       PRDATA is nonzero only in the second access cycle of a read. A read
+       of CTRL, of the SETUP bit ``transparent``, of the three STATUS flags
+       of transparent runs, of CONTENT_LOST or of IRQ_STATUS returns the
+       value of its first access cycle. A CTRL write starts at most
        one command, which is the one its single set bit names, and a write
        with several command bits starts none and gets PSLVERR. PSLVERR of a
        command or microcode write is the refusal of the scheduler in the
@@ -794,8 +797,9 @@ Table history
 
 Rows have left the table when their line was rewritten, and two rows left
 while their line was still in the RTL. The rows that left or came back are
-listed below. Every row that had survived its drawn tests and left is back
-in the table.
+listed below. Every row that had survived its drawn tests and left while its
+line was still in the RTL is back in the table. M030 left again, for good,
+when its line was rewritten.
 
 =======  ===============================  ====================================
 Row      Fault                            History
@@ -826,7 +830,12 @@ M030     ``kz_apb`` ``req_index_q``       As M029, with M033 drawn in its
          part-select widened by two       place. Its select reaches one bit
                                           above ``decode_index``, which the
                                           assignment drops. Came back
-                                          unchanged and is proved
+                                          unchanged and was proved. Left
+                                          again when the read-decode change,
+                                          which drives the read multiplexer
+                                          from the registered decode,
+                                          rewrote its line without a
+                                          part-select
 M031     ``kz_apb`` write check ``&&``    Survived its drawn tests, was killed
          to ``||``                        by ``apb_read_keeps`` written for it,
                                           and left when the APB wait state
@@ -858,7 +867,8 @@ Row      Fault                            Decided by
 =======  ===============================  ====================================
 M027     Record end of ``kz_fuse``        Killed by ``fuse_pgm_no_soft_repair``
 M029     Widened ``irq_clear`` select     Proved, ``equiv/kz_apb``
-M030     Widened ``req_index_q`` select   Proved, ``equiv/kz_apb``
+M030     Widened ``req_index_q`` select   Proved, ``equiv/kz_apb``, until the
+                                          row left with its line
 M031     APB write check                  Killed by ``apb_read_keeps`` before
                                           the row left, and on its new line by
                                           ``apb_pslverr``

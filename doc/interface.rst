@@ -720,7 +720,9 @@ or view selection in the cycle in which it reaches the repair unit. An APB
 command or microcode write meets them in the first access cycle of its
 transfer (section APB3 registers), and a row that names a cycle of an APB
 request means that cycle. An APB request that is refused ends its transfer
-with PSLVERR.
+with PSLVERR. An APB read meets other requests in its first access cycle,
+whose register value it returns (section APB3 registers), and the rows of
+APB reads below follow from that.
 
 ================================================  ==================================================
 Case                                              Outcome
@@ -778,6 +780,34 @@ KZ_FUSE_READ or KZ_REPAIR selection in or next    No interaction, the APB start 
 to the first access cycle of an APB start         own checks and the view is read
 IRQ_STATUS clear in the cycle of a new event      The bit stays set
 KZ_STATUS capture or APB read during a run        Allowed, never delays issue
+WSP start taken in the setup cycle of an APB      The read shows the accepted run. STATUS reads
+read                                              busy 1, done 0 and go 0
+WSP start taken in the first or second access     The read shows the state before the start
+cycle of an APB read
+WSP abort in the setup, first or second access    The read shows ``abort_pending`` set by a
+cycle of an APB read of STATUS                    deferred abort, and the end of the run (``busy``
+                                                  0, ``aborted`` 1), each only when that change is
+                                                  made at the edge that ends the setup cycle or
+                                                  earlier
+Counter increment in the setup, first or second   The read returns the count of its first access
+access cycle of an APB read of FAIL_COUNT,        cycle. It includes an increment made at the edge
+FROZEN_CYCLES, PAUSE_CYCLES or RUN_CYCLES         that ends the setup cycle, and not one made at
+                                                  the edge that ends the first access cycle
+Status change in the setup, first or second       Each field reads its value of the first access
+access cycle of an APB read of STATUS, ERRORS,    cycle. A change made at the edge that ends the
+FAIL_MASK, REPAIRABLE, SOFT_REPAIR, OWNED,        setup cycle shows, and one made at the edge that
+CONTENT_LOST or REPAIR                            ends the first access cycle does not
+WSP clear taken in the setup cycle of an APB      The read shows every bit cleared, except a bit
+read of ERRORS                                    set in the same cycle
+WSP clear taken in the first or second access     The read shows the bits as before the clear
+cycle of an APB read of ERRORS
+IRQ event in the setup cycle of an APB read of    The read shows the bit set. An event sets its bit
+IRQ_STATUS                                        at the edge that ends its cycle, the edge at
+                                                  which ``irq_o`` rises when the bit is enabled
+IRQ event in the first or second access cycle of  The read shows the bit as before the event. A
+an APB read of IRQ_STATUS                         bit reads 1 exactly when it is set in the first
+                                                  access cycle, which for an enabled bit is when
+                                                  ``irq_o`` is high in that cycle
 KZ_DIAG drain during a run                        Allowed, the freeze lifts as records leave
 WS_EXTEST or WS_INTEST_RING update while busy     Run aborted, KZ_ERR_SERIAL_ABORT
 WS_EXTEST update right after a RUN update         Refused with KZ_ERR_START_NOT_READY, or
@@ -790,9 +820,20 @@ KZ_REPAIR or KZ_FUSE_READ update while busy       Allowed, the view changes, the
 KZ_FUSE_PGM update while busy                     Sent, the repair unit decides
 ``rst_ni`` during a KZ_DIAG shift                 Capture afterwards returns valid 0
 ``wrstn_i`` during a KZ_DIAG shift                The record is offered again
-``rst_ni`` during an APB transfer                 No lasting effect. PSLVERR, unless the reset
-                                                  comes in the second access cycle, which gives
-                                                  the response registered before it
+``rst_ni`` during an APB transfer                 No lasting effect. PSLVERR and PRDATA 0, unless
+                                                  the reset comes in the second access cycle,
+                                                  which gives the response registered at the end
+                                                  of the first access cycle, for a read the
+                                                  register value of that cycle
+APB transfer with its setup phase sampled at the  PSLVERR and PRDATA 0, no effect
+second rising edge after ``rst_ni`` rises or
+earlier
+APB read with its setup phase sampled at the      Taken. The read shows the state after the reset
+third rising edge after ``rst_ni`` rises          (section 2) that its register has in the first
+                                                  access cycle
+``wrstn_i`` during an APB transfer                No effect. The transfer ends as without the
+                                                  reset, and a read shows the register value of
+                                                  its first access cycle
 ================================================  ==================================================
 
 Sessions
@@ -888,10 +929,11 @@ PRDATA are driven straight from flops.
 =============  ======  =========================================================
 Cycle          PREADY  Slave action
 =============  ======  =========================================================
-Setup          high    Address, direction, write data and read data are
-                       sampled at the rising edge that ends the cycle
+Setup          high    Address, direction and write data are sampled at the
+                       rising edge that ends the cycle
 First access   low     A write acts at the rising edge that ends the cycle,
-                       and the response is registered at the same edge
+                       and the response, with PRDATA of a read, is
+                       registered at the same edge
 Second access  high    PSLVERR and PRDATA hold the response, and the transfer
                        ends at the rising edge that ends the cycle
 =============  ======  =========================================================
@@ -900,9 +942,14 @@ Register stores, CTRL commands and microcode writes all act at the end of
 the first access cycle. A command or microcode write reaches the scheduler
 in that cycle, and the scheduler takes or refuses it in the same cycle
 (section Meeting requests). PSLVERR in the second access cycle reports this
-decision, and a transfer that ends with PSLVERR low has been taken. PRDATA
-of a read holds the register value of the setup phase, and a read that
-follows a write shows its effect.
+decision, and a transfer that ends with PSLVERR low has been taken.
+
+PRDATA of a read holds the value that its register has in the first access
+cycle. That value includes every change made at the rising edge that ends
+the setup cycle or at an earlier edge, and no change made at the rising
+edge that ends the first access cycle or at a later edge. A read that
+follows a write shows its effect, and section Meeting requests gives the
+outcome of a read that meets another request or an event.
 
 PSLVERR is high in the second access cycle of a transfer in any of the cases
 below, and PRDATA is 0 then:
@@ -913,8 +960,8 @@ below, and PRDATA is 0 then:
 
 A refused write changes nothing except the error bits that report its
 refusal, and a refused CTRL write stores neither ``mem_mask`` nor ``alg``.
-PSLVERR is low in every other cycle, and PRDATA is 0 outside the access
-phase of a read.
+PSLVERR is low in every other cycle. PRDATA is 0 in every cycle other than
+the second access cycle of a read, the first access cycle included.
 
 Reserved bits read 0 and ignore writes. The microcode window is write-only
 and reads 0 without an error.
@@ -924,16 +971,18 @@ synchronizer, no transfer is accepted. Transfers keep their wait state, and
 each one ends with PSLVERR high and PRDATA 0 and has no effect. The first
 transfer that is accepted is one whose setup phase is sampled at the third
 rising ``clk_i`` edge after ``rst_ni`` rises or later. Its write acts at the
-fourth edge and it ends at the fifth. A transfer whose setup phase is sampled
-at the second edge or earlier ends at the fourth edge or earlier with PSLVERR
-high.
+fourth edge, its read takes the register value of the cycle that ends at the
+fourth edge, and it ends at the fifth. A transfer whose setup phase is
+sampled at the second edge or earlier ends at the fourth edge or earlier
+with PSLVERR high.
 
 A transfer during which ``rst_ni`` is asserted has no lasting effect,
 because the reset clears whatever its write changed and drops a microcode
-write before it reaches the instruction RAM. It ends with PSLVERR high,
-unless the reset is asserted in its second access cycle. Such a transfer
-ends with the response registered before the reset. The registers below
-return to their reset values with ``rst_ni``.
+write before it reaches the instruction RAM. It ends with PSLVERR high and
+PRDATA 0, unless the reset is asserted in its second access cycle. Such a
+transfer ends with the response registered at the end of its first access
+cycle, before the reset, and a read with the register value of that cycle.
+The registers below return to their reset values with ``rst_ni``.
 
 Register map
 ------------

@@ -32,7 +32,10 @@ module kz_apb_props
     input logic [   KZ_ALG_W-1:0] ctrl_alg_q,
 
     // SETUP register
-    input logic setup_transparent_q
+    input logic setup_transparent_q,
+
+    // IRQ_STATUS register
+    input logic [KZ_IRQ_W-1:0] irq_status_q
 );
 
   localparam int unsigned CMD_W = KZ_CTRL_SOFT_REPAIR - KZ_CTRL_START + 1;
@@ -50,16 +53,21 @@ module kz_apb_props
   logic    [KZ_APB_DATA_W-1:0] ctrl_value;
   logic    [KZ_APB_DATA_W-1:0] ctrl_written;
   logic                         setup_seen_q;
-  logic    [KZ_APB_DATA_W-1:0] ctrl_setup_q;
+  logic                         after_setup_q;
+  logic                         first;
+  logic    [KZ_APB_DATA_W-1:0] ctrl_first_q;
   logic                         setup_write;
   logic                         setup_read;
-  logic                         transparent_setup_q;
+  logic                         transparent_first_q;
   logic                         status_read;
   logic    [              2:0] status_flags;
   logic    [              2:0] status_flags_q;
   logic                         lost_write;
   logic                         lost_read;
-  logic    [  KZ_NUM_MEMS-1:0] lost_setup_q;
+  logic    [  KZ_NUM_MEMS-1:0] lost_first_q;
+  logic                         irq_read;
+  logic    [     KZ_IRQ_W-1:0] irq_first_q;
+  logic                         irq_read_back;
 
   assign setup         = psel_i && !penable_i;
   assign access        = psel_i && penable_i;
@@ -73,6 +81,8 @@ module kz_apb_props
   assign status_read   = access && !pwrite_i && (paddr_i == KZ_REG_STATUS);
   assign lost_write    = access && pwrite_i && (paddr_i == KZ_REG_CONTENT_LOST);
   assign lost_read     = access && !pwrite_i && (paddr_i == KZ_REG_CONTENT_LOST);
+  assign irq_read      = access && !pwrite_i && (paddr_i == KZ_REG_IRQ_STATUS);
+  assign irq_read_back = prdata_o == KZ_APB_DATA_W'(irq_first_q);
   assign status_flags  = {status_i.content_risk, status_i.abort_pending, status_i.transparent};
 
   // Writes that no check refuses
@@ -100,20 +110,35 @@ module kz_apb_props
   assign ctrl_written = pwdata_i & (KZ_APB_DATA_W'((1 << KZ_NUM_MEMS) - 1) |
                                     (KZ_APB_DATA_W'((1 << KZ_ALG_W) - 1) << KZ_CTRL_ALG_LSB));
 
-  // Register values at the last setup phase since reset
+  // A setup phase sampled out of reset since reset, and the first access
+  // cycle, which follows every setup phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      setup_seen_q        <= 1'b0;
-      ctrl_setup_q        <= '0;
-      transparent_setup_q <= 1'b0;
+      setup_seen_q  <= 1'b0;
+      after_setup_q <= 1'b0;
+    end else begin
+      after_setup_q <= setup;
+      if (setup) setup_seen_q <= 1'b1;
+    end
+  end
+
+  assign first = access && after_setup_q;
+
+  // Register values in the last first access cycle, in which a read takes
+  // its register value
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_first_q        <= '0;
+      transparent_first_q <= 1'b0;
       status_flags_q      <= '0;
-      lost_setup_q        <= '0;
-    end else if (setup) begin
-      setup_seen_q        <= 1'b1;
-      ctrl_setup_q        <= ctrl_value;
-      transparent_setup_q <= setup_transparent_q;
+      lost_first_q        <= '0;
+      irq_first_q         <= '0;
+    end else if (first) begin
+      ctrl_first_q        <= ctrl_value;
+      transparent_first_q <= setup_transparent_q;
       status_flags_q      <= status_flags;
-      lost_setup_q        <= status_i.content_lost;
+      lost_first_q        <= status_i.content_lost;
+      irq_first_q         <= irq_status_q;
     end
   end
 
@@ -145,11 +170,14 @@ module kz_apb_props
   `KZ_ASSERT(a_pready_other, (access && $past(setup)) || pready_o, clk_i, rst_ni)
   `KZ_ASSERT(a_pslverr_access, !pslverr_o || last, clk_i, rst_ni)
   `KZ_ASSERT(a_prdata_read, (access && !pwrite_i) || (prdata_o == '0), clk_i, rst_ni)
+  `KZ_ASSERT(a_prdata_second, !first || (prdata_o == '0), clk_i, rst_ni)
   `KZ_ASSERT(a_prdata_error, !pslverr_o || (prdata_o == '0), clk_i, rst_ni)
   `KZ_ASSERT(a_plain_taken, !(last && plain_write && setup_seen_q) || !pslverr_o, clk_i, rst_ni)
   `KZ_ASSERT(a_misaligned, !(last && (paddr_i[1:0] != 2'b00)) || pslverr_o, clk_i, rst_ni)
   `KZ_ASSERT(a_ctrl_read,
-             !(ctrl_read && last && setup_seen_q) || (!pslverr_o && (prdata_o == ctrl_setup_q)),
+             !(ctrl_read && last && setup_seen_q) || (!pslverr_o && (prdata_o == ctrl_first_q)),
+             clk_i, rst_ni)
+  `KZ_ASSERT(a_irq_read, !(irq_read && last && setup_seen_q) || (!pslverr_o && irq_read_back),
              clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
@@ -174,7 +202,7 @@ module kz_apb_props
   // CTRL store
   // ---------------------------------------------------------------------------
   `KZ_ASSERT(a_ctrl_refused_keeps,
-             !(ctrl_write && last && pslverr_o) || (ctrl_value == ctrl_setup_q), clk_i, rst_ni)
+             !(ctrl_write && last && pslverr_o) || (ctrl_value == ctrl_first_q), clk_i, rst_ni)
   `KZ_ASSERT(a_ctrl_taken_stores,
              !(ctrl_write && last && !pslverr_o) || (ctrl_value == ctrl_written), clk_i, rst_ni)
 
@@ -187,10 +215,10 @@ module kz_apb_props
   logic lost_read_back;
 
   assign transp_written    = setup_transparent_q == pwdata_i[KZ_APB_SETUP_TRANSP];
-  assign transp_read_back  = prdata_o[KZ_APB_SETUP_TRANSP] == transparent_setup_q;
+  assign transp_read_back  = prdata_o[KZ_APB_SETUP_TRANSP] == transparent_first_q;
   assign status_flags_read = prdata_o[KZ_APB_DATA_W-1:KZ_APB_STATUS_TRANSP] ==
                              (KZ_APB_DATA_W - KZ_APB_STATUS_TRANSP)'(status_flags_q);
-  assign lost_read_back    = prdata_o == KZ_APB_DATA_W'(lost_setup_q);
+  assign lost_read_back    = prdata_o == KZ_APB_DATA_W'(lost_first_q);
 
   `KZ_ASSERT(a_transp_stores, !(setup_write && last && !pslverr_o) || transp_written, clk_i, rst_ni)
   `KZ_ASSERT(a_transp_read,
@@ -226,5 +254,6 @@ bind kz_apb kz_apb_props u_props (
     .status_i           (status_i),
     .ctrl_mask_q        (ctrl_mask_q),
     .ctrl_alg_q         (ctrl_alg_q),
-    .setup_transparent_q(setup_q.transparent)
+    .setup_transparent_q(setup_q.transparent),
+    .irq_status_q       (irq_status_q)
 );

@@ -1330,6 +1330,16 @@ function automatic void apb_check_traffic(input string label, input longint unsi
         "%s: %0d refused and %0d taken transfers", label, refused, taken));
 endfunction
 
+// First cycle in which every memory is out of lock_o, once armed
+bit              apb_free_watch;
+longint unsigned apb_free_cycle;
+
+initial apb_free_watch = 1'b0;
+
+always @(posedge clk_i) begin
+  if (apb_free_watch && apb_free_cycle == 0 && lock === '0) apb_free_cycle = clk_cycles;
+end
+
 // Asserts rst_ni on a falling edge and returns the clk_i count of its
 // assertion and of its release
 task automatic apb_reset_core(output longint unsigned asserted, output longint unsigned released);
@@ -1347,9 +1357,12 @@ task automatic apb_rst_mid_run();
   longint unsigned asserted;
   longint unsigned released;
   longint unsigned ready_edge;
+  longint unsigned first_access;
   apb_word_t       word;
   apb_word_t       irq_enable;
   string           messages[$];
+  longint unsigned polls;
+  bit              ready_seen;
 
   // Long run with traffic from a second process
   setup = march_setup('1, apb_const("ALG_MARCH_CMINUS"), 4'b0011, 1'b0);
@@ -1391,10 +1404,39 @@ task automatic apb_rst_mid_run();
           apb_seen_errors == '0 && apb_seen_owned == '0 && apb_seen_fail_mask == '0 &&
             apb_seen_run_cycles == 0,
           "reset, loading: run state survived rst_ni");
+
+      // Back-to-back STATUS reads up to the first one whose first access
+      // cycle comes after lock_o has fallen, which must show ready. A read
+      // takes STATUS in its first access cycle, so this read can be the one
+      // whose first access cycle is the first cycle with lock_o low.
+      u_apb.set_gap(0, 0);
+      apb_free_cycle = 0;
+      apb_free_watch = 1'b1;
+      polls          = 0;
+      do begin
+        apb_read_status("reset, load end", word);
+        first_access = u_apb.last_access_cycle - 1;
+        polls++;
+      end while ((apb_free_cycle == 0 || first_access < apb_free_cycle) &&
+                 polls < RepairLoadLimit / 3);
+      apb_free_watch = 1'b0;
+      ready_seen = apb_free_cycle != 0 && first_access >= apb_free_cycle;
+      ready_seen &= apb_flag("STATUS_READY", word);
+      check(ready_seen, $sformatf(
+            {
+              "reset, load end: lock_o low from cycle %0d, but the read with its first ",
+              "access cycle at %0d shows STATUS 0x%08h"
+            },
+            apb_free_cycle,
+            first_access,
+            word
+            ));
+      $display("%t reset, load end: lock_o low from cycle %0d, read at %0d shows ready", $realtime,
+               apb_free_cycle, first_access);
     end
   join
 
-  // Memories released, so ready must read 1 from the next setup phase on
+  // Memories released, so ready must read 1 in every read from here on
   u_apb.set_gap(0, 0);
   apb_read_status("reset, released", word);
   if (!apb_flag("STATUS_READY", word)) begin

@@ -1,5 +1,5 @@
 // =============================================================================
-// meet_tests.svh : APB starts meeting serial requests, first APB accesses
+// meet_tests.svh : APB starts and reads meeting serial requests, first accesses
 // =============================================================================
 
 // -----------------------------------------------------------------------------
@@ -20,6 +20,8 @@ localparam int unsigned            MeetFaultAddr   = 'h04B;
 localparam int unsigned            MeetReadBase    = 200;      // OTP words read by KZ_FUSE_READ
 localparam int unsigned            MeetWrstnFalls  = 3;        // WRCK falls of a wrapper reset
 localparam int unsigned            MeetWrstnProbes = 24;       // transfers around a wrapper reset
+localparam int                     MeetReadFirstD  = -1;       // request in the second access cycle
+localparam int                     MeetReadLastD   = 2;        // request before the setup cycle
 localparam logic [KZ_NUM_MEMS-1:0] MeetWspMask     = 16'h0001;
 localparam logic [KZ_NUM_MEMS-1:0] MeetApbMask     = 16'h0100;
 localparam int unsigned            MeetStartMem    = 0;
@@ -107,15 +109,17 @@ endfunction
 // Trial helpers
 // -----------------------------------------------------------------------------
 // Waits for the capture of the next data register scan, predicts the first
-// clk_i edge after its UpdateWR edge from the WRCK period and writes CTRL so
-// that the write acts k cycles after that edge. The BFM drives setup on the
-// falling edge after the call, so the call comes just after a rising edge.
-task automatic meet_ctrl_at(input int k, input int unsigned length, input apb_word_t ctrl,
-                            output logic slverr);
+// clk_i edge after its UpdateWR edge from the WRCK period and starts a
+// transfer whose first access cycle comes k cycles after that edge. A write
+// acts in that cycle and a read takes the register value of that cycle. The
+// BFM drives setup on the falling edge after the call, so the call comes just
+// after a rising edge.
+task automatic meet_transfer_at(input int k, input int unsigned length, input bit write,
+                                input apb_addr_t addr, input apb_word_t wdata,
+                                output apb_word_t rdata, output logic slverr);
   /* verilator no_inline_task */
-  apb_word_t unused;
-  realtime   update_time;
-  longint    setup;
+  realtime update_time;
+  longint  setup;
   wait (capturewr === 1'b1 && selectwir === 1'b0);
   update_time = $realtime + (real'(length) + 1.5) * WrckPeriod;
   meet_update_predicted = longint'($floor((update_time - ClkPeriod / 2) / ClkPeriod)) + 1;
@@ -125,8 +129,16 @@ task automatic meet_ctrl_at(input int k, input int unsigned length, input apb_wo
     #1;
   end while (longint'(clk_cycles) < setup);
   check(longint'(clk_cycles) == setup, $sformatf(
-        "cannot place the APB write %0d cycles after the UpdateWR edge", k));
-  apb_transfer(1'b1, apb_reg("CTRL"), ctrl, unused, slverr);
+        "cannot place the APB %s %0d cycles after the UpdateWR edge", write ? "write" : "read", k));
+  apb_transfer(write, addr, wdata, rdata, slverr);
+endtask
+
+// A CTRL write that acts k cycles after the first clk_i edge after UpdateWR
+task automatic meet_ctrl_at(input int k, input int unsigned length, input apb_word_t ctrl,
+                            output logic slverr);
+  /* verilator no_inline_task */
+  apb_word_t unused;
+  meet_transfer_at(k, length, 1'b1, apb_reg("CTRL"), ctrl, unused, slverr);
 endtask
 
 function automatic void meet_check_update(input string label);
@@ -669,7 +681,143 @@ task automatic meet_apb_wsp_run();
   for (int d = -int'(MeetReach); d <= int'(MeetReach); d++) meet_place(MEET_RUN, meet_arrival + d);
   meet_note_arrivals(MEET_RUN);
   meet_judge(MEET_RUN, meet_arrival);
+
+  // APB reads meeting the same WSP start, and the error event of a refused one
+  for (int d = MeetReadFirstD; d <= MeetReadLastD; d++) meet_read_start(d);
+  meet_read_irq();
   apb_settled('0);
+endtask
+
+// -----------------------------------------------------------------------------
+// Meetings with an APB read
+// -----------------------------------------------------------------------------
+// A read takes the register value of its first access cycle. It shows a
+// change made at the rising edge that ends its setup cycle, so that of a
+// request or event in its setup cycle (d=1), and not one made at the edge
+// that ends its first access cycle (d=0) or later (d=-1). d is the first
+// access cycle of the read minus the cycle of the request or event.
+
+// STATUS read against a WSP start on memory 0, taken meet_arrival cycles
+// after the update. Up to the cycle in which the start is taken the read
+// shows the state before it, from the next cycle on the run.
+task automatic meet_read_start(input int d);
+  /* verilator no_inline_task */
+  string     label;
+  apb_word_t status_before;
+  apb_word_t word;
+  apb_word_t status;
+  logic      slverr;
+  int        k;
+  int        arrival;
+  bit        run_seen;
+
+  label = $sformatf("STATUS read at d=%0d of a WSP start", d);
+  u_apb.set_gap(0, 0);
+  meet_arm(march_setup(MeetWspMask, ApbMatsAlg));
+  u_wsp.select(KZ_WIR_RUN);
+  u_wsp.idle(MeetQuiet);
+  apb_read_status(label, status_before);
+  check(!apb_flag("STATUS_BUSY", status_before), $sformatf(
+        "%s: busy before the start, STATUS 0x%08h", label, status_before));
+  meet_watch();
+  fork
+    u_wsp.run_cmd(KZ_CMD_RUN);
+    meet_transfer_at(meet_arrival + d, KZ_RUN_DR_W, 1'b0, apb_reg("STATUS"), '0, word, slverr);
+  join
+  k = int'(meet_setup_cycle + 1) - int'(meet_update_cycle);
+  meet_check_update(label);
+  check(k == meet_arrival + d, $sformatf(
+        "%s: read placed at k=%0d, wanted %0d", label, k, meet_arrival + d));
+  meet_wait_quiet(label, status);
+
+  // The start was taken in the cycle of the lone start
+  arrival = int'(apb_lock_rise[0] - meet_apb_latency) - int'(meet_update_cycle);
+  check(apb_lock_rise[0] != 0 && arrival == meet_arrival, $sformatf(
+        "%s: WSP start taken %0d cycles after the update, the lone start %0d",
+        label,
+        arrival,
+        meet_arrival
+        ));
+  meet_check_accesses(label, 0, 1'b1);
+
+  check(slverr === 1'b0, $sformatf("%s: PSLVERR=%b", label, slverr));
+  if (d >= 1) begin
+    run_seen = apb_flag("STATUS_BUSY", word) && !apb_flag("STATUS_DONE", word);
+    run_seen &= !apb_flag("STATUS_GO", word);
+    check(run_seen, $sformatf("%s: STATUS 0x%08h, expected busy 1, done 0 and go 0", label, word));
+  end else begin
+    check(
+        word == status_before, $sformatf(
+        "%s: STATUS 0x%08h, expected the state before the start 0x%08h", label, word, status_before
+        ));
+  end
+  $display("%t %s: STATUS 0x%08h", $realtime, label, word);
+  meet_disarm(label);
+  apb_race_cleanup(1'b1, 1'b0);
+endtask
+
+// IRQ_STATUS read against the error event of a refused WSP start (empty
+// mask). An event sets its bit at the edge that ends its cycle, and irq_o
+// rises at the same edge, so the event cycle is the one before the first
+// cycle with irq_o high, and a read shows the bit exactly when irq_o is high
+// in its first access cycle.
+task automatic meet_read_irq();
+  /* verilator no_inline_task */
+  string     label;
+  apb_word_t event_bit;
+  apb_word_t word;
+  apb_word_t expected;
+  logic      slverr;
+  int        happen;
+  int        k;
+
+  event_bit = apb_mask("IRQ_ERROR");
+  u_apb.set_gap(0, 0);
+  apb_store("irq read", apb_reg("IRQ_STATUS"), '1);
+  apb_store("irq read", apb_reg("IRQ_ENABLE"), event_bit);
+  u_wsp.write_setup(march_setup('0, ApbMatsAlg));
+
+  // Lone refused start
+  u_wsp.select(KZ_WIR_RUN);
+  u_wsp.idle(MeetQuiet);
+  meet_watch();
+  u_wsp.run_cmd(KZ_CMD_RUN);
+  wait_clk(MeetLanding * 2);
+  check(irq === 1'b1 && apb_irq_rise > meet_update_cycle, $sformatf(
+        "irq read: refused WSP start raised no error interrupt, irq_o %b", irq));
+  happen = int'(apb_irq_rise) - 1 - int'(meet_update_cycle);
+  apb_store("irq read", apb_reg("IRQ_STATUS"), event_bit);
+  $display("%t irq read: error event %0d cycles after the update", $realtime, happen);
+
+  for (int d = MeetReadFirstD; d <= MeetReadLastD; d++) begin
+    label = $sformatf("IRQ_STATUS read at d=%0d of an error event", d);
+    u_wsp.idle(MeetQuiet);
+    meet_watch();
+    fork
+      u_wsp.run_cmd(KZ_CMD_RUN);
+      meet_transfer_at(happen + d, KZ_RUN_DR_W, 1'b0, apb_reg("IRQ_STATUS"), '0, word, slverr);
+    join
+    k = int'(meet_setup_cycle + 1) - int'(meet_update_cycle);
+    meet_check_update(label);
+    check(k == happen + d, $sformatf("%s: read placed at k=%0d, wanted %0d", label, k, happen + d));
+    wait_clk(MeetLanding);
+    check(int'(apb_irq_rise) - 1 - int'(meet_update_cycle) == happen, $sformatf(
+          "%s: error event %0d cycles after the update, the lone event %0d",
+          label,
+          int'(apb_irq_rise) - 1 - int'(meet_update_cycle),
+          happen
+          ));
+    expected = (d >= 1) ? event_bit : '0;
+    check(slverr === 1'b0 && word == expected, $sformatf(
+          "%s: PSLVERR=%b IRQ_STATUS 0x%08h, expected 0x%08h", label, slverr, word, expected));
+    $display("%t %s: IRQ_STATUS 0x%08h", $realtime, label, word);
+    apb_store(label, apb_reg("IRQ_STATUS"), event_bit);
+  end
+
+  apb_store("irq read", apb_reg("IRQ_ENABLE"), '0);
+  apb_store("irq read", apb_reg("IRQ_STATUS"), '1);
+  apb_clear("irq read clear");
+  u_wsp.write_setup(march_setup(MeetWspMask, ApbMatsAlg));
 endtask
 
 // The request cycle of a burn shows on no pin, so the sweep runs over every
@@ -766,8 +914,12 @@ task automatic meet_first_cases(input string label, input bit both);
   apb_word_t       word;
   logic            slverr;
   apb_word_t       enables;
+  apb_word_t       loading;
+  apb_addr_t       status_reg;
 
-  enables = apb_mask("IRQ_DONE") | apb_mask("IRQ_ERROR");
+  enables    = apb_mask("IRQ_DONE") | apb_mask("IRQ_ERROR");
+  loading    = apb_reset_status() & ~apb_mask("STATUS_READY");
+  status_reg = apb_reg("STATUS");
 
   // Setup on the second edge, refused
   meet_reset(both, released);
@@ -788,6 +940,21 @@ task automatic meet_first_cases(input string label, input bit both);
                       data, slverr);
   check(slverr === 1'b0 && data == apb_const("ID_VALUE"), $sformatf(
         "%s: ID read with setup at edge 3 PSLVERR=%b PRDATA=0x%08h", label, slverr, data));
+
+  // A read taken first after the reset shows the reset state of its first
+  // access cycle, with the repair load still running. The boundary register
+  // may still be switching back to clk_i then, so wbr_on_wrck is left out.
+  meet_reset(both, released);
+  meet_first_transfer({label, " STATUS at edge 3"}, released, MeetFirstSetup, 1'b0, status_reg, '0,
+                      data, slverr);
+  data &= ~apb_mask("STATUS_WBR_ON_WRCK");
+  check(slverr === 1'b0 && data == loading, $sformatf(
+        "%s: STATUS read with setup at edge 3 PSLVERR=%b PRDATA=0x%08h, expected 0x%08h",
+        label,
+        slverr,
+        data,
+        loading
+        ));
   meet_reset(both, released);
   meet_first_transfer({label, " IRQ_ENABLE at edge 3"}, released, MeetFirstSetup, 1'b1, apb_reg(
                       "IRQ_ENABLE"), enables, data, slverr);
