@@ -146,12 +146,11 @@ Bits  Field         Value
 ====  ============  ===========================================================
 3:2   ``kind``      0 none, 1 ``next`` (the address the element visits next),
                     2 ``same`` (the op's own address), 3 reserved
-1:0   ``pol``       Expected value of even lanes in bit 1 and of odd lanes in
-                    bit 0, as the arg of a read
+1:0   ``pol``       Expected value of even lanes in bit 0 and of odd lanes in
+                    bit 1, in the order of ``op_o.pol``
 ====  ============  ===========================================================
 
-``op_o.comp_pol`` is the ``pol`` field as it stands, so bit 1 holds the even
-lanes there too, which is the reverse of ``op_o.pol``. Fields past the op
+``op_o.comp_pol`` is the ``pol`` field as it stands. Fields past the op
 count of the element are ignored, and the words beside pause, loop and end
 entries have no effect. In a prediction pass the fields travel with the
 reads they belong to.
