@@ -1139,7 +1139,7 @@ module kz_cov_monitor
         if (!cells[port].ce || !cells[port].we) continue;
         for (int unsigned other = 0; other < count; other++) begin
           if (other != port && cells[other].ce && cells[other].addr == cells[port].addr &&
-              cells[other].spare_row == cells[port].spare_row) begin
+              (MEM_CFG[mem].spare_rows == 0 || cells[other].spare_row == cells[port].spare_row)) begin
             conflict = 1'b1;
           end
         end

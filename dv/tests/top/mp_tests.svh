@@ -1513,7 +1513,8 @@ function automatic kz_mem_port_req_t mp_port_cells(input int unsigned mem, input
 endfunction
 
 // Conflict rule of ring test: a port with ce and we set and another port
-// with ce set carry the same address bits and the same spare_row
+// with ce set carry the same address bits and, on a memory with spare rows,
+// the same spare_row
 function automatic bit mp_conflict(input int unsigned mem);
   for (int unsigned writer = 0; writer < mp_port_count(mem); writer++) begin
     kz_mem_port_req_t first;
@@ -1523,7 +1524,10 @@ function automatic bit mp_conflict(input int unsigned mem);
       kz_mem_port_req_t second;
       if (other == writer) continue;
       second = mp_port_cells(mem, other);
-      if (second.ce && second.addr == first.addr && second.spare_row == first.spare_row) return 1'b1;
+      if (second.ce && second.addr == first.addr &&
+          (MEM_CFG[mem].spare_rows == 0 || second.spare_row == first.spare_row)) begin
+        return 1'b1;
+      end
     end
   end
   return 1'b0;
