@@ -1690,6 +1690,13 @@ task automatic mp_ring_conflict();
   mp_ring_set(MpFourPort, 1, 1'b1, 1'b1, 'h21, mp_random_word(MpFourPort));
   mp_ring_access("two writes of one word", captured);
 
+  // On a memory without spare rows the spare cell of port 0 does not count
+  foreach (mp_cells0[m]) mp_ring_idle(m);
+  mp_ring_set(MpTwoRead, 0, 1'b1, 1'b1, 'h27, mp_random_word(MpTwoRead), 1'b1);
+  mp_ring_set(MpTwoRead, 2, 1'b1, 1'b0, 'h27);
+  check(mp_conflict(MpTwoRead), "spare cell: the cells hold no conflict");
+  mp_ring_access("spare cell without spare rows", captured);
+
   // Two reads of one word are no conflict, nor a spare-row write beside a
   // main-array read of the same address bits
   foreach (mp_cells0[m]) mp_ring_idle(m);
