@@ -2180,6 +2180,10 @@ task automatic mp_rst_pass1();
 
   setup = mp_pass_one_setup();
   mp_pass_one_start(setup, 1'b1, run_sent);
+
+  // Clear the run mask on a falling edge, so that the transparency monitor
+  // never samples the running pins without it
+  @(negedge clk_i);
   mp_reset_watch         = 1'b1;
   kz_func_state.run_mask = '0;
   reset_core();
