@@ -38,6 +38,7 @@ UNITS = {
     "agen":   (["rtl/slot/kz_agen.sv"],                               "unit/agen"),
     "bus":    (["rtl/bus/*.sv"],                                      "unit/diag"),
     "collar": (["rtl/slot/kz_collar.sv"],                             "unit/slot"),
+    "slot":   (["rtl/slot/kz_slot.sv"],                               "unit/slot"),
     "diag":   (["rtl/diag/*.sv"],                                     "unit/diag"),
     "bira":   (["rtl/bira/*.sv"],                                     "unit/bira"),
     "fuse":   (["rtl/fuse/*.sv"],                                     FUSE_TESTS),
