@@ -11,9 +11,11 @@ equal in a cycle when the paired flops and inputs were equal in the cycle
 before. From a power-up state in which the paired flops agree, the two
 versions are therefore equal from the first clock edge on, with or without
 a reset. The fault must lie in the file of the module, and the module must
-have no parameters and one clock edge, so that the proof holds for every
-instance. A fault that adds X bits to a source line or moves a flop to
-another clock is refused.
+have one clock edge. A module without parameters is proved once. A module
+whose only parameter is a memory or cluster configuration is proved for
+every memory or cluster that the repository builds, so the proof holds for
+every instance in kz_top and kz_top_pnr. A fault that adds X bits to a
+source line or moves a flop to another clock is refused.
 """
 
 import argparse
@@ -30,7 +32,11 @@ ROOT = Path(__file__).resolve().parents[2]
 FILE_LIST = Path("rtl") / "kz_top.f"
 ASSERT_OFF = Path("dv") / "formal" / "kz_rtl_assert_off.sv"
 TOOLS = ("yosys",)
-TIMEOUT = 900
+TIMEOUT = 1800
+
+# Clusters of the default kz_top and of kz_top_pnr
+CLUSTERS = ("KZ_DEFAULT_CFG", "KZ_PNR_CFG")
+PACKAGE = Path("rtl") / "pkg" / "kz_pkg.sv"
 
 # Slang refuses a constant select outside its vector, which the language
 # reads as X. Such a fault is read, and the X check below refuses it.
@@ -89,22 +95,43 @@ def defines(path, top):
             re.search(r"^\s*package\b", text, re.MULTILINE) is None)
 
 
-def parameterized(tree, top):
-    """True when module top has a parameter port list or its file a parameter."""
+def parameter_sets(tree, top):
+    """Parameter overrides of every version of module top to prove, or None.
+
+    A module without parameters has one version. A module whose only
+    parameter is a kz_mem_cfg_t has one for each memory of each cluster, and
+    one whose only parameter is a kz_cluster_cfg_t one for each cluster.
+    Any other parameter is refused, because only its default would be proved.
+    """
     header = re.compile(rf"^\s*module\s+{top}\b(\s*import\s[^;]*;)*\s*#", re.MULTILINE)
-    return any(defines(path, top) and (header.search(path.read_text()) or
-                                       re.search(r"\bparameter\b", path.read_text()))
-               for path in sources(tree)[1] if path.is_file())
+    texts = [path.read_text() for path in sources(tree)[1]
+             if path.is_file() and defines(path, top)]
+    if len(texts) != 1:
+        return None
+    found = re.findall(r"\bparameter\s+(\w+)\s+(\w+)\s*=", texts[0])
+    if not found:
+        return None if (header.search(texts[0]) or "parameter" in texts[0]) else [[]]
+    if len(found) != 1 or len(re.findall(r"\bparameter\b", texts[0])) != 1:
+        return None
+    kind, name = found[0]
+    if kind == "kz_cluster_cfg_t":
+        return [[f"{name}=kz_pkg::{cluster}"] for cluster in CLUSTERS]
+    if kind == "kz_mem_cfg_t":
+        count = re.search(r"\bKZ_NUM_MEMS\s*=\s*(\d+)", (tree / PACKAGE).read_text())
+        return [[f"{name}=kz_pkg::{cluster}[{mem}]"] for cluster in CLUSTERS
+                for mem in range(int(count.group(1)))]
+    return None
 
 
 # -----------------------------------------------------------------------------
 # Netlists
 # -----------------------------------------------------------------------------
-def read_script(tree, top, work, name):
+def read_script(tree, top, work, name, overrides=()):
     folders, files = sources(tree)
     includes = " ".join(f"-I {folder}" for folder in folders)
+    settings = "".join(f" -G {override}" for override in overrides)
     return "\n".join([
-        f"read_slang {includes} {OUT_OF_RANGE} --single-unit --top {top} "
+        f"read_slang {includes} {OUT_OF_RANGE} --single-unit --top {top}{settings} "
         f"{' '.join(map(str, files))}",
         f"hierarchy -top {top}",
         f"rename {top} {name}",
@@ -117,6 +144,8 @@ def read_script(tree, top, work, name):
     ]) + "\n"
 
 
+# Pairs whose merged net drives nothing are removed before the proof, so
+# that a difference in logic that never reaches a port is not reported
 def equiv_script(work):
     return "\n".join([
         f"read_rtlil {work}/gold.il",
@@ -125,6 +154,7 @@ def equiv_script(work):
         "setundef -zero",
         "equiv_make gold gate equiv",
         "hierarchy -top equiv",
+        "opt_clean",
         "equiv_simple",
         f"tee -o {work}/equiv_status.txt equiv_status",
     ]) + "\n"
@@ -244,42 +274,62 @@ def prove(gold, gate, top, work, timeout=TIMEOUT):
     changed = changed_lines(gold, gate)
     if not changed:
         return "error", 0, "the two trees hold the same sources"
-    # Every instance of a module without parameters is the same, so a proof
-    # of the module holds wherever it is placed
+    # Every instance of a module with the same parameters is the same, so a
+    # proof of each version holds wherever it is placed
     if list(changed) != [file for file in changed if defines(gold / file, top)]:
         return "error", 0, f"the fault lies outside the file of module {top}"
-    if parameterized(gold, top):
+    versions = parameter_sets(gold, top)
+    if versions is None:
         return "error", 0, f"{top} has parameters, and only their defaults would be proved"
 
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
+    for index, overrides in enumerate(versions):
+        folder = work / f"version{index}" if overrides else work
+        folder.mkdir(parents=True, exist_ok=True)
+        verdict, detail = prove_version(gold, gate, top, folder, overrides,
+                                        max(1, timeout - elapsed()))
+        if verdict != "equivalent":
+            label = f"{', '.join(overrides)}: " if overrides else ""
+            return verdict, elapsed(), label + detail
+    count = f" in {len(versions)} versions" if versions != [[]] else ""
+    return "equivalent", elapsed(), "equiv_simple" + count
+
+
+def prove_version(gold, gate, top, work, overrides, timeout):
+    """Verdict and detail for one parameter set of module top."""
+    start = time.monotonic()
+
+    def elapsed():
+        return round(time.monotonic() - start)
+
     for tree, name in ((gold, "gold"), (gate, "gate")):
-        if not yosys(read_script(tree, top, work, name), work, name, timeout):
-            return "error", elapsed(), f"yosys failed on {name}, see {work}/{name}.log"
+        if not yosys(read_script(tree, top, work, name, overrides), work, name, timeout):
+            return "error", f"yosys failed on {name}, see {work}/{name}.log"
 
     # The fault must add no X of its own
     gold_x = undefined_by_line(work / "gold.il", gold)
     gate_x = undefined_by_line(work / "gate.il", gate)
     added = sum(max(0, count - gold_x[key]) for key, count in gate_x.items())
     if added:
-        return "reads x", elapsed(), f"{added} more X bits"
+        return "reads x", f"{added} more X bits"
 
     # One clock edge for every flop, the same in both versions
     gold_clocks = clocks(work / "gold.il")
     if gold_clocks != clocks(work / "gate.il"):
-        return "error", elapsed(), "the fault moves a flop to another clock or edge"
+        return "error", "the fault moves a flop to another clock or edge"
     if len(set(gold_clocks.values())) > 1:
-        return "error", elapsed(), f"{top} has more than one clock or edge"
+        return "error", f"{top} has more than one clock or edge"
 
     if not yosys(equiv_script(work), work, "equiv", max(1, timeout - elapsed())):
-        return "error", elapsed(), f"yosys failed, see {work}/equiv.log"
+        return "error", f"yosys failed, see {work}/equiv.log"
     status = (work / "equiv_status.txt").read_text()
     unproven = UNPROVEN.search(status)
     if unproven:
-        return "not proved", elapsed(), f"{unproven.group(1)} unproven pairs, see {work}"
+        return "not proved", f"{unproven.group(1)} unproven pairs, see {work}"
     if "Equivalence successfully proven!" not in status:
-        return "error", elapsed(), f"no equiv_status verdict, see {work}/equiv_status.txt"
-    return "equivalent", elapsed(), "equiv_simple"
+        return "error", f"no equiv_status verdict, see {work}/equiv_status.txt"
+    return "equivalent", ""
 
 
 # -----------------------------------------------------------------------------
