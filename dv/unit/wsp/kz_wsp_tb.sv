@@ -669,6 +669,44 @@ module kz_wsp_tb;
       check(out[KZ_SETUP_W-1:0] == '0, "setup read-back after rst_ni");
     end
 
+    // An update without a capture, or after an abandoned capture, confirms
+    // nothing, so every record is shifted out before it is popped
+    begin
+      kz_record_t held;
+      int pops_before;
+      for (int i = 40; i < 43; i++) fifo.push_back(make_record(i));
+      load_wir(KZ_WIR_DIAG);
+      idle(10);
+      pops_before = pops;
+      diag_drain(r, valid);
+      check(valid && r.seq == KZ_SEQ_W'(40), "record 40 before the lone updates");
+      idle(10);
+      @(negedge wrck);
+      updatewr = 1;
+      @(negedge wrck);
+      updatewr = 0;
+      idle(10);
+      check(pops == pops_before + 1, "update without capture popped a record");
+      diag_drain(held, valid, 0);
+      check(valid && held.seq == KZ_SEQ_W'(41), "record 41 after an update without capture");
+
+      load_wir(KZ_WIR_DIAG);
+      idle(4);
+      @(negedge wrck);
+      updatewr = 1;
+      @(negedge wrck);
+      updatewr = 0;
+      idle(10);
+      check(pops == pops_before + 1, "update after an abandoned capture popped a record");
+      diag_drain(r, valid);
+      check(valid && r == held, "record 41 again after the abandoned capture");
+      idle(10);
+      diag_drain(r, valid);
+      check(valid && r.seq == KZ_SEQ_W'(42), "record 42 after record 41");
+      idle(10);
+      check(pops == pops_before + 3 && fifo.size() == 0, "each record popped once");
+    end
+
     // View registers: lengths and capture values
     wait_quiet();
     load_wir(KZ_WIR_REPAIR);
