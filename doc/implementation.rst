@@ -1170,13 +1170,26 @@ versions by name, and ``equiv_simple`` proves every pair equal in a cycle
 when the paired flops and inputs were equal in the cycle before. From a
 power-up state in which the paired flops agree, the two versions are
 therefore equal from the first clock edge on, with or without a reset.
-Only ``equiv_status`` reporting every pair proven counts.
+Only ``equiv_status`` reporting every pair proven counts. Pairs whose merged
+net drives nothing are removed before the proof, so that a fault in logic
+that never reaches a port, such as a request field that a port bundle
+drops, can be proved. Every port and every flop on a path to a port stays
+paired.
+
+A module whose only parameter is a memory configuration (``kz_mem_cfg_t``)
+is proved once for each memory of ``KZ_DEFAULT_CFG`` and of ``KZ_PNR_CFG``,
+32 versions in all, and a module whose only parameter is a cluster
+configuration (``kz_cluster_cfg_t``) once for each of the two clusters.
+The row is proved only when every version is. The proof then holds for
+every instance in ``kz_top`` and ``kz_top_pnr``, but not for a cluster that
+the repository does not build.
 
 The proof is refused in the cases below, and a refused proof fails the run.
 
 - The fault lies outside the file of the named module, so that the module
   might not be the only user of the changed code.
-- The module has parameters, so that only their defaults would be proved.
+- The module has any other parameter, so that only its default would be
+  proved.
 - The module has more than one clock or clock edge, or the fault moves a
   flop to another clock.
 - The copy holds the same sources as the tree.
