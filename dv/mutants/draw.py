@@ -13,6 +13,8 @@ import sys
 import tempfile
 from pathlib import Path
 
+import run
+
 ROOT = Path(__file__).resolve().parents[2]
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
 
@@ -166,6 +168,19 @@ def read_table(table):
     return rows
 
 
+def held_lines(table):
+    """(file, line) pairs of every row, drawn and where the row applies now."""
+    rows, _, _ = run.read_table(table)
+    held = set()
+    for row in rows:
+        held.add((row["file"], int(row["line"])))
+        path = ROOT / row["file"]
+        found = run.place(path.read_text().splitlines(), row) if path.is_file() else None
+        if found:
+            held.add((row["file"], found[0] + 1))
+    return held
+
+
 def shuffled(items, seed):
     """Order items with shuf, its random source a stream fixed by the seed."""
     if not items:
@@ -221,8 +236,9 @@ def main():
     if not args.table.exists():
         sys.exit(f"draw: {args.table} is missing")
     rows = read_table(args.table)
-    taken = {(row["file"], row["line"]) for row in rows}
-    pool = [line for line in candidates(files) if (line[0], str(line[1])) not in taken]
+    # A row whose line has moved still holds it
+    taken = held_lines(args.table)
+    pool = [line for line in candidates(files) if (line[0], line[1]) not in taken]
     if args.since:
         changed = changed_lines(files, args.since)
         pool = [line for line in pool if (line[0], line[1]) in changed]
