@@ -51,6 +51,8 @@ module tb_chain;
   logic [NumInstances-1:0][KZ_NUM_MEMS-1:0] lock;
   kz_mem_req_t [NumInstances-1:0][KZ_NUM_MEMS-1:0] mem_req;
   kz_repair_t [NumInstances-1:0][KZ_NUM_MEMS-1:0]  mem_repair;
+  logic [NumInstances-1:0][KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1][KZ_DATA_W-1:0] sys_port_rdata;
+  kz_mem_port_req_t [NumInstances-1:0][KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1] mem_port_req;
 
   longint unsigned                        seed;
   string                                  test_name;
@@ -96,37 +98,41 @@ module tb_chain;
         .MEM_CFG     (KZ_DEFAULT_CFG),
         .POWER_BUDGET(KZ_DEFAULT_BUDGET)
     ) u_dut (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .wrck_i      (wrck_i),
-        .wrstn_i     (wrstn),
-        .selectwir_i (selectwir),
-        .shiftwr_i   (shiftwr),
-        .capturewr_i (capturewr),
-        .updatewr_i  (updatewr),
-        .wsi_i       (wsi_chain[i]),
-        .wso_o       (wsi_chain[i+1]),
-        .psel_i      (1'b0),
-        .penable_i   (1'b0),
-        .pwrite_i    (1'b0),
-        .paddr_i     ('0),
-        .pwdata_i    ('0),
-        .prdata_o    (prdata[i]),
-        .pready_o    (pready[i]),
-        .pslverr_o   (pslverr[i]),
-        .irq_o       (irq[i]),
-        .otp_rd_o    (otp_rd[i]),
-        .otp_pgm_o   (otp_pgm[i]),
-        .otp_addr_o  (otp_addr[i]),
-        .otp_wdata_o (otp_wdata[i]),
-        .otp_rdata_i (otp_rdata[i]),
-        .otp_busy_i  (otp_busy[i]),
-        .sys_req_i   ('0),
-        .sys_rdata_o (sys_rdata[i]),
-        .lock_o      (lock[i]),
-        .mem_req_o   (mem_req[i]),
-        .mem_rdata_i ('0),
-        .mem_repair_o(mem_repair[i])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .wrck_i          (wrck_i),
+        .wrstn_i         (wrstn),
+        .selectwir_i     (selectwir),
+        .shiftwr_i       (shiftwr),
+        .capturewr_i     (capturewr),
+        .updatewr_i      (updatewr),
+        .wsi_i           (wsi_chain[i]),
+        .wso_o           (wsi_chain[i+1]),
+        .psel_i          (1'b0),
+        .penable_i       (1'b0),
+        .pwrite_i        (1'b0),
+        .paddr_i         ('0),
+        .pwdata_i        ('0),
+        .prdata_o        (prdata[i]),
+        .pready_o        (pready[i]),
+        .pslverr_o       (pslverr[i]),
+        .irq_o           (irq[i]),
+        .otp_rd_o        (otp_rd[i]),
+        .otp_pgm_o       (otp_pgm[i]),
+        .otp_addr_o      (otp_addr[i]),
+        .otp_wdata_o     (otp_wdata[i]),
+        .otp_rdata_i     (otp_rdata[i]),
+        .otp_busy_i      (otp_busy[i]),
+        .sys_req_i       ('0),
+        .sys_rdata_o     (sys_rdata[i]),
+        .lock_o          (lock[i]),
+        .mem_req_o       (mem_req[i]),
+        .mem_rdata_i     ('0),
+        .mem_repair_o    (mem_repair[i]),
+        .sys_port_req_i  ('0),
+        .sys_port_rdata_o(sys_port_rdata[i]),
+        .mem_port_req_o  (mem_port_req[i]),
+        .mem_port_rdata_i('0)
     );
 
     // Blank OTP array, so power-up repair loads nothing
@@ -268,6 +274,9 @@ module tb_chain;
     for (int i = 0; i < NumInstances; i++) begin
       for (int mem = 0; mem < KZ_NUM_MEMS; mem++) begin
         if (mem_req[i][mem].ce === 1'b1) ce_cycles[i][mem]++;
+        for (int port = 1; port < KZ_PORTS_MAX; port++) begin
+          if (mem_port_req[i][mem][port].ce === 1'b1) ce_cycles[i][mem]++;
+        end
       end
     end
   end
