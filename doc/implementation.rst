@@ -1132,7 +1132,8 @@ A row whose line has moved is applied where its old text occurs once in the
 file, or else where that text is the whole line once, or else at the whole
 line nearest the drawn line number. A row whose text is the whole line of
 several branches names the line above its own in a comment of the table
-(``# M004 sits below: ...``) and is applied only there.
+(``# M004 sits below: ...``) and is applied only there. A draw skips the
+drawn line of every row and the line where a moved row applies now.
 
 Results
 -------
@@ -1217,11 +1218,24 @@ fault came out proved although a simulation could see it, a ``PSLVERR``
 masked by ``PREADY`` in ``kz_apb``, which differs only in a power-up state
 before the first clock edge.
 
+When the configuration versions and the removal of dead pairs were added,
+the proof was run again on the 68 rows then in the table. Of these, 28 came
+out not proved, 3 read X, 7 came out proved and 30 were refused (23 for
+parameters, 3 for a second clock edge and 4 for faults that add or remove
+flops). No row that a check of a test kills came out proved. Four of the
+proved rows widen a select or shift that the assignment cuts back (M029,
+M061 and M075) or set a field that no port carries (M059). The other
+three (M067, M068 and M070) change only the table check behind the initial
+assertion of ``kz_seq_rom`` and are killed by that assertion. M010 came out
+equivalent for memory 0 of ``KZ_DEFAULT_CFG``, which has no column
+multiplexer, and not proved for memory 1, so a proof of one version would
+not have been enough.
+
 Table history
 -------------
 
-Rows have left the table when their line was rewritten, and two rows left
-while their line was still in the RTL. The rows that left or came back are
+Rows have left the table when their line was rewritten or when they did not
+build, and two rows left while their line was still in the RTL. The rows that left or came back are
 listed below. Every row that had survived its drawn tests and left while its
 line was still in the RTL is back in the table. M030 left again, for good,
 when its line was rewritten.
@@ -1234,8 +1248,17 @@ M001     ``kz_wsp_cmd`` microcode write   Killed. Left when the file was
                                           drawn for the unit
 M002     ``kz_wsp_mailbox`` acknowledge   Killed. Left when the file was
          reset value 0 to 1               rewritten
+M009     ``kz_agen`` request register     Killed. Left when the request
+         held instead of loaded           register became the per-port
+                                          ``port_q``
+M013     ``kz_wbr`` read data width       Killed. Left when the width check
+         check negated                    became the bound of the read loop
 M014     ``kz_slot`` lock ``||`` to       Left when its line was rewritten,
          ``&&``                           before the first recorded result
+M018     ``kz_diag_intake`` fail count    Killed. Left when the fail counters
+         incremented by 0                 came to add companion fails
+M020     ``kz_sched`` abort causes        Killed. Left when the abort causes
+         ``|`` to ``&``                   came to take the program error
 M027     ``kz_fuse`` record end ``&&``    Killed, then taken out when its text
          to ``||``                        came to occur twice, and put back
                                           when rows could be placed by whole
@@ -1271,6 +1294,20 @@ M031     ``kz_apb`` write check ``&&``    Survived its drawn tests, was killed
                                           its register (``store``)
 M033     ``kz_apb`` command write         Killed. Left with M031, and M045 was
          ``!=`` to ``==``                 drawn in its place
+M045     ``kz_apb`` UCODE write check     Killed. Left when the check came to
+         ``&&`` to ``||``                 take the UCODE_COMP window, and
+                                          M079 was drawn on the new line with
+                                          the same fault
+M053     ``kz_diag_intake`` fail mask     Killed. Left when the fail mask came
+         ``|`` to ``&``                   to take companion fails
+M054     ``kz_diag_intake`` read issue    Killed. Left when companion reads
+         ``&&`` to ``||``                 came to take a tracking slot
+M065     ``kz_wbr`` ring conflict         Never run. Left when the conflict
+         spare-row term ``||`` to ``&&``  check moved to the cell contents,
+                                          and M082 was drawn in its place
+M075     ``kz_bus`` fail return stage     Never decided. Left because
+         index past the shift             ``unit/diag`` does not build it, and
+                                          M083 was drawn in its place
 =======  ===============================  ====================================
 
 When the rows on the top-level testbench moved to ``KZ_PNR_CFG``, six tests
@@ -1280,6 +1317,86 @@ M004 was drawn on the ``cand_valid_q`` clear at the start or end of a run.
 Later edits put two more lines of the same text above it, and the row was
 applied to the reset branch of the register, where an assertion still
 killed it. It now names its branch and is killed there by ``unit/seq``.
+
+M046 and M047 were drawn on the first of two whole lines of their text in
+``kz_seq``. The companion RAM and the program error moved both lines up, so
+that the nearest whole line became the other one, and both rows now name
+the line above their own. ``unit/seq`` kills both on their own lines. M008
+was drawn on the ``if (active)`` that loaded the request fields of
+``kz_agen``. The per-port request logic moved the address, data and mask
+under ``if (primary[p])``, and the row now lands on the ``if (active)`` that
+still loads ``raw`` on port 0, where ``unit/agen`` kills it.
+
+Multi-port rows
+---------------
+
+Rows M057 to M083 were drawn for two-port memories and multi-port register
+files, with ``--since`` on the lines that the change added or changed.
+``kz_slot.sv`` is a unit of its own for the draw. The changed lines of the
+``wsp`` unit carry no operator, so M081 was drawn from all of its lines, and
+M083 replaced M075 from all lines of ``kz_bus``. No top row was drawn,
+because the changed lines of ``kz_top.sv`` carry no operator and
+``kz_top_pnr.sv`` is simulated only as a netlist. Of the 25 rows, 16 are in
+control logic. Rows on port, companion and ring logic name top-level tests
+that reach the 2RW memory 5 and the 1R1W memory 6 of ``KZ_PNR_CFG`` beside
+their unit bench. The results are listed below.
+
+=======  ======  =======  ==================================  =========================
+Row      Unit    Logic    Fault                               Result
+=======  ======  =======  ==================================  =========================
+M057     agen    control  Request clear past the port count   Killed by ``unit/agen``
+                          negated
+M058     agen    control  Companion row bit of NEXT and SAME  Killed by ``unit/agen``
+                          swapped
+M059     agen    data     ``raw`` set on ports 1 to 3         Proved, ``equiv/kz_agen``
+M060     collar  control  Companion compare built for the     Killed by ``unit/slot``
+                          other memories
+M061     collar  control  ``comp_entry`` select widened by    Proof only, see below
+                          two
+M062     collar  data     Companion column bit taken past     Killed by ``unit/slot``
+                          the descriptor pipe
+M063     wbr     control  System read data of reading ports   Killed by ``unit/slot``
+                          negated
+M064     wbr     control  Output cells of port 0 only when    Killed by ``unit/slot``
+                          it reads
+M066     slot    control  Transparent write data of ports 1   Not run, see below
+                          to 3 negated
+M067     seq     control  Companion table check on other      Killed by ``unit/seq``
+                          words than elements
+M068     seq     control  Transparent companion check         Killed by ``unit/seq``
+                          inverted
+M069     seq     data     NEXT companion not seen by the      Killed by ``unit/seq``
+                          fetch
+M070     seq     data     Loop target scan past the program   Killed by ``unit/seq``
+                          reports NEXT
+M071     sched   control  Member check of the current pass    Killed by ``unit/sched``
+                          negated
+M072     sched   control  First session taken for the pass    Killed by ``unit/sched``
+                          before the next
+M073     sched   data     ``exists_o`` one session past the   Killed by ``unit/sched``
+                          count
+M074     sched   data     Plan load on an empty rest          Killed by ``unit/sched``
+M076     diag    control  Fail mask only from primary and     Killed by ``unit/diag``
+                          companion fails together
+M077     diag    control  Lowest grant index from every       Killed by ``unit/diag``
+                          other bit
+M078     diag    data     Companion fail on every intake      Killed by ``unit/diag``
+M079     apb     data     UCODE write check ``&&`` to ``||``  Not run, see below
+M080     apb     data     UCODE_COMP window one word longer   Not run, see below
+M081     wsp     control  Record confirm flag set on an       Killed by ``unit/wsp``
+                          update or abandon
+M082     wbr     control  Write cells for ports that cannot   Killed by ``unit/slot``
+                          write
+M083     bus     control  Companion fail return stage index   Not run, see below
+                          past the shift
+=======  ======  =======  ==================================  =========================
+
+M060, M062, M064, M076 and M078 also name top-level tests, which did not run
+because the unit bench failed first. M061 passed ``unit/slot``, and
+``equiv/kz_collar`` proves it for every memory of both clusters, but its
+top-level test has not run, so the row is not yet counted as proved. M066,
+M079, M080 and M083 need the multi-port tests of the top-level testbench,
+which it did not hold when the rows were run.
 
 Survivors
 ---------
@@ -1302,6 +1419,14 @@ M041     ``kz_rst_sync`` output read      Killed by ``unit/rst_sync``
          from ``stage_q[STAGES+1]``
 M046     Bubble count of ``kz_seq`` kept  Killed by ``unit/seq``
          past the end of a run
+M059     ``raw`` of ``kz_agen`` set on    Proved, ``equiv/kz_agen``
+         ports 1 to 3
+M061     Widened ``comp_entry`` select    ``equiv/kz_collar``, once its
+                                          top-level test has run
+M066     Transparent write data of ports  ``tm_cminus_16``, not yet run
+         1 to 3 in ``kz_slot``
+M081     Record confirm flag of           Killed by ``unit/wsp``
+         ``kz_wsp_prefetch``
 =======  ===============================  ====================================
 
 M041 reads a bit outside the two-flop vector. Verilator folds a constant
@@ -1318,6 +1443,19 @@ right after the op that starts the bubbles and a prediction pass or a plain
 march starts in the first cycle after ``done_o``, the remaining count meets
 a run that is not a test pass and ``bubble_in_test_a`` fails. The restart
 cases of ``unit/seq`` do exactly that.
+
+M059 sets ``raw`` in the port 1 to 3 requests of ``kz_agen``. Only port 0
+carries ``raw`` to the pins, so no test can see it, and the proof covers
+all 32 memory versions. M061 widens a select that the assignment cuts back.
+M066 passed ``unit/slot``, and its drawn top-level tests run no
+transparent march, so it also names ``tm_cminus_16``.
+
+M081 sets the record confirm flag of ``kz_wsp_prefetch`` on an update or an
+abandoned capture instead of clearing it. The flag is loaded again by every
+KZ_DIAG capture, and every update of the drawn bench followed one. A case of
+``unit/wsp`` now pulses UpdateWR alone, once after a confirming update and
+once after a KZ_DIAG capture abandoned by a WIR scan, and checks that no
+record is popped in either.
 
 No row is waived.
 
