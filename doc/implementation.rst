@@ -1513,39 +1513,42 @@ the global routing layers of section Flow, before the transparent marches
 were added to the RTL, and routed it completely with every core of the build
 machine. Other builds and tests shared the machine with it, so
 its stage times are those of a loaded machine. Run D took version 1.1, with
-transparent marches, and the same settings. It ran with every core while
-other builds and tests kept to two of them. The stage times are listed
+transparent marches, and the same settings. Run E took version 1.1 with the
+APB read multiplexer driven from the registered decode and the same
+settings again. Runs D and E ran with every core while
+other builds and tests kept to two of them, and in run E those two cores
+carried a load of about 30 runnable processes. The stage times are listed
 below with the peak memory of each stage, as ``syn/pnr_report.tcl`` writes
 them.
 
-=======================  ======================  ======================
-Stage                    Run C                   Run D
-=======================  ======================  ======================
-Synthesis                252 s, 0.5 GB           306 s, 0.6 GB
-Floorplan                100 s, 0.6 GB           126 s, 0.7 GB
-Placement                1,105 s, 1.2 GB         985 s, 1.2 GB
-Clock tree synthesis     288 s, 1.0 GB           305 s, 1.0 GB
-Global routing           1,211 s, 2.1 GB         839 s, 2.2 GB
-Detailed routing         5,741 s, 5.3 GB         4,414 s, 5.7 GB
-Fill                     15 s, 0.6 GB            18 s, 0.7 GB
-Final report             1,054 s, 4.6 GB         1,050 s, 5.0 GB
-Whole run                2 h 43 min              2 h 16 min
-=======================  ======================  ======================
+=======================  ====================  ====================  ====================
+Stage                    Run C                 Run D                 Run E
+=======================  ====================  ====================  ====================
+Synthesis                252 s, 0.5 GB         306 s, 0.6 GB         317 s, 0.6 GB
+Floorplan                100 s, 0.6 GB         126 s, 0.7 GB         130 s, 0.7 GB
+Placement                1,105 s, 1.2 GB       985 s, 1.2 GB         1,056 s, 1.2 GB
+Clock tree synthesis     288 s, 1.0 GB         305 s, 1.0 GB         290 s, 1.0 GB
+Global routing           1,211 s, 2.1 GB       839 s, 2.2 GB         918 s, 2.2 GB
+Detailed routing         5,741 s, 5.3 GB       4,414 s, 5.7 GB       5,689 s, 6.0 GB
+Fill                     15 s, 0.6 GB          18 s, 0.7 GB          22 s, 0.6 GB
+Final report             1,054 s, 4.6 GB       1,050 s, 5.0 GB       1,129 s, 4.9 GB
+Whole run                2 h 43 min            2 h 16 min            2 h 41 min
+=======================  ====================  ====================  ====================
 
 Detailed routing includes 1,360 s of pin access before the first pass in
 run C and 430 s in run D. The violations left after each pass are listed
 below. The first group is the routing proper, and the groups that follow are
 the antenna repair, each of which inserts diodes and routes again.
 
-===================  ================================  ================================
-Routing              Run C                             Run D
-===================  ================================  ================================
-Routing              28,660, 5,690, 4,550, 89, 5, 3,   31,145, 5,882, 4,508, 41, 0
-                     3, 0
-Antenna repair 1     322, 52, 30, 0                    452, 39, 29, 0
-Antenna repair 2     24, 2                             15, 0
-Antenna repair 3     4, 0                              (none)
-===================  ================================  ================================
+===================  ============================  ============================  ============================
+Routing              Run C                         Run D                         Run E
+===================  ============================  ============================  ============================
+Routing              28,660, 5,690, 4,550, 89, 5,  31,145, 5,882, 4,508, 41, 0   29,862, 5,536, 4,413, 125, 1,
+                     3, 3, 0                                                     0
+Antenna repair 1     322, 52, 30, 0                452, 39, 29, 0                470, 48, 33, 0
+Antenna repair 2     24, 2                         15, 0                         42, 1, 0
+Antenna repair 3     4, 0                          (none)                        (none)
+===================  ============================  ============================  ============================
 
 The first pass of run C ended above the 20,000 violations at which the
 unit-by-unit layout was to be started instead. The second pass had brought
@@ -1558,28 +1561,28 @@ version of the flow does not write for the route goal, and read the antenna
 counts from a log that a clean layout leaves empty (both fixed in the
 ``pnr`` target).
 
-=========================================  ==============  ==============
-Figure                                     Run C           Run D
-=========================================  ==============  ==============
-Detailed routing violations                0               0
-Antenna violations, nets and pins          0, 0            0, 0
-Setup WNS, slow corner, ``clk_i``          +0.035 ns       -0.264 ns
-Setup TNS, slow corner                     0               -0.795 ns
-Setup WNS, slow corner, ``wrck_i``         +2.041 ns       +1.916 ns
-Hold WNS, slow corner, ``clk_i``           +0.233 ns       +0.131 ns
-Hold WNS, slow corner, ``wrck_i``          +0.135 ns       +0.253 ns
-Setup WNS, fast corner, ``clk_i``          +1.110 ns       +1.206 ns
-Setup WNS, fast corner, ``wrck_i``         +3.520 ns       +3.475 ns
-Hold WNS, fast corner, ``clk_i``           +0.064 ns       +0.035 ns
-Hold WNS, fast corner, ``wrck_i``          +0.074 ns       +0.077 ns
-Clock skew, setup and hold                 0.62, 0.32 ns   0.75, 0.34 ns
-Cells (without fill, tap and decap)        77,361          84,381
-Buffers among them                         12,436          14,330
-Flops                                      15,748          17,460
-Core                                       2,138 x 2,136   2,224 x 2,219
-                                           um              um
-Utilization                                33.0 %          33.6 %
-=========================================  ==============  ==============
+=========================================  ==============  ==============  ==============
+Figure                                     Run C           Run D           Run E
+=========================================  ==============  ==============  ==============
+Detailed routing violations                0               0               0
+Antenna violations, nets and pins          0, 0            0, 0            0, 0
+Setup WNS, slow corner, ``clk_i``          +0.035 ns       -0.264 ns       +0.438 ns
+Setup TNS, slow corner                     0               -0.795 ns       0
+Setup WNS, slow corner, ``wrck_i``         +2.041 ns       +1.916 ns       +1.805 ns
+Hold WNS, slow corner, ``clk_i``           +0.233 ns       +0.131 ns       +0.214 ns
+Hold WNS, slow corner, ``wrck_i``          +0.135 ns       +0.253 ns       +0.071 ns
+Setup WNS, fast corner, ``clk_i``          +1.110 ns       +1.206 ns       +1.187 ns
+Setup WNS, fast corner, ``wrck_i``         +3.520 ns       +3.475 ns       +3.437 ns
+Hold WNS, fast corner, ``clk_i``           +0.064 ns       +0.035 ns       +0.044 ns
+Hold WNS, fast corner, ``wrck_i``          +0.074 ns       +0.077 ns       +0.078 ns
+Clock skew, setup and hold                 0.62, 0.32 ns   0.75, 0.34 ns   0.67, 0.37 ns
+Cells (without fill, tap and decap)        77,361          84,381          83,329
+Buffers among them                         12,436          14,330          14,067
+Flops                                      15,748          17,460          17,477
+Core                                       2,138 x 2,136   2,224 x 2,219   2,214 x 2,211
+                                           um              um              um
+Utilization                                33.0 %          33.6 %          33.7 %
+=========================================  ==============  ==============  ==============
 
 The failing paths of run D start at ``paddr_i`` and end at the ``prdata``
 flops of ``kz_apb``. After the 5 ns input delay of the port (section Port
@@ -1588,6 +1591,19 @@ delays), the capture clock latency, the uncertainty and the setup time leave
 takes 9.00 ns at the slow corner, with the larger status and the
 ``CONTENT_LOST`` register of version 1.1. Hold is met at both corners, and
 the fast corner meets setup.
+
+Run E removes that path. The setup phase of an APB transfer now registers
+only the decode (register, index, direction and write data), the read
+multiplexer works from those registers in the first access cycle, and the
+``prdata`` flops load at its end, so no APB input reaches a flop beyond the
+decode registers in the cycle in which it arrives. The transfer keeps its
+one wait state. Run E meets every figure of the layout, and
+``syn/pnr_report.tcl`` passes on it. Its worst setup paths at the slow corner
+are the functional feedthroughs from ``mem_rdata_i`` to ``sys_rdata_o`` under
+their max-delay budget (section Port delays), at +0.438 ns, and no endpoint
+of the run has less than 0.3 ns of setup slack at the slow corner. The reports
+of run D were not kept, so its paths between 0 and 0.3 ns of slack other than
+the APB read path are not known.
 
 The flat synthesis gave 124,132 cells, 68,027 of them ABC buffers that the
 floorplan removes, and 15,748 flops against 18,608 in run B, because the
