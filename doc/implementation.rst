@@ -1954,6 +1954,13 @@ the 21 tests of the list and the three transparent control tests that run on
 built in 372 s with four jobs. The simulation has no delays, so it does not
 show the setup miss of run D.
 
+The routed netlist of run E, version 1.1 with the APB read multiplexer on the
+registered decode, was simulated by ``make gls`` with the testbench of its
+tree. The reset check passed (memories released 1,678 cycles after time 0),
+and the 24 tests of ``dv/gls/gls.list`` passed, 24 of 24. The netlist was
+modelled in 37 s and the testbench was built in 631 s with two jobs, beside
+other builds.
+
 The results below were measured by ``make gls`` on netlists of the reduced
 cluster. The first two columns are synthesized netlists from ``make pnr``,
 of the tree before the repair chain, the handshake crossings and the

@@ -115,9 +115,9 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 220,527 cells (45,348 of them ABC buffers), 37,491 flops, collars 757 to 4,334 cells per slot, before placement and without wire parasitics | `make synth` |
 | Formal proofs | full proofs, none undecided | 14 of 14 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_seq, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 35 s in the CI run on 8 cores. The `kz_seq` proof shows that a prediction pass issues no write, that a pass-end op never has `valid` and that `first` marks reads only | `make formal`, `.ci/run` |
-| Mutants | at least 36 rows, three on every unit, at most two waived | 52 rows, at least three on every unit: 50 killed, 2 proved equivalent by `dv/mutants/equiv.py` (M029 and M030, widened part-selects of `kz_apb` whose extra bits the assignment drops), none waived. M029 and M030 had left the table while their lines were still in the RTL and came back unchanged, and M031 came back on the line that now does its job. M041, once waived, is killed by the four-state bench `unit/rst_sync` on Icarus, and M046, once waived, by the restart cases of `unit/seq`. M004 is applied to its own branch again. See `doc/implementation.rst`, Mutants | `make mutants`, `.ci/run` |
-| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.1 (run D): 0 DRC and 0 antenna violations, hold +0.131 ns (slow) and +0.035 ns (fast), setup +1.206 ns at the fast corner, but setup -0.264 ns at the slow corner on `clk_i` (TNS -0.795 ns, `paddr_i` to the APB read data flops, missed, see known issues), 84,381 cells, 17,460 flops, 33.6% of a 2,224 x 2,219 um core, 2 h 16 min on 8 cores. The tree before transparent marches (run C) met every figure, setup +0.035 ns slow. See `doc/implementation.rst`, Layout runs | `make pnr` |
-| Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.1 (run D): reset check from X passes (memories released after 1,678 cycles) and 24 of 24 tests of `dv/gls/gls.list` pass, among them the transparent control tests `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test`. Run C's netlist of the tree before transparent marches passed 21 of 21 | `make gls` |
+| Mutants | at least 36 rows, three on every unit, at most two waived | 51 rows, at least three on every unit: 50 killed, 1 proved equivalent by `dv/mutants/equiv.py` (M029, a widened part-select of `kz_apb` whose extra bits the assignment drops), none waived. M030 left the table when the APB read decode rewrote its line. M029 and M030 had left the table once while their lines were still in the RTL and came back unchanged, and M031 came back on the line that now does its job. M041, once waived, is killed by the four-state bench `unit/rst_sync` on Icarus, and M046, once waived, by the restart cases of `unit/seq`. M004 is applied to its own branch again. See `doc/implementation.rst`, Mutants | `make mutants`, `.ci/run` |
+| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.1 with the APB read multiplexer on the registered decode (run E): 0 DRC and 0 antenna violations, setup +0.438 ns (slow) and +1.187 ns (fast), hold +0.071 ns (slow) and +0.044 ns (fast), no endpoint under 0.3 ns of setup slack at the slow corner, 83,329 cells, 17,477 flops, 33.7% of a 2,214 x 2,211 um core, 2 h 41 min on 8 cores. Run D of the tree before that change missed slow-corner setup by 0.264 ns on the APB read path. See `doc/implementation.rst`, Layout runs | `make pnr` |
+| Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.1 (run E): reset check from X passes (memories released after 1,678 cycles) and 24 of 24 tests of `dv/gls/gls.list` pass, among them the transparent control tests `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test`. Run D's netlist had passed the same 24 | `make gls` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit at least 99.5% of lines and 97.9% of branches (`kz_seq`: an element without reads and the false returns of an elaboration-time ROM check), block 99.9% (2,283 of 2,285 lines) and 99.7% (888 of 891 branch arms), 4 exclusions with reasons | `make coverage`, coverage phase of `.ci/run` |
 | Cover points and functional bins | every one hit or listed | 10 of 10 `KZ_COVER` points, 338 of 339 bins, among them the 11 of `cg_transparent` (abort, WS_EXTEST and WS_INTEST_RING load in each pass) and the failing-verdict and deferred-abort corners (the fail counter saturation bin is listed as unreachable at the top level) | `make coverage`, coverage phase of `.ci/run` |
 | `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | 6,735 s (112 minutes) held to 2 cores (`taskset -c 0,1`) while a layout and then `make gls` ran on the other six: test 4,695 s (190 passed, 0 failed), coverage 13 s, lint 174 s, elab 120 s, formal 24 s (14 of 14), mutants 2,003 s (52 rows, 50 killed, 2 proved). The 100-minute aim on 2 cores is missed, see known issues. The last 8-core run (previous table) took 2,225 s | `.ci/run` |
@@ -134,8 +134,6 @@ that fail, each with its reason.
 
 | Item | Reason |
 |---|---|
-| Slow-corner setup of the version 1.1 layout | Run D of `make pnr` routes version 1.1 clean and meets hold, but misses setup at the slow corner by 0.264 ns (TNS -0.795 ns) on the APB read path from `paddr_i`, through the address decode and the read multiplexer, to the `prdata` flops of `kz_apb`. The larger status and the `CONTENT_LOST` register of version 1.1 lengthened that multiplexer. It is the first layout of this RTL, and no second attempt was made. |
-| Release sign-off | Version 1.1 is signed off by simulation, proofs, mutants, `make synth` and `make gls` on its routed netlist, but its layout (run D) misses slow-corner setup by 0.264 ns, so it is not signed off for layout. |
 | Content risk and abort bounds seen at the pins | The transparent control tests see only the ports, so they check that `content_risk_o` falls within 8 cycles of the last write at the memory pins and that a deferred abort ends the run within 40 cycles of the restore element's last access at the pins. The specification counts both from the issue of the operation, four cycles earlier, so the tests are looser than the specification by that delay. The sequencer bench checks the fall cycle exactly. |
 | Transparent tests on the default cluster | The `tm_` and `tmctl_` tests run on `KZ_DEFAULT_CFG`. Only `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test` also run on `KZ_PNR_CFG`, in the reference run of the mutant phase and in `make gls`. |
 | Transparent model scope | The reference model of transparent runs leaves out retention faults (its fault timing uses issue cycles) and checks `run_cycles` against the bounds of the specification, not to the cycle. Aborts, external-test loads and resets in mid-run are checked by the control tests against the specification, not by the model. |
@@ -152,6 +150,6 @@ that fail, each with its reason.
 | Status age margin | At a `clk_i` to WRCK ratio of 2 the status capture age is bounded by 7.5 WRCK cycles against the 8 allowed, and a synchronizer that resolves late adds about 1.5 more. At 80 and 20 MHz the bound holds with margin. |
 | Counter saturation at top level | No top-level test saturates a 24-bit fail counter, because one run on the default cluster gives a memory at most about 11.4 million fails. Saturation is checked in the diagnosis unit bench. |
 | Mutant draw rules | `draw.py` never draws a line in a reset branch, so no row changes a reset value. Wrong reset values are caught only by the tests, the X checks of the assertions and the gate-level reset check. |
-| Mutant equivalence proofs | `equiv/<module>` proves a mutated module equal to the tree's by pairing flops and nets by name (Yosys `equiv_simple`), with X read as 0, from the first clock edge on. It takes only a module without parameters and with one clock edge, compares no RTL assertions and says nothing about the power-up state before the first edge. Two rows (M029, M030) rest on it. |
+| Mutant equivalence proofs | `equiv/<module>` proves a mutated module equal to the tree's by pairing flops and nets by name (Yosys `equiv_simple`), with X read as 0, from the first clock edge on. It takes only a module without parameters and with one clock edge, compares no RTL assertions and says nothing about the power-up state before the first edge. One row (M029) rests on it. |
 | Test build optimization | The testbench C++ is built at -O1 because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). The construct has not been found. |
 | Verible formatting | `make lint` checks the layout against `rtl/lint/verible.flags`, but Verible cannot align `localparam` values, typedefs or coverpoint bins and splits a case on a concatenation, so 87 regions stay in `verilog_format: off`. It also puts every argument of a long call in the testbench on a line of its own. The layout was made with the Verible build of this machine (version `head`), and another Verible version may format some lines differently and fail `make lint`. |
