@@ -1223,6 +1223,20 @@ Slot  1.0     1.1     Flops
 15       861   1,147     440
 ====  ======  ======  ======
 
+``make synth`` was run again on version 1.1 with the APB read multiplexer
+driven from the registered decode, after layout run E had ended, with two
+cores beside other builds. It gave 218,554 cells (45,235 of them ABC
+buffers) and 37,505 flops, +1.380 ns worst setup slack at the slow corner
+(the feedthrough budget), +5.300 ns on ``clk_i`` paths, +4.038 ns on
+``wrck_i`` paths and no failing endpoint, in 1,517 s. ``kz_apb`` fell from
+3,248 to 1,772 cells, because the read data is no longer registered beside
+the decode in the setup phase. The analyzers of the memories with 4 spare
+rows and 4 spare columns gave 13,565 cells (memory 3), 12,278 (memory 7)
+and 12,922 (memory 12), and the other analyzers 214 to 3,627 cells, with the
+analyzer RTL unchanged since the After run. The count of memory 7 moved from
+11,899 in the After run and 11,695 in the version 1.1 run to 12,278 in this
+one, so it varies by about 5 % between runs of the flow on one analyzer.
+
 The synthesis of the before run took 5,412 s on two cores of the shared
 machine, against 3,109 s for the flat netlist on four, and that of the
 after run 1,727 s. Keeping the units leaves 117,217 ABC buffers instead of
