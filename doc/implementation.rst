@@ -1232,7 +1232,7 @@ buffers) and 37,505 flops, +1.380 ns worst setup slack at the slow corner
 3,248 to 1,772 cells, because the read data is no longer registered beside
 the decode in the setup phase. The analyzers of the memories with 4 spare
 rows and 4 spare columns gave 13,565 cells (memory 3), 12,278 (memory 7)
-and 12,922 (memory 12), and the other analyzers 214 to 3,627 cells, with the
+and 12,922 (memory 12), and the other analyzers 226 to 3,627 cells, with the
 analyzer RTL unchanged since the After run. The count of memory 7 moved from
 11,899 in the After run and 11,695 in the version 1.1 run to 12,278 in this
 one, so it varies by about 5 % between runs of the flow on one analyzer.
