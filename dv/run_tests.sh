@@ -33,12 +33,14 @@ read -ra TB_OPTIONS <<<"${TB_OPTIONS:-}"
 # COVERAGE=1 builds every bench with Verilator line and user coverage and
 # leaves one data file per entry in $BUILD/coverage. COVERAGE_TOGGLE=1 adds
 # toggle coverage (make coverage-toggle).
+# UNIT_COVERAGE=1 does the same for the unit benches alone (mutant runs).
 COVERAGE=${COVERAGE:-0}
 COVERAGE_TOGGLE=${COVERAGE_TOGGLE:-0}
+UNIT_COVERAGE=${UNIT_COVERAGE:-$COVERAGE}
 COVERAGE_DIR=$BUILD/coverage
 
 export ROOT BUILD TB_BIN CHAIN_BIN CHAIN_TESTS DEFAULT_SEED UNIT_TIMEOUT TEST_TIMEOUT FIRST_FAIL
-export COVERAGE COVERAGE_TOGGLE COVERAGE_DIR
+export COVERAGE COVERAGE_TOGGLE UNIT_COVERAGE COVERAGE_DIR
 
 # -----------------------------------------------------------------------------
 # One entry
@@ -105,13 +107,13 @@ run_unit() {
   # apart from a failing test. The build has no time limit of its own,
   # because a busy machine can stretch it well past the run limit.
   mkdir -p "$BUILD/unit/$name"
-  if ((COVERAGE)); then
+  if ((UNIT_COVERAGE)); then
     rm -rf "$BUILD/unit/$name/coverage"
     mkdir -p "$BUILD/unit/$name/coverage"
   fi
   local bench=$BUILD/unit/$name/obj/Vkz_${name}_tb
   local makefiles=()
-  ((COVERAGE)) && makefiles=(-f Makefile -f "$ROOT/dv/cov/unit.mk")
+  ((UNIT_COVERAGE)) && makefiles=(-f Makefile -f "$ROOT/dv/cov/unit.mk")
 
   # A part of a split bench keeps the binary name of its folder
   [[ $name != "$dir" ]] && bench=$BUILD/unit/$name/obj/Vkz_${dir}_tb
@@ -135,7 +137,7 @@ run_unit() {
   fi
 
   # Coverage data of every run of the bench, merged into one file
-  if ((COVERAGE)); then
+  if ((UNIT_COVERAGE)); then
     local parts=()
     local part
     for part in "$BUILD/unit/$name"/coverage/*.dat; do
@@ -282,7 +284,7 @@ fi
 
 rm -rf "$BUILD/results"
 mkdir -p "$BUILD/results" "$BUILD/unit" "$BUILD/tests" "$BUILD/tb"
-if ((COVERAGE)); then
+if ((COVERAGE || UNIT_COVERAGE)); then
   rm -rf "$COVERAGE_DIR"
   mkdir -p "$COVERAGE_DIR"
 fi
@@ -302,9 +304,11 @@ fi
 # The C++ is written as many small files and never grouped, so that a
 # mutant, which changes a few functions, recompiles only their files through
 # the compiler cache. Grouping would also tie the files to the job count.
-TB_FLAGS=(--binary --timing --assert -Wno-fatal -Wno-IMPURE --x-assign unique --x-initial unique
-  --output-groups 0 --output-split 5000 --output-split-cfuncs 5000
-  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -CFLAGS "-I$ROOT/sw")
+# Verilator writes the model and its makefile, and build_tb runs make itself
+# (--binary less --build), so that the task files can be moved first.
+TB_FLAGS=(--main --exe --timing --assert -Wno-fatal -Wno-IMPURE --x-assign unique --x-initial unique
+  --output-groups 0 --output-split 5000 --output-split-cfuncs 5000 -CFLAGS "-I$ROOT/sw")
+TB_MAKE=(OPT_FAST=-O1 OPT_GLOBAL=-O1)
 ((COVERAGE)) && TB_FLAGS+=(--coverage-line --coverage-user "$ROOT/dv/cov/kz_cov.vlt")
 ((COVERAGE && COVERAGE_TOGGLE)) && TB_FLAGS+=(--coverage-toggle)
 
@@ -315,6 +319,35 @@ fi
 export CCACHE_DIR=${CCACHE_DIR:-$BUILD/ccache}
 export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$ROOT}
 export CCACHE_NOHASHDIR=1
+
+# Files that hold test tasks and nothing else move from the fast list of the
+# model to the slow one, which is compiled without optimization. The tasks
+# are half of the C++ of the reduced cluster and a third of the default one,
+# they spend their time waiting on clock edges, and gcc takes twice as long
+# over them at -O1. A file is told by its function definitions, the lines
+# that start in the first column and end in a brace.
+slow_tasks() {
+  local classes=$1
+  local dir
+  dir=$(dirname "$classes")
+  local tasks
+  tasks=$(awk '
+    function close_file() { if (tasks && !other) print name }
+    FNR == 1 { close_file(); name = FILENAME; sub(/^.*\//, "", name); sub(/\.cpp$/, "", name)
+               tasks = 0; other = 0 }
+    /^[A-Za-z].*\{$/ { if (/::__VnoInFunc_/) tasks = 1; else other = 1 }
+    END { close_file() }' $(sed -n '/^VM_CLASSES_FAST/,/^$/s/^  \(.*\) \\$/\1/p' "$classes" |
+      sed "s#^#$dir/#; s#\$#.cpp#"))
+  echo "slow_tasks: $(wc -w <<<"$tasks") task files compiled as slow code"
+  [[ -n $tasks ]] || return 0
+  awk -v tasks="$tasks" '
+    BEGIN { n = split(tasks, list, "\n"); for (i = 1; i <= n; i++) moved["  " list[i] " \\"] = 1 }
+    /^VM_CLASSES_FAST/ { fast = 1 }
+    /^VM_CLASSES_SLOW/ { fast = 0; print; for (i = 1; i <= n; i++) print "  " list[i] " \\"; next }
+    /^$/ { fast = 0 }
+    fast && ($0 in moved) { next }
+    { print }' "$classes" >"$classes.new" && mv "$classes.new" "$classes"
+}
 
 build_tb() {
   local filelist=$1
@@ -328,7 +361,9 @@ build_tb() {
   local options=()
   [[ $top == tb_top ]] && options=("${TB_OPTIONS[@]}")
   verilator "${TB_FLAGS[@]}" "${options[@]}" -j "$jobs" -f "$filelist" --top-module "$top" \
-    -Mdir "$dir" -o "V$top" >"$dir/build.log" 2>&1
+    -Mdir "$dir" -o "V$top" >"$dir/build.log" 2>&1 &&
+    slow_tasks "$dir/V${top}_classes.mk" >>"$dir/build.log" 2>&1 &&
+    make -C "$dir" -f "V$top.mk" -j "$jobs" "${TB_MAKE[@]}" "V$top" >>"$dir/build.log" 2>&1
   local status=$?
   cpu_now
   log_cpu "build $top" "$((SECONDS - start))" "$((CPU_MS - cpu_start))"

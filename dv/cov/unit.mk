@@ -5,6 +5,11 @@
 # Read after a unit Makefile (make -f Makefile -f unit.mk), so it appends to
 # the VFLAGS that the unit Makefile has set.
 VFLAGS += --coverage-line --coverage-user $(ROOT)/dv/cov/kz_cov.vlt
+
+# The mutant rows on a unit bench rebuild this build from the compiler cache.
+# The DFG optimizer numbers its temporaries across the whole model, so a fault
+# would rename them in the class header and every file would miss the cache.
+VFLAGS += -fno-dfg
 ifeq ($(COVERAGE_TOGGLE),1)
 VFLAGS += --coverage-toggle
 endif

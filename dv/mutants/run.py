@@ -424,9 +424,12 @@ def main():
     # Every copy compiles through the cache of make test, so a row recompiles
     # only the C++ files its fault changes. Each copy hashes its paths
     # relative to its own root, so the copies and the tree share entries.
+    # The unit benches are built with coverage as in make test, because that
+    # build is in the cache already. The coverage counters change no verdict.
     environment = dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(build / "ccache"),
                        CCACHE_NOHASHDIR="1", JOBS=str(JOBS_PER_ROW), TB_JOBS=str(JOBS_PER_ROW),
-                       CHAIN_JOBS="1", UNIT_JOBS="1", BUILD="build", FIRST_FAIL="1")
+                       CHAIN_JOBS="1", UNIT_JOBS="1", BUILD="build", FIRST_FAIL="1",
+                       COVERAGE="0", UNIT_COVERAGE="1")
     environment.pop("CCACHE_BASEDIR", None)
 
     # Longest rows first, as far as the times of make test tell

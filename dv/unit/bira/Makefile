@@ -43,10 +43,12 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j 2 --timescale 1ns/1ps \
 
 all: run
 
+# Verilator runs from the root on relative names, so that a copy of the tree
+# under build/mutants writes the same C++ and compiles from the cache.
 $(BUILD)/obj/Vkz_bira_tb: $(RTL) $(TB)
 	mkdir -p $(BUILD)
-	verilator $(VFLAGS) $(ROOT)/rtl/lint/kz_top.vlt $(RTL) $(TB) > $(BUILD)/build.log 2>&1 \
-	  || (cat $(BUILD)/build.log; exit 1)
+	cd $(ROOT) && verilator $(subst $(ROOT)/,,$(VFLAGS) $(ROOT)/rtl/lint/kz_top.vlt $(RTL) $(TB)) \
+	  > $(BUILD)/build.log 2>&1 || (cat $(BUILD)/build.log; exit 1)
 
 SIM := $(BUILD)/obj/Vkz_bira_tb
 

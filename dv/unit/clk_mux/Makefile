@@ -22,9 +22,12 @@ all: test
 
 build: $(SIM)
 
+# Verilator runs from the root on relative names, so that a copy of the tree
+# under build/mutants writes the same C++ and compiles from the cache.
 $(SIM): $(SOURCES)
 	mkdir -p $(BUILD)
-	verilator $(VFLAGS) $(SOURCES) > $(BUILD)/build.log 2>&1 || (tail -40 $(BUILD)/build.log; false)
+	cd $(ROOT) && verilator $(subst $(ROOT)/,,$(VFLAGS) $(SOURCES)) \
+	  > $(BUILD)/build.log 2>&1 || (tail -40 $(BUILD)/build.log; false)
 
 test: $(SIM)
 	@$(SIM) +verilator+quiet > $(LOG) 2>&1; rc=$$?; cat $(LOG); \

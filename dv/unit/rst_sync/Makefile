@@ -46,10 +46,12 @@ $(IMAGE): $(SOURCES) $$(if $$(COVERAGE_FLAGS),$(MODEL))
 	iverilog $(IFLAGS) -c $(OBJ)/timescale.cf -o $@ $(SOURCES) > $(BUILD)/build.log 2>&1 || \
 	  (cat $(BUILD)/build.log; false)
 
+# Verilator runs from the root on relative names, so that a copy of the tree
+# under build/mutants writes the same C++ and compiles from the cache.
 $(MODEL): $(SOURCES)
 	mkdir -p $(OBJ)
-	verilator $(VFLAGS) $(SOURCES) > $(BUILD)/build_verilator.log 2>&1 || \
-	  (tail -40 $(BUILD)/build_verilator.log; false)
+	cd $(ROOT) && verilator $(subst $(ROOT)/,,$(VFLAGS) $(SOURCES)) \
+	  > $(BUILD)/build_verilator.log 2>&1 || (tail -40 $(BUILD)/build_verilator.log; false)
 
 # One run on Icarus, one more on the model in a coverage build, then one
 # closing summary line
