@@ -301,13 +301,20 @@ fi
 # coroutine (a KZ_SETUP read-back returned stale words) and ran no faster.
 # The register header is found through -CFLAGS, because the DPI-C harness
 # includes it by name.
+# --x-initial unique lets +verilator+rand+reset+2 start every test from a
+# random state, and --x-assign unique gives every X a random value as well.
 # The C++ is written as many small files and never grouped, so that a
 # mutant, which changes a few functions, recompiles only their files through
 # the compiler cache. Grouping would also tie the files to the job count.
+# No mutant row rebuilds a coverage build, so its files are four times as
+# large. Every file loads the precompiled class header, which takes about a
+# second on the default cluster.
 # Verilator writes the model and its makefile, and build_tb runs make itself
 # (--binary less --build), so that the task files can be moved first.
+TB_SPLIT=5000
+((COVERAGE)) && TB_SPLIT=20000
 TB_FLAGS=(--main --exe --timing --assert -Wno-fatal -Wno-IMPURE --x-assign unique --x-initial unique
-  --output-groups 0 --output-split 5000 --output-split-cfuncs 5000 -CFLAGS "-I$ROOT/sw")
+  --output-groups 0 --output-split "$TB_SPLIT" --output-split-cfuncs 5000 -CFLAGS "-I$ROOT/sw")
 TB_MAKE=(OPT_FAST=-O1 OPT_GLOBAL=-O1)
 ((COVERAGE)) && TB_FLAGS+=(--coverage-line --coverage-user "$ROOT/dv/cov/kz_cov.vlt")
 ((COVERAGE && COVERAGE_TOGGLE)) && TB_FLAGS+=(--coverage-toggle)
