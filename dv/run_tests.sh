@@ -356,7 +356,9 @@ slow_tasks() {
     { print }' "$classes" >"$classes.new" && mv "$classes.new" "$classes"
 }
 
-build_tb() {
+# The body is a subshell, so that its CPU seconds leave out the unit and
+# chain jobs, which the main shell reaps in the background while tb_top builds.
+build_tb() (
   local filelist=$1
   local top=$2
   local dir=$3
@@ -376,7 +378,7 @@ build_tb() {
   log_cpu "build $top" "$((SECONDS - start))" "$((CPU_MS - cpu_start))"
   echo "build: $top in $((SECONDS - start)) s, $(((CPU_MS - cpu_start) / 1000)) s CPU, exit $status"
   return $status
-}
+)
 
 # Long tests first in a regression, short tests first in a mutant run, which
 # wants its first kill soon. The list is ordered by the CPU seconds of each
