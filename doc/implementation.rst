@@ -2075,6 +2075,45 @@ entries, the top-level testbench built in 1,857 s), coverage report 13 s,
 mutants`` 2,003 s (3,985 s CPU, reference run 894 s, 52 rows). This is above
 the 100 minutes aimed at for 2 cores and within the 120 of CI.
 
+The tree with the APB read multiplexer on the registered decode and the
+build changes above was run once on a clean clone with an empty ``HOME``,
+on all 8 cores, while other builds used about half of the machine. It
+passed in 2,953 s: ``make test`` 2,171 s (8,629 s CPU, 190 entries, 2,840 s
+of it in builds), coverage report 17 s, ``make lint`` 80 s, ``make elab``
+54 s, ``make formal`` 36 s and ``make mutants`` 729 s (3,719 s CPU,
+reference run 434 s, 51 rows). The CPU seconds of the test phase include
+those of lint and elaboration, which the shell reaps during it. The longest
+entries are listed below with their wall and CPU seconds.
+
+=============================  ======  =====
+Entry                          Wall    CPU
+=============================  ======  =====
+build ``tb_top`` (coverage)    631     945
+build ``tb_chain`` (coverage)  1,092   684
+``diag_2000_fails``            789     352
+``tm_raw_16``                  401     236
+``diag_status_during``         541     201
+build ``unit/slot``            256     171
+build ``unit/bira.rows4``      181     171
+``cmd_abort_planning``         447     163
+``march_backgrounds``          433     160
+build ``unit/bira.rows3``      152     156
+build ``unit/diag``            208     142
+``tm_cminus_16``               292     134
+``session_budget``             355     131
+``march_raw_all``              352     129
+``fuse_tester_flow``           317     116
+build ``unit/bira.rows2``      282     110
+``march_session_gap``          279     106
+``tm_bytemask_16``             265     105
+build ``unit/bira.rows1``      220     103
+build ``unit/bira.rows0``      151     103
+=============================  ======  =====
+
+From these CPU seconds a run held to 2 cores takes at least 6,250 s, above
+the 100 minutes aimed at. No run held to 2 cores on an otherwise idle
+machine was made.
+
 In the 2-core run of version 1.0, the top-level testbench with coverage
 took 1,197 s to build (2,330 s CPU, from an empty compiler cache) and the
 chain testbench 996 s. The mutant phase of that run spent 666 s on its
