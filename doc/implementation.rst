@@ -2023,6 +2023,20 @@ seconds in ``make test``. The analyzer bench runs as five entries,
 (``ROWS`` in ``dv/unit/bira/Makefile``). Every build and run is logged with
 its wall and CPU seconds in ``$(BUILD)/results/cpu.tsv``.
 
+The two testbenches are verilated first and compiled by ``make`` after
+that. In between, ``dv/run_tests.sh`` moves every C++ file that holds test
+tasks (``no_inline_task``) and nothing else from the fast list of the model
+to the slow one, which Verilator 5.052 compiles without optimization. These
+files are a third of the fast code of the default cluster and half of that
+of ``KZ_PNR_CFG``. The tasks mostly wait on clock edges, and gcc takes
+nearly twice as long over them at ``-O1``. The design and the monitors keep
+``-O1``. The coverage builds of ``make test`` are written as files of up to
+20,000 statements rather than 5,000, because every file loads the
+precompiled class header of the model, which takes about a second on the
+default cluster, and no mutant row rebuilds them. ``--x-initial unique`` and
+``--x-assign unique`` are kept, because the tests must start from a random
+state (``+verilator+rand+reset+2``).
+
 ``make mutants`` builds the top-level testbench of its rows on ``KZ_PNR_CFG``,
 which takes a third of the CPU time of the default cluster. A reference
 run on an unmutated copy first builds it and runs every top-level test that
@@ -2032,11 +2046,18 @@ the DFG optimizer of Verilator (``-fno-dfg``), because it numbers the
 temporaries it adds across the whole model, so a fault renamed them in the
 class header and every C++ file missed the cache. Without it, M020 and M035
 recompile three and four files. A fault that changes the variables of the
-model still recompiles all of it, which is why M039 names ``unit/seq``. The
-unit benches are compiled in two groups of files each (the Verilator default
-for two jobs), so a row on a unit bench recompiles most of its bench. Rows
-run longest first, and the rows on the top-level testbench start as soon as
-the reference run has passed.
+model still recompiles all of it, which is why M039 names ``unit/seq``.
+
+A row on a unit bench builds it as ``make test`` does, with coverage and
+without the DFG optimizer (``dv/cov/unit.mk``), so it recompiles only the
+files that its fault changes, from the cache that ``make test`` has filled.
+The coverage counters change no verdict. The unit makefiles run Verilator
+from the root of the tree on relative file names, because the names are
+written into the C++ and every copy lies in a folder of its own. Before
+this, every row on a unit bench recompiled its whole bench. On
+``unit/agen`` the build of a row took 9 s to 39 s CPU instead of 66 s.
+Rows run longest first, and the rows on the top-level testbench start as
+soon as the reference run has passed.
 
 ``bash .ci/run`` was run end to end on a clean clone with an empty
 ``HOME``, once held to 2 cores (``taskset -c 0,1``) with a layout running on
@@ -2082,8 +2103,10 @@ passed in 2,953 s: ``make test`` 2,171 s (8,629 s CPU, 190 entries, 2,840 s
 of it in builds), coverage report 17 s, ``make lint`` 80 s, ``make elab``
 54 s, ``make formal`` 36 s and ``make mutants`` 729 s (3,719 s CPU,
 reference run 434 s, 51 rows). The CPU seconds of the test phase include
-those of lint and elaboration, which the shell reaps during it. The longest
-entries are listed below with their wall and CPU seconds.
+those of lint and elaboration, which the shell reaps during it, and the CPU
+seconds logged for a testbench build count the unit benches whose jobs the
+script reaps meanwhile, so both are upper bounds. The longest entries are
+listed below with their wall and CPU seconds.
 
 =============================  ======  =====
 Entry                          Wall    CPU
