@@ -2102,11 +2102,11 @@ on all 8 cores, while other builds used about half of the machine. It
 passed in 2,953 s: ``make test`` 2,171 s (8,629 s CPU, 190 entries, 2,840 s
 of it in builds), coverage report 17 s, ``make lint`` 80 s, ``make elab``
 54 s, ``make formal`` 36 s and ``make mutants`` 729 s (3,719 s CPU,
-reference run 434 s, 51 rows). The CPU seconds of the test phase include
-those of lint and elaboration, which the shell reaps during it, and the CPU
-seconds logged for a testbench build count the unit benches whose jobs the
-script reaps meanwhile, so both are upper bounds. The longest entries are
-listed below with their wall and CPU seconds.
+reference run 434 s, 51 rows). Every phase and every testbench build is
+counted in a subshell of its own, so the CPU seconds of the test phase leave
+out lint and elaboration, and those of a build leave out the unit benches
+that run beside it. The longest entries are listed below with their wall and
+CPU seconds.
 
 =============================  ======  =====
 Entry                          Wall    CPU

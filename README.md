@@ -138,7 +138,7 @@ that fail, each with its reason.
 | Transparent tests on the default cluster | The `tm_` and `tmctl_` tests run on `KZ_DEFAULT_CFG`. Only `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test` also run on `KZ_PNR_CFG`, in the reference run of the mutant phase and in `make gls`. |
 | Transparent model scope | The reference model of transparent runs leaves out retention faults (its fault timing uses issue cycles) and checks `run_cycles` against the bounds of the specification, not to the cycle. Aborts, external-test loads and resets in mid-run are checked by the control tests against the specification, not by the model. |
 | Unit-by-unit layout | The second layout attempt is set up (`make pnr KZ_UNIT=...`) but was not needed. Only `kz_apb` was routed with it (0 DRC, setup +0.477 ns, hold +0.127 ns at the fast corner), `kz_slot` was placed and `kz_wsp` passed clock tree synthesis. Each unit port may use 40% of its clock period, so two units on one path may together use more than a period, and an assembled block would have to be timed again. |
-| CI time on 2 cores | The last CI run, on 8 cores beside other builds, used 12,500 s of CPU (test 8,629 s, mutants 3,719 s), so a run held to 2 cores needs at least 6,250 s (104 minutes), above the 100 minutes aimed at and within CI's 120. The testbenches now compile their test-task files without optimization and the mutant rows on unit benches rebuild from the compiler cache of the test phase, which took the top-level testbench build with coverage to at most 945 s of CPU, but the test runs themselves (5,785 s of CPU) dominate. A run held to 2 cores on a quiet machine was not made, because the machine carried a layout and other builds for the whole time available. The earlier run held to 2 cores beside a layout took 6,735 s. |
+| CI time on 2 cores | The last CI run, on 8 cores beside other builds, used 12,500 s of CPU (test 8,629 s, mutants 3,719 s), so a run held to 2 cores needs at least 6,250 s (104 minutes), above the 100 minutes aimed at and within CI's 120. The testbenches now compile their test-task files without optimization and the mutant rows on unit benches rebuild from the compiler cache of the test phase, which took the top-level testbench build with coverage to 945 s of CPU, but the test runs themselves (5,785 s of CPU) dominate. A run held to 2 cores on a quiet machine was not made, because the machine carried a layout and other builds for the whole time available. The earlier run held to 2 cores beside a layout took 6,735 s. |
 | Fuse program tie in `meet_apb_fuse_pgm` | The test cannot see the cycle in which a KZ_FUSE_PGM request reaches the repair unit, so it sweeps the APB start across it, checks that the outcome switches once from start taken to burn taken within 0 to 4 cycles after the update edge, and accepts either outcome at the switch. The tie itself (start taken, burn refused) is checked only through that switch point. |
 | Analyzer cells at 4 and 4 spares | The last `make synth` counts 13,565 cells for memory 3, 12,278 for memory 7 and 12,922 for memory 12 against the 12,000 budget. Memory 7 had 11,695 in the run before with the same analyzer RTL, so the count varies by about 5% between runs of the flow. A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
 | BIRA margin at 4 and 4 | The 4 and 4 pair repairs 96.1% of the maps on the unit bench geometry (256 words, 16 bits) and 96.0% on the geometry of memory 3 (1,024 words, 72 bits), close to the 95% target. The other memories of the default cluster are not measured. |
