@@ -1786,6 +1786,20 @@ Slot  1.0     1.1     Flops
 15       861   1,147     440
 ====  ======  ======  ======
 
+``make synth`` was run again on version 1.1 with the APB read multiplexer
+driven from the registered decode, after layout run E had ended, with two
+cores beside other builds. It gave 218,554 cells (45,235 of them ABC
+buffers) and 37,505 flops, +1.380 ns worst setup slack at the slow corner
+(the feedthrough budget), +5.300 ns on ``clk_i`` paths, +4.038 ns on
+``wrck_i`` paths and no failing endpoint, in 1,517 s. ``kz_apb`` fell from
+3,248 to 1,772 cells, because the read data is no longer registered beside
+the decode in the setup phase. The analyzers of the memories with 4 spare
+rows and 4 spare columns gave 13,565 cells (memory 3), 12,278 (memory 7)
+and 12,922 (memory 12), and the other analyzers 226 to 3,627 cells, with the
+analyzer RTL unchanged since the After run. The count of memory 7 moved from
+11,899 in the After run and 11,695 in the version 1.1 run to 12,278 in this
+one, so it varies by about 5 % between runs of the flow on one analyzer.
+
 The synthesis of the before run took 5,412 s on two cores of the shared
 machine, against 3,109 s for the flat netlist on four, and that of the
 after run 1,727 s. Keeping the units leaves 117,217 ABC buffers instead of
@@ -2082,39 +2096,42 @@ the global routing layers of section Flow, before the transparent marches
 were added to the RTL, and routed it completely with every core of the build
 machine. Other builds and tests shared the machine with it, so
 its stage times are those of a loaded machine. Run D took version 1.1, with
-transparent marches, and the same settings. It ran with every core while
-other builds and tests kept to two of them. The stage times are listed
+transparent marches, and the same settings. Run E took version 1.1 with the
+APB read multiplexer driven from the registered decode and the same
+settings again. Runs D and E ran with every core while
+other builds and tests kept to two of them, and in run E those two cores
+carried a load of about 30 runnable processes. The stage times are listed
 below with the peak memory of each stage, as ``syn/pnr_report.tcl`` writes
 them.
 
-=======================  ======================  ======================
-Stage                    Run C                   Run D
-=======================  ======================  ======================
-Synthesis                252 s, 0.5 GB           306 s, 0.6 GB
-Floorplan                100 s, 0.6 GB           126 s, 0.7 GB
-Placement                1,105 s, 1.2 GB         985 s, 1.2 GB
-Clock tree synthesis     288 s, 1.0 GB           305 s, 1.0 GB
-Global routing           1,211 s, 2.1 GB         839 s, 2.2 GB
-Detailed routing         5,741 s, 5.3 GB         4,414 s, 5.7 GB
-Fill                     15 s, 0.6 GB            18 s, 0.7 GB
-Final report             1,054 s, 4.6 GB         1,050 s, 5.0 GB
-Whole run                2 h 43 min              2 h 16 min
-=======================  ======================  ======================
+=======================  ====================  ====================  ====================
+Stage                    Run C                 Run D                 Run E
+=======================  ====================  ====================  ====================
+Synthesis                252 s, 0.5 GB         306 s, 0.6 GB         317 s, 0.6 GB
+Floorplan                100 s, 0.6 GB         126 s, 0.7 GB         130 s, 0.7 GB
+Placement                1,105 s, 1.2 GB       985 s, 1.2 GB         1,056 s, 1.2 GB
+Clock tree synthesis     288 s, 1.0 GB         305 s, 1.0 GB         290 s, 1.0 GB
+Global routing           1,211 s, 2.1 GB       839 s, 2.2 GB         918 s, 2.2 GB
+Detailed routing         5,741 s, 5.3 GB       4,414 s, 5.7 GB       5,689 s, 6.0 GB
+Fill                     15 s, 0.6 GB          18 s, 0.7 GB          22 s, 0.6 GB
+Final report             1,054 s, 4.6 GB       1,050 s, 5.0 GB       1,129 s, 4.9 GB
+Whole run                2 h 43 min            2 h 16 min            2 h 41 min
+=======================  ====================  ====================  ====================
 
 Detailed routing includes 1,360 s of pin access before the first pass in
 run C and 430 s in run D. The violations left after each pass are listed
 below. The first group is the routing proper, and the groups that follow are
 the antenna repair, each of which inserts diodes and routes again.
 
-===================  ================================  ================================
-Routing              Run C                             Run D
-===================  ================================  ================================
-Routing              28,660, 5,690, 4,550, 89, 5, 3,   31,145, 5,882, 4,508, 41, 0
-                     3, 0
-Antenna repair 1     322, 52, 30, 0                    452, 39, 29, 0
-Antenna repair 2     24, 2                             15, 0
-Antenna repair 3     4, 0                              (none)
-===================  ================================  ================================
+===================  ============================  ============================  ============================
+Routing              Run C                         Run D                         Run E
+===================  ============================  ============================  ============================
+Routing              28,660, 5,690, 4,550, 89, 5,  31,145, 5,882, 4,508, 41, 0   29,862, 5,536, 4,413, 125, 1,
+                     3, 3, 0                                                     0
+Antenna repair 1     322, 52, 30, 0                452, 39, 29, 0                470, 48, 33, 0
+Antenna repair 2     24, 2                         15, 0                         42, 1, 0
+Antenna repair 3     4, 0                          (none)                        (none)
+===================  ============================  ============================  ============================
 
 The first pass of run C ended above the 20,000 violations at which the
 unit-by-unit layout was to be started instead. The second pass had brought
@@ -2127,28 +2144,28 @@ version of the flow does not write for the route goal, and read the antenna
 counts from a log that a clean layout leaves empty (both fixed in the
 ``pnr`` target).
 
-=========================================  ==============  ==============
-Figure                                     Run C           Run D
-=========================================  ==============  ==============
-Detailed routing violations                0               0
-Antenna violations, nets and pins          0, 0            0, 0
-Setup WNS, slow corner, ``clk_i``          +0.035 ns       -0.264 ns
-Setup TNS, slow corner                     0               -0.795 ns
-Setup WNS, slow corner, ``wrck_i``         +2.041 ns       +1.916 ns
-Hold WNS, slow corner, ``clk_i``           +0.233 ns       +0.131 ns
-Hold WNS, slow corner, ``wrck_i``          +0.135 ns       +0.253 ns
-Setup WNS, fast corner, ``clk_i``          +1.110 ns       +1.206 ns
-Setup WNS, fast corner, ``wrck_i``         +3.520 ns       +3.475 ns
-Hold WNS, fast corner, ``clk_i``           +0.064 ns       +0.035 ns
-Hold WNS, fast corner, ``wrck_i``          +0.074 ns       +0.077 ns
-Clock skew, setup and hold                 0.62, 0.32 ns   0.75, 0.34 ns
-Cells (without fill, tap and decap)        77,361          84,381
-Buffers among them                         12,436          14,330
-Flops                                      15,748          17,460
-Core                                       2,138 x 2,136   2,224 x 2,219
-                                           um              um
-Utilization                                33.0 %          33.6 %
-=========================================  ==============  ==============
+=========================================  ==============  ==============  ==============
+Figure                                     Run C           Run D           Run E
+=========================================  ==============  ==============  ==============
+Detailed routing violations                0               0               0
+Antenna violations, nets and pins          0, 0            0, 0            0, 0
+Setup WNS, slow corner, ``clk_i``          +0.035 ns       -0.264 ns       +0.438 ns
+Setup TNS, slow corner                     0               -0.795 ns       0
+Setup WNS, slow corner, ``wrck_i``         +2.041 ns       +1.916 ns       +1.805 ns
+Hold WNS, slow corner, ``clk_i``           +0.233 ns       +0.131 ns       +0.214 ns
+Hold WNS, slow corner, ``wrck_i``          +0.135 ns       +0.253 ns       +0.071 ns
+Setup WNS, fast corner, ``clk_i``          +1.110 ns       +1.206 ns       +1.187 ns
+Setup WNS, fast corner, ``wrck_i``         +3.520 ns       +3.475 ns       +3.437 ns
+Hold WNS, fast corner, ``clk_i``           +0.064 ns       +0.035 ns       +0.044 ns
+Hold WNS, fast corner, ``wrck_i``          +0.074 ns       +0.077 ns       +0.078 ns
+Clock skew, setup and hold                 0.62, 0.32 ns   0.75, 0.34 ns   0.67, 0.37 ns
+Cells (without fill, tap and decap)        77,361          84,381          83,329
+Buffers among them                         12,436          14,330          14,067
+Flops                                      15,748          17,460          17,477
+Core                                       2,138 x 2,136   2,224 x 2,219   2,214 x 2,211
+                                           um              um              um
+Utilization                                33.0 %          33.6 %          33.7 %
+=========================================  ==============  ==============  ==============
 
 The failing paths of run D start at ``paddr_i`` and end at the ``prdata``
 flops of ``kz_apb``. After the 5 ns input delay of the port (section Port
@@ -2157,6 +2174,19 @@ delays), the capture clock latency, the uncertainty and the setup time leave
 takes 9.00 ns at the slow corner, with the larger status and the
 ``CONTENT_LOST`` register of version 1.1. Hold is met at both corners, and
 the fast corner meets setup.
+
+Run E removes that path. The setup phase of an APB transfer now registers
+only the decode (register, index, direction and write data), the read
+multiplexer works from those registers in the first access cycle, and the
+``prdata`` flops load at its end, so no APB input reaches a flop beyond the
+decode registers in the cycle in which it arrives. The transfer keeps its
+one wait state. Run E meets every figure of the layout, and
+``syn/pnr_report.tcl`` passes on it. Its worst setup paths at the slow corner
+are the functional feedthroughs from ``mem_rdata_i`` to ``sys_rdata_o`` under
+their max-delay budget (section Port delays), at +0.438 ns, and no endpoint
+of the run has less than 0.3 ns of setup slack at the slow corner. The reports
+of run D were not kept, so its paths between 0 and 0.3 ns of slack other than
+the APB read path are not known.
 
 The flat synthesis gave 124,132 cells, 68,027 of them ABC buffers that the
 floorplan removes, and 15,748 flops against 18,608 in run B, because the
@@ -2507,6 +2537,13 @@ the 21 tests of the list and the three transparent control tests that run on
 built in 372 s with four jobs. The simulation has no delays, so it does not
 show the setup miss of run D.
 
+The routed netlist of run E, version 1.1 with the APB read multiplexer on the
+registered decode, was simulated by ``make gls`` with the testbench of its
+tree. The reset check passed (memories released 1,678 cycles after time 0),
+and the 24 tests of ``dv/gls/gls.list`` passed, 24 of 24. The netlist was
+modelled in 37 s and the testbench was built in 631 s with two jobs, beside
+other builds.
+
 The results below were measured by ``make gls`` on netlists of the reduced
 cluster. The first two columns are synthesized netlists from ``make pnr``,
 of the tree before the repair chain, the handshake crossings and the
@@ -2555,6 +2592,20 @@ seconds in ``make test``. The analyzer bench runs as five entries,
 (``ROWS`` in ``dv/unit/bira/Makefile``). Every build and run is logged with
 its wall and CPU seconds in ``$(BUILD)/results/cpu.tsv``.
 
+The two testbenches are verilated first and compiled by ``make`` after
+that. In between, ``dv/run_tests.sh`` moves every C++ file that holds test
+tasks (``no_inline_task``) and nothing else from the fast list of the model
+to the slow one, which Verilator 5.052 compiles without optimization. These
+files are a third of the fast code of the default cluster and half of that
+of ``KZ_PNR_CFG``. The tasks mostly wait on clock edges, and gcc takes
+nearly twice as long over them at ``-O1``. The design and the monitors keep
+``-O1``. The coverage builds of ``make test`` are written as files of up to
+20,000 statements rather than 5,000, because every file loads the
+precompiled class header of the model, which takes about a second on the
+default cluster, and no mutant row rebuilds them. ``--x-initial unique`` and
+``--x-assign unique`` are kept, because the tests must start from a random
+state (``+verilator+rand+reset+2``).
+
 ``make mutants`` builds the top-level testbench of its rows on ``KZ_PNR_CFG``,
 which takes a third of the CPU time of the default cluster. A reference
 run on an unmutated copy first builds it and runs every top-level test that
@@ -2564,11 +2615,18 @@ the DFG optimizer of Verilator (``-fno-dfg``), because it numbers the
 temporaries it adds across the whole model, so a fault renamed them in the
 class header and every C++ file missed the cache. Without it, M020 and M035
 recompile three and four files. A fault that changes the variables of the
-model still recompiles all of it, which is why M039 names ``unit/seq``. The
-unit benches are compiled in two groups of files each (the Verilator default
-for two jobs), so a row on a unit bench recompiles most of its bench. Rows
-run longest first, and the rows on the top-level testbench start as soon as
-the reference run has passed.
+model still recompiles all of it, which is why M039 names ``unit/seq``.
+
+A row on a unit bench builds it as ``make test`` does, with coverage and
+without the DFG optimizer (``dv/cov/unit.mk``), so it recompiles only the
+files that its fault changes, from the cache that ``make test`` has filled.
+The coverage counters change no verdict. The unit makefiles run Verilator
+from the root of the tree on relative file names, because the names are
+written into the C++ and every copy lies in a folder of its own. Before
+this, every row on a unit bench recompiled its whole bench. On
+``unit/agen`` the build of a row took 9 s to 39 s CPU instead of 66 s.
+Rows run longest first, and the rows on the top-level testbench start as
+soon as the reference run has passed.
 
 ``bash .ci/run`` was run end to end on a clean clone with an empty
 ``HOME``, once held to 2 cores (``taskset -c 0,1``) with a layout running on
@@ -2606,6 +2664,47 @@ entries, the top-level testbench built in 1,857 s), coverage report 13 s,
 ``make lint`` 174 s, ``make elab`` 120 s, ``make formal`` 24 s and ``make
 mutants`` 2,003 s (3,985 s CPU, reference run 894 s, 52 rows). This is above
 the 100 minutes aimed at for 2 cores and within the 120 of CI.
+
+The tree with the APB read multiplexer on the registered decode and the
+build changes above was run once on a clean clone with an empty ``HOME``,
+on all 8 cores, while other builds used about half of the machine. It
+passed in 2,953 s: ``make test`` 2,171 s (8,629 s CPU, 190 entries, 2,840 s
+of it in builds), coverage report 17 s, ``make lint`` 80 s, ``make elab``
+54 s, ``make formal`` 36 s and ``make mutants`` 729 s (3,719 s CPU,
+reference run 434 s, 51 rows). Every phase and every testbench build is
+counted in a subshell of its own, so the CPU seconds of the test phase leave
+out lint and elaboration, and those of a build leave out the unit benches
+that run beside it. The longest entries are listed below with their wall and
+CPU seconds.
+
+=============================  ======  =====
+Entry                          Wall    CPU
+=============================  ======  =====
+build ``tb_top`` (coverage)    631     945
+build ``tb_chain`` (coverage)  1,092   684
+``diag_2000_fails``            789     352
+``tm_raw_16``                  401     236
+``diag_status_during``         541     201
+build ``unit/slot``            256     171
+build ``unit/bira.rows4``      181     171
+``cmd_abort_planning``         447     163
+``march_backgrounds``          433     160
+build ``unit/bira.rows3``      152     156
+build ``unit/diag``            208     142
+``tm_cminus_16``               292     134
+``session_budget``             355     131
+``march_raw_all``              352     129
+``fuse_tester_flow``           317     116
+build ``unit/bira.rows2``      282     110
+``march_session_gap``          279     106
+``tm_bytemask_16``             265     105
+build ``unit/bira.rows1``      220     103
+build ``unit/bira.rows0``      151     103
+=============================  ======  =====
+
+From these CPU seconds a run held to 2 cores takes at least 6,250 s, above
+the 100 minutes aimed at. No run held to 2 cores on an otherwise idle
+machine was made.
 
 In the 2-core run of version 1.0, the top-level testbench with coverage
 took 1,197 s to build (2,330 s CPU, from an empty compiler cache) and the

@@ -109,18 +109,18 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Fail records accepted on consecutive cycles | one per cycle | one per cycle, 32 in a row | `make test`, `dv/unit/diag` and `diag_back_to_back` |
 | BIRA repair rate on random fault maps that the exhaustive allocator repairs with the usable spares | at least 95% for every spare pair | 96.1% or more for all 25 pairs from 0 and 0 to 4 and 4 (lowest 96.1% at 4 and 4, then 97.4% at 3 and 3 and at 3 and 4), 1,000 repairable maps each | `make test`, `dv/unit/bira` |
 | BIRA repair rate as above, on the geometry of memory 3 (1,024 words of 72 bits, mux 4) | at least 95% for every spare pair | 96.0% or more for all 25 pairs (lowest 96.0% at 4 and 4, then 98.0% at 3 and 4), 1,000 repairable maps each, no pair missed | `make bira-rates` (not in CI) |
-| Analyzer cells, memories with 2 and 2 spares | at most 4,000 each | 2,558 to 3,637 (memory 9, 72 bits) | `make synth`, per-unit table |
-| Analyzer cells, memories 3, 7 and 12 (4 and 4 spares) | at most 12,000 | 13,648, 11,695 and 12,793 (memories 3 and 12 missed, see known issues) | `make synth`, per-unit table |
+| Analyzer cells, memories with 2 and 2 spares | at most 4,000 each | 2,550 to 3,627 (memory 9, 72 bits) | `make synth`, per-unit table |
+| Analyzer cells, memories 3, 7 and 12 (4 and 4 spares) | at most 12,000 | 13,565, 12,278 and 12,922 (all three missed in the last run, see known issues) | `make synth`, per-unit table |
 | Sessions under a cap of 8 weights, all 16 memories, MATS+ | sum of the sessions' depths plus the stated gaps | 5 sessions, 194,596 cycles, 6 cycles between sessions | `make test`, `session_budget`, `march_session_gap` |
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
-| Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 220,527 cells (45,348 of them ABC buffers), 37,491 flops, collars 757 to 4,334 cells per slot, before placement and without wire parasitics | `make synth` |
+| Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 218,554 cells (45,235 of them ABC buffers), 37,505 flops, `kz_apb` 1,772 cells, collars 757 to 4,334 cells per slot, before placement and without wire parasitics | `make synth` |
 | Formal proofs | full proofs, none undecided | 14 of 14 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_seq, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 35 s in the CI run on 8 cores. The `kz_seq` proof shows that a prediction pass issues no write, that a pass-end op never has `valid` and that `first` marks reads only | `make formal`, `.ci/run` |
-| Mutants | at least 36 rows, three on every unit, at most two waived | 52 rows, at least three on every unit: 50 killed, 2 proved equivalent by `dv/mutants/equiv.py` (M029 and M030, widened part-selects of `kz_apb` whose extra bits the assignment drops), none waived. M029 and M030 had left the table while their lines were still in the RTL and came back unchanged, and M031 came back on the line that now does its job. M041, once waived, is killed by the four-state bench `unit/rst_sync` on Icarus, and M046, once waived, by the restart cases of `unit/seq`. M004 is applied to its own branch again. See `doc/implementation.rst`, Mutants | `make mutants`, `.ci/run` |
-| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.1 (run D): 0 DRC and 0 antenna violations, hold +0.131 ns (slow) and +0.035 ns (fast), setup +1.206 ns at the fast corner, but setup -0.264 ns at the slow corner on `clk_i` (TNS -0.795 ns, `paddr_i` to the APB read data flops, missed, see known issues), 84,381 cells, 17,460 flops, 33.6% of a 2,224 x 2,219 um core, 2 h 16 min on 8 cores. The tree before transparent marches (run C) met every figure, setup +0.035 ns slow. See `doc/implementation.rst`, Layout runs | `make pnr` |
-| Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.1 (run D): reset check from X passes (memories released after 1,678 cycles) and 24 of 24 tests of `dv/gls/gls.list` pass, among them the transparent control tests `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test`. Run C's netlist of the tree before transparent marches passed 21 of 21 | `make gls` |
+| Mutants | at least 36 rows, three on every unit, at most two waived | 51 rows, at least three on every unit: 50 killed, 1 proved equivalent by `dv/mutants/equiv.py` (M029, a widened part-select of `kz_apb` whose extra bits the assignment drops), none waived. M030 left the table when the APB read decode rewrote its line. M029 and M030 had left the table once while their lines were still in the RTL and came back unchanged, and M031 came back on the line that now does its job. M041, once waived, is killed by the four-state bench `unit/rst_sync` on Icarus, and M046, once waived, by the restart cases of `unit/seq`. M004 is applied to its own branch again. See `doc/implementation.rst`, Mutants | `make mutants`, `.ci/run` |
+| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.1 with the APB read multiplexer on the registered decode (run E): 0 DRC and 0 antenna violations, setup +0.438 ns (slow) and +1.187 ns (fast), hold +0.071 ns (slow) and +0.044 ns (fast), no endpoint under 0.3 ns of setup slack at the slow corner, 83,329 cells, 17,477 flops, 33.7% of a 2,214 x 2,211 um core, 2 h 41 min on 8 cores. Run D of the tree before that change missed slow-corner setup by 0.264 ns on the APB read path. See `doc/implementation.rst`, Layout runs | `make pnr` |
+| Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.1 (run E): reset check from X passes (memories released after 1,678 cycles) and 24 of 24 tests of `dv/gls/gls.list` pass, among them the transparent control tests `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test`. Run D's netlist had passed the same 24 | `make gls` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit at least 99.5% of lines and 97.9% of branches (`kz_seq`: an element without reads and the false returns of an elaboration-time ROM check), block 99.9% (2,283 of 2,285 lines) and 99.7% (888 of 891 branch arms), 4 exclusions with reasons | `make coverage`, coverage phase of `.ci/run` |
 | Cover points and functional bins | every one hit or listed | 10 of 10 `KZ_COVER` points, 338 of 339 bins, among them the 11 of `cg_transparent` (abort, WS_EXTEST and WS_INTEST_RING load in each pass) and the failing-verdict and deferred-abort corners (the fail counter saturation bin is listed as unreachable at the top level) | `make coverage`, coverage phase of `.ci/run` |
-| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | 6,735 s (112 minutes) held to 2 cores (`taskset -c 0,1`) while a layout and then `make gls` ran on the other six: test 4,695 s (190 passed, 0 failed), coverage 13 s, lint 174 s, elab 120 s, formal 24 s (14 of 14), mutants 2,003 s (52 rows, 50 killed, 2 proved). The 100-minute aim on 2 cores is missed, see known issues. The last 8-core run (previous table) took 2,225 s | `.ci/run` |
+| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | 8 cores, beside other builds: 2,953 s, test 2,171 s (190 passed, 0 failed, 8,629 s CPU), coverage 17 s, lint 80 s, elab 54 s, formal 36 s (14 of 14), mutants 729 s (51 rows, 50 killed, 1 proved, 3,719 s CPU). 2 cores: not measured on a quiet machine; the CPU seconds of the 8-core run give at least 6,250 s (104 minutes), and the earlier run held to 2 cores beside a layout took 6,735 s (112 minutes). The 100-minute aim on 2 cores is missed, see known issues | `.ci/run` |
 
 The repair rate counts a faulty spare as unusable, as the analyzer does.
 Counted against an allocator that may also use a faulty spare row whose
@@ -134,15 +134,13 @@ that fail, each with its reason.
 
 | Item | Reason |
 |---|---|
-| Slow-corner setup of the version 1.1 layout | Run D of `make pnr` routes version 1.1 clean and meets hold, but misses setup at the slow corner by 0.264 ns (TNS -0.795 ns) on the APB read path from `paddr_i`, through the address decode and the read multiplexer, to the `prdata` flops of `kz_apb`. The larger status and the `CONTENT_LOST` register of version 1.1 lengthened that multiplexer. It is the first layout of this RTL, and no second attempt was made. |
-| Release sign-off | Version 1.1 is signed off by simulation, proofs, mutants, `make synth` and `make gls` on its routed netlist, but its layout (run D) misses slow-corner setup by 0.264 ns, so it is not signed off for layout. |
 | Content risk and abort bounds seen at the pins | The transparent control tests see only the ports, so they check that `content_risk_o` falls within 8 cycles of the last write at the memory pins and that a deferred abort ends the run within 40 cycles of the restore element's last access at the pins. The specification counts both from the issue of the operation, four cycles earlier, so the tests are looser than the specification by that delay. The sequencer bench checks the fall cycle exactly. |
 | Transparent tests on the default cluster | The `tm_` and `tmctl_` tests run on `KZ_DEFAULT_CFG`. Only `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test` also run on `KZ_PNR_CFG`, in the reference run of the mutant phase and in `make gls`. |
 | Transparent model scope | The reference model of transparent runs leaves out retention faults (its fault timing uses issue cycles) and checks `run_cycles` against the bounds of the specification, not to the cycle. Aborts, external-test loads and resets in mid-run are checked by the control tests against the specification, not by the model. |
 | Unit-by-unit layout | The second layout attempt is set up (`make pnr KZ_UNIT=...`) but was not needed. Only `kz_apb` was routed with it (0 DRC, setup +0.477 ns, hold +0.127 ns at the fast corner), `kz_slot` was placed and `kz_wsp` passed clock tree synthesis. Each unit port may use 40% of its clock period, so two units on one path may together use more than a period, and an assembled block would have to be timed again. |
-| CI time on 2 cores | Held to 2 cores, the CI run of this tree took 6,735 s (112 minutes), above the 100 minutes aimed at and within CI's 120. The test phase took 4,695 s (8,226 s CPU) and the mutant phase 2,003 s (3,985 s CPU). The other six cores were running a layout and a gate-level run at the time, so the figure may be pessimistic, but the margin to CI's limit is small. |
+| CI time on 2 cores | The last CI run, on 8 cores beside other builds, used 12,500 s of CPU (test 8,629 s, mutants 3,719 s), so a run held to 2 cores needs at least 6,250 s (104 minutes), above the 100 minutes aimed at and within CI's 120. The testbenches now compile their test-task files without optimization and the mutant rows on unit benches rebuild from the compiler cache of the test phase, which took the top-level testbench build with coverage to 945 s of CPU, but the test runs themselves (5,785 s of CPU) dominate. A run held to 2 cores on a quiet machine was not made, because the machine carried a layout and other builds for the whole time available. The earlier run held to 2 cores beside a layout took 6,735 s. |
 | Fuse program tie in `meet_apb_fuse_pgm` | The test cannot see the cycle in which a KZ_FUSE_PGM request reaches the repair unit, so it sweeps the APB start across it, checks that the outcome switches once from start taken to burn taken within 0 to 4 cycles after the update edge, and accepts either outcome at the switch. The tie itself (start taken, burn refused) is checked only through that switch point. |
-| Analyzer cells at 4 and 4 spares | `make synth` counts 13,648 cells for memory 3 and 12,793 for memory 12 against the 12,000 budget (memory 7: 11,695). A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
+| Analyzer cells at 4 and 4 spares | The last `make synth` counts 13,565 cells for memory 3, 12,278 for memory 7 and 12,922 for memory 12 against the 12,000 budget. Memory 7 had 11,695 in the run before with the same analyzer RTL, so the count varies by about 5% between runs of the flow. A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
 | BIRA margin at 4 and 4 | The 4 and 4 pair repairs 96.1% of the maps on the unit bench geometry (256 words, 16 bits) and 96.0% on the geometry of memory 3 (1,024 words, 72 bits), close to the 95% target. The other memories of the default cluster are not measured. |
 | BIRA rates of memory 3 outside CI | `make bira-rates` measures the rates on the geometry of memory 3 in a run of its own, because it took 1,213 s on the shared machine with its build (863 s of simulation, 696 s of processor time) and the CI run has no room for it on two cores. It is not part of `make test` or `.ci/run`. |
 | BIRA rate against a physical allocator | Against an allocator that may use a faulty spare row whose failing bits the chosen columns cover, six pairs with three or four spare rows reach 91.96% to 94.87% (`make test`, `dv/unit/bira`). The specification counts a faulty spare as unusable. |
@@ -152,6 +150,6 @@ that fail, each with its reason.
 | Status age margin | At a `clk_i` to WRCK ratio of 2 the status capture age is bounded by 7.5 WRCK cycles against the 8 allowed, and a synchronizer that resolves late adds about 1.5 more. At 80 and 20 MHz the bound holds with margin. |
 | Counter saturation at top level | No top-level test saturates a 24-bit fail counter, because one run on the default cluster gives a memory at most about 11.4 million fails. Saturation is checked in the diagnosis unit bench. |
 | Mutant draw rules | `draw.py` never draws a line in a reset branch, so no row changes a reset value. Wrong reset values are caught only by the tests, the X checks of the assertions and the gate-level reset check. |
-| Mutant equivalence proofs | `equiv/<module>` proves a mutated module equal to the tree's by pairing flops and nets by name (Yosys `equiv_simple`), with X read as 0, from the first clock edge on. It takes only a module without parameters and with one clock edge, compares no RTL assertions and says nothing about the power-up state before the first edge. Two rows (M029, M030) rest on it. |
+| Mutant equivalence proofs | `equiv/<module>` proves a mutated module equal to the tree's by pairing flops and nets by name (Yosys `equiv_simple`), with X read as 0, from the first clock edge on. It takes only a module without parameters and with one clock edge, compares no RTL assertions and says nothing about the power-up state before the first edge. One row (M029) rests on it. |
 | Test build optimization | The testbench C++ is built at -O1 because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). The construct has not been found. |
 | Verible formatting | `make lint` checks the layout against `rtl/lint/verible.flags`, but Verible cannot align `localparam` values, typedefs or coverpoint bins and splits a case on a concatenation, so 87 regions stay in `verilog_format: off`. It also puts every argument of a long call in the testbench on a line of its own. The layout was made with the Verible build of this machine (version `head`), and another Verible version may format some lines differently and fail `make lint`. |
