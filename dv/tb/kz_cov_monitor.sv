@@ -582,7 +582,8 @@ module kz_cov_monitor
             if (setup.raw) return PROG_RAW;
             if (setup.spare_region) return PROG_SPARE_REGION;
             if (comp.kind == KZ_COMP_SAME && insn.ops[op].write) return PROG_SAME_WRITE;
-            if (comp.kind == KZ_COMP_NEXT && first) return jumped ? PROG_AFTER_LOOP : PROG_FIRST_ELEMENT;
+            if (comp.kind == KZ_COMP_NEXT && first)
+              return jumped ? PROG_AFTER_LOOP : PROG_FIRST_ELEMENT;
           end
           first = 1'b0;
           pc++;
@@ -598,7 +599,7 @@ module kz_cov_monitor
           end
         end
         KZ_INSN_END: return PROG_NONE;
-        default: pc++;
+        default:     pc++;
       endcase
     end
     return PROG_NONE;
@@ -775,8 +776,7 @@ module kz_cov_monitor
         if (count >= 8) tm_status(bits[0], bits[1], bits[2], bits[7]);
         if (count >= StatusCountLsb + StatusCountW) begin
           status_seen(bits[0], bits[1], int'(bits[StatusCountLsb+:StatusCountW]));
-        end
-        else if (count >= 1 && bits[0] === 1'b0) run_active = 1'b0;
+        end else if (count >= 1 && bits[0] === 1'b0) run_active = 1'b0;
       end
       KZ_WIR_DIAG: begin
         record_held = 1'b0;
@@ -816,7 +816,7 @@ module kz_cov_monitor
     kz_scan_t bits;
     bits = wsp.stage;
     case (wsp.wir)
-      KZ_WIR_SETUP: wsp_setup = kz_setup_t'(bits[KZ_SETUP_W-1:0]);
+      KZ_WIR_SETUP:       wsp_setup = kz_setup_t'(bits[KZ_SETUP_W-1:0]);
       KZ_WIR_RUN: begin
         if (bits[KZ_RUN_DR_W-1:0] == KZ_CMD_RUN) start_asked(wsp_setup);
         if (bits[KZ_RUN_DR_W-1:0] == KZ_CMD_ABORT) tm_abort();
@@ -841,7 +841,7 @@ module kz_cov_monitor
       KZ_WIR_FUSE_PGM: begin
         if (bits[0]) request_cov.sample(slots_used());
       end
-      default:      ;
+      default:            ;
     endcase
   endfunction
 
@@ -925,14 +925,14 @@ module kz_cov_monitor
           apb_setup.companions   = pwdata_i[KZ_APB_SETUP_COMP];
           apb_setup.budget       = pwdata_i[21:16];
         end
-        3:       apb_setup.pause_cycles = pwdata_i[23:0];
-        14:      apb_setup.stop_count = pwdata_i[KZ_COUNT_W-1:0];
+        3:            apb_setup.pause_cycles = pwdata_i[23:0];
+        14:           apb_setup.stop_count = pwdata_i[KZ_COUNT_W-1:0];
         17: begin
           ucode[paddr_i[6:2]]      = pwdata_i;
           ucode_comp[paddr_i[6:2]] = '0;
         end
         RegUcodeComp: ucode_comp[paddr_i[6:2]] = pwdata_i[KZ_COMP_W-1:0];
-        default: ;
+        default:      ;
       endcase
     end else begin
       case (reg_index)
@@ -1056,8 +1056,11 @@ module kz_cov_monitor
     int unsigned      hits;
     int unsigned      comp;
     cfg = MEM_CFG[mem];
-    if (passes_seen[mem] == 4'((1 << kz_port_passes(cfg)) - 1) &&
-        (kz_port_count(cfg) == 1 || comps_seen[mem] == 4'b0111)) begin
+    if (passes_seen[mem] == 4'((1 << kz_port_passes(
+            cfg
+        )) - 1) && (kz_port_count(
+            cfg
+        ) == 1 || comps_seen[mem] == 4'b0111)) begin
       return;
     end
     for (int unsigned port = 0; port < kz_port_count(cfg); port++) begin

@@ -11,10 +11,10 @@ module kz_func_monitor
     input logic                                                                 clk_i,
     input logic                                                                 rst_ni,
     input kz_sys_req_t      [KZ_NUM_MEMS-1:0]                                   sys_req_i,
-    input logic             [KZ_NUM_MEMS-1:0][                  KZ_DATA_W-1:0]  sys_rdata_i,
+    input logic             [KZ_NUM_MEMS-1:0][   KZ_DATA_W-1:0]                 sys_rdata_i,
     input logic             [KZ_NUM_MEMS-1:0]                                   lock_i,
     input kz_mem_req_t      [KZ_NUM_MEMS-1:0]                                   mem_req_i,
-    input logic             [KZ_NUM_MEMS-1:0][                  KZ_TDATA_W-1:0] mem_rdata_i,
+    input logic             [KZ_NUM_MEMS-1:0][  KZ_TDATA_W-1:0]                 mem_rdata_i,
     input kz_sys_req_t      [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1]                 sys_port_req_i,
     input logic             [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1][ KZ_DATA_W-1:0] sys_port_rdata_i,
     input kz_mem_port_req_t [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1]                 mem_port_req_i,
@@ -152,7 +152,8 @@ module kz_func_monitor
     end
     if ((pins.addr & addr_bits) !== (sys.addr & addr_bits) ||
         ((pins.addr & ~addr_bits) !== '0 && pins.addr !== sys.addr)) begin
-      report($sformatf("mem %0d port %0d addr 0x%0h, system 0x%0h", mem, port, pins.addr, sys.addr));
+      report($sformatf("mem %0d port %0d addr 0x%0h, system 0x%0h", mem, port, pins.addr, sys.addr
+             ));
     end
     if (!writes) begin
       if (pins.wdata !== '0 || pins.wmask !== '0) begin
@@ -167,15 +168,19 @@ module kz_func_monitor
     end else begin
       if ((pins.wdata & data_bits) !== (sys_wdata & data_bits) ||
           ((pins.wdata & free_bits) !== '0 && (pins.wdata & free_bits) !== (sys_wdata & free_bits)) ||
-          (pins.wdata & ~low_bits(KZ_DATA_W)) !== '0) begin
-        report($sformatf("mem %0d port %0d wdata 0x%0h, system 0x%0h", mem, port, pins.wdata,
-                         sys.wdata));
+          (pins.wdata & ~low_bits(
+              KZ_DATA_W
+          )) !== '0) begin
+        report($sformatf(
+               "mem %0d port %0d wdata 0x%0h, system 0x%0h", mem, port, pins.wdata, sys.wdata));
       end
       if ((pins.wmask & data_bits) !== (sys_wmask & data_bits) ||
           ((pins.wmask & free_bits) !== '0 && (pins.wmask & free_bits) !== (sys_wmask & free_bits)) ||
-          (pins.wmask & ~low_bits(KZ_DATA_W)) !== '0) begin
-        report($sformatf("mem %0d port %0d wmask 0x%0h, system 0x%0h", mem, port, pins.wmask,
-                         sys.wmask));
+          (pins.wmask & ~low_bits(
+              KZ_DATA_W
+          )) !== '0) begin
+        report($sformatf(
+               "mem %0d port %0d wmask 0x%0h, system 0x%0h", mem, port, pins.wmask, sys.wmask));
       end
     end
     if (!kz_port_reads(MEM_CFG[mem], port)) begin
@@ -217,9 +222,10 @@ module kz_func_monitor
   function automatic void check_ports_locked(input int unsigned mem);
     for (int unsigned port = 1; port < kz_port_count(MEM_CFG[mem]); port++) begin
       if (sys_port_rdata_i[mem][port] !== '0 && !kz_ref_external_test) begin
-        report($sformatf(
-               "mem %0d port %0d locked with sys_rdata 0x%0h", mem, port, sys_port_rdata_i[mem][port]
-               ));
+        report(
+            $sformatf(
+            "mem %0d port %0d locked with sys_rdata 0x%0h", mem, port, sys_port_rdata_i[mem][port]
+            ));
       end
       if (mem_port_req_i[mem][port].ce !== 1'b0 && !kz_func_state.run_mask[mem]) begin
         report($sformatf(

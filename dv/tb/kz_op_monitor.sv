@@ -6,8 +6,8 @@ module kz_op_monitor
   import kz_pkg::*;
   import kz_ref_pkg::*;
 (
-    input logic                                                  clk_i,
-    input kz_mem_req_t      [KZ_NUM_MEMS-1:0]                    mem_req_i,
+    input logic                                                 clk_i,
+    input kz_mem_req_t      [KZ_NUM_MEMS-1:0]                   mem_req_i,
     input kz_mem_port_req_t [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1] mem_port_req_i
 );
 

@@ -178,8 +178,17 @@ package kz_ref_bira_pkg;
       end
       if (ops.size() == 1) begin
         kz_ref_word_t known;
-        ops[0].rdata = memory.access(ops[0].we, ops[0].spare, ops[0].raw, ops[0].addr, ops[0].wdata,
-                                     ops[0].wmask, longint'(first), known, ops[0].port);
+        ops[0].rdata = memory.access(
+            ops[0].we,
+            ops[0].spare,
+            ops[0].raw,
+            ops[0].addr,
+            ops[0].wdata,
+            ops[0].wmask,
+            longint'(first),
+            known,
+            ops[0].port
+        );
       end else begin
         memory.cycle(ops, longint'(first));
       end

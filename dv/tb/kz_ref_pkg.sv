@@ -196,8 +196,9 @@ package kz_ref_pkg;
     // Word address after the decoder faults of the port
     function int unsigned target(bit spare, int unsigned addr, int unsigned port);
       foreach (faults[i]) begin
-        if (hits(i, KZ_REF_DECODER, spare, addr) &&
-            (faults[i].port < 0 || faults[i].port == int'(port))) begin
+        if (hits(
+                i, KZ_REF_DECODER, spare, addr
+            ) && (faults[i].port < 0 || faults[i].port == int'(port))) begin
           return faults[i].target_addr;
         end
       end
@@ -374,7 +375,8 @@ package kz_ref_pkg;
           if (ops[i].spare || slot(1'b0, words[i]) != slot(1'b0, faults[f].addr)) continue;
           aggressor_writes = faults[f].kind == KZ_REF_WRITE_READ;
           foreach (ops[j]) begin
-            if (ops[j].port == ops[i].port || ops[j].we != aggressor_writes || ops[j].spare) continue;
+            if (ops[j].port == ops[i].port || ops[j].we != aggressor_writes || ops[j].spare)
+              continue;
             if (slot(1'b0, words[j]) != slot(1'b0, faults[f].aggressor_addr)) continue;
             if (visible(ops[i].raw) & (kz_ref_word_t'(1) << faults[f].bit_index)) begin
               ops[i].rdata[faults[f].bit_index] = !ops[i].rdata[faults[f].bit_index];
@@ -601,8 +603,7 @@ package kz_ref_pkg;
   // memory heavier than the budget runs alone, and a budget of 0 puts every
   // memory of the pass in one session. In a run with companions a memory
   // that takes them counts twice its weight.
-  function automatic int unsigned kz_ref_plan_weight(input kz_mem_cfg_t cfg,
-                                                     input bit companions);
+  function automatic int unsigned kz_ref_plan_weight(input kz_mem_cfg_t cfg, input bit companions);
     if (companions && kz_takes_companion(cfg)) return 2 * int'(cfg.weight);
     return int'(cfg.weight);
   endfunction
@@ -1069,10 +1070,9 @@ package kz_ref_pkg;
     endfunction
 
     // Compare, count, record and stop on one read of the op
-    protected function void check_read(int unsigned mem, int unsigned elem, bit down,
-                                       int unsigned step, int unsigned op_idx, kz_uop_t uop,
-                                       kz_comp_e comp, kz_bg_e bg, kz_ref_access_t access,
-                                       kz_ref_port_op_t result);
+    protected function void check_read(
+        int unsigned mem, int unsigned elem, bit down, int unsigned step, int unsigned op_idx,
+        kz_uop_t uop, kz_comp_e comp, kz_bg_e bg, kz_ref_access_t access, kz_ref_port_op_t result);
       kz_ref_word_t syndrome;
       if ((result.known & access.wmask) != access.wmask) unknown_reads++;
       syndrome = (result.rdata ^ access.wdata) & access.wmask;
@@ -1476,10 +1476,9 @@ package kz_ref_pkg;
   endfunction
 
   // Cells of port 1 to 3 of the memory whose segment starts at offset
-  function automatic void kz_ref_wbr_put_port(ref kz_scan_t bits, input int unsigned offset,
-                                              input kz_mem_cfg_t cfg, input int unsigned port,
-                                              input kz_mem_port_req_t req,
-                                              input kz_ref_word_t rdata);
+  function automatic void kz_ref_wbr_put_port(
+      ref kz_scan_t bits, input int unsigned offset, input kz_mem_cfg_t cfg,
+      input int unsigned port, input kz_mem_port_req_t req, input kz_ref_word_t rdata);
     int unsigned depth_bits = int'(cfg.depth_log2);
     int unsigned width      = kz_ref_test_width(cfg, 1'b1);
     int unsigned position   = offset + kz_ref_wbr_port_offset(cfg, port);
@@ -1498,10 +1497,9 @@ package kz_ref_pkg;
   endfunction
 
   // Cells a port lacks read as 0
-  function automatic void kz_ref_wbr_get_port(input kz_scan_t bits, input int unsigned offset,
-                                              input kz_mem_cfg_t cfg, input int unsigned port,
-                                              output kz_mem_port_req_t req,
-                                              output kz_ref_word_t rdata);
+  function automatic void kz_ref_wbr_get_port(
+      input kz_scan_t bits, input int unsigned offset, input kz_mem_cfg_t cfg,
+      input int unsigned port, output kz_mem_port_req_t req, output kz_ref_word_t rdata);
     int unsigned depth_bits = int'(cfg.depth_log2);
     int unsigned width      = kz_ref_test_width(cfg, 1'b1);
     int unsigned position   = offset + kz_ref_wbr_port_offset(cfg, port);
@@ -1523,9 +1521,8 @@ package kz_ref_pkg;
 
   // What the input cells of port 1 to 3 take from a system request in
   // WS_EXTEST. Cells the port lacks stay 0.
-  function automatic kz_mem_port_req_t kz_ref_wbr_capture_port(input kz_mem_cfg_t cfg,
-                                                               input int unsigned port,
-                                                               input kz_sys_req_t sys);
+  function automatic kz_mem_port_req_t kz_ref_wbr_capture_port(
+      input kz_mem_cfg_t cfg, input int unsigned port, input kz_sys_req_t sys);
     kz_mem_port_req_t req;
     kz_ref_word_t     data_bits;
     data_bits = kz_ref_low_bits(kz_ref_test_width(cfg, 1'b0));

@@ -41,8 +41,7 @@ package kz_ref_port_check_pkg;
 
   function automatic int unsigned kz_check_port_count(input kz_ref_model model,
                                                       input int unsigned mem,
-                                                      input int unsigned port,
-                                                      input bit companion);
+                                                      input int unsigned port, input bit companion);
     int unsigned count = 0;
     foreach (model.accesses[mem][i]) begin
       if (model.accesses[mem][i].port == port && model.accesses[mem][i].companion == companion) begin
@@ -94,12 +93,12 @@ package kz_ref_port_check_pkg;
       kz_check("budget field", setup.budget, 8);
       kz_check("budget read", kz_ref_setup_budget(setup), 8);
       kz_check("budget cap", model.session_cap(setup), 8);
-      model.plan_port_sessions(setup.mem_mask, model.session_cap(setup), model.run_companions(setup),
-                               masks, passes);
+      model.plan_port_sessions(setup.mem_mask, model.session_cap(setup), model.run_companions(setup
+                               ), masks, passes);
       kz_check("budget comp sessions", masks.size(), 7);
       setup = kz_ref_with_budget(setup, 0);
-      model.plan_port_sessions(setup.mem_mask, model.session_cap(setup), model.run_companions(setup),
-                               masks, passes);
+      model.plan_port_sessions(setup.mem_mask, model.session_cap(setup), model.run_companions(setup
+                               ), masks, passes);
       kz_check("default budget comp sessions", masks.size(), 2);
     end
 
@@ -236,7 +235,8 @@ package kz_ref_port_check_pkg;
     kz_check("fold not adjacent", kz_phys_adjacent(KZ_DEFAULT_CFG[KZ_CHECK_1R1W], 5, 6), 0);
     kz_check("swap columns", kz_phys_adjacent(KZ_DEFAULT_CFG[KZ_CHECK_2RW], 0, 1), 0);
     kz_check("swap row up", kz_phys_neighbour(KZ_DEFAULT_CFG[KZ_CHECK_2RW], 0, KZ_NEXT_ROW_UP), 12);
-    kz_check("swap row down", kz_phys_neighbour(KZ_DEFAULT_CFG[KZ_CHECK_2RW], 0, KZ_NEXT_ROW_DOWN), 8);
+    kz_check("swap row down", kz_phys_neighbour(KZ_DEFAULT_CFG[KZ_CHECK_2RW], 0, KZ_NEXT_ROW_DOWN),
+             8);
 
     // A write of word 4 disturbs the read of word 5 beside W1 and W0 of the
     // up elements. A plain march never reads beside a write.
@@ -358,8 +358,8 @@ package kz_ref_port_check_pkg;
 
     // Same companion beside a write
     model.load_ucode(1, kz_ref_elem(KZ_DIR_UP, KZ_UOP_R0, KZ_UOP_W1));
-    model.load_ucode_comp(1, kz_ref_comp_word(kz_ref_comp(KZ_COMP_NONE),
-                                              kz_ref_comp(KZ_COMP_SAME, 2'b00)));
+    model.load_ucode_comp(1, kz_ref_comp_word(
+                          kz_ref_comp(KZ_COMP_NONE), kz_ref_comp(KZ_COMP_SAME, 2'b00)));
     setup     = kz_check_setup(16'h0400, 0);
     setup.companions = 1'b1;
     model.run(setup);
@@ -368,7 +368,8 @@ package kz_ref_port_check_pkg;
     // Lane polarity of a companion: pol bit 0 is the even lanes
     model.load_ucode(0, kz_ref_elem(KZ_DIR_ANY, KZ_UOP_W1E));
     model.load_ucode(1, kz_ref_elem(KZ_DIR_UP, KZ_UOP_R10));
-    model.load_ucode_comp(1, kz_ref_comp_word(kz_ref_comp(KZ_COMP_NEXT, kz_ref_comp_pol(KZ_UOP_R10))));
+    model.load_ucode_comp(1, kz_ref_comp_word(kz_ref_comp(KZ_COMP_NEXT, kz_ref_comp_pol(KZ_UOP_R10))
+                          ));
     model.load_ucode(2, kz_ref_end());
     setup            = kz_check_setup(16'h0020, 0);
     setup.companions = 1'b1;
@@ -402,25 +403,29 @@ package kz_ref_port_check_pkg;
       req.addr         = 'h10;
       port_req[1].ce   = 1'b1;
       port_req[1].addr = 'h10;
-      kz_check("ring 2rw conflict", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2RW], req, port_req), 1);
-      kz_check("ring 1r1w conflict", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_1R1W], req, port_req),
-               1);
+      kz_check("ring 2rw conflict", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2RW], req, port_req
+               ), 1);
+      kz_check("ring 1r1w conflict", kz_ref_ring_conflict(
+               KZ_DEFAULT_CFG[KZ_CHECK_1R1W], req, port_req), 1);
       port_req[1].addr = 'h11;
-      kz_check("ring other word", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2RW], req, port_req), 0);
+      kz_check("ring other word", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2RW], req, port_req),
+               0);
       req.we           = 1'b0;
       port_req[1].we   = 1'b1;
       port_req[1].addr = 'h10;
-      kz_check("ring read port we", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_1R1W], req, port_req),
-               0);
-      kz_check("ring 2rw port 1 writes", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2RW], req,
-                                                               port_req), 1);
+      kz_check("ring read port we", kz_ref_ring_conflict(
+               KZ_DEFAULT_CFG[KZ_CHECK_1R1W], req, port_req), 0);
+      kz_check("ring 2rw port 1 writes", kz_ref_ring_conflict(
+               KZ_DEFAULT_CFG[KZ_CHECK_2RW], req, port_req), 1);
       port_req[1].spare_row = 1'b1;
-      kz_check("ring spare row", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2RW], req, port_req), 0);
+      kz_check("ring spare row", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2RW], req, port_req),
+               0);
       req              = '0;
       port_req         = '0;
       port_req[1].ce   = 1'b1;
       port_req[2].ce   = 1'b1;
-      kz_check("ring two reads", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2R1W], req, port_req), 0);
+      kz_check("ring two reads", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2R1W], req, port_req),
+               0);
     end
 
     // A transparent March C- runs both passes in every port pass

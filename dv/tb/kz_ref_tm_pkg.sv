@@ -493,8 +493,7 @@ package kz_ref_tm_pkg;
     endfunction
 
     protected function void write(int unsigned mem, int unsigned port, int unsigned addr,
-                                  kz_ref_word_t wdata, kz_ref_word_t wmask,
-                                  longint unsigned cycle);
+                                  kz_ref_word_t wdata, kz_ref_word_t wmask, longint unsigned cycle);
       kz_ref_word_t  known;
       kz_tm_access_t access;
       void'(memories[mem].access(1'b1, 1'b0, 1'b0, addr, wdata, wmask, now + cycle, known, port));

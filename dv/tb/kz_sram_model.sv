@@ -9,16 +9,16 @@ module kz_sram_model
     parameter kz_mem_cfg_t CFG   = KZ_DEFAULT_CFG[0],
     parameter int unsigned INDEX = 0
 ) (
-    input  logic                                                 clk_i,
-    input  kz_mem_req_t                                          req_i,
-    input  kz_mem_port_req_t [KZ_PORTS_MAX-1:1]                  port_req_i,
-    input  kz_repair_t                                           repair_i,
-    input  logic                                                 no_access_i,
-    output logic             [              KZ_TDATA_W-1:0]      rdata_o,
+    input  logic                                                clk_i,
+    input  kz_mem_req_t                                         req_i,
+    input  kz_mem_port_req_t [KZ_PORTS_MAX-1:1]                 port_req_i,
+    input  kz_repair_t                                          repair_i,
+    input  logic                                                no_access_i,
+    output logic             [  KZ_TDATA_W-1:0]                 rdata_o,
     output logic             [KZ_PORTS_MAX-1:1][KZ_TDATA_W-1:0] port_rdata_o,
-    output int unsigned                                          write_count_o,
-    output int unsigned                                          read_count_o,
-    output int unsigned                                          error_count_o
+    output int unsigned                                         write_count_o,
+    output int unsigned                                         read_count_o,
+    output int unsigned                                         error_count_o
 );
 
 
@@ -368,8 +368,9 @@ module kz_sram_model
     word_t value;
     value = load(place);
     foreach (kz_fault_list[INDEX][f]) begin
-      if (kz_fault_list[INDEX][f].kind == KZ_FAULT_DOUBLE_READ &&
-          main_word(place, kz_fault_list[INDEX][f].site)) begin
+      if (kz_fault_list[INDEX][f].kind == KZ_FAULT_DOUBLE_READ && main_word(
+              place, kz_fault_list[INDEX][f].site
+          )) begin
         value[kz_fault_list[INDEX][f].site.bit_idx] = ~value[kz_fault_list[INDEX][f].site.bit_idx];
       end
     end
@@ -519,7 +520,12 @@ module kz_sram_model
           region = access[p].spare_row ? "spare row" : "main array";
           action = access[q].we ? "writes" : "reads";
           error($sformatf(
-                "port %0d writes %s word 0x%0h while port %0d %s it", p, region, access[p].addr, q, action
+                "port %0d writes %s word 0x%0h while port %0d %s it",
+                p,
+                region,
+                access[p].addr,
+                q,
+                action
                 ));
         end
       end
@@ -549,7 +555,9 @@ module kz_sram_model
           if (readers > 1) double_read(access[p].place);
           cells = read_cells(access[p].place);
           for (int q = p; q < Ports; q++) begin
-            if (access[q].valid && !access[q].we && same_place(access[q].place, access[p].place)) begin
+            if (access[q].valid && !access[q].we && same_place(
+                    access[q].place, access[p].place
+                )) begin
               access[q].rdata = cells;
             end
           end

@@ -10,7 +10,7 @@ module kz_sys_driver
 ) (
     input  logic                                                           clk_i,
     output kz_sys_req_t [KZ_NUM_MEMS-1:0]                                  req_o,
-    input  logic        [KZ_NUM_MEMS-1:0][                KZ_DATA_W-1:0]   rdata_i,
+    input  logic        [KZ_NUM_MEMS-1:0][   KZ_DATA_W-1:0]                rdata_i,
     output kz_sys_req_t [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1]                port_req_o,
     input  logic        [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:1][KZ_DATA_W-1:0] port_rdata_i,
     input  logic        [KZ_NUM_MEMS-1:0]                                  lock_i,

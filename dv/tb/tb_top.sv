@@ -386,11 +386,11 @@ module tb_top;
   kz_func_monitor #(
       .MEM_CFG(MEM_CFG)
   ) u_func_monitor (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .sys_req_i  (sys_req),
-      .sys_rdata_i(sys_rdata),
-      .lock_i     (lock),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .sys_req_i       (sys_req),
+      .sys_rdata_i     (sys_rdata),
+      .lock_i          (lock),
       .mem_req_i       (mem_req),
       .mem_rdata_i     (mem_rdata),
       .sys_port_req_i  (sys_port_req),
@@ -518,8 +518,9 @@ module tb_top;
         reports++;
       end
       for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-        if (reports < 4 && (mem_req[mem].ce !== 1'b0 || mem_req[mem].we !== 1'b0 ||
-                            !ports_idle(mem))) begin
+        if (reports < 4 && (mem_req[mem].ce !== 1'b0 || mem_req[mem].we !== 1'b0 || !ports_idle(
+                mem
+            ))) begin
           error($sformatf(
                 "%s: mem %0d accessed at edge %0d of the repair load", label, mem, ready_edge));
           reports++;

@@ -261,8 +261,8 @@ task automatic apb_write_setup(input string label, input kz_setup_t setup);
   /* verilator no_inline_task */
   apb_word_t word;
   word = apb_put("SETUP_BG_SET", setup.bg_set) | apb_put("SETUP_ORDER", setup.order) |
-      apb_put("SETUP_RAW", setup.raw) | apb_put("SETUP_SPARE_REGION", setup.spare_region) | apb_put(
-      "SETUP_STOP_MODE", setup.stop_mode) | apb_put("SETUP_BUDGET", setup.budget) |
+      apb_put("SETUP_RAW", setup.raw) | apb_put("SETUP_SPARE_REGION", setup.spare_region) |
+      apb_put("SETUP_STOP_MODE", setup.stop_mode) | apb_put("SETUP_BUDGET", setup.budget) |
       apb_put("SETUP_TRANSPARENT", setup.transparent) |
       (apb_word_t'(setup.companions) << KZ_APB_SETUP_COMP);
   apb_store(label, apb_reg("SETUP"), word);
@@ -1066,8 +1066,10 @@ task automatic session_budget();
   setup        = march_setup('1, apb_const("ALG_MATS_PLUS"), 4'b0001, 1'b0);
   setup.budget = 63;
   apb_run("budget 63", setup);
-  check(march_model.sessions.size() == 2 && march_model.sessions[0] == '1 &&
-        march_model.sessions[1] == 16'h0061, "budget 63: the model plans otherwise");
+  check(
+      march_model.sessions.size() == 2 && march_model.sessions[0] == '1 &&
+        march_model.sessions[1] == 16'h0061,
+      "budget 63: the model plans otherwise");
   apb_release("budget 63 release");
 endtask
 

@@ -276,8 +276,8 @@ function automatic void cmd_check_end(input string label, input kz_status_t stat
   check(status.errors == cmd_errors, $sformatf(
         "%s: errors 0x%04h, expected 0x%04h", label, status.errors, cmd_errors));
   check(int'(status.session_count) == cmd_model.sessions.size(), $sformatf(
-        "%s: session_count %0d, planned %0d", label, status.session_count,
-        cmd_model.sessions.size()));
+        "%s: session_count %0d, planned %0d", label, status.session_count, cmd_model.sessions.size()
+        ));
   if (!aborted) begin
     check(
         longint'(status.run_cycles) >= longint'(cmd_model.issue_cycles) &&

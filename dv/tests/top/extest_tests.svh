@@ -291,7 +291,17 @@ function automatic void extest_check_read(input string label, input kz_scan_t ca
                       seen, rdata);
   check(seen === extest_read_request(request) && rdata === expected, $sformatf(
         "%s: mem %0d port %0d cells ce=%b addr=0x%0h read 0x%0h, expected addr 0x%0h read 0x%0h",
-        label, mem, mp_read_port(mem), seen.ce, seen.addr, rdata, request.addr, expected));
+        label,
+        mem,
+        mp_read_port(
+            mem
+        ),
+        seen.ce,
+        seen.addr,
+        rdata,
+        request.addr,
+        expected
+        ));
 endfunction
 
 // One request per memory in the input cells, applied by an update
@@ -303,11 +313,11 @@ task automatic extest_ring_access(input string label, input kz_mem_req_t request
   int unsigned reads[KZ_NUM_MEMS];
   shifted = '0;
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-    kz_ref_wbr_put(shifted, kz_ref_wbr_offset(MEM_CFG, mem), MEM_CFG[mem],
-                   extest_port0_request(mem, requests[mem]), '0);
+    kz_ref_wbr_put(shifted, kz_ref_wbr_offset(MEM_CFG, mem), MEM_CFG[mem], extest_port0_request(
+                   mem, requests[mem]), '0);
     if (extest_port_read(mem, requests[mem])) begin
-      kz_ref_wbr_put_port(shifted, kz_ref_wbr_offset(MEM_CFG, mem), MEM_CFG[mem],
-                          mp_read_port(mem), extest_read_request(requests[mem]), '0);
+      kz_ref_wbr_put_port(shifted, kz_ref_wbr_offset(MEM_CFG, mem), MEM_CFG[mem], mp_read_port(mem),
+                          extest_read_request(requests[mem]), '0);
     end
     writes[mem] = mem_writes[mem];
     reads[mem]  = mem_reads[mem];

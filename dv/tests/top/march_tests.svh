@@ -19,7 +19,7 @@ localparam int unsigned MarchLargestMem  = 1;
 localparam int unsigned MarchSessionPct  = 102;
 // verilog_format: on
 
-kz_ref_model            march_model;
+kz_ref_model march_model;
 logic [KZ_NUM_MEMS-1:0] march_owned;
 
 // -----------------------------------------------------------------------------
@@ -240,9 +240,8 @@ function automatic void march_expect(input string what, input longint seen, inpu
 endfunction
 
 // Port accesses of one memory in the last run of a model
-function automatic int unsigned march_port_accesses(input kz_ref_model model,
-                                                    input int unsigned mem,
-                                                    input int unsigned port, input bit write);
+function automatic int unsigned march_port_accesses(
+    input kz_ref_model model, input int unsigned mem, input int unsigned port, input bit write);
   int unsigned count;
   count = 0;
   foreach (model.accesses[mem][i]) begin
@@ -937,14 +936,19 @@ task automatic march_session_16();
   setup = march_setup('1, 1);
   mp_clean_run("march c- all", setup, status);
   total = status.run_cycles;
-  check(mp_segments.size() == 2 && mp_segments[0].mask == '1 && mp_segments[1].mask == MpPassOneMask,
-        $sformatf("march c- all: %0d sessions, the first of memories 0x%04h", mp_segments.size(),
-                  (mp_segments.size() > 0) ? mp_segments[0].mask : '0));
+  check(
+      mp_segments.size() == 2 && mp_segments[0].mask == '1 && mp_segments[1].mask == MpPassOneMask,
+      $sformatf(
+      "march c- all: %0d sessions, the first of memories 0x%04h",
+      mp_segments.size(),
+      (mp_segments.size() > 0) ? mp_segments[0].mask : '0
+      ));
   session = (mp_segments.size() == 2) ? total - (mp_segments[1].last - mp_segments[0].last) : total;
   march_run("march c- mem 1", march_setup(KZ_NUM_MEMS'(1) << MarchLargestMem, 1), status);
   largest = status.run_cycles;
-  $display("%t march_session_16: session 0 within %0d cycles, run total %0d cycles, memory 1 alone %0d",
-           $realtime, session, total, largest);
+  $display(
+      "%t march_session_16: session 0 within %0d cycles, run total %0d cycles, memory 1 alone %0d",
+      $realtime, session, total, largest);
   march_target("march_session_16", session, largest * MarchSessionPct / 100);
 endtask
 
@@ -1002,8 +1006,11 @@ task automatic march_session_gap();
   foreach (mp_segments[session]) begin
     if (session >= planned.size()) break;
     check(mp_segments[session].mask == planned[session], $sformatf(
-          "sessions: session %0d ran memories 0x%04h, planned 0x%04h", session,
-          mp_segments[session].mask, planned[session]));
+          "sessions: session %0d ran memories 0x%04h, planned 0x%04h",
+          session,
+          mp_segments[session].mask,
+          planned[session]
+          ));
 
     // Every memory of a session of pass 0 starts with it, and so does the
     // write port of pass 1 of a read-write memory or a register file with
@@ -1026,15 +1033,20 @@ task automatic march_session_gap();
         continue;
       end
       check(first == mp_segments[session].first, $sformatf(
-            "sessions: memory %0d starts at %0d, its session at %0d", mem, first,
-            mp_segments[session].first));
+            "sessions: memory %0d starts at %0d, its session at %0d",
+            mem,
+            first,
+            mp_segments[session].first
+            ));
     end
     if (session > 0) begin
       $display("%t session %0d: gap %0d cycles", $realtime, session,
                mp_segments[session].first - mp_segments[session-1].last);
       check(mp_segments[session].first - mp_segments[session-1].last == MarchSessionGap, $sformatf(
-            "sessions: gap before session %0d is %0d cycles", session,
-            mp_segments[session].first - mp_segments[session-1].last));
+            "sessions: gap before session %0d is %0d cycles",
+            session,
+            mp_segments[session].first - mp_segments[session-1].last
+            ));
     end
   end
   march_release();

@@ -163,8 +163,7 @@ function automatic kz_comp_t mp_comp(input kz_comp_e kind, input bit even = 1'b0
   return comp;
 endfunction
 
-function automatic kz_comp_word_t mp_comp_word(input kz_comp_t comp0,
-                                               input kz_comp_t comp1 = '0);
+function automatic kz_comp_word_t mp_comp_word(input kz_comp_t comp0, input kz_comp_t comp1 = '0);
   kz_comp_word_t word;
   word    = '0;
   word[0] = comp0;
@@ -194,9 +193,9 @@ endtask
 // of consecutive cycles with an access, which are its sessions when no fail
 // freezes issue.
 typedef struct {
-  longint unsigned                        first;
-  longint unsigned                        last;
-  logic [KZ_NUM_MEMS-1:0]                 mask;
+  longint unsigned                          first;
+  longint unsigned                          last;
+  logic [KZ_NUM_MEMS-1:0]                   mask;
   logic [KZ_NUM_MEMS-1:0][KZ_PORTS_MAX-1:0] ports;
 } mp_segment_t;
 
@@ -239,7 +238,8 @@ function automatic void mp_sample();
       kz_mem_port_req_t pins;
       pins = mp_pins(mem, port);
       if (port >= mp_port_count(mem)) begin
-        if (pins !== '0) mp_pin_error($sformatf("mem %0d has no port %0d but drives it", mem, port));
+        if (pins !== '0)
+          mp_pin_error($sformatf("mem %0d has no port %0d but drives it", mem, port));
         continue;
       end
       if (pins.ce !== 1'b1) continue;
@@ -344,7 +344,8 @@ function automatic void mp_check_segments(input string label);
           mp_segments[s].mask,
           march_model.sessions[s]
           ));
-    check(mp_segments[s].last - mp_segments[s].first + 1 == march_model.session_cycles[s], $sformatf(
+    check(mp_segments[s].last - mp_segments[s].first + 1 == march_model.session_cycles[s],
+          $sformatf(
           "%s: session %0d spans %0d cycles at the pins, expected %0d",
           label,
           s,
@@ -375,9 +376,8 @@ endfunction
 
 // Ports of pass j of a memory, with the companion port when the run issues
 // companions there
-function automatic logic [KZ_PORTS_MAX-1:0] mp_spec_ports(input int unsigned mem,
-                                                          input int unsigned pass,
-                                                          input bit companions);
+function automatic logic [KZ_PORTS_MAX-1:0] mp_spec_ports(
+    input int unsigned mem, input int unsigned pass, input bit companions);
   logic [KZ_PORTS_MAX-1:0] ports;
   mp_pass_t                pass_ports;
   pass_ports                        = mp_spec_pass(mem, pass);
@@ -413,8 +413,8 @@ task automatic mp_clean_run(input string label, input kz_setup_t setup, output k
   /* verilator no_inline_task */
   kz_record_t records[$];
   mp_run(label, setup, status, records);
-  check(status.go && march_model.go, $sformatf("%s: a fault-free run failed (%s)", label,
-                                               kz_status_str(status)));
+  check(status.go && march_model.go, $sformatf(
+        "%s: a fault-free run failed (%s)", label, kz_status_str(status)));
   mp_check_segments(label);
 endtask
 
@@ -461,8 +461,12 @@ function automatic void mp_check_passes(input string label, input bit companions
     end
   end
   check(mp_segments[0].ports[MpSinglePort] == 4'b0001 && !mp_segments[1].mask[MpSinglePort],
-        $sformatf("%s: the single-port memory used ports %04b and %04b", label,
-                  mp_segments[0].ports[MpSinglePort], mp_segments[1].ports[MpSinglePort]));
+        $sformatf(
+        "%s: the single-port memory used ports %04b and %04b",
+        label,
+        mp_segments[0].ports[MpSinglePort],
+        mp_segments[1].ports[MpSinglePort]
+        ));
   check(march_model.companion_reads[MpSinglePort] == 0, $sformatf(
         "%s: the model gives the single-port memory a companion", label));
 endfunction
@@ -476,8 +480,12 @@ task automatic mp_cminus_kinds();
       check(kz_port_passes(MEM_CFG[mem]) == mp_spec_passes(mem), $sformatf(
             "mem %0d has %0d port passes, the specification gives %0d",
             mem,
-            kz_port_passes(MEM_CFG[mem]),
-            mp_spec_passes(mem)
+            kz_port_passes(
+                MEM_CFG[mem]
+            ),
+            mp_spec_passes(
+                mem
+            )
             ));
     end
   end
@@ -489,8 +497,8 @@ task automatic mp_cminus_kinds();
       setup.order = kz_order_e'(order);
       mp_clean_run(label, setup, status);
       check(status.session_count == 2 && status.session == 1, $sformatf(
-            "%s: session %0d of %0d, expected 1 of 2", label, status.session,
-            status.session_count));
+            "%s: session %0d of %0d, expected 1 of 2", label, status.session, status.session_count
+            ));
       mp_check_passes(label, alg == 6);
     end
   end
@@ -618,9 +626,11 @@ task automatic mp_fault_data_out();
     setup.stop_mode = KZ_STOP_FIRST;
     mp_run(label, setup, status, records);
     mp_check_port_records(label, records, mems[i], ports[i], passes[i]);
-    check(status.stopped && status.stop_point.port_pass == passes[i] && status.stop_point.comp ==
-          KZ_COMP_NONE, $sformatf("%s: stopped %b in port pass %0d", label, status.stopped,
-                                  status.stop_point.port_pass));
+    check(
+        status.stopped && status.stop_point.port_pass == passes[i] && status.stop_point.comp ==
+          KZ_COMP_NONE,
+        $sformatf(
+        "%s: stopped %b in port pass %0d", label, status.stopped, status.stop_point.port_pass));
 
     // Algorithm 6 finds it in pass 0 through the companion port
     if (passes[i] == 0) continue;
@@ -630,8 +640,8 @@ task automatic mp_fault_data_out();
     check(
         records.size() == 1 && records[0].companion && records[0].port == KZ_PORT_W'(ports[i]) &&
           records[0].session == '0 && status.stop_point.port_pass == 0,
-        $sformatf("%s: first fail %s", label,
-                  (records.size() > 0) ? kz_record_str(records[0]) : "missing"));
+        $sformatf(
+        "%s: first fail %s", label, (records.size() > 0) ? kz_record_str(records[0]) : "missing"));
   end
   march_release();
 endtask
@@ -655,8 +665,8 @@ task automatic mp_fault_decoder();
     setup       = march_setup(MpKindsMask, 1, 4'b0001);
     setup.order = kz_order_e'(order);
     mp_run(label, setup, status, records);
-    check(status.fail_mask == MpKindsMask, $sformatf(
-          "%s: fail_mask 0x%04h", label, status.fail_mask));
+    check(status.fail_mask == MpKindsMask, $sformatf("%s: fail_mask 0x%04h", label, status.fail_mask
+          ));
     mp_check_port_records(label, records, MpTwoPort, 1, 1);
     mp_check_port_records(label, records, MpTwoRead, 2, 1);
     mp_check_port_records(label, records, MpFourPort, 3, 1);
@@ -745,24 +755,24 @@ task automatic mp_both_reads();
       record = records[i+k];
       mem    = (k < 2) ? MpTwoPort : MpTwoRead;
       port   = (k % 2 == 0) ? ports[k/2].read_port : ports[k/2].comp_port;
-      check(
-          mp_same_op(records[i], record) && record.mem == KZ_MEM_IDX_W'(mem) &&
-            record.companion == (k % 2 == 1) && record.port == KZ_PORT_W'(port) &&
-            record.addr == KZ_ADDR_W'(Addr) && record.seq == records[i].seq + KZ_SEQ_W'(k),
-          $sformatf(
-          "same word: record %0d of the op is %s, expected mem %0d port %0d companion %0d",
-          k,
-          kz_record_str(
-              record
-          ),
-          mem,
-          port,
-          k % 2
-          ));
+      check(mp_same_op(records[i], record
+            ) && record.mem == KZ_MEM_IDX_W'(mem) && record.companion == (k % 2 == 1) &&
+                record.port == KZ_PORT_W'(port) && record.addr == KZ_ADDR_W'(Addr) &&
+                record.seq == records[i].seq + KZ_SEQ_W'(k),
+            $sformatf(
+            "same word: record %0d of the op is %s, expected mem %0d port %0d companion %0d",
+            k,
+            kz_record_str(
+                record
+            ),
+            mem,
+            port,
+            k % 2
+            ));
     end
   end
-  check(groups == 2, $sformatf("same word: %0d ops with four records, expected one per pass",
-                               groups));
+  check(groups == 2, $sformatf("same word: %0d ops with four records, expected one per pass", groups
+        ));
   march_release();
 endtask
 
@@ -835,7 +845,8 @@ task automatic mp_rf_stuck_read_drain();
   check(gap, "drain: issue never froze with the FIFO full");
   check(mp_gap_write_resumes > 0, $sformatf(
         "drain: issue resumed %0d times after a freeze, never at a write with its companion",
-        mp_gap_resumes));
+        mp_gap_resumes
+        ));
   $display("%t drain: %0d records, frozen %0d cycles, %0d resumes of which %0d at a write",
            $realtime, records.size(), status.frozen_cycles, mp_gap_resumes, mp_gap_write_resumes);
   march_release();
@@ -1035,21 +1046,25 @@ task automatic mp_start_refusals();
   u_apb.set_gap(0, 0);
   apb_transfer(1'b1, KZ_REG_SETUP, 32'(KZ_BG_SOLID) | (32'(1) << KZ_APB_SETUP_RAW), unused, slverr);
   check(slverr === 1'b0, "SETUP write refused");
-  apb_transfer(1'b1, KZ_REG_CTRL, (32'(1) << KZ_CTRL_START) | (32'(6) << KZ_CTRL_ALG_LSB) |
-               32'(MpKindsMask), unused, slverr);
+  apb_transfer(1'b1, KZ_REG_CTRL,
+               (32'(1) << KZ_CTRL_START) | (32'(6) << KZ_CTRL_ALG_LSB) | 32'(MpKindsMask), unused,
+               slverr);
   check(slverr === 1'b1, "APB start of alg 6 with raw taken");
   apb_transfer(1'b1, KZ_REG_SETUP, 32'(KZ_BG_SOLID) | (32'(1) << KZ_APB_SETUP_SPARE), unused,
                slverr);
-  apb_transfer(1'b1, KZ_REG_CTRL, (32'(1) << KZ_CTRL_START) | (32'(6) << KZ_CTRL_ALG_LSB) |
-               32'(MpKindsMask), unused, slverr);
+  apb_transfer(1'b1, KZ_REG_CTRL,
+               (32'(1) << KZ_CTRL_START) | (32'(6) << KZ_CTRL_ALG_LSB) | 32'(MpKindsMask), unused,
+               slverr);
   check(slverr === 1'b1, "APB start of alg 6 with spare_region taken");
   apb_transfer(1'b1, KZ_REG_SETUP, 32'(KZ_BG_SOLID) | (32'(1) << KZ_APB_SETUP_TRANSP), unused,
                slverr);
-  apb_transfer(1'b1, KZ_REG_CTRL, (32'(1) << KZ_CTRL_START) | (32'(6) << KZ_CTRL_ALG_LSB) |
-               32'(MpKindsMask), unused, slverr);
+  apb_transfer(1'b1, KZ_REG_CTRL,
+               (32'(1) << KZ_CTRL_START) | (32'(6) << KZ_CTRL_ALG_LSB) | 32'(MpKindsMask), unused,
+               slverr);
   check(slverr === 1'b1, "APB start of a transparent alg 6 taken");
   apb_transfer(1'b0, KZ_REG_ERRORS, '0, unused, slverr);
-  check(KZ_ERR_W'(unused) == (start_alg | transp), $sformatf("APB refusals: ERRORS 0x%08h", unused));
+  check(KZ_ERR_W'(unused) == (start_alg | transp), $sformatf("APB refusals: ERRORS 0x%08h", unused
+        ));
   check(lock === '0, $sformatf("APB refusals: lock_o 0x%04h", lock));
   apb_transfer(1'b1, KZ_REG_SETUP, '0, unused, slverr);
   apb_transfer(1'b1, KZ_REG_CTRL, 32'(1) << KZ_CTRL_CLEAR, unused, slverr);
@@ -1090,7 +1105,9 @@ task automatic mp_prog_run(input string label, input kz_setup_t setup, input bit
           "%s: mem %0d made %0d accesses, the model %0d",
           label,
           mem,
-          mp_ce_total(mem),
+          mp_ce_total(
+              mem
+          ),
           march_model.accesses[mem].size()
           ));
   end
@@ -1187,7 +1204,9 @@ task automatic mp_prog_error_loop();
     check(mp_write_total(mem) == 2 * depth, $sformatf(
           "loop to the next companion: mem %0d made %0d writes, one background gives %0d",
           mem,
-          mp_write_total(mem),
+          mp_write_total(
+              mem
+          ),
           2 * depth
           ));
   end
@@ -1225,7 +1244,9 @@ task automatic mp_prog_error_undeclared();
     check(mp_ce_total(mem) == 1 << MEM_CFG[mem].depth_log2, $sformatf(
           "undeclared: mem %0d made %0d accesses, element 0 alone gives %0d",
           mem,
-          mp_ce_total(mem),
+          mp_ce_total(
+              mem
+          ),
           1 << MEM_CFG[mem].depth_log2
           ));
   end
@@ -1335,8 +1356,13 @@ task automatic mp_weight_run(input string label, input kz_setup_t setup,
   mp_expect_plan(label, masks, passes);
   mp_clean_run(label, setup, status);
   check(int'(status.session_count) == masks.size() && int'(status.session) == masks.size() - 1,
-        $sformatf("%s: session %0d of %0d, planned %0d", label, status.session,
-                  status.session_count, masks.size()));
+        $sformatf(
+        "%s: session %0d of %0d, planned %0d",
+        label,
+        status.session,
+        status.session_count,
+        masks.size()
+        ));
   march_release();
 endtask
 
@@ -1354,8 +1380,7 @@ task automatic mp_session_weights();
   setup.companions = 1'b1;
   mp_weight_run("march c- cap 4 with the bit", setup, '{16'h0061, 16'h0400, 16'h0061}, '{0, 0, 1});
   setup.alg = 6;
-  mp_weight_run("alg 6 cap 4", setup,
-                '{16'h0001, 16'h0020, 16'h0440, 16'h0001, 16'h0020, 16'h0040},
+  mp_weight_run("alg 6 cap 4", setup, '{16'h0001, 16'h0020, 16'h0440, 16'h0001, 16'h0020, 16'h0040},
                 '{0, 0, 0, 1, 1, 1});
 
   // The example plan, all 16 memories under a cap of 8, with a short
@@ -1366,8 +1391,7 @@ task automatic mp_session_weights();
   setup        = march_setup('1, 0);
   setup.budget = 8;
   mp_weight_run("example without companions", setup,
-                '{16'h0007, 16'h0038, 16'h01C0, 16'h0E00, 16'hF000, 16'h0061},
-                '{0, 0, 0, 0, 0, 1});
+                '{16'h0007, 16'h0038, 16'h01C0, 16'h0E00, 16'hF000, 16'h0061}, '{0, 0, 0, 0, 0, 1});
   comps = '{'0, mp_comp_word(mp_comp(KZ_COMP_SAME)), '0};
   mp_load(insns, comps);
   setup.companions = 1'b1;
@@ -1389,16 +1413,23 @@ task automatic mp_transparent();
     tm_fill('1);
     tm_run($sformatf("transparent alg %0d", alg), tm_setup(MpKindsRunMask, alg), status);
     check(status.go && status.session_count == 2 && status.content_lost == '0, $sformatf(
-          "transparent alg %0d: %s session_count %0d", alg, kz_status_str(status),
-          status.session_count));
+          "transparent alg %0d: %s session_count %0d",
+          alg,
+          kz_status_str(
+              status
+          ),
+          status.session_count
+          ));
   end
 
   tm_add_fault(MpTwoRead, kz_data_out(2, 4, 1'b1));
   tm_fill('1);
   tm_run("transparent port fault", tm_setup(MpKindsRunMask, 1), status);
-  check(tm_model.fail_mask == KZ_NUM_MEMS'(1) << MpTwoRead && status.fail_mask == tm_model.fail_mask,
-        $sformatf("transparent port fault: fail_mask 0x%04h, model 0x%04h", status.fail_mask,
-                  tm_model.fail_mask));
+  check(
+      tm_model.fail_mask == KZ_NUM_MEMS'(1) << MpTwoRead && status.fail_mask == tm_model.fail_mask,
+      $sformatf(
+      "transparent port fault: fail_mask 0x%04h, model 0x%04h", status.fail_mask, tm_model.fail_mask
+      ));
 
   // Algorithm 6 is refused
   setup = tm_setup(MpKindsRunMask, 6);
@@ -1438,22 +1469,35 @@ task automatic mp_check_wbr_layout();
   cells[10][1]  = 20;
   offset = 0;
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-    check(kz_ref_wbr_offset(MEM_CFG, mem) == offset && kz_ref_wbr_segment(MEM_CFG[mem]) ==
-          lengths[mem], $sformatf(
+    check(kz_ref_wbr_offset(MEM_CFG, mem) == offset && kz_ref_wbr_segment(MEM_CFG[mem]
+          ) == lengths[mem], $sformatf(
           "wbr: mem %0d segment at %0d of %0d cells, specified at %0d of %0d",
           mem,
-          kz_ref_wbr_offset(MEM_CFG, mem),
-          kz_ref_wbr_segment(MEM_CFG[mem]),
+          kz_ref_wbr_offset(
+              MEM_CFG, mem
+          ),
+          kz_ref_wbr_segment(
+              MEM_CFG[mem]
+          ),
           offset,
           lengths[mem]
           ));
     for (int unsigned port = 1; port < KZ_PORTS_MAX; port++) begin
-      check(kz_ref_wbr_port_length(MEM_CFG[mem], port) == cells[mem][port] &&
-            (cells[mem][port] == 0 || kz_ref_wbr_port_offset(MEM_CFG[mem], port) == starts[mem][port]),
-            $sformatf("wbr: mem %0d port %0d at %0d with %0d cells, specified at %0d with %0d", mem,
-                      port, kz_ref_wbr_port_offset(MEM_CFG[mem], port),
-                      kz_ref_wbr_port_length(MEM_CFG[mem], port), starts[mem][port],
-                      cells[mem][port]));
+      check(kz_ref_wbr_port_length(MEM_CFG[mem], port
+            ) == cells[mem][port] && (cells[mem][port] == 0 || kz_ref_wbr_port_offset(
+            MEM_CFG[mem], port) == starts[mem][port]), $sformatf(
+            "wbr: mem %0d port %0d at %0d with %0d cells, specified at %0d with %0d",
+            mem,
+            port,
+            kz_ref_wbr_port_offset(
+                MEM_CFG[mem], port
+            ),
+            kz_ref_wbr_port_length(
+                MEM_CFG[mem], port
+            ),
+            starts[mem][port],
+            cells[mem][port]
+            ));
     end
     offset += lengths[mem];
   end
@@ -1591,7 +1635,8 @@ task automatic mp_ring_access(input string label, output kz_scan_t captured);
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     bit any;
     any = 1'b0;
-    for (int unsigned port = 0; port < mp_port_count(mem); port++) any |= mp_port_cells(mem, port).ce;
+    for (int unsigned port = 0; port < mp_port_count(mem); port++)
+    any |= mp_port_cells(mem, port).ce;
     if (any && !conflicts[mem]) expect_no_access[mem] = 1'b0;
   end
   mp_watch_start('1);
@@ -1603,14 +1648,16 @@ task automatic mp_ring_access(input string label, output kz_scan_t captured);
     #1;
   end
   apb_transfer(1'b0, KZ_REG_ERRORS, '0, word, slverr);
-  check(word[KZ_ERR_RING_CONFLICT] == (conflicts != '0) && word[KZ_ERR_W-1:0] ==
-        (KZ_ERR_W'(conflicts != '0) << KZ_ERR_RING_CONFLICT), $sformatf(
-        "%s: ERRORS 0x%05h %0d cycles after the update, conflicts 0x%04h",
-        label,
-        word,
-        MpRingError,
-        conflicts
-        ));
+  check(
+      word[KZ_ERR_RING_CONFLICT] == (conflicts != '0) && word[KZ_ERR_W-1:0] ==
+        (KZ_ERR_W'(conflicts != '0) << KZ_ERR_RING_CONFLICT),
+      $sformatf(
+      "%s: ERRORS 0x%05h %0d cycles after the update, conflicts 0x%04h",
+      label,
+      word,
+      MpRingError,
+      conflicts
+      ));
   u_wsp.idle(MpRingWait);
   mp_watch         = 1'b0;
   expect_no_access = '1;
@@ -1643,9 +1690,11 @@ function automatic kz_ref_word_t mp_captured_read(input kz_scan_t captured, inpu
   kz_mem_req_t      req;
   kz_mem_port_req_t port_req;
   kz_ref_word_t     rdata;
-  if (port == 0) kz_ref_wbr_get(captured, kz_ref_wbr_offset(MEM_CFG, mem), MEM_CFG[mem], req, rdata);
-  else kz_ref_wbr_get_port(captured, kz_ref_wbr_offset(MEM_CFG, mem), MEM_CFG[mem], port, port_req,
-                           rdata);
+  if (port == 0)
+    kz_ref_wbr_get(captured, kz_ref_wbr_offset(MEM_CFG, mem), MEM_CFG[mem], req, rdata);
+  else
+    kz_ref_wbr_get_port(captured, kz_ref_wbr_offset(MEM_CFG, mem), MEM_CFG[mem], port, port_req,
+                        rdata);
   return rdata;
 endfunction
 
@@ -1830,12 +1879,29 @@ task automatic mp_extest_ports();
         expected = kz_ref_wbr_capture_port(MEM_CFG[mem], port, requests[mem][port]);
         check(seen === expected, $sformatf(
               "%s: mem %0d port %0d captured ce=%b we=%b addr=0x%0h wdata=0x%0h wmask=0x%0h, system ce=%b we=%b addr=0x%0h wdata=0x%0h wmask=0x%0h",
-              label, mem, port, seen.ce, seen.we, seen.addr, seen.wdata, seen.wmask, expected.ce,
-              expected.we, expected.addr, expected.wdata, expected.wmask));
+              label,
+              mem,
+              port,
+              seen.ce,
+              seen.we,
+              seen.addr,
+              seen.wdata,
+              seen.wmask,
+              expected.ce,
+              expected.we,
+              expected.addr,
+              expected.wdata,
+              expected.wmask
+              ));
         if (kz_port_reads(MEM_CFG[mem], port)) begin
           check(outputs === previous[mem][port], $sformatf(
-                "%s: mem %0d port %0d output cells 0x%0h, expected 0x%0h", label, mem, port,
-                outputs, previous[mem][port]));
+                "%s: mem %0d port %0d output cells 0x%0h, expected 0x%0h",
+                label,
+                mem,
+                port,
+                outputs,
+                previous[mem][port]
+                ));
         end
       end
     end
@@ -1857,13 +1923,42 @@ task automatic mp_extest_ports();
             KZ_DATA_W'(mp_outputs[mem][port] & kz_ref_low_bits(MEM_CFG[mem].width)) : '0;
         check(mp_pins(mem, port) === expected, $sformatf(
               "%s: mem %0d port %0d pins ce=%b we=%b addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b, cells addr=0x%0h wdata=0x%0h wmask=0x%0h spare=%b",
-              label, mem, port, mp_pins(mem, port).ce, mp_pins(mem, port).we,
-              mp_pins(mem, port).addr, mp_pins(mem, port).wdata, mp_pins(mem, port).wmask,
-              mp_pins(mem, port).spare_row, expected.addr, expected.wdata, expected.wmask,
-              expected.spare_row));
+              label,
+              mem,
+              port,
+              mp_pins(
+                  mem, port
+              ).ce,
+              mp_pins(
+                  mem, port
+              ).we,
+              mp_pins(
+                  mem, port
+              ).addr,
+              mp_pins(
+                  mem, port
+              ).wdata,
+              mp_pins(
+                  mem, port
+              ).wmask,
+              mp_pins(
+                  mem, port
+              ).spare_row,
+              expected.addr,
+              expected.wdata,
+              expected.wmask,
+              expected.spare_row
+              ));
         check(mp_sys_rdata(mem, port) === rdata, $sformatf(
-              "%s: mem %0d port %0d system read data 0x%0h, expected 0x%0h", label, mem, port,
-              mp_sys_rdata(mem, port), rdata));
+              "%s: mem %0d port %0d system read data 0x%0h, expected 0x%0h",
+              label,
+              mem,
+              port,
+              mp_sys_rdata(
+                  mem, port
+              ),
+              rdata
+              ));
       end
     end
     check(lock === '1, $sformatf("%s: lock_o 0x%04h", label, lock));
@@ -1878,8 +1973,8 @@ task automatic mp_extest_ports();
   check(lock === '0, $sformatf("after extest: lock_o 0x%04h", lock));
   foreach (mem_writes[mem]) begin
     check(mem_writes[mem] == 0 && mem_reads[mem] == 0, $sformatf(
-          "after extest: mem %0d saw %0d writes and %0d reads", mem, mem_writes[mem],
-          mem_reads[mem]));
+          "after extest: mem %0d saw %0d writes and %0d reads", mem, mem_writes[mem], mem_reads[mem]
+          ));
   end
 endtask
 
@@ -1915,8 +2010,8 @@ function automatic void mp_func_sample();
       continue;
     end
     if (!kz_port_reads(MEM_CFG[mem], 0) && sys_rdata[mem] !== '0) begin
-      mp_func_error($sformatf("mem %0d port 0 cannot read but sys_rdata_o is 0x%0h", mem,
-                              sys_rdata[mem]));
+      mp_func_error($sformatf(
+                    "mem %0d port 0 cannot read but sys_rdata_o is 0x%0h", mem, sys_rdata[mem]));
     end
     for (int unsigned port = 1; port < KZ_PORTS_MAX; port++) begin
       kz_sys_req_t      sys;
@@ -1938,17 +2033,37 @@ function automatic void mp_func_sample();
       if (pins.ce !== sys.ce || pins.we !== want_we || pins.spare_row !== 1'b0 ||
           (pins.addr & addr_bits) !== (sys.addr & addr_bits) ||
           (pins.wdata & data_bits) !== want_data || (pins.wmask & data_bits) !== want_mask ||
-          (pins.wdata & ~kz_ref_low_bits(KZ_DATA_W)) !== '0 ||
-          (pins.wmask & ~kz_ref_low_bits(KZ_DATA_W)) !== '0) begin
+          (pins.wdata & ~kz_ref_low_bits(
+              KZ_DATA_W
+          )) !== '0 || (pins.wmask & ~kz_ref_low_bits(
+              KZ_DATA_W
+          )) !== '0) begin
         mp_func_error($sformatf(
                       "mem %0d port %0d pins ce=%b we=%b addr=0x%0h wdata=0x%0h wmask=0x%0h, system ce=%b we=%b addr=0x%0h wdata=0x%0h wmask=0x%0h",
-                      mem, port, pins.ce, pins.we, pins.addr, pins.wdata, pins.wmask, sys.ce,
-                      sys.we, sys.addr, sys.wdata, sys.wmask));
+                      mem,
+                      port,
+                      pins.ce,
+                      pins.we,
+                      pins.addr,
+                      pins.wdata,
+                      pins.wmask,
+                      sys.ce,
+                      sys.we,
+                      sys.addr,
+                      sys.wdata,
+                      sys.wmask
+                      ));
       end
-      if (sys_port_rdata[mem][port] !== (kz_port_reads(MEM_CFG[mem], port) ?
-          KZ_DATA_W'(mem_port_rdata[mem][port] & data_bits) : '0)) begin
-        mp_func_error($sformatf("mem %0d port %0d system read data 0x%0h, memory 0x%0h", mem,
-                                port, sys_port_rdata[mem][port], mem_port_rdata[mem][port]));
+      if (sys_port_rdata[mem][port] !== (kz_port_reads(
+              MEM_CFG[mem], port
+          ) ? KZ_DATA_W'(mem_port_rdata[mem][port] & data_bits) : '0)) begin
+        mp_func_error($sformatf(
+                      "mem %0d port %0d system read data 0x%0h, memory 0x%0h",
+                      mem,
+                      port,
+                      sys_port_rdata[mem][port],
+                      mem_port_rdata[mem][port]
+                      ));
       end
     end
   end
@@ -1976,7 +2091,14 @@ task automatic mp_port_round_trip(input string label, input int unsigned mem);
       mp_sys_read(mem, reader, addr, seen);
       check(seen === data, $sformatf(
             "%s: mem %0d word 0x%0h written through port %0d reads 0x%0h through port %0d, expected 0x%0h",
-            label, mem, addr, writer, seen, reader, data));
+            label,
+            mem,
+            addr,
+            writer,
+            seen,
+            reader,
+            data
+            ));
     end
   end
 endtask
@@ -2049,9 +2171,10 @@ task automatic mp_pass_one_start(input kz_setup_t setup, input bit prefix_only,
   /* verilator no_inline_task */
   longint unsigned start;
   march_model.run(setup);
-  check(march_model.sessions.size() == 6 && march_model.sessions[MpPassOneSession] ==
+  check(
+      march_model.sessions.size() == 6 && march_model.sessions[MpPassOneSession] ==
         KZ_NUM_MEMS'(1) << MpTwoPort && march_model.session_passes[MpPassOneSession] == 1,
-        "the model plans the pass 1 run otherwise");
+      "the model plans the pass 1 run otherwise");
   kz_op_check.arm(march_model, prefix_only);
   mp_watch_start(setup.mem_mask);
   march_start(setup);
@@ -2064,8 +2187,10 @@ endtask
 // Nothing of session 5 reached the pins
 function automatic void mp_check_no_later(input string label);
   check(mp_ce[MpTwoRead][2] == 0, $sformatf(
-        "%s: port 2 of mem 6 made %0d accesses after the run ended in session 4", label,
-        mp_ce[MpTwoRead][2]));
+        "%s: port 2 of mem 6 made %0d accesses after the run ended in session 4",
+        label,
+        mp_ce[MpTwoRead][2]
+        ));
 endfunction
 
 task automatic mp_abort_pass1();
@@ -2086,9 +2211,13 @@ task automatic mp_abort_pass1();
         "abort in pass 1: %s", kz_status_str(status)));
   check(status.session == MpPassOneSession && status.session_count == 6, $sformatf(
         "abort in pass 1: session %0d of %0d", status.session, status.session_count));
-  check(longint'(status.run_cycles) <= longint'(abort_sent - run_sent + MpAbortBound +
-        MpCommandSkew), $sformatf("abort in pass 1: run_cycles %0d, abort sent %0d cycles after the run",
-        status.run_cycles, abort_sent - run_sent));
+  check(
+      longint'(status.run_cycles) <= longint'(abort_sent - run_sent + MpAbortBound + MpCommandSkew),
+      $sformatf(
+      "abort in pass 1: run_cycles %0d, abort sent %0d cycles after the run",
+      status.run_cycles,
+      abort_sent - run_sent
+      ));
   mp_check_no_later("abort in pass 1");
 
   // The memories stay owned and the next run passes
@@ -2129,8 +2258,15 @@ task automatic mp_serial_pass1_one(input kz_wir_e code);
       status.done && status.aborted && !status.go &&
         status.errors == KZ_ERR_W'(1) << KZ_ERR_SERIAL_ABORT && status.owned == march_owned &&
         status.session == MpPassOneSession,
-      $sformatf("%s: %s session %0d errors 0x%05h", label, kz_status_str(status), status.session,
-                status.errors));
+      $sformatf(
+      "%s: %s session %0d errors 0x%05h",
+      label,
+      kz_status_str(
+          status
+      ),
+      status.session,
+      status.errors
+      ));
   mp_check_no_later(label);
   check(lock === march_owned, $sformatf("%s: lock_o 0x%04h after leaving the mode", label, lock));
   u_wsp.run_cmd(KZ_CMD_CLEAR);
@@ -2153,7 +2289,7 @@ event mp_reset_event;
 initial mp_reset_watch = 1'b0;
 
 always @(posedge clk_i or negedge rst_ni) begin
-  if (mp_reset_watch && rst_ni === 1'b0) ->mp_reset_event;
+  if (mp_reset_watch && rst_ni === 1'b0)->mp_reset_event;
 end
 
 always begin
@@ -2162,8 +2298,13 @@ always begin
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     for (int unsigned port = 1; port < KZ_PORTS_MAX; port++) begin
       if (mem_port_req[mem][port].ce !== 1'b0 || mem_port_req[mem][port].we !== 1'b0) begin
-        mp_pin_error($sformatf("mem %0d port %0d ce=%b we=%b in reset", mem, port,
-                               mem_port_req[mem][port].ce, mem_port_req[mem][port].we));
+        mp_pin_error($sformatf(
+                     "mem %0d port %0d ce=%b we=%b in reset",
+                     mem,
+                     port,
+                     mem_port_req[mem][port].ce,
+                     mem_port_req[mem][port].we
+                     ));
       end
     end
   end
@@ -2316,28 +2457,49 @@ task automatic mp_first_access();
     for (int unsigned port = 0; port < mp_port_count(mem); port++) begin
       if (mp_first_writes(mem, port)) continue;
       check(mp_sys_rdata(mem, port) === stored[mem][port], $sformatf(
-            "after rst_ni: mem %0d port %0d read 0x%0h in the first cycle, expected 0x%0h", mem,
-            port, mp_sys_rdata(mem, port), stored[mem][port]));
+            "after rst_ni: mem %0d port %0d read 0x%0h in the first cycle, expected 0x%0h",
+            mem,
+            port,
+            mp_sys_rdata(
+                mem, port
+            ),
+            stored[mem][port]
+            ));
     end
   end
   mp_sys_drop();
   mp_watch = 1'b0;
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     if (!MpKindsMask[mem]) continue;
-    check(mem_writes[mem] - writes_before[mem] == write_ports[mem] &&
-          mem_reads[mem] - reads_before[mem] == read_ports[mem], $sformatf(
-          "after rst_ni: mem %0d made %0d writes and %0d reads, expected %0d and %0d", mem,
-          mem_writes[mem] - writes_before[mem], mem_reads[mem] - reads_before[mem],
-          write_ports[mem], read_ports[mem]));
+    check(
+        mem_writes[mem] - writes_before[mem] == write_ports[mem] &&
+          mem_reads[mem] - reads_before[mem] == read_ports[mem],
+        $sformatf(
+        "after rst_ni: mem %0d made %0d writes and %0d reads, expected %0d and %0d",
+        mem,
+        mem_writes[mem] - writes_before[mem],
+        mem_reads[mem] - reads_before[mem],
+        write_ports[mem],
+        read_ports[mem]
+        ));
     for (int unsigned port = 0; port < mp_port_count(mem); port++) begin
       check(mp_ce[mem][port] == 1 && mp_first_ce[mem][port] == first_free, $sformatf(
             "after rst_ni: mem %0d port %0d made %0d accesses, first at cycle %0d, released at %0d",
-            mem, port, mp_ce[mem][port], mp_first_ce[mem][port], first_free));
+            mem,
+            port,
+            mp_ce[mem][port],
+            mp_first_ce[mem][port],
+            first_free
+            ));
       if (mp_first_writes(mem, port)) begin
         mp_sys_readback(mem, 'h10 + port, seen);
         check(seen === written[mem][port], $sformatf(
               "after rst_ni: mem %0d word 0x%0h written in the first cycle reads 0x%0h, expected 0x%0h",
-              mem, 'h10 + port, seen, written[mem][port]));
+              mem,
+              'h10 + port,
+              seen,
+              written[mem][port]
+              ));
       end
     end
   end
@@ -2371,8 +2533,12 @@ task automatic mp_first_access();
     if (!MpKindsMask[mem]) continue;
     for (int unsigned port = 0; port < mp_port_count(mem); port++) begin
       check(mp_ce[mem][port] == held_to - held_from, $sformatf(
-            "wrstn_i: mem %0d port %0d made %0d accesses in %0d cycles of requests", mem, port,
-            mp_ce[mem][port], held_to - held_from));
+            "wrstn_i: mem %0d port %0d made %0d accesses in %0d cycles of requests",
+            mem,
+            port,
+            mp_ce[mem][port],
+            held_to - held_from
+            ));
     end
   end
   check(lock === '0, $sformatf("wrstn_i: lock_o 0x%04h", lock));
@@ -2438,15 +2604,21 @@ function automatic void mp_random_fault(input logic [KZ_NUM_MEMS-1:0] mask);
   addr      = $urandom_range(words - 2);
   bit_index = $urandom_range(int'(MEM_CFG[mem].width) - 1);
   port      = $urandom_range(mp_port_count(mem) - 1);
-  case (($urandom_range(5) < 2 || mp_port_count(mem) == 1) ? 0 : $urandom_range(1, 5))
-    0: mp_add_fault(mem, kz_stuck_at(kz_cell(1'b0, addr, bit_index), 1'($urandom())));
+  case (($urandom_range(
+      5
+  ) < 2 || mp_port_count(
+      mem
+  ) == 1) ? 0 : $urandom_range(
+      1, 5
+  ))
+    0:       mp_add_fault(mem, kz_stuck_at(kz_cell(1'b0, addr, bit_index), 1'($urandom())));
     1: begin
       port = mp_read_port(mem) + $urandom_range(mp_port_count(mem) - 1 - mp_read_port(mem));
       mp_add_fault(mem, kz_data_out(port, bit_index, 1'($urandom())));
     end
-    2: mp_add_fault(mem, kz_port_decoder(port, 1'b0, addr, $urandom_range(words - 1)));
-    3: mp_add_fault(mem, kz_write_read(addr, addr + 1, bit_index));
-    4: mp_add_fault(mem, kz_read_read(addr, addr + 1, bit_index));
+    2:       mp_add_fault(mem, kz_port_decoder(port, 1'b0, addr, $urandom_range(words - 1)));
+    3:       mp_add_fault(mem, kz_write_read(addr, addr + 1, bit_index));
+    4:       mp_add_fault(mem, kz_read_read(addr, addr + 1, bit_index));
     default: mp_add_fault(mem, kz_double_read(kz_cell(1'b0, addr, bit_index)));
   endcase
 endfunction
@@ -2490,8 +2662,15 @@ task automatic mp_random();
         if (kz_fault_list[mem][i].kind == KZ_FAULT_DATA_OUT) setup.record_en = 1'b0;
       end
     end
-    label = $sformatf("random %0d mask 0x%04h alg %0d bg %04b order %0d budget %0d", run, mask,
-                      setup.alg, setup.bg_set, setup.order, setup.budget);
+    label = $sformatf(
+        "random %0d mask 0x%04h alg %0d bg %04b order %0d budget %0d",
+        run,
+        mask,
+        setup.alg,
+        setup.bg_set,
+        setup.order,
+        setup.budget
+    );
     mp_run(label, setup, status, records);
     if (march_model.fail_mask == '0 && setup.pause_cycles == 0) mp_check_segments(label);
     if (run % 2 == 1) march_release();
@@ -2563,9 +2742,10 @@ task automatic mp_ucode_comp();
   setup           = mp_comp_setup(KZ_NUM_MEMS'(1) << MpTwoPort);
   setup.record_en = 1'b0;
   mp_run("companion words", setup, status, records);
-  check(march_model.companion_reads[MpTwoPort] > 0 && status.fail_count[MpTwoPort] >
-        KZ_COUNT_W'(1 << MEM_CFG[MpTwoPort].depth_log2), $sformatf(
-        "companion words: fail_count %0d", status.fail_count[MpTwoPort]));
+  check(
+      march_model.companion_reads[MpTwoPort] > 0 && status.fail_count[MpTwoPort] >
+        KZ_COUNT_W'(1 << MEM_CFG[MpTwoPort].depth_log2),
+      $sformatf("companion words: fail_count %0d", status.fail_count[MpTwoPort]));
 
   // An instruction write clears the companion word of its entry
   mp_ucode_write(2, insns[2]);
@@ -2607,8 +2787,10 @@ task automatic mp_ucode_comp();
   end
   march_release();
   apb_run("apb companion words", setup);
-  check(apb_seen_fail_count[MpTwoPort] == march_model.fail_count[MpTwoPort] &&
-        march_model.companion_reads[MpTwoPort] > 0, "apb companion words: companions not run");
+  check(
+      apb_seen_fail_count[MpTwoPort] == march_model.fail_count[MpTwoPort] &&
+        march_model.companion_reads[MpTwoPort] > 0,
+      "apb companion words: companions not run");
   apb_release("apb companion words release");
 endtask
 
@@ -2623,10 +2805,10 @@ task automatic run_mp_test(input string name, output bit known);
     return;
   end
   case (name)
-    "mp_raw_repair":                    bira_begin();
+    "mp_raw_repair":                       bira_begin();
     "mp_ring_conflict", "mp_extest_ports": extest_begin();
-    "mp_start_refusals", "mp_ucode_comp": apb_begin();
-    default:                            march_begin();
+    "mp_start_refusals", "mp_ucode_comp":  apb_begin();
+    default:                               march_begin();
   endcase
   march_model.power_budget = KZ_DEFAULT_BUDGET;
   case (name)

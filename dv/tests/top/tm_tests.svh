@@ -680,8 +680,12 @@ task automatic tm_mixed_session();
   setup.order = KZ_ORDER_FAST_ROW;
   tm_run("mixed session", setup, status);
   check(status.go && status.session_count == 2, $sformatf(
-        "mixed session: %s, session_count %0d, pass 1 of memory 0 makes 2", kz_status_str(status),
-        status.session_count));
+        "mixed session: %s, session_count %0d, pass 1 of memory 0 makes 2",
+        kz_status_str(
+            status
+        ),
+        status.session_count
+        ));
   tm_check_content(~TmMixedMask, "mixed session outside the run");
 endtask
 

@@ -243,8 +243,8 @@ function automatic void tmctl_sample();
       access = 1'b1;
       if (pins.we === 1'b1) begin
         write = 1'b1;
-        tmctl_writes.push_back('{cycle: clk_cycles, mem: mem, addr: pins.addr, wdata: pins.wdata,
-                               wmask: pins.wmask});
+        tmctl_writes.push_back('{cycle: clk_cycles, mem: mem, addr: pins.addr,
+                               wdata: pins.wdata, wmask: pins.wmask});
       end
     end
   end

@@ -157,9 +157,9 @@ task automatic wsp_check_clean_run(input kz_status_t status, input int unsigned 
   check(status.owned[WspRunMem], "run memory not owned after the run");
   check(int'(status.session_count) == sessions, $sformatf(
         "session count %0d, expected %0d", status.session_count, sessions));
-  check(status.run_cycles >= ops + gaps && status.run_cycles <= ops + gaps + WspRunSlack,
-        $sformatf("run_cycles %0d outside %0d..%0d", status.run_cycles, ops + gaps,
-                  ops + gaps + WspRunSlack));
+  check(status.run_cycles >= ops + gaps && status.run_cycles <= ops + gaps + WspRunSlack, $sformatf(
+        "run_cycles %0d outside %0d..%0d", status.run_cycles, ops + gaps, ops + gaps + WspRunSlack
+        ));
   check(mem_writes[WspRunMem] - writes_before == WspMatsW * depth * passes, $sformatf(
         "memory writes %0d, expected %0d",
         mem_writes[WspRunMem] - writes_before,
