@@ -134,6 +134,7 @@ that fail, each with its reason.
 
 | Item | Reason |
 |---|---|
+| Two-port memories and multi-port register files | Not built in version 1.1. This is the next later feature of the requirements, and its RTL is not yet integrated or tested at the top level. |
 | Content risk and abort bounds seen at the pins | The transparent control tests see only the ports, so they check that `content_risk_o` falls within 8 cycles of the last write at the memory pins and that a deferred abort ends the run within 40 cycles of the restore element's last access at the pins. The specification counts both from the issue of the operation, four cycles earlier, so the tests are looser than the specification by that delay. The sequencer bench checks the fall cycle exactly. |
 | Transparent tests on the default cluster | The `tm_` and `tmctl_` tests run on `KZ_DEFAULT_CFG`. Only `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test` also run on `KZ_PNR_CFG`, in the reference run of the mutant phase and in `make gls`. |
 | Transparent model scope | The reference model of transparent runs leaves out retention faults (its fault timing uses issue cycles) and checks `run_cycles` against the bounds of the specification, not to the cycle. Aborts, external-test loads and resets in mid-run are checked by the control tests against the specification, not by the model. |
