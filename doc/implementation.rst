@@ -1351,15 +1351,15 @@ M058     agen    control  Companion row bit of NEXT and SAME  Killed by ``unit/a
 M059     agen    data     ``raw`` set on ports 1 to 3         Proved, ``equiv/kz_agen``
 M060     collar  control  Companion compare built for the     Killed by ``unit/slot``
                           other memories
-M061     collar  control  ``comp_entry`` select widened by    Proof only, see below
-                          two
+M061     collar  control  ``comp_entry`` select widened by    Proved,
+                          two                                 ``equiv/kz_collar``
 M062     collar  data     Companion column bit taken past     Killed by ``unit/slot``
                           the descriptor pipe
 M063     wbr     control  System read data of reading ports   Killed by ``unit/slot``
                           negated
 M064     wbr     control  Output cells of port 0 only when    Killed by ``unit/slot``
                           it reads
-M066     slot    control  Transparent write data of ports 1   Not run, see below
+M066     slot    control  Transparent write data of ports 1   Killed by ``tm_cminus_16``
                           to 3 negated
 M067     seq     control  Companion table check on other      Killed by ``unit/seq``
                           words than elements
@@ -1381,22 +1381,24 @@ M076     diag    control  Fail mask only from primary and     Killed by ``unit/d
 M077     diag    control  Lowest grant index from every       Killed by ``unit/diag``
                           other bit
 M078     diag    data     Companion fail on every intake      Killed by ``unit/diag``
-M079     apb     data     UCODE write check ``&&`` to ``||``  Not run, see below
-M080     apb     data     UCODE_COMP window one word longer   Not run, see below
+M079     apb     data     UCODE write check ``&&`` to ``||``  Killed by
+                                                              ``apb_regs_header``
+M080     apb     data     UCODE_COMP window one word longer   Survived
 M081     wsp     control  Record confirm flag set on an       Killed by ``unit/wsp``
                           update or abandon
 M082     wbr     control  Write cells for ports that cannot   Killed by ``unit/slot``
                           write
-M083     bus     control  Companion fail return stage index   Not run, see below
+M083     bus     control  Companion fail return stage index   Proved, ``equiv/kz_bus``
                           past the shift
 =======  ======  =======  ==================================  =========================
 
-M060, M062, M064, M076 and M078 also name top-level tests, which did not run
-because the unit bench failed first. M061 passed ``unit/slot``, and
-``equiv/kz_collar`` proves it for every memory of both clusters, but its
-top-level test has not run, so the row is not yet counted as proved. M066,
-M079, M080 and M083 need the multi-port tests of the top-level testbench,
-which it did not hold when the rows were run.
+M060, M062, M064, M076 and M078 were first run against their unit bench
+alone, before the top-level testbench held the multi-port tests, and the
+bench killed each of them. ``apb_soft_repair`` left the column of M080
+before the row was first run, because it fails on ``KZ_PNR_CFG`` without a
+fault in the raw runs of the 2RW memory 5. The rows before M057 were not run
+again on the multi-port tree, apart from M008, M046 and M047, whose
+placement changed.
 
 Survivors
 ---------
@@ -1421,12 +1423,15 @@ M046     Bubble count of ``kz_seq`` kept  Killed by ``unit/seq``
          past the end of a run
 M059     ``raw`` of ``kz_agen`` set on    Proved, ``equiv/kz_agen``
          ports 1 to 3
-M061     Widened ``comp_entry`` select    ``equiv/kz_collar``, once its
-                                          top-level test has run
-M066     Transparent write data of ports  ``tm_cminus_16``, not yet run
+M061     Widened ``comp_entry`` select    Proved, ``equiv/kz_collar``
+M066     Transparent write data of ports  Killed by ``tm_cminus_16``
          1 to 3 in ``kz_slot``
+M080     UCODE_COMP window of ``kz_apb``  Survives, see below
+         one word longer
 M081     Record confirm flag of           Killed by ``unit/wsp``
          ``kz_wsp_prefetch``
+M083     Companion fail return stage of   Proved, ``equiv/kz_bus``
+         ``kz_bus`` past the shift
 =======  ===============================  ====================================
 
 M041 reads a bit outside the two-flop vector. Verilator folds a constant
@@ -1448,7 +1453,16 @@ M059 sets ``raw`` in the port 1 to 3 requests of ``kz_agen``. Only port 0
 carries ``raw`` to the pins, so no test can see it, and the proof covers
 all 32 memory versions. M061 widens a select that the assignment cuts back.
 M066 passed ``unit/slot``, and its drawn top-level tests run no
-transparent march, so it also names ``tm_cminus_16``.
+transparent march, so it also names ``tm_cminus_16``. M083 reads a stage
+past the top of the two-stage return shift, which the assignment cuts back.
+
+M080 makes 0x300, the first REPAIR word, decode as a companion word. No
+test that passes on ``KZ_PNR_CFG`` without a fault touches that word.
+``apb_pslverr`` probes it only by chance, and ``apb_soft_repair``, which
+reads every REPAIR word, fails there. A fixed probe of 0x300 in
+``apb_pslverr`` passes without the fault and kills the row, because the
+write to the read-only word then gets no ``PSLVERR``. Until that probe is
+part of the test, the row survives and ``make mutants`` fails.
 
 M081 sets the record confirm flag of ``kz_wsp_prefetch`` on an update or an
 abandoned capture instead of clearing it. The flag is loaded again by every
@@ -1458,6 +1472,9 @@ once after a KZ_DIAG capture abandoned by a WIR scan, and checks that no
 record is popped in either.
 
 No row is waived.
+
+The table holds 69 rows. Of the 25 rows from M057 on, 21 are killed, 3 are
+proved (M059, M061 and M083) and M080 survives.
 
 Coverage
 ========
