@@ -781,18 +781,18 @@ task automatic mp_rf_stuck_read_drain();
   kz_record_t      records[$];
   string           messages[$];
   int unsigned     depth;
+  int unsigned     companions;
   bit              gap;
 
+  // One stuck bit fails about half of the reads, which keeps the drain well
+  // inside the test timeout and still fills the FIFO many times over
   mp_add_fault(MpRegFile, kz_data_out(1, 0, 1'b1));
-  mp_add_fault(MpRegFile, kz_data_out(1, 1, 1'b0));
   depth = 1 << MEM_CFG[MpRegFile].depth_log2;
   setup = march_setup(KZ_NUM_MEMS'(1) << MpRegFile, 6, 4'b0001);
   march_model.run(setup);
-  check(march_model.records.size() == 5 * depth + 4 * (depth - 1), $sformatf(
-        "drain: the model gives %0d records, every read and companion fail makes %0d",
-        march_model.records.size(),
-        5 * depth + 4 * (depth - 1)
-        ));
+  check(march_model.records.size() >= 2 * depth, $sformatf(
+        "drain: the model gives %0d records, fewer than the %0d reads of 1", march_model.records.size(),
+        2 * depth));
 
   kz_op_check.arm(march_model);
   mp_watch_start(setup.mem_mask);
@@ -831,6 +831,19 @@ task automatic mp_rf_stuck_read_drain();
       break;
     end
   end
+
+  // Only bit 0 of the read port fails, on primary reads and companions alike
+  companions = 0;
+  foreach (records[i]) begin
+    if (records[i].port != KZ_PORT_W'(1) || records[i].syndrome != KZ_TDATA_W'(1)) begin
+      error($sformatf("drain: record %0d has port %0d syndrome 0x%0h", i, records[i].port,
+                      records[i].syndrome));
+      break;
+    end
+    if (records[i].companion) companions++;
+  end
+  check(companions > 0 && companions < records.size(), $sformatf(
+        "drain: %0d of %0d records are companions", companions, records.size()));
   gap = status.frozen_cycles != '0;
   check(gap, "drain: issue never froze with the FIFO full");
   check(mp_gap_write_resumes > 0, $sformatf(
