@@ -1976,6 +1976,20 @@ seconds in ``make test``. The analyzer bench runs as five entries,
 (``ROWS`` in ``dv/unit/bira/Makefile``). Every build and run is logged with
 its wall and CPU seconds in ``$(BUILD)/results/cpu.tsv``.
 
+The two testbenches are verilated first and compiled by ``make`` after
+that. In between, ``dv/run_tests.sh`` moves every C++ file that holds test
+tasks (``no_inline_task``) and nothing else from the fast list of the model
+to the slow one, which Verilator 5.052 compiles without optimization. These
+files are a third of the fast code of the default cluster and half of that
+of ``KZ_PNR_CFG``, and gcc takes nearly twice as long over them at
+``-O1``. The design and the monitors keep ``-O1``. The effect on the run
+time of the tests was not measured on its own. The coverage builds of ``make test`` are written as files of up to
+20,000 statements rather than 5,000, because every file loads the
+precompiled class header of the model, which takes about a second on the
+default cluster, and no mutant row rebuilds them. ``--x-initial unique`` and
+``--x-assign unique`` are kept, because the tests must start from a random
+state (``+verilator+rand+reset+2``).
+
 ``make mutants`` builds the top-level testbench of its rows on ``KZ_PNR_CFG``,
 which takes a third of the CPU time of the default cluster. A reference
 run on an unmutated copy first builds it and runs every top-level test that
@@ -1985,11 +1999,18 @@ the DFG optimizer of Verilator (``-fno-dfg``), because it numbers the
 temporaries it adds across the whole model, so a fault renamed them in the
 class header and every C++ file missed the cache. Without it, M020 and M035
 recompile three and four files. A fault that changes the variables of the
-model still recompiles all of it, which is why M039 names ``unit/seq``. The
-unit benches are compiled in two groups of files each (the Verilator default
-for two jobs), so a row on a unit bench recompiles most of its bench. Rows
-run longest first, and the rows on the top-level testbench start as soon as
-the reference run has passed.
+model still recompiles all of it, which is why M039 names ``unit/seq``.
+
+A row on a unit bench builds it as ``make test`` does, with coverage and
+without the DFG optimizer (``dv/cov/unit.mk``), so it recompiles only the
+files that its fault changes, from the cache that ``make test`` has filled.
+The coverage counters change no verdict. The unit makefiles run Verilator
+from the root of the tree on relative file names, because the names are
+written into the C++ and every copy lies in a folder of its own. Before
+this, every row on a unit bench recompiled its whole bench. On
+``unit/agen`` the build of a row took 9 s to 39 s CPU instead of 66 s.
+Rows run longest first, and the rows on the top-level testbench start as
+soon as the reference run has passed.
 
 ``bash .ci/run`` was run end to end on a clean clone with an empty
 ``HOME``, once held to 2 cores (``taskset -c 0,1``) with a layout running on
@@ -2033,6 +2054,99 @@ took 1,197 s to build (2,330 s CPU, from an empty compiler cache) and the
 chain testbench 996 s. The mutant phase of that run spent 666 s on its
 reference run on ``KZ_PNR_CFG`` and 1,744 s CPU in the 38 rows of the table
 then.
+
+The tree with the task files compiled as slow code, the larger files of the
+coverage builds and the unit rows built from the cache was run with ``bash
+.ci/run`` on a clean clone with an empty ``HOME``, held to 2 cores
+(``taskset -c 0,1``), from 20:42 UTC. A layout used the other six cores
+until about 22:30, and the builds, tests and proofs of several other work
+trees shared the same two cores during the whole run, so the run was given
+a small part of them. The verilation of ``tb_top`` took 1,880 s for 66 s
+CPU, which is about a thirtieth of one core. The run had not finished
+when it was stopped at 00:13 UTC, and its wall seconds say nothing about a
+2-core machine of its own. The mutant phase was started by hand at 23:17 on
+the same clone and compiler cache (``--build build/alt``), beside the test
+phase, and was stopped with it. The phases are compared below by their CPU
+seconds with the run of 6,735 s above.
+
+========================  ==========  ==========  ======================
+Phase                     Wall        CPU         Before, wall (CPU)
+========================  ==========  ==========  ======================
+``make lint``             1,601 s     53 s        174 s
+``make elab``             913 s       36 s        120 s
+``make test``             stopped     stopped     4,695 s (8,226 s)
+``make mutants``          stopped     stopped     2,003 s (3,985 s)
+========================  ==========  ==========  ======================
+
+When it was stopped, ``make test`` had finished 37 of its 190 entries, every
+unit bench, both chain tests and the first 22 of the long top-level tests,
+and all of them had passed. They took 2,781 s CPU in builds and 2,649 s CPU
+in runs, 2,403 s of which in the top-level tests. The mutant phase had
+passed its reference run on ``KZ_PNR_CFG`` in 1,977 s (808 s CPU, 732 s of
+them in the build of ``tb_top``) and had finished 17 of its 52 rows, every
+one killed, in 1,327 s CPU. A row on the top-level testbench rebuilt it in
+49 s to 57 s CPU. No 2-core figure of the whole run was obtained.
+
+The builds of ``make test`` are given below. The CPU seconds that
+``dv/run_tests.sh`` logged for ``tb_top`` included the unit benches and the
+chain testbench, because the main shell of the script reaped their
+background jobs while ``tb_top`` was built. Less their 1,354 s and 741 s,
+the build of ``tb_top`` took about 932 s CPU, of which 66 s were spent in
+Verilator. The earlier runs logged their builds in the same way. Every
+build and every phase is now counted in a subshell of its own.
+
+============================  ==========  ==========  ======================
+Build                               Wall         CPU  C++ files
+============================  ==========  ==========  ======================
+``tb_top``                       8,398 s       932 s  228, 34 of them tasks
+``tb_top`` on KZ_PNR_CFG         1,775 s       732 s  283, 93 of them tasks
+``tb_chain``                     7,690 s       656 s  132, 1 of them tasks
+``unit/bira.rows4``              2,748 s       176 s
+``unit/bira.rows3``              2,559 s       163 s
+``unit/bira.rows2``              1,463 s       109 s
+``unit/bira.rows1``              1,325 s        99 s
+``unit/bira.rows0``                716 s        96 s
+``unit/slot``                    1,047 s       181 s
+``unit/diag``                    1,233 s       130 s
+``unit/seq``                       797 s        78 s
+``unit/agen``                      402 s        62 s
+``unit/wsp``                       425 s        50 s
+``unit/clk_mux``                   262 s        33 s
+``unit/handshake``                 120 s         8 s
+``unit/rst_sync``                  146 s         8 s
+============================  ==========  ==========  ======================
+
+The twenty entries of ``$(BUILD)/results/cpu.tsv`` with the most CPU
+seconds are listed below, as logged, when the run was stopped.
+
+=============================  ==========  ==========
+Entry                                Wall         CPU
+=============================  ==========  ==========
+``build tb_top``                  8,398 s     3,027 s
+``build tb_chain``                7,690 s       656 s
+``run diag_2000_fails_s1``          750 s       362 s
+``run diag_status_during_s1``       424 s       204 s
+``build unit/slot``               1,047 s       181 s
+``build unit/bira.rows4``         2,748 s       176 s
+``build unit/bira.rows3``         2,559 s       163 s
+``run cmd_abort_planning_s1``       330 s       162 s
+``run march_backgrounds_s1``        295 s       153 s
+``run march_raw_all_s1``            709 s       146 s
+``build unit/diag``               1,233 s       130 s
+``run march_session_gap_s1``        683 s       128 s
+``run session_budget_s1``           161 s       122 s
+``run fuse_tester_flow_s1``         544 s       114 s
+``run march_session_16_s1``         558 s       111 s
+``build unit/bira.rows2``         1,463 s       109 s
+``build unit/bira.rows1``         1,325 s        99 s
+``build unit/bira.rows0``           716 s        96 s
+``run bira_spare_dead_s1``          447 s        89 s
+``run cov_sessions_s1``             270 s        85 s
+=============================  ==========  ==========
+
+The six rows on ``unit/slot`` that had run by then rebuilt the bench in
+63 s to 179 s CPU, against 181 s for a build from an empty cache. M034 and
+M038 recompiled most of it.
 
 Source format
 =============
