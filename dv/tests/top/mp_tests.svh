@@ -801,8 +801,10 @@ task automatic mp_rf_stuck_read_drain();
   setup = march_setup(KZ_NUM_MEMS'(1) << MpRegFile, 6, 4'b0001);
   march_model.run(setup);
   check(march_model.records.size() >= 2 * depth, $sformatf(
-        "drain: the model gives %0d records, fewer than the %0d reads of 1", march_model.records.size(),
-        2 * depth));
+        "drain: the model gives %0d records, fewer than the %0d reads of 1",
+        march_model.records.size(),
+        2 * depth
+        ));
 
   kz_op_check.arm(march_model);
   mp_watch_start(setup.mem_mask);
@@ -846,8 +848,9 @@ task automatic mp_rf_stuck_read_drain();
   companions = 0;
   foreach (records[i]) begin
     if (records[i].port != KZ_PORT_W'(1) || records[i].syndrome != KZ_TDATA_W'(1)) begin
-      error($sformatf("drain: record %0d has port %0d syndrome 0x%0h", i, records[i].port,
-                      records[i].syndrome));
+      error($sformatf(
+            "drain: record %0d has port %0d syndrome 0x%0h", i, records[i].port, records[i].syndrome
+            ));
       break;
     end
     if (records[i].companion) companions++;
