@@ -1346,16 +1346,19 @@ package kz_ref_pkg;
     // later access of a shifted stream would be reported again. The ports of
     // one memory are observed in increasing port order within a cycle.
     function string observe(int unsigned mem, kz_mem_req_t req);
-      return observe_port(mem, 0, req.we, req.spare_row, req.raw, req.addr, req.wdata, req.wmask);
+      return observe_port(mem, 0, req.we, req.spare_row, 1'b1, req.raw, req.addr, req.wdata,
+                          req.wmask);
     endfunction
 
     function string observe_extra(int unsigned mem, int unsigned port, kz_mem_port_req_t req);
-      return observe_port(mem, port, req.we, req.spare_row, 1'bx, req.addr, req.wdata, req.wmask);
+      return observe_port(mem, port, req.we, req.spare_row, 1'b0, 1'b0, req.addr, req.wdata,
+                          req.wmask);
     endfunction
 
-    // raw is x on ports without the raw pin, which is not compared there
+    // Only port 0 has the raw pin. A flag rather than an x marks the other
+    // ports, because Verilator reads x as 0.
     function string observe_port(int unsigned mem, int unsigned port, logic we, logic spare_row,
-                                 logic raw, logic [KZ_ADDR_W-1:0] addr,
+                                 bit has_raw, logic raw, logic [KZ_ADDR_W-1:0] addr,
                                  logic [KZ_TDATA_W-1:0] wdata, logic [KZ_TDATA_W-1:0] wmask);
       kz_ref_access_t want;
       int unsigned    index;
@@ -1382,7 +1385,7 @@ package kz_ref_pkg;
 
       want      = expected[mem][index];
       same_data = !want.we || (wmask === want.wmask && (wdata & want.wmask) === (want.wdata & want.wmask));
-      same_raw  = (raw === 1'bx) || raw === want.raw;
+      same_raw  = !has_raw || raw === want.raw;
       if (port == want.port && we === want.we && spare_row === want.spare_row && same_raw &&
           addr === want.addr && same_data) begin
         return "";

@@ -299,6 +299,9 @@ module tb_chain;
       inputs.ce = 1'b0;
       inputs.we = 1'b0;
       rdata     = KZ_DATA_W'(outputs & kz_ref_pkg::kz_ref_low_bits(KZ_DEFAULT_CFG[mem].width));
+
+      // Port 0 of a register file writes only, and its system read data is 0
+      if (KZ_DEFAULT_CFG[mem].rw_ports == 0) rdata = '0;
       check(mem_req[dut_index][mem] === inputs, $sformatf(
             "%s: instance %0d mem %0d pins addr=0x%0h wdata=0x%0h, cells addr=0x%0h wdata=0x%0h",
             label,
