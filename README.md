@@ -1,41 +1,60 @@
 # Konstanz-MBIST
 
 Konstanz-MBIST is a memory BIST and repair subsystem with IEEE 1500 wrappers
-for IHP SG13G2. One instance tests up to 16 external single-port SRAMs in
-parallel at one operation per memory per clock (80 MHz `clk_i`), driven from
-the tester through the wrapper serial port (20 MHz `wrck_i`, asynchronous) or
-from firmware through APB3. Every memory has its own redundancy analyzer, and
-the repair found is burned into an OTP array and loaded again at power-up.
+for IHP SG13G2. One instance tests up to 16 external memories in parallel at
+one operation per memory per clock (80 MHz `clk_i`), driven from the tester
+through the wrapper serial port (20 MHz `wrck_i`, asynchronous) or from
+firmware through APB3. A memory can be a single-port SRAM, a two-port SRAM
+(2RW) or a register file with up to four ports (1R1W, 1R2W, 2R1W, 2R2W or
+3R1W). Every memory has its own redundancy analyzer, and the repair found is
+burned into an OTP array and loaded again at power-up.
 
-This is version 1.1 (ID register 0x4B5A_0101), which adds transparent,
-non-destructive marches for periodic in-field test to version 1.0. The release
-checks that are not complete are listed under known issues.
+This is version 1.2 (ID register 0x4B5A_0102), which adds two-port SRAMs and
+multi-port register files to version 1.1. Version 1.1 added transparent,
+non-destructive marches for periodic in-field test to version 1.0. The
+release checks that are not complete are listed under known issues.
 
 ```
- WSP (WRCK) --> kz_wsp --+                           +--> kz_diag --> record FIFO --> kz_wsp (KZ_DIAG)
- APB3 --------> kz_apb --+--> kz_sched --> kz_seq --> kz_bus (2 forward stages, 2 return stages)
- OTP array <--> kz_fuse -+   (sessions)                 |
-                  | repair chain     - - - - - - - - - v - - - - - - - - - - - - - - - -
-                  +--> serial in --> | kz_slot x16: kz_agen -> kz_wbr <-> memory i      |
-                       shift/update  |   kz_collar (compare, MISR) -> kz_bira            |
- WRCK -- kz_clk_mux -- boundary chain | kz_wbr cells, one chain through all 16 slots     |
-                                      - - - - - - - - - - - - - - - - - - - - - - - - - -
+ WSP (WRCK) --> kz_wsp --+                                  +--> kz_diag --> record FIFO --> kz_wsp (KZ_DIAG)
+ APB3 --------> kz_apb --+--> kz_sched -----> kz_seq -----> kz_bus (2 forward stages, 2 return stages)
+ OTP array <--> kz_fuse -+   (sessions,      (ops with         |   (primary and companion fail bits)
+                  |           port passes)    companions)      |
+                  | repair chain      - - - - - - - - - - - - -v- - - - - - - - - - - - - - - - - -
+                  +--> serial in -->  | kz_slot x16: kz_agen -> kz_wbr <-> memory i, ports 0 to 3 |
+                       shift/update   |   kz_collar (compare, companion compare, MISR) -> kz_bira |
+ WRCK -- kz_clk_mux -- boundary chain | kz_wbr cells of every port, one chain through 16 slots    |
+                                      - - - - - - - - - - - - - - - - - - - - - - - - - - - - - - -
 ```
 
 ## Features
 
 - IEEE 1500 wrapper serial port with WS_BYPASS, WS_EXTEST and WS_INTEST_RING
-  on one 2,003-bit boundary register clocked through a glitch-free clock mux,
-  and the KZ_SETUP, KZ_RUN, KZ_STATUS, KZ_DIAG, KZ_UCODE, KZ_REPAIR,
-  KZ_FUSE_PGM and KZ_FUSE_READ instructions. Every crossing that holds a word
-  (commands, views, status and fail records) uses one toggle handshake module,
+  on one 2,241-bit boundary register (default cluster) that holds the cells
+  of every memory port and is clocked through a glitch-free clock mux, and
+  the KZ_SETUP, KZ_RUN, KZ_STATUS, KZ_DIAG, KZ_UCODE, KZ_REPAIR, KZ_FUSE_PGM
+  and KZ_FUSE_READ instructions. Every crossing that holds a word (commands,
+  views, status and fail records) uses one toggle handshake module,
   `kz_handshake`.
 - APB3 slave with one wait state and registered PREADY, PSLVERR and PRDATA,
   a level interrupt for done and errors, functional lockout of the memories
   under test, and a C register header in `sw/kz_regs.h`.
-- Microcoded march sequencer with a 32-entry instruction RAM and built-in
-  March C-, MATS+, March RAW, a byte-mask march and a retention march, one
-  operation per clock with no bubble between elements.
+- Microcoded march sequencer with a 32-entry instruction RAM, a companion
+  word beside every entry, and built-in March C-, MATS+, March RAW, a
+  byte-mask march, a retention march and March C- with companion reads
+  (algorithm 6), one operation per clock with no bubble between elements.
+- Multi-port memories. A memory with several ports runs the whole program
+  once per port pass, each pass with its own write and read port and in a
+  session of its own. A companion read on a second port of the memory, in
+  the cycle of the operation, covers faults between ports. Algorithm 6
+  carries companions, and the setup bit `companions` declares them for a
+  program in the instruction RAM. A companion that is undeclared or
+  misplaced ends the run with KZ_ERR_PROGRAM. A ring access in which one
+  port writes the word that another port accesses is not performed and sets
+  KZ_ERR_RING_CONFLICT.
+- Every memory pin passes through the block. Port 0 uses `sys_req_i`,
+  `sys_rdata_o`, `mem_req_o` and `mem_rdata_i`, and ports 1 to 3 of every
+  memory use `sys_port_req_i`, `sys_port_rdata_o`, `mem_port_req_o` and
+  `mem_port_rdata_i`.
 - Transparent marches: March C-, MATS+, March RAW and the byte-mask march
   run without destroying the memories' content, for firmware self-test in the
   field. Each session runs a read-only prediction pass and a test pass, every
@@ -43,18 +62,23 @@ checks that are not complete are listed under known issues.
   and a failing signature sets the memory's fail bit and its content-lost
   bit. An abort waits for the next restore point, and `content_risk_o` is
   high while a test pass holds changed words.
-- Sessions planned under the instance power budget (memory weights). The
-  memories of the mask are packed in index order, and a session is closed at
-  the first memory that does not fit. Sessions run back to back with a
+- Sessions planned under the instance power budget (memory weights). Pass 0
+  of the memories of the mask is planned first, then pass 1 and pass 2, and
+  within a pass the memories are packed in index order and a session is
+  closed at the first memory that does not fit. In a run with companions a
+  memory that takes them counts twice its weight. A run has at most 48
+  sessions, numbered in a 6-bit field, and they run back to back with a
   6-cycle gap.
 - Per-memory address and data generation: fast-row and fast-column order,
   logical-to-physical scrambling, column mux, four data backgrounds,
   byte-lane write masks and spare-region runs.
 - Local compare in every collar for read latency 1 or 2, with spare-column
-  bits compared alongside the data.
+  bits compared alongside the data and a second compare for the companion
+  read.
 - Diagnosis with a pending-op queue, read credits, a 32-entry record FIFO that
-  freezes the march instead of dropping fails, 24-bit fail counters and
-  stop-on-nth-fail.
+  freezes the march instead of dropping fails, 27-bit fail counters and
+  stop-on-nth-fail with a 27-bit count. A record names the port of the
+  failing read and tells a companion from the read of the operation.
 - Redundancy analysis in every slot: parallel fixed-order sub-analyzers that
   share one row table and one column table per memory, take one failing read
   per cycle, detect must-repair rows, never assign a faulty spare, and add
@@ -64,9 +88,10 @@ checks that are not complete are listed under known issues.
   with CRC-16 in one of four OTP slots closed by a commit word, read-back
   verify, and power-up repair before the memories are released.
 
-The interface is specified in `doc/interface.rst`, the synthesis, layout,
-crossings and formal set-up in `doc/implementation.rst`, and the design
-review record is `doc/design_review.rst`.
+The interface is given in the Konstanz-MBIST Interface Specification, and
+the synthesis, layout, crossings and formal set-up in Konstanz-MBIST
+Implementation, both under `doc/`. The findings of the design reviews are
+kept in the Design Review Record.
 
 ## Build and test
 
@@ -134,7 +159,6 @@ that fail, each with its reason.
 
 | Item | Reason |
 |---|---|
-| Two-port memories and multi-port register files | Not built in version 1.1. This is the next later feature of the requirements, and its RTL is not yet integrated or tested at the top level. |
 | Content risk and abort bounds seen at the pins | The transparent control tests see only the ports, so they check that `content_risk_o` falls within 8 cycles of the last write at the memory pins and that a deferred abort ends the run within 40 cycles of the restore element's last access at the pins. The specification counts both from the issue of the operation, four cycles earlier, so the tests are looser than the specification by that delay. The sequencer bench checks the fall cycle exactly. |
 | Transparent tests on the default cluster | The `tm_` and `tmctl_` tests run on `KZ_DEFAULT_CFG`. Only `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test` also run on `KZ_PNR_CFG`, in the reference run of the mutant phase and in `make gls`. |
 | Transparent model scope | The reference model of transparent runs leaves out retention faults (its fault timing uses issue cycles) and checks `run_cycles` against the bounds of the specification, not to the cycle. Aborts, external-test loads and resets in mid-run are checked by the control tests against the specification, not by the model. |
