@@ -226,37 +226,61 @@ Results
 
 The figures below were measured by ``make synth`` on the complete block with
 the redundancy analyzer, the fuse path, the session planner, the APB3 slave
-and the WBR clock mux. The first two runs are on the block before the repair
-chain, the handshake crossings and the line-table analyzer, with a flat
-netlist and with the units kept. The third is on the block with all three.
-The fourth is the current tree, with the one-wait-state APB slave and the
+and the WBR clock mux. The last column is the multi-port tree of version 1.2
+and the column before it version 1.1 with the APB read multiplexer driven
+from the registered decode. The first two runs are on the block before the
+repair chain, the handshake crossings and the line-table analyzer, with a
+flat netlist and with the units kept. The third is on the block with all
+three. The fourth is version 1.0 with the one-wait-state APB slave and the
 SDC of the layout, in which both clocks propagate through the WBR clock mux.
 Every SDC lookup matched, every crossing path had an exception and no
 endpoint failed 80 MHz at the slow corner.
 
-=========================================  ============  ============  ============  ============
-Figure                                     Flat          Units kept    Reworked      Current
-=========================================  ============  ============  ============  ============
-Cells as synthesized                       498,144       343,903       206,106       207,031
-Buffers among them, inserted by ABC        271,554       117,217       42,868        42,957
-Flops                                      39,427        39,730        35,012        35,014
-Latches                                    0             0             0             0
-Worst setup slack, slow corner             +0.445 ns     +0.720 ns     +0.720 ns     +1.380 ns
-Worst setup slack, clk_i paths             +3.455 ns     +5.300 ns     +5.300 ns     +5.300 ns
-Worst setup slack, wrck_i paths            +4.163 ns     +4.054 ns     +4.054 ns     +4.054 ns
-Worst setup slack, feedthrough             +0.445 ns     +0.720 ns     +0.720 ns     +1.380 ns
-Worst setup slack, crossings               +6.263 ns     +6.539 ns     +6.539 ns     +6.539 ns
-Failing endpoints                          0             0             0             0
-Run time on a shared machine               3,109 s       6,527 s       2,382 s       2,215 s
-Cores                                      4             2             2             2
-=========================================  ============  ============  ============  ============
+=================================  ==========  ==========  ==========  ==========  ==========  ==========
+Figure                             Flat        Units kept  Reworked    1.0         1.1         1.2
+=================================  ==========  ==========  ==========  ==========  ==========  ==========
+Cells as synthesized               498,144     343,903     206,106     207,031     218,554     264,747
+Buffers among them                 271,554     117,217     42,868      42,957      45,235      72,984
+Flops                              39,427      39,730      35,012      35,014      37,505      40,675
+Latches                            0           0           0           0           0           0
+Worst setup slack, slow corner     +0.445 ns   +0.720 ns   +0.720 ns   +1.380 ns   +1.380 ns   +1.380 ns
+Worst setup slack, clk_i paths     +3.455 ns   +5.300 ns   +5.300 ns   +5.300 ns   +5.300 ns   +5.300 ns
+Worst setup slack, wrck_i paths    +4.163 ns   +4.054 ns   +4.054 ns   +4.054 ns   +4.038 ns   +4.128 ns
+Worst setup slack, feedthrough     +0.445 ns   +0.720 ns   +0.720 ns   +1.380 ns   +1.380 ns   +1.380 ns
+Worst setup slack, crossings       +6.263 ns   +6.539 ns   +6.539 ns   +6.539 ns   +6.539 ns   +6.382 ns
+Failing endpoints                  0           0           0           0           0           0
+Run time on a shared machine       3,109 s     6,527 s     2,382 s     2,215 s     1,517 s     2,765 s
+Cores                              4           2           2           2           2           2
+=================================  ==========  ==========  ==========  ==========  ==========  ==========
 
-The current run took 2,215 s beside two layout runs, with a peak of 873 MB
-in Yosys. Against the reworked run, ``kz_fuse`` grew to 14,411 cells,
+The run of version 1.2 was made on commit 30d2648 of the multi-port tree,
+and the RTL under ``rtl/`` has not changed since. Its summary
+(``$(BUILD)/synth/summary.txt``) gives 46,193 cells, 27,749 buffers and
+3,170 flops more than version 1.1. The worst slack stays at +1.380 ns on
+the feedthrough budget, which paths of port 0 (``sys_req_i`` to
+``mem_req_o``) and of ports 1 to 3 (``sys_port_req_i`` to
+``mem_port_req_o``) reach alike. The ``clk_i`` paths keep +5.300 ns. The
+worst crossing fell from +6.539 ns to +6.382 ns, on a path from a boundary
+cell of memory 6 on ``wrck_i`` to ``mem_req_o`` under the exception WBR on
+WRCK. The crossing check found 13,665 crossing endpoints (13,094 in version
+1.1) and none without an exception, and no SDC lookup was left unmatched.
+The setup check of the timing run reports 2,241 register clock pins that
+see both clocks, one for every bit of the boundary register. Before the
+fanout buffering of the timing run the worst slack was -429.152 ns
+(-410.095 ns in version 1.1), and the buffering inserted 26,187 buffers,
+which took the netlist to 290,934 cells.
+
+The tightest unit of version 1.2 is ``kz_sched``, whose worst path into its
+registers starts at ``penable_i`` and has +1.959 ns of slack through 31
+levels (+2.371 ns in version 1.1). The figures per unit are written to
+``$(BUILD)/synth/timing/unit_slack.txt``. The cells of version 1.2 are
+given per unit in `Cells per unit`_, with the reasons for what grew.
+
+The run of version 1.0 took 2,215 s beside two layout runs, with a peak of
+873 MB in Yosys. Against the reworked run, ``kz_fuse`` grew to 14,411 cells,
 ``kz_sched`` to 2,847 and ``kz_apb`` fell to 3,093. The analyzers of
 memories 3, 7 and 12 take 13,477, 12,170 and 12,692 cells, and the largest
-with 2 and 2 spares is memory 9 with 3,775. The per-unit tables below are
-those of the reworked run.
+with 2 and 2 spares is memory 9 with 3,775.
 
 An earlier run on the complete block failed by 18.464 ns (353 endpoints),
 almost all in the pre-decode of ``kz_bira``, which searched the failing bits
@@ -1714,17 +1738,141 @@ Cells per unit
 counted per instance. ``syn/unit_cells.py`` reads the synthesized netlist and
 writes the counts to ``$(BUILD)/synth/units.txt``, and ``make synth`` fails
 when a unit is missing from the netlist. The cells of a unit include its
-flops. The buffers and delay cells that ABC inserts to drive large fanouts
-are counted apart, and the share is taken of the cells of the whole block
-without them. A kept unit is optimized on its own, so a constant at one of
-its inputs is not propagated into it.
+flops. Buffers and delay cells are counted apart, both those that ABC
+inserts to drive large fanouts and those that connect a tie cell to a unit
+output, and the share is taken of the cells of the whole block without
+them. A kept unit is optimized on its own, so a constant at one of its
+inputs is not propagated into it, and a constant at one of its outputs is
+not propagated out of it.
 
-The tables below give the default cluster as measured by ``make synth``.
-Before is the block of the synthesis results above, with the analyzer that held its row
-addresses and bit positions per sub-analyzer and the parallel repair
-registers. After is the block with the line-table analyzer, the repair chain
-and the handshake crossings. The first table gives the units outside the
-slots and the slot units summed over the 16 slots.
+Version 1.2
+-----------
+
+The tables below compare the multi-port tree of version 1.2 with version
+1.1, both measured by ``make synth`` (the runs of 264,747 and 218,554 cells
+in section Results). The first table gives the units outside the slots and
+the slot units summed over the 16 slots. The block row leaves out the 93
+tie cells of version 1.2 and the 92 of version 1.1.
+
+==============  ========  ======  =======  ======  ========  ======  =======  ======
+\               Version 1.1                        Version 1.2
+--------------  ---------------------------------  ---------------------------------
+Unit            Cells     Flops   Buffers  Share   Cells     Flops   Buffers  Share
+==============  ========  ======  =======  ======  ========  ======  =======  ======
+kz_wsp             9,033   3,171      845    5.2%     9,398   3,376      899    4.9%
+kz_sched           2,804     488      927    1.6%     3,924     570    1,195    2.0%
+kz_apb             1,772     184      325    1.0%     1,842     189      341    1.0%
+kz_seq             4,229   1,325      608    2.4%     7,278   2,160    1,033    3.8%
+kz_bus               985     580      102    0.6%     1,035     630      127    0.5%
+kz_diag           16,717   6,044    9,028    9.7%    18,483   6,527   10,007    9.6%
+kz_fuse           14,396   2,272    4,017    8.3%    14,389   2,272    4,051    7.5%
+kz_agen (16)       2,260     481    2,530    1.3%     3,060     647   10,747    1.6%
+kz_wbr (16)       14,164   2,003    5,859    8.2%    15,649   2,249   21,171    8.2%
+kz_collar (16)    36,247  14,317    6,955   20.9%    39,595  15,415    7,611   20.7%
+kz_bira (16)      68,087   6,606   13,879   39.3%    66,915   6,606   13,377   34.9%
+kz_top glue        2,533      34      160    1.5%    10,102      34    2,425    5.3%
+Block            173,227  37,505   45,235  100.0%   191,670  40,675   72,984  100.0%
+==============  ========  ======  =======  ======  ========  ======  =======  ======
+
+The second table gives the cells of each slot unit, flops included and
+buffers excluded. Memories 0, 5, 6 and 10 are the multi-port memories of
+the default cluster, and the other twelve are single-port SRAMs (1RW).
+
+====  =====  ======  =====  ======  ======  ======  =====  ======  ======
+\     \      Version 1.1                    Version 1.2
+----  -----  -----------------------------  -----------------------------
+Slot  Kind   agen    wbr    collar  bira    agen    wbr    collar  bira
+====  =====  ======  =====  ======  ======  ======  =====  ======  ======
+0     2R2W       86    276     757     226     281    673   1,238     226
+1     1RW       152    848   2,008   3,032     154    848   2,030   3,129
+2     1RW       136    496   1,285   2,704     138    496   1,321   2,674
+3     1RW       155  1,686   4,334  13,565     152  1,686   4,510  13,487
+4     1RW       156  1,497   3,785   3,540     158  1,497   3,874   3,375
+5     2RW       150    809   2,031   2,808     362  1,473   3,844   2,986
+6     2R1W      120    436   1,167     261     339    781   2,085     315
+7     1RW       161    954   2,316  12,278     163    954   2,378  11,824
+8     1RW       140    626   1,821   2,877     141    626   1,662   2,699
+9     1RW       142  1,672   4,262   3,627     144  1,672   4,278   3,820
+10    1R1W      136    308     780     639     293    387     856     629
+11    1RW       118    993   2,492   1,171     120    993   2,453   1,142
+12    1RW       145  1,511   3,839  12,922     147  1,511   3,775  12,307
+13    1RW       164    504   1,270   2,636     166    504   1,284   2,657
+14    1RW       149  1,137   2,953   3,251     150  1,137   2,910   3,070
+15    1RW       150    411   1,147   2,550     152    411   1,097   2,575
+====  =====  ======  =====  ======  ======  ======  =====  ======  ======
+
+The changes from version 1.1 and their causes are listed below.
+
+==============  ===================================================================
+Unit            Change and cause
+==============  ===================================================================
+kz_wsp          365 cells and 205 flops more. The status is 727 bits long instead of 668 and is
+                held three times, and the fail record of the prefetch has 133 bits
+                instead of 128.
+kz_sched        1,120 cells and 82 flops more. The planner plans pass by pass with
+                doubled weights and holds a session register for every pass of
+                every memory.
+kz_apb          70 cells more, for the companion window, SETUP bit 10 and the
+                wider STATUS fields.
+kz_seq          3,049 cells and 835 flops more. The companion RAM of 32 words of
+                24 bits takes 768 flops, the slot, element and candidate
+                registers carry the companion fields, and the fetch makes the
+                program checks.
+kz_bus          50 cells more, all of them flops, for the companion fail bits
+                in the return stages and the wider op and context.
+kz_diag         1,766 cells and 483 flops more, for the second fail bit of every
+                memory in the intake and the pending entries, the record of 133
+                bits in the FIFO and the fail counters of 27 bits.
+kz_fuse         No change in RTL, 7 cells fewer.
+kz_agen         157 to 219 cells more in slots 0, 5, 6 and 10, for the port tables
+                of the passes, the companion decision, the address of a next
+                companion and the request registers of ports 1 to 3. The
+                single-port slots are unchanged within a few cells.
+kz_wbr          The cells of ports 1 to 3 in slots 0, 5, 6 and 10, 238 boundary
+                cells in all for a register of 2,241 bits, and the ring-conflict
+                check with its two flops per slot. The single-port slots are
+                unchanged.
+kz_collar       481 to 1,813 cells more in slots 0, 5 and 6, for the companion
+                compare path and the second fail-buffer bank of 16 syndromes of
+                the test width (128, 544 and 256 flops). Slot 10 keeps one bank
+                and grows by 76 cells and 17 flops. The single-port slots move by
+                -159 to +176 cells with their flops unchanged.
+kz_bira         No change in RTL. The counts move between runs of the flow.
+kz_top glue     7,569 cells more, 7,296 of them in the transparent write data
+                of ``kz_slot``, which is flattened into ``kz_top``. The XOR
+                with the base word is formed for all four ports of every slot
+                (4,864 XNOR and 4,864 NAND3 cells, against 1,216 XNOR and 1,216
+                NAND2 cells for port 0 in version 1.1), because ``kz_agen`` is
+                kept and the glue cannot see that a port which the memory lacks
+                never writes.
+==============  ===================================================================
+
+Of the 72,984 buffers of version 1.2, 30,755 connect a tie cell to a unit
+output (7,725 of 45,235 in version 1.1), 9,336 of them in ``kz_agen`` and
+17,459 in ``kz_wbr``. They hold the outputs of the ports that a memory
+lacks at 0 across the boundary of a kept unit, for example 507 request bits
+of ``kz_agen`` in every single-port slot. The glue XOR above and these
+buffers follow from keeping the units, which the layout does not do
+(section Layout, Flow). The tie buffers and the glue cells were counted in
+the netlist that ``make synth`` wrote (``1_2_yosys.v``), by the driver of
+every buffer input and by the cell type, which no make target does.
+
+The analyzers of the memories with 4 spare rows and 4 spare columns take
+13,487 cells (memory 3), 11,824 (memory 7) and 12,307 (memory 12), so
+memories 3 and 12 exceed the budget of 12,000 cells and memory 7 is within
+it. The other analyzers take 226 to 3,820 cells, and the largest with 2 and
+2 spares is memory 9 with 3,820, within 4,000.
+
+Versions 1.0 and 1.1
+--------------------
+
+The tables below give version 1.0 of the default cluster as measured by
+``make synth``. Before is the block of the column Units kept in section
+Results, with the analyzer that held its row addresses and bit positions
+per sub-analyzer and the parallel repair registers. After is the block
+with the line-table analyzer, the repair chain and the handshake crossings.
+The first table gives the units outside the slots and the slot units summed
+over the 16 slots.
 
 ==============  ========  ======  =======  ======  ========  ======  =======  ======
 \               Before                             After
@@ -1847,12 +1995,6 @@ multiplexer of that FIFO.
 (2,928 before) hold the 649-bit status three times, in the ``clk_i`` snapshot, in the WRCK hold register and
 in the shift register of the data registers. One of these copies is more
 than the capture needs, and the view is held in the same way.
-
-All figures of this section were measured before the multi-port RTL, and
-``make synth`` has not been run on it. The multi-port RTL doubles the fail
-buffers of memories 0, 5 and 6 to 32 syndromes, widens the record to 133
-bits and the fail counters to 27 bits, and adds the registers listed in
-section Multi-port memories, Registers.
 
 Layout
 ======
