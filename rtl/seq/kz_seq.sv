@@ -323,6 +323,7 @@ module kz_seq
 
   kz_seq_fetch u_fetch (
       .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
       .ucode_we_i    (ucode_we_i),
       .ucode_comp_i  (ucode_comp_i),
       .ucode_addr_i  (ucode_addr_i),

@@ -6,6 +6,7 @@ module kz_seq_fetch
   import kz_pkg::*;
 (
     input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
     input  logic                                                 ucode_we_i,
     input  logic                                                 ucode_comp_i,
     input  logic          [KZ_UCODE_ADDR_W-1:0]                  ucode_addr_i,
@@ -26,6 +27,8 @@ module kz_seq_fetch
     output logic                                                 write_o,
     output logic                                                 error_o
 );
+
+  `include "kz_assert.svh"
 
   // verilog_format: off  Verible does not align localparam values
   localparam logic [KZ_ALG_W-1:0] ALG_RAM    = '0;
@@ -174,5 +177,31 @@ module kz_seq_fetch
       last_idx_o = (reads == '0) ? '0 : reads - KZ_OP_IDX_W'(1);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  logic past_count;
+  logic reserved_out;
+  logic stray_pol;
+
+  always_comb begin
+    past_count   = 1'b0;
+    reserved_out = 1'b0;
+    stray_pol    = 1'b0;
+    for (int op = 0; op < KZ_OPS_PER_ELEM; op++) begin
+      if (KZ_OP_IDX_W'(op) > last_idx_o && comps_o[op] != '0) past_count = 1'b1;
+      if (comps_o[op].kind == KZ_COMP_NONE && comps_o[op].pol != '0) stray_pol = 1'b1;
+      if (!(comps_o[op].kind inside {KZ_COMP_NONE, KZ_COMP_NEXT, KZ_COMP_SAME})) begin
+        reserved_out = 1'b1;
+      end
+    end
+  end
+
+  `KZ_ASSERT_NEVER(a_comp_past_count, past_count, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_comp_stray_pol, stray_pol, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_comp_reserved, reserved_out && !error_o, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_comp_without_permission, (comps_o != '0) && !comp_allowed_i && !error_o,
+                   clk_i, rst_ni)
 
 endmodule
