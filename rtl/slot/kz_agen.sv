@@ -418,6 +418,7 @@ module kz_agen
   `KZ_ASSERT_NEVER(a_we_without_ce, (port_we & ~port_ce) != '0, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_two_writes, !$onehot0(port_we), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_port_clash, port_clash, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_comp_own_port, (primary & companion) != '0, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_pass_range, active && (32'(port_pass_i) >= PASSES), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_comp_transparent, comp_asked && transparent_i, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_comp_raw, comp_asked && raw_i, clk_i, rst_ni)
