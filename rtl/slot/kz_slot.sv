@@ -65,6 +65,7 @@ module kz_slot
   // verilog_format: off  Verible does not align localparam values
   localparam int unsigned          APPLY_DELAY = KZ_MEM_CYCLE - KZ_BUS_STAGES;
   localparam int unsigned          PORTS       = kz_port_count(CFG);
+  localparam logic                 PORT0_READS = kz_port_reads(CFG, 0);
   localparam logic [KZ_DATA_W-1:0] WIDTH_MASK  = KZ_DATA_W'((73'd1 << CFG.width) - 73'd1);
   // verilog_format: on
 
@@ -322,8 +323,21 @@ module kz_slot
                    rst_ni)
   `KZ_ASSERT_NEVER(a_serial_apply, wbr_serial_i && apply, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_port_clash, !functional && port_clash, clk_i, rst_ni)
-  `KZ_ASSERT(a_functional_rdata, !functional || !kz_port_reads(CFG, 0
-             ) || (sys_rdata_o == (mem_rdata_i[KZ_DATA_W-1:0] & WIDTH_MASK)), clk_i, rst_ni)
+  `KZ_ASSERT(
+      a_functional_rdata,
+      !functional || !PORT0_READS || (sys_rdata_o == (mem_rdata_i[KZ_DATA_W-1:0] & WIDTH_MASK)),
+      clk_i, rst_ni)
   `KZ_ASSERT(a_ring_conflict_access, !ring_conflict_o || $past(access), clk_i, rst_ni)
+
+  for (genvar p = 1; p < KZ_PORTS_MAX; p++) begin : g_port_check
+    localparam logic PORT_READS = (p < PORTS) && kz_port_reads(CFG, p);
+
+    logic [KZ_DATA_W-1:0] expected_rdata;
+
+    assign expected_rdata = PORT_READS ? (mem_port_rdata_i[p][KZ_DATA_W-1:0] & WIDTH_MASK) : '0;
+
+    `KZ_ASSERT(a_functional_port_rdata, !functional || (sys_port_rdata_o[p] == expected_rdata),
+               clk_i, rst_ni)
+  end
 
 endmodule
