@@ -212,6 +212,27 @@ module kz_diag_record
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  typedef logic [KZ_NUM_MEMS-1:0][KZ_STEP_W-1:0] step_masks_t;
+
+  function automatic step_masks_t main_step_masks(input kz_cluster_cfg_t cfg);
+    step_masks_t masks;
+    for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
+      masks[m] = KZ_STEP_W'((32'd1 << kz_visit_log2(cfg[m], 1'b0)) - 32'd1);
+    end
+    return masks;
+  endfunction
+
+  localparam step_masks_t MAIN_STEP_MASKS = main_step_masks(MEM_CFG);
+
+  logic companion_line;
+
+  assign companion_line = ctx_valid_q && ctx_comp_q;
+
+  `KZ_ASSERT_NEVER(a_comp_kind, companion_line && !(ctx_q.comp inside {KZ_COMP_NEXT, KZ_COMP_SAME}),
+                   clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_comp_step_range,
+                   companion_line && ((read_step & ~MAIN_STEP_MASKS[ctx_mem_q]) != '0), clk_i,
+                   rst_ni)
   `KZ_ASSERT_NEVER(a_write_full, write && (count_q == KZ_FIFO_CNT_W'(KZ_FIFO_DEPTH)), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_pop_empty, rec_pop_i && (count_q == '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_syndrome_stray, !write && (syndrome_i != '0), clk_i, rst_ni)
