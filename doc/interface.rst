@@ -2650,6 +2650,7 @@ issued, in each of the cases below.
 - Any companion field of kind next or same while the run has no companions,
   or in a raw or a spare-region run. This covers a RAM program with
   companions that the setup does not declare.
+- A companion field of kind 3 at a position that the element runs.
 
 A program error sets ``aborted`` and KZ_ERR_PROGRAM. The run then ends as
 after an abort command (section 11) that arrives in the cycle in which the
