@@ -899,8 +899,9 @@ This was checked on two slot netlists outside the flow of ``make synth``.
 slow-corner Liberty and read by OpenSTA with ``syn/kz_top.sdc``. Every lookup
 matched, and every path between the clock groups had an exception (402 and
 274 endpoints). The path from the cells to ``conflict_q`` took the crossing
-limit and met it with 10.9 ns and 10.8 ns of slack. ``make synth`` and
-``make pnr`` have not been run on the multi-port tree. The slot of the
+limit and met it with 10.9 ns and 10.8 ns of slack. ``make synth`` of the
+multi-port tree met every limit (section Synthesis, Results). ``make pnr``
+has not been run on it. The slot of the
 unit-by-unit layout carries memory 3, which has one port, so its ports 1 to 3
 carry no logic.
 
@@ -2028,6 +2029,12 @@ Memory  Words  Width  Mux  Latency  Spare rows  Spare columns  Scramble
 14      64     8      2    2        1           0              fold
 15      128    8      2    1        1           1              none
 ======  =====  =====  ===  =======  ==========  =============  ========
+
+Memory 5 is a two-port SRAM with two read-write ports and memory 6 a 1R1W
+register file. Every other memory has one read-write port. The layout runs
+of this document were made before these two memories had their extra
+ports, with memory 5 and memory 6 as single-port SRAMs of the same
+geometry.
 
 ``KZ_CLUSTER=pnr`` in ``syn/config.mk`` selects the cluster. The layout
 top is then ``kz_top_pnr`` (``rtl/top/kz_top_pnr.sv``), which holds
