@@ -1157,8 +1157,10 @@ package kz_ref_pkg;
       fails_seen = 0;
       tail_left  = 0;
 
+      // A stop near the end of a session can still let the tail into the
+      // next one, so the tail runs on across sessions
       foreach (sessions[i]) begin
-        if (stopped || aborted) break;
+        if ((stopped && tail_left == 0) || aborted) break;
         session_index = i;
         port_pass     = session_passes[i];
         start_cycles  = issue_cycles;
@@ -1556,7 +1558,7 @@ package kz_ref_pkg;
       if (p == 0) begin
         ce[p]    = req.ce;
         we[p]    = req.we;
-        spare[p] = req.spare_row;
+        spare[p] = cfg.spare_rows != 0 && req.spare_row;
         addr[p]  = req.addr & addr_bits;
       end else begin
         ce[p]    = p < kz_port_count(cfg) && port_req[p].ce;
