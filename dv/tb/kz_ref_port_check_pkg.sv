@@ -108,6 +108,62 @@ package kz_ref_port_check_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Port passes of every legal kind
+  // ---------------------------------------------------------------------------
+  // The pass table of the specification, as write, read and companion port of
+  // passes 0 to 2, with 0 where a kind has no such pass. The kinds 1R2W and
+  // 3R1W are in no cluster, so only the package functions can be held
+  // against the table.
+  function automatic void kz_check_kinds();
+    // verilog_format: off  Verible does not keep the columns of the table
+    int unsigned counts[7][3] = '{'{1, 0, 0}, '{2, 0, 0}, '{0, 1, 1}, '{0, 2, 1}, '{0, 1, 2},
+                                  '{0, 2, 2}, '{0, 1, 3}};
+    int unsigned ports_of[7][3][3] = '{
+        '{'{0, 0, 0}, '{0, 0, 0}, '{0, 0, 0}},
+        '{'{0, 0, 1}, '{1, 1, 0}, '{0, 0, 0}},
+        '{'{0, 1, 1}, '{0, 0, 0}, '{0, 0, 0}},
+        '{'{0, 2, 2}, '{1, 2, 2}, '{0, 0, 0}},
+        '{'{0, 1, 2}, '{0, 2, 1}, '{0, 0, 0}},
+        '{'{0, 2, 3}, '{1, 3, 2}, '{0, 0, 0}},
+        '{'{0, 1, 2}, '{0, 2, 3}, '{0, 3, 1}}};
+    int unsigned passes[7] = '{1, 2, 1, 2, 2, 2, 3};
+    bit          companions[7] = '{0, 1, 1, 1, 1, 1, 1};
+    bit          beside_reads[7] = '{0, 1, 0, 0, 1, 1, 1};
+    string       names[7] = '{"1RW", "2RW", "1R1W", "1R2W", "2R1W", "2R2W", "3R1W"};
+    // verilog_format: on
+    kz_mem_cfg_t base;
+    base = kz_mem(8, 16, 1, 1, 0, 0, 1, KZ_SCRAMBLE_NONE);
+    foreach (counts[kind]) begin
+      kz_mem_cfg_t cfg;
+      cfg = kz_ports(base, counts[kind][0], counts[kind][1], counts[kind][2]);
+      kz_check({names[kind], " legal"}, kz_ports_legal(cfg), 1);
+      kz_check({names[kind], " passes"}, kz_port_passes(cfg), passes[kind]);
+      kz_check({names[kind], " takes companions"}, kz_takes_companion(cfg), companions[kind]);
+      for (int unsigned pass = 0; pass < passes[kind]; pass++) begin
+        kz_ref_pass_ports_t ports;
+        ports = kz_ref_pass_ports(cfg, pass);
+        kz_check($sformatf("%s pass %0d write port", names[kind], pass), ports.write_port,
+                 ports_of[kind][pass][0]);
+        kz_check($sformatf("%s pass %0d read port", names[kind], pass), ports.read_port,
+                 ports_of[kind][pass][1]);
+        kz_check($sformatf("%s pass %0d companion port", names[kind], pass), ports.comp_port,
+                 ports_of[kind][pass][2]);
+        kz_check($sformatf("%s pass %0d companion beside reads", names[kind], pass),
+                 companions[kind] && ports.comp_port != ports.read_port, beside_reads[kind]);
+        kz_check($sformatf("%s pass %0d writes", names[kind], pass), kz_port_writes(
+                 cfg, ports.write_port), 1);
+        kz_check($sformatf("%s pass %0d reads", names[kind], pass), kz_port_reads(
+                 cfg, ports.read_port) && kz_port_reads(cfg, ports.comp_port), 1);
+      end
+    end
+
+    // Illegal mixes
+    kz_check("rw with w illegal", kz_ports_legal(kz_ports(base, 1, 1, 0)), 0);
+    kz_check("3R2W illegal", kz_ports_legal(kz_ports(base, 0, 2, 3)), 0);
+    kz_check("write only illegal", kz_ports_legal(kz_ports(base, 0, 1, 0)), 0);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Fault-free runs on every kind
   // ---------------------------------------------------------------------------
   function automatic void kz_check_clean();
@@ -420,6 +476,18 @@ package kz_ref_port_check_pkg;
       port_req[1].spare_row = 1'b1;
       kz_check("ring spare row", kz_ref_ring_conflict(KZ_DEFAULT_CFG[KZ_CHECK_2RW], req, port_req),
                0);
+
+      // Without spare rows the spare cell of port 0 is left out
+      req              = '0;
+      port_req         = '0;
+      req.ce           = 1'b1;
+      req.we           = 1'b1;
+      req.spare_row    = 1'b1;
+      req.addr         = 'h27;
+      port_req[2].ce   = 1'b1;
+      port_req[2].addr = 'h27;
+      kz_check("ring spare cell without spare rows", kz_ref_ring_conflict(
+               KZ_DEFAULT_CFG[KZ_CHECK_2R1W], req, port_req), 1);
       req              = '0;
       port_req         = '0;
       port_req[1].ce   = 1'b1;
@@ -450,6 +518,7 @@ package kz_ref_port_check_pkg;
   function automatic int unsigned kz_ref_port_selftest();
     kz_check_failures = 0;
     kz_check_plans();
+    kz_check_kinds();
     kz_check_clean();
     kz_check_port_faults();
     kz_check_inter_port();

@@ -777,12 +777,15 @@ task automatic mp_both_reads();
 endtask
 
 // -----------------------------------------------------------------------------
-// Register file with a stuck read port, drained at the WRCK rate
+// Register file with stuck cells, drained at the WRCK rate
 // -----------------------------------------------------------------------------
-// Two read-data bits of port 1 of the 1R1W register file are stuck at
-// opposite values, so every read and every companion beside a write fails:
-// five reads per word and four companions per word but the last. Credit
-// must hold a write with its companion while the FIFO is full.
+// Bit 0 of 128 neighbouring words of the 1R1W register file is stuck at 1,
+// so the reads that expect 0 fail together with the next companions beside
+// the writes before them. Credit must hold a write with its companion while
+// the FIFO is full.
+localparam int unsigned MpDrainFirst = 'h100;
+localparam int unsigned MpDrainWords = 128;
+
 task automatic mp_rf_stuck_read_drain();
   /* verilator no_inline_task */
   kz_setup_t       setup;
@@ -790,20 +793,22 @@ task automatic mp_rf_stuck_read_drain();
   kz_status_t      peek;
   kz_record_t      records[$];
   string           messages[$];
-  int unsigned     depth;
   int unsigned     companions;
   bit              gap;
 
-  // One stuck bit fails about half of the reads, which keeps the drain well
-  // inside the test timeout and still fills the FIFO many times over
-  mp_add_fault(MpRegFile, kz_data_out(1, 0, 1'b1));
-  depth = 1 << MEM_CFG[MpRegFile].depth_log2;
+  // A stuck read port failed every other read of the memory, which drained
+  // for longer than the test timeout on a loaded machine. 128 words still
+  // fill the FIFO twenty times: per word the R0 of elements 1, 3 and 5 and
+  // the companions beside the W1 of elements 1 and 3.
+  for (int unsigned addr = MpDrainFirst; addr < MpDrainFirst + MpDrainWords; addr++) begin
+    mp_add_fault(MpRegFile, kz_stuck_at(kz_cell(1'b0, addr, 0), 1'b1));
+  end
   setup = march_setup(KZ_NUM_MEMS'(1) << MpRegFile, 6, 4'b0001);
   march_model.run(setup);
-  check(march_model.records.size() >= 2 * depth, $sformatf(
-        "drain: the model gives %0d records, fewer than the %0d reads of 1",
+  check(march_model.records.size() == 5 * MpDrainWords, $sformatf(
+        "drain: the model gives %0d records, the stuck words %0d",
         march_model.records.size(),
-        2 * depth
+        5 * MpDrainWords
         ));
 
   kz_op_check.arm(march_model);
@@ -855,8 +860,13 @@ task automatic mp_rf_stuck_read_drain();
     end
     if (records[i].companion) companions++;
   end
-  check(companions > 0 && companions < records.size(), $sformatf(
-        "drain: %0d of %0d records are companions", companions, records.size()));
+  check(companions == 2 * MpDrainWords && records.size() == 5 * MpDrainWords, $sformatf(
+        "drain: %0d of %0d records are companions, expected %0d of %0d",
+        companions,
+        records.size(),
+        2 * MpDrainWords,
+        5 * MpDrainWords
+        ));
   gap = status.frozen_cycles != '0;
   check(gap, "drain: issue never froze with the FIFO full");
   check(mp_gap_write_resumes > 0, $sformatf(
@@ -2811,6 +2821,815 @@ task automatic mp_ucode_comp();
 endtask
 
 // -----------------------------------------------------------------------------
+// Stop on a fail beside a second fail of the same op
+// -----------------------------------------------------------------------------
+// A double-read cell in the last word of the two-port SRAM fails the read
+// and the same companion of the last op of each session, so fails 1 and 2
+// share an op at the end of pass 0 and fail 3 is the read of the last op of
+// the run. Once fail n is seen at most MpStopTail ops follow, which at the
+// end of pass 0 lie in the session of pass 1.
+localparam int unsigned MpStopTail = 16;
+
+task automatic mp_stop_double();
+  /* verilator no_inline_task */
+  kz_setup_t   setup;
+  kz_status_t  status;
+  kz_record_t  records[$];
+  int unsigned last;
+  int unsigned depth;
+
+  depth = 1 << MEM_CFG[MpTwoPort].depth_log2;
+  last  = depth - 1;
+  mp_add_fault(MpTwoPort, kz_double_read(kz_cell(1'b0, last, 3)));
+  march_model.tail_limit = MpStopTail;
+
+  for (int unsigned nth = 1; nth <= 3; nth++) begin
+    string           label;
+    int unsigned     pass;
+    longint unsigned after;
+    kz_ctx_t         point;
+    label            = $sformatf("stop on fail %0d", nth);
+    setup            = march_setup(KZ_NUM_MEMS'(1) << MpTwoPort, 6);
+    setup.stop_mode  = (nth == 1) ? KZ_STOP_FIRST : KZ_STOP_NTH;
+    setup.stop_count = KZ_COUNT_W'(nth);
+    mp_run(label, setup, status, records);
+    pass = (nth - 1) / 2;
+
+    // Fail n and the fails before it, every later one left out
+    check(
+        status.stopped && !status.aborted && status.fail_count[MpTwoPort] == KZ_COUNT_W'(nth) &&
+          records.size() == nth,
+        $sformatf(
+        "%s: stopped %b fail_count %0d with %0d records",
+        label,
+        status.stopped,
+        status.fail_count[MpTwoPort],
+        records.size()
+        ));
+    foreach (records[i]) begin
+      mp_pass_t ports;
+      ports = mp_spec_pass(MpTwoPort, i / 2);
+      check(
+          records[i].seq == records[0].seq + KZ_SEQ_W'(i) && records[i].mem == MpTwoPort &&
+            records[i].session == KZ_SESSION_W'(i / 2) && records[i].elem == 5 &&
+            records[i].op_idx == 0 && records[i].uop == KZ_UOP_R0 &&
+            records[i].addr == KZ_ADDR_W'(last) && records[i].companion == (i % 2 == 1) &&
+            records[i].port == KZ_PORT_W'((i % 2 == 1) ? ports.comp_port : ports.read_port) &&
+            records[i].syndrome == KZ_TDATA_W'(1 << 3),
+          $sformatf("%s: record %0d is %s", label, i, kz_record_str(records[i])));
+    end
+
+    // Context of the op that held fail n
+    point           = '0;
+    point.session   = KZ_SESSION_W'(pass);
+    point.port_pass = KZ_PORT_PASS_W'(pass);
+    point.elem      = 5;
+    point.uop       = KZ_UOP_R0;
+    point.comp      = KZ_COMP_SAME;
+    point.step      = KZ_STEP_W'(last);
+    check(status.stop_point == point, $sformatf(
+          "%s: stop_point 0x%0h, expected 0x%0h", label, status.stop_point, point));
+
+    // Every session up to that op ran in full, and at most MpStopTail ops
+    // came after it
+    after = 0;
+    foreach (mp_segments[s]) begin
+      longint unsigned length;
+      length = mp_segments[s].last - mp_segments[s].first + 1;
+      if (s <= pass) begin
+        check(length == 10 * depth, $sformatf(
+              "%s: session %0d ran %0d cycles at the pins, March C- has %0d",
+              label,
+              s,
+              length,
+              10 * depth
+              ));
+      end else begin
+        after += length;
+      end
+    end
+    check(mp_segments.size() > pass && after <= MpStopTail, $sformatf(
+          "%s: %0d ops after the op of fail %0d, %0d sessions at the pins",
+          label,
+          after,
+          nth,
+          mp_segments.size()
+          ));
+    $display("%t %s: %0d ops after the stop", $realtime, label, after);
+  end
+  march_release();
+endtask
+
+// -----------------------------------------------------------------------------
+// Program error with fails pending
+// -----------------------------------------------------------------------------
+// Stuck read-data bits fail every read of element 1, which fills the FIFO.
+// Element 2 holds a same companion beside a write, so the run ends once
+// element 1 has been issued. Every fail of element 1 is counted, and the
+// records form a prefix of the fail list, because the pending queue is
+// dropped at the end.
+task automatic mp_prog_error_fails();
+  /* verilator no_inline_task */
+  localparam logic [KZ_NUM_MEMS-1:0] Mask = KZ_NUM_MEMS'(1) << MpFourPort |
+      KZ_NUM_MEMS'(1) << MpTwoRead;
+  logic   [31:0] insns[$];
+  kz_comp_word_t comps[$];
+  kz_setup_t     setup;
+  kz_status_t    status;
+  kz_record_t    records[$];
+
+  insns = '{
+      kz_ref_elem(KZ_DIR_ANY, KZ_UOP_W0),
+      kz_ref_elem(KZ_DIR_UP, KZ_UOP_R0),
+      kz_ref_elem(KZ_DIR_UP, KZ_UOP_R0, KZ_UOP_W1),
+      kz_ref_end()
+  };
+  comps = '{'0, '0, mp_comp_word(mp_comp(KZ_COMP_NONE), mp_comp(KZ_COMP_SAME)), '0};
+  mp_load(insns, comps);
+  mp_add_fault(MpFourPort, kz_data_out(2, 1, 1'b1));
+  mp_add_fault(MpTwoRead, kz_data_out(1, 6, 1'b1));
+
+  for (int record_en = 1; record_en >= 0; record_en--) begin
+    string  label;
+    string  messages[$];
+    label            = $sformatf("record_en %0d", record_en);
+    setup            = mp_comp_setup(Mask);
+    setup.record_en  = 1'(record_en);
+    u_wsp.run_cmd(KZ_CMD_CLEAR);
+    march_model.clear_errors();
+    march_model.run(setup);
+    check(
+        march_model.program_error && march_model.fail_count[MpFourPort] == 64 &&
+            march_model.fail_count[MpTwoRead] == 256,
+        $sformatf(
+        "%s: the model gives program error %b and %0d and %0d fails",
+        label,
+        march_model.program_error,
+        march_model.fail_count[MpFourPort],
+        march_model.fail_count[MpTwoRead]
+        ));
+    kz_op_check.arm(march_model);
+    mp_watch_start(Mask);
+    records.delete();
+    march_start(setup);
+    march_finish(setup, records, status);
+    mp_watch = 1'b0;
+
+    check(
+        status.done && !status.busy && status.aborted && !status.go && !status.stopped &&
+          status.errors == KZ_ERR_W'(1) << KZ_ERR_PROGRAM,
+        $sformatf("%s: %s errors 0x%05h", label, kz_status_str(status), status.errors));
+    check(status.fail_mask == march_model.fail_mask, $sformatf(
+          "%s: fail_mask 0x%04h, expected 0x%04h", label, status.fail_mask, march_model.fail_mask));
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      check(status.fail_count[mem] == KZ_COUNT_W'(march_model.fail_count[mem]), $sformatf(
+            "%s: mem %0d fail_count %0d, every fail of element 1 gives %0d",
+            label,
+            mem,
+            status.fail_count[mem],
+            march_model.fail_count[mem]
+            ));
+    end
+    check(status.record_count == 0 && !status.records_waiting, $sformatf(
+          "%s: %0d records left after the drain", label, status.record_count));
+    if (record_en == 0) begin
+      check(records.size() == 0, $sformatf("%s: %0d records in go/no-go", label, records.size()));
+    end else begin
+      check(status.frozen_cycles != '0, $sformatf("%s: issue never froze", label));
+      check(records.size() <= march_model.records.size(), $sformatf(
+            "%s: %0d records, the run has %0d fails",
+            label,
+            records.size(),
+            march_model.records.size()
+            ));
+      foreach (records[i]) begin
+        if (i >= march_model.records.size() || records[i] === march_model.records[i]) continue;
+        error($sformatf(
+              "%s: record %0d is %s, expected %s",
+              label,
+              i,
+              kz_record_str(
+                  records[i]
+              ),
+              kz_record_str(
+                  march_model.records[i]
+              )
+              ));
+        break;
+      end
+    end
+
+    // Element 1 in full, nothing of element 2 or of pass 1
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      check(mp_ce_total(mem) == march_model.accesses[mem].size(), $sformatf(
+            "%s: mem %0d made %0d accesses, elements 0 and 1 give %0d",
+            label,
+            mem,
+            mp_ce_total(
+                mem
+            ),
+            march_model.accesses[mem].size()
+            ));
+    end
+    check(mp_ce[MpFourPort][1] == 0 && mp_ce[MpFourPort][3] == 0 && mp_ce[MpTwoRead][2] == 0,
+          $sformatf("%s: a port of pass 1 was accessed", label));
+    $display("%t %s: %0d of %0d fails recorded, frozen %0d cycles", $realtime, label,
+             records.size(), march_model.records.size(), status.frozen_cycles);
+  end
+  march_release();
+endtask
+
+// -----------------------------------------------------------------------------
+// Program checks without a multi-port memory
+// -----------------------------------------------------------------------------
+// The checks depend on the program and the setup alone, so a single-port
+// memory finds the same program errors. A memory whose companion port is
+// its read port never gets a companion beside a read.
+task automatic mp_prog_error_single_port();
+  /* verilator no_inline_task */
+  localparam logic [KZ_NUM_MEMS-1:0] Single = KZ_NUM_MEMS'(1) << MpSinglePort;
+  localparam logic [KZ_NUM_MEMS-1:0] RegFile = KZ_NUM_MEMS'(1) << MpRegFile;
+  logic   [31:0] insns[$];
+  kz_comp_word_t comps[$];
+  kz_setup_t     setup;
+  kz_status_t    status;
+
+  // A same companion beside a read, declared and not declared
+  insns = '{kz_ref_elem(KZ_DIR_ANY, KZ_UOP_W0), kz_ref_elem(KZ_DIR_UP, KZ_UOP_R0), kz_ref_end()};
+  comps = '{'0, mp_comp_word(mp_comp(KZ_COMP_SAME)), '0};
+  mp_load(insns, comps);
+  mp_prog_run("undeclared on 1RW", march_setup(Single, 0), 1'b1, status);
+  mp_prog_run("declared on 1RW", mp_comp_setup(Single), 1'b0, status);
+  check(march_model.companion_reads[MpSinglePort] == 0 && status.session_count == 1, $sformatf(
+        "declared on 1RW: %0d companions, %0d sessions",
+        march_model.companion_reads[MpSinglePort],
+        status.session_count
+        ));
+  mp_prog_run("declared on 1R1W", mp_comp_setup(RegFile), 1'b0, status);
+  check(march_model.companion_reads[MpRegFile] == 0 && mp_ce[MpRegFile][1] == 1024, $sformatf(
+        "declared on 1R1W: %0d companions in the model, %0d reads through port 1",
+        march_model.companion_reads[MpRegFile],
+        mp_ce[MpRegFile][1]
+        ));
+
+  // A next companion in element 0, and a same companion beside a write
+  comps = '{mp_comp_word(mp_comp(KZ_COMP_NEXT)), '0, '0};
+  mp_load(insns, comps);
+  mp_prog_run("next in element 0 on 1RW", mp_comp_setup(Single), 1'b1, status);
+  check(mp_ce_total(MpSinglePort) == 0, "next in element 0 on 1RW: the memory was accessed");
+  comps = '{mp_comp_word(mp_comp(KZ_COMP_SAME)), '0, '0};
+  mp_load(insns, comps);
+  mp_prog_run("same beside a write on 1RW", mp_comp_setup(Single), 1'b1, status);
+
+  // Algorithm 6 runs as March C- on a single-port memory, and is refused
+  // with raw like anywhere else
+  setup = march_setup(Single, 6, 4'b0011);
+  mp_prog_run("alg 6 on 1RW", setup, 1'b0, status);
+  check(mp_ce[MpSinglePort][0] == 2 * 10 * 128 && march_model.companion_reads[MpSinglePort] == 0,
+        $sformatf("alg 6 on 1RW: %0d accesses", mp_ce[MpSinglePort][0]));
+  setup.raw = 1'b1;
+  mp_refused("alg 6 raw on 1RW", setup, KZ_ERR_W'(1) << KZ_ERR_START_ALG);
+  march_release();
+endtask
+
+// -----------------------------------------------------------------------------
+// APB abort in port pass 1
+// -----------------------------------------------------------------------------
+task automatic mp_apb_abort_pass1();
+  /* verilator no_inline_task */
+  kz_setup_t       setup;
+  kz_status_t      status;
+  kz_record_t      records[$];
+  longint unsigned run_sent;
+  longint unsigned abort_sent;
+  logic   [31:0]   unused;
+  logic            slverr;
+
+  u_apb.set_gap(0, 0);
+  setup = mp_pass_one_setup();
+  mp_pass_one_start(setup, 1'b1, run_sent);
+  apb_transfer(1'b1, KZ_REG_CTRL, 32'(1) << KZ_CTRL_ABORT, unused, slverr);
+  abort_sent = clk_cycles;
+  check(slverr === 1'b0, "CTRL.abort of a WSP run refused");
+  march_finish(setup, records, status);
+  mp_watch = 1'b0;
+  check(status.aborted && !status.go && !status.stopped && status.errors == '0, $sformatf(
+        "APB abort in pass 1: %s errors 0x%05h", kz_status_str(status), status.errors));
+  check(status.session == MpPassOneSession && status.session_count == 6, $sformatf(
+        "APB abort in pass 1: session %0d of %0d", status.session, status.session_count));
+  check(
+      longint'(status.run_cycles) <= longint'(abort_sent - run_sent + MpAbortBound + MpCommandSkew),
+      $sformatf(
+      "APB abort in pass 1: run_cycles %0d, abort taken %0d cycles after the run was sent",
+      status.run_cycles,
+      abort_sent - run_sent
+      ));
+  mp_check_no_later("APB abort in pass 1");
+  march_run("after the APB abort", march_setup(MpPassOneMask, 6), status);
+  march_release();
+endtask
+
+// -----------------------------------------------------------------------------
+// Spare-region runs across port passes
+// -----------------------------------------------------------------------------
+// Memories without spare rows idle through their sessions, so pass 1 runs
+// memory 5 alone through port 1. A run of memories that all lack spare rows
+// plans the same two sessions and touches no memory.
+task automatic mp_spare_passes();
+  /* verilator no_inline_task */
+  localparam logic [KZ_NUM_MEMS-1:0] Idle = KZ_NUM_MEMS'(1) << MpFourPort |
+      KZ_NUM_MEMS'(1) << MpTwoRead;
+  kz_setup_t   setup;
+  kz_status_t  status;
+  kz_record_t  records[$];
+
+  for (int unsigned order = 0; order < 2; order++) begin
+    string label;
+    label              = $sformatf("spare region order %0d", order);
+    setup              = march_setup(MpKindsRunMask, 1, 4'b0011);
+    setup.order        = kz_order_e'(order);
+    setup.spare_region = 1'b1;
+    mp_run(label, setup, status, records);
+    check(status.go && status.session_count == 2 && status.session == 1, $sformatf(
+          "%s: %s session %0d of %0d",
+          label,
+          kz_status_str(
+              status
+          ),
+          status.session,
+          status.session_count
+          ));
+    check(mp_segments.size() == 2, $sformatf(
+          "%s: %0d sessions at the pins", label, mp_segments.size()));
+    if (mp_segments.size() != 2) continue;
+    check(
+        mp_segments[0].mask == (MpKindsRunMask & ~Idle) && mp_segments[1].mask == KZ_NUM_MEMS'(1)
+          << MpTwoPort,
+        $sformatf(
+        "%s: memories 0x%04h and 0x%04h at the pins",
+        label,
+        mp_segments[0].mask,
+        mp_segments[1].mask
+        ));
+    check(
+        mp_segments[0].ports[MpTwoPort] == 4'b0001 && mp_segments[1].ports[MpTwoPort] == 4'b0010 &&
+            mp_segments[0].ports[MpRegFile] == 4'b0011,
+        $sformatf(
+        "%s: mem 5 used ports %04b and %04b, mem 10 %04b",
+        label,
+        mp_segments[0].ports[MpTwoPort],
+        mp_segments[1].ports[MpTwoPort],
+        mp_segments[0].ports[MpRegFile]
+        ));
+    foreach (mp_segments[s]) begin
+      check(mp_segments[s].last - mp_segments[s].first + 1 == march_model.session_cycles[s],
+            $sformatf(
+            "%s: session %0d spans %0d cycles, expected %0d",
+            label,
+            s,
+            mp_segments[s].last - mp_segments[s].first + 1,
+            march_model.session_cycles[s]
+            ));
+    end
+    check(mp_segments[1].first - mp_segments[0].last == MpSessionGap, $sformatf(
+          "%s: session 1 starts %0d cycles after session 0",
+          label,
+          mp_segments[1].first - mp_segments[0].last
+          ));
+    check(mp_ce_total(MpFourPort) == 0 && mp_ce_total(MpTwoRead) == 0, $sformatf(
+          "%s: a memory without spare rows was accessed", label));
+  end
+
+  // Elements without a step may pause issue, so the bound of a run over
+  // depth n does not apply and run_cycles is only reported
+  setup              = march_setup(Idle, 1, 4'b0011);
+  setup.spare_region = 1'b1;
+  march_model.run(setup);
+  kz_op_check.arm(march_model);
+  mp_watch_start('1);
+  records.delete();
+  march_start(setup);
+  march_finish(setup, records, status);
+  mp_watch = 1'b0;
+  check(
+      status.done && !status.busy && status.go && !status.aborted && !status.stopped &&
+        status.fail_mask == '0 && status.errors == '0 && status.owned == march_owned &&
+        records.size() == 0 && march_model.go,
+      $sformatf(
+      "no spare rows: %s errors 0x%05h, %0d records",
+      kz_status_str(
+          status
+      ),
+      status.errors,
+      records.size()
+      ));
+  check(status.session_count == 2 && status.session == 1 && mp_segments.size() == 0, $sformatf(
+        "no spare rows: session %0d of %0d, %0d stretches of accesses",
+        status.session,
+        status.session_count,
+        mp_segments.size()
+        ));
+  $display("%t no spare rows: run_cycles=%0d", $realtime, status.run_cycles);
+  march_release();
+endtask
+
+// -----------------------------------------------------------------------------
+// Repair through every port
+// -----------------------------------------------------------------------------
+// Cell faults that the spares cover. After the soft repair the repair pins
+// act on every port, so plain runs pass through both passes of memory 5 and
+// with companions. The model carries no fault for those runs.
+function automatic int unsigned mp_fail_count_of(input int unsigned mem);
+  return march_model.fail_count[mem];
+endfunction
+
+task automatic mp_repair_ports();
+  /* verilator no_inline_task */
+  localparam logic [KZ_NUM_MEMS-1:0] Mask = KZ_NUM_MEMS'(1) << MpTwoPort |
+      KZ_NUM_MEMS'(1) << MpRegFile;
+  kz_setup_t  setup;
+  kz_status_t status;
+
+  march_add_fault(MpTwoPort, kz_stuck_at(kz_cell(1'b0, 'h123, 20), 1'b0));
+  march_add_fault(MpTwoPort, kz_stuck_at(kz_cell(1'b0, 'h0A5, 7), 1'b1));
+  march_add_fault(MpTwoPort, kz_stuck_at(kz_cell(1'b0, 'h0A6, 7), 1'b1));
+  march_add_fault(MpRegFile, kz_stuck_at(kz_cell(1'b0, 'h2F0, 4), 1'b1));
+  march_add_fault(MpRegFile, kz_stuck_at(kz_cell(1'b0, 'h011, 0), 1'b0));
+
+  bira_run("spare region", bira_setup(Mask, 1'b1));
+  bira_run("main array", bira_setup(Mask));
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    if (!Mask[mem]) continue;
+    check(bira_models[mem].sol.valid && bira_models[mem].sol.repairable, $sformatf(
+          "main array: the model gives mem %0d no repairable solution", mem));
+  end
+  bira_soft_repair("soft repair");
+
+  // raw acts on every port, so a raw run bypasses the repair also where
+  // port 0 is idle and finds every fault again
+  bira_run("raw after the repair", bira_setup(Mask));
+  check(mp_fail_count_of(MpTwoPort) > 0 && mp_fail_count_of(MpRegFile) > 0,
+        "raw after the repair: the model finds no fault");
+
+  march_model.clear_faults();
+  setup = march_setup(Mask, 1, 4'b0011);
+  mp_clean_run("march c- repaired", setup, status);
+  setup.alg   = 6;
+  setup.order = KZ_ORDER_FAST_ROW;
+  mp_clean_run("alg 6 repaired", setup, status);
+  check(mp_ce[MpTwoPort][1] > 0 && mp_segments.size() == 2, $sformatf(
+        "alg 6 repaired: %0d accesses of port 1, %0d sessions",
+        mp_ce[MpTwoPort][1],
+        mp_segments.size()
+        ));
+  march_release();
+endtask
+
+// -----------------------------------------------------------------------------
+// Double fails on several memories at a full FIFO
+// -----------------------------------------------------------------------------
+// Sixteen neighbouring words stuck at 1 on four memories of one session fail
+// reads and companions together, up to seven fails in one op, while the
+// records leave at the WRCK rate
+task automatic mp_double_fail_drain();
+  /* verilator no_inline_task */
+  localparam logic [KZ_NUM_MEMS-1:0] Mask = MpKindsMask;
+  int unsigned mems[4] = '{MpFourPort, MpTwoPort, MpTwoRead, MpRegFile};
+  int unsigned bits[4] = '{2, 9, 13, 5};
+  kz_setup_t   setup;
+  kz_status_t  status;
+  kz_record_t  records[$];
+  int unsigned group;
+  int unsigned largest;
+
+  foreach (mems[i]) begin
+    for (int unsigned addr = 'h08; addr < 'h18; addr++) begin
+      mp_add_fault(mems[i], kz_stuck_at(kz_cell(1'b0, addr, bits[i]), 1'b1));
+    end
+  end
+  setup = march_setup(Mask, 6, 4'b0001);
+  mp_run("double fails", setup, status, records);
+
+  // Expected from the program: 128 fails per pass on memories 0, 5 and 6,
+  // 80 on the register file with companions beside writes only
+  check(records.size() == 3 * 2 * 128 + 80, $sformatf(
+        "double fails: %0d records, the stuck words give %0d", records.size(), 3 * 2 * 128 + 80));
+  check(status.frozen_cycles != '0, "double fails: issue never froze");
+  for (int unsigned i = 1; i < records.size(); i++) begin
+    if (records[i].seq != records[i-1].seq + 1'b1) begin
+      error($sformatf("double fails: sequence %0d follows %0d", records[i].seq, records[i-1].seq));
+      break;
+    end
+  end
+
+  // Records of one op follow each other in memory order, the read of a
+  // memory before its companion
+  group   = 1;
+  largest = 1;
+  for (int unsigned i = 1; i < records.size(); i++) begin
+    if (mp_same_op(
+            records[i-1], records[i]
+        ) && {records[i].mem, records[i].companion} >
+            {records[i-1].mem, records[i-1].companion}) begin
+      group++;
+    end else begin
+      group = 1;
+    end
+    if (group > largest) largest = group;
+  end
+  check(largest == 7, $sformatf("double fails: at most %0d records of one op, expected 7", largest
+        ));
+  $display("%t double fails: %0d records, frozen %0d cycles", $realtime, records.size(),
+           status.frozen_cycles);
+  march_release();
+endtask
+
+// -----------------------------------------------------------------------------
+// Transparent run stopped in port pass 1
+// -----------------------------------------------------------------------------
+// Memory 5 alone runs a transparent March C- in two sessions. An abort in
+// test-pass element 1 of pass 1 waits for the restore mark of element 2,
+// and WS_EXTEST loaded at the same point ends the run at once and sets
+// content_lost for the session. Neither gives a verdict for pass 1.
+localparam int unsigned MpTmInto = 300;  // port 1 accesses into test-pass element 1
+
+task automatic mp_tm_pass1_start(input kz_setup_t setup, input string label);
+  /* verilator no_inline_task */
+  longint unsigned start;
+  longint unsigned target;
+  int unsigned     depth;
+  depth  = 1 << MEM_CFG[MpTwoPort].depth_log2;
+  target = 5 * depth + MpTmInto;
+  tm_fill(setup.mem_mask);
+  tm_valid &= ~setup.mem_mask;
+  mp_watch_start(setup.mem_mask);
+  kz_func_state.owned_known = 1'b0;
+  kz_func_state.run_mask    = setup.mem_mask | tm_owned;
+  u_wsp.write_setup(setup);
+  u_wsp.run_cmd(KZ_CMD_RUN);
+  start = clk_cycles;
+  while (mp_ce[MpTwoPort][1] < target && clk_cycles - start < 200_000) @(posedge clk_i);
+  check(mp_ce[MpTwoPort][1] >= target, $sformatf("%s: pass 1 did not reach its test pass", label));
+  check(mp_ce[MpTwoPort][0] == 14 * depth && mp_writes[MpTwoPort][0] == 4 * depth, $sformatf(
+        "%s: pass 0 made %0d accesses and %0d writes through port 0, expected %0d and %0d",
+        label,
+        mp_ce[MpTwoPort][0],
+        mp_writes[MpTwoPort][0],
+        14 * depth,
+        4 * depth
+        ));
+endtask
+
+function automatic void mp_tm_settle(input logic [KZ_NUM_MEMS-1:0] mask);
+  tm_owned                  = tm_owned | mask;
+  kz_func_state.run_mask    = '0;
+  kz_func_state.owned       = tm_owned;
+  kz_func_state.owned_known = 1'b1;
+endfunction
+
+task automatic mp_tm_pass1();
+  /* verilator no_inline_task */
+  localparam logic [KZ_NUM_MEMS-1:0] Mask = KZ_NUM_MEMS'(1) << MpTwoPort;
+  kz_setup_t       setup;
+  kz_status_t      status;
+  logic   [31:0]   word;
+  logic            slverr;
+  int unsigned     depth;
+  int unsigned     frozen;
+
+  depth = 1 << MEM_CFG[MpTwoPort].depth_log2;
+  u_apb.set_gap(0, 0);
+  setup = tm_setup(Mask, 1);
+
+  // Abort, deferred to the end of element 2 of the test pass
+  mp_tm_pass1_start(setup, "abort");
+  u_wsp.run_cmd(KZ_CMD_ABORT);
+  wait_clk(MpCommandSkew);
+  apb_transfer(1'b0, KZ_REG_STATUS, '0, word, slverr);
+  check(word[0] && word[KZ_APB_STATUS_PENDING] && word[KZ_APB_STATUS_TRANSP], $sformatf(
+        "abort: STATUS 0x%08h after the abort, expected busy and abort_pending", word));
+  tm_wait_done("abort", 100_000, status);
+  mp_watch = 1'b0;
+  mp_tm_settle(Mask);
+  check(
+      status.done && status.aborted && !status.go && !status.stopped && !status.abort_pending &&
+        status.transparent && status.errors == '0 && status.fail_mask == '0 &&
+        status.content_lost == '0 && status.session == 1 && status.session_count == 2,
+      $sformatf(
+      "abort: %s errors 0x%05h fail_mask 0x%04h content_lost 0x%04h session %0d of %0d",
+      kz_status_str(
+          status
+      ),
+      status.errors,
+      status.fail_mask,
+      status.content_lost,
+      status.session,
+      status.session_count
+      ));
+  check(mp_ce[MpTwoPort][1] == 9 * depth && mp_writes[MpTwoPort][1] == 2 * depth, $sformatf(
+        "abort: port 1 made %0d accesses and %0d writes, elements 1 and 2 end after %0d and %0d",
+        mp_ce[MpTwoPort][1],
+        mp_writes[MpTwoPort][1],
+        9 * depth,
+        2 * depth
+        ));
+  check(mp_last_ce[MpTwoPort][0] < mp_first_ce[MpTwoPort][1], $sformatf(
+        "abort: port 0 in use up to cycle %0d, port 1 from cycle %0d",
+        mp_last_ce[MpTwoPort][0],
+        mp_first_ce[MpTwoPort][1]
+        ));
+  check(content_risk === 1'b0, "abort: content_risk_o high after the run");
+  tm_check_content(Mask, "abort");
+
+  // WS_EXTEST at the same point
+  mp_tm_pass1_start(setup, "WS_EXTEST");
+  expect_no_access     = ~Mask;
+  kz_func_state.serial = 1'b1;
+  extest_enter(KZ_WIR_EXTEST, ExtestBusySwitch);
+  frozen = mp_ce[MpTwoPort][1];
+  wait_clk(MpAbortBound);
+  apb_transfer(1'b0, KZ_REG_STATUS, '0, word, slverr);
+  check(!word[0] && word[1] && word[7] && !word[2] && !word[KZ_APB_STATUS_PENDING], $sformatf(
+        "WS_EXTEST: STATUS 0x%08h in the mode, expected done and aborted", word));
+  apb_transfer(1'b0, KZ_REG_CONTENT_LOST, '0, word, slverr);
+  check(word == 32'(Mask), $sformatf("WS_EXTEST: CONTENT_LOST 0x%08h", word));
+  check(mp_ce[MpTwoPort][1] == frozen && mp_ce[MpTwoPort][1] < 9 * depth, $sformatf(
+        "WS_EXTEST: port 1 made %0d accesses after the mode took effect, %0d before",
+        mp_ce[MpTwoPort][1] - frozen,
+        frozen
+        ));
+  mp_watch         = 1'b0;
+  expect_no_access = '1;
+  extest_leave(KZ_WIR_SETUP);
+  wait_clk(4);
+  expect_no_access     = '0;
+  kz_func_state.serial = 1'b0;
+  mp_tm_settle(Mask);
+  u_wsp.idle(KZ_TB_STATUS_AGE + 2);
+  u_wsp.read_status(status);
+  check(
+      status.done && status.aborted && !status.go && status.fail_mask == '0 &&
+        status.content_lost == Mask && status.errors == KZ_ERR_W'(1) << KZ_ERR_SERIAL_ABORT &&
+        status.session == 1 && !status.content_risk,
+      $sformatf(
+      "WS_EXTEST: %s errors 0x%05h fail_mask 0x%04h content_lost 0x%04h session %0d",
+      kz_status_str(
+          status
+      ),
+      status.errors,
+      status.fail_mask,
+      status.content_lost,
+      status.session
+      ));
+  check(content_risk === 1'b0, "WS_EXTEST: content_risk_o high after the run");
+  check(lock === tm_owned, $sformatf("WS_EXTEST: lock_o 0x%04h after leaving the mode", lock));
+  u_wsp.run_cmd(KZ_CMD_CLEAR);
+  u_wsp.idle(KZ_TB_STATUS_AGE + 2);
+  u_wsp.read_status(status);
+  check(status.content_lost == '0 && status.errors == '0, $sformatf(
+        "clear: content_lost 0x%04h errors 0x%05h", status.content_lost, status.errors));
+endtask
+
+// -----------------------------------------------------------------------------
+// Stop on a read whose companion field is not issued
+// -----------------------------------------------------------------------------
+// The first fail of algorithm 6 on the 1R1W register file and on a
+// single-port memory is the R0 of word 0, whose next companion neither
+// memory issues. The stop point still gives the field's kind.
+task automatic mp_stop_unissued();
+  /* verilator no_inline_task */
+  int unsigned mems[2] = '{MpRegFile, MpSinglePort};
+  int unsigned ports[2] = '{1, 0};
+  kz_setup_t   setup;
+  kz_status_t  status;
+  kz_record_t  records[$];
+
+  mp_add_fault(MpRegFile, kz_stuck_at(kz_cell(1'b0, 0, 3), 1'b1));
+  mp_add_fault(MpSinglePort, kz_stuck_at(kz_cell(1'b0, 0, 5), 1'b1));
+  march_model.tail_limit = MpStopTail;
+  foreach (mems[i]) begin
+    string label;
+    label           = $sformatf("stop on mem %0d", mems[i]);
+    setup           = march_setup(KZ_NUM_MEMS'(1) << mems[i], 6);
+    setup.stop_mode = KZ_STOP_FIRST;
+    mp_run(label, setup, status, records);
+    check(
+        records.size() == 1 && !records[0].companion && records[0].port == KZ_PORT_W'(ports[i]) &&
+          records[0].elem == 1 && records[0].op_idx == 0 && records[0].addr == '0,
+        $sformatf(
+        "%s: records %0d, first %s",
+        label,
+        records.size(),
+        (records.size() > 0) ? kz_record_str(
+            records[0]
+        ) : "missing"
+        ));
+    check(
+        status.stopped && status.stop_point.comp == KZ_COMP_NEXT && status.stop_point.elem == 1 &&
+          status.stop_point.op_idx == 0 && status.stop_point.step == '0 &&
+          status.stop_point.port_pass == '0,
+        $sformatf("%s: stopped %b stop_point 0x%0h", label, status.stopped, status.stop_point));
+    check(mp_ce_total(mems[i]) <= (1 << MEM_CFG[mems[i]].depth_log2) + 1 + 2 * MpStopTail,
+          $sformatf(
+          "%s: %0d accesses, element 0 and the read of word 0 give %0d",
+          label,
+          mp_ce_total(
+              mems[i]
+          ),
+          (1 << MEM_CFG[mems[i]].depth_log2) + 1
+          ));
+  end
+  march_release();
+endtask
+
+// -----------------------------------------------------------------------------
+// Commands while port pass 1 runs
+// -----------------------------------------------------------------------------
+// A KZ_SETUP update, a start, a microcode write and a release, all sent in
+// session 4. The run keeps its setup and finishes every session, the start
+// and the write are refused, and the release is applied when the run ends.
+task automatic mp_pass1_commands();
+  /* verilator no_inline_task */
+  kz_setup_t       setup;
+  kz_setup_t       other;
+  kz_status_t      status;
+  kz_status_t      peek;
+  kz_record_t      records[$];
+  string           messages[$];
+  longint unsigned run_sent;
+
+  setup = mp_pass_one_setup();
+  mp_pass_one_start(setup, 1'b0, run_sent);
+  other = march_setup(KZ_NUM_MEMS'(1) << MpSinglePort, 2);
+  u_wsp.write_setup(other);
+  u_wsp.run_cmd(KZ_CMD_RUN);
+  mp_ucode_write(31, kz_ref_end());
+  u_wsp.run_cmd(KZ_CMD_RELEASE);
+  march_model.errors[KZ_ERR_START_BUSY] = 1'b1;
+  march_model.errors[KZ_ERR_UCODE_BUSY] = 1'b1;
+  u_wsp.idle(KZ_TB_STATUS_AGE + 2);
+  u_wsp.peek_status(MpPeekSession, peek);
+  check(peek.busy && peek.owned == setup.mem_mask && lock === setup.mem_mask, $sformatf(
+        "commands in pass 1: busy %b owned 0x%04h lock_o 0x%04h after the release",
+        peek.busy,
+        peek.owned,
+        lock
+        ));
+  check(peek.session >= MpPassOneSession, $sformatf(
+        "commands in pass 1: sent in session %0d", peek.session));
+
+  // The release takes effect at the end of the run
+  march_wait_done(records, status);
+  mp_watch                  = 1'b0;
+  march_owned               = '0;
+  kz_func_state.run_mask    = '0;
+  kz_func_state.owned       = '0;
+  kz_func_state.owned_known = 1'b1;
+  kz_op_check.disarm(messages);
+  foreach (messages[i]) error($sformatf("commands in pass 1: %s", messages[i]));
+  march_check("commands in pass 1", status, records);
+  check(lock === '0, $sformatf("commands in pass 1: lock_o 0x%04h after the run", lock));
+  check(mp_ce[MpTwoRead][2] > 0 && status.session == 5 && status.go, $sformatf(
+        "commands in pass 1: %s, session %0d", kz_status_str(status), status.session));
+  u_wsp.run_cmd(KZ_CMD_CLEAR);
+  march_model.clear_errors();
+endtask
+
+// -----------------------------------------------------------------------------
+// Algorithm 6 started over APB
+// -----------------------------------------------------------------------------
+// The doubled weights under a cap of 4 give seven sessions, worked out here
+// from the planning rule, and a stuck read-data bit of port 2 of the 2R1W
+// register file fails in both passes
+task automatic mp_apb_alg6();
+  /* verilator no_inline_task */
+  logic [KZ_NUM_MEMS-1:0] masks[7] = '{16'h0001, 16'h0020, 16'h0140, 16'h0400, 16'h0001, 16'h0020,
+                                       16'h0040};
+  kz_setup_t              setup;
+
+  u_apb.set_gap(0, 0);
+  mp_add_fault(MpTwoRead, kz_data_out(2, 4, 1'b1));
+  setup        = march_setup(MpKindsRunMask, 6, 4'b0011, 1'b0);
+  setup.budget = 4;
+  apb_run("apb alg 6", setup);
+  check(march_model.sessions.size() == 7, $sformatf(
+        "apb alg 6: the model plans %0d sessions", march_model.sessions.size()));
+  foreach (masks[s]) begin
+    if (s >= march_model.sessions.size()) break;
+    check(march_model.sessions[s] == masks[s] && march_model.session_passes[s] == ((s < 4) ? 0 : 1),
+          $sformatf(
+          "apb alg 6: the model plans session %0d as 0x%04h in pass %0d",
+          s,
+          march_model.sessions[s],
+          march_model.session_passes[s]
+          ));
+  end
+  check(apb_seen_fail_mask == KZ_NUM_MEMS'(1) << MpTwoRead, $sformatf(
+        "apb alg 6: FAIL_MASK 0x%04h", apb_seen_fail_mask));
+  apb_release("apb alg 6 release");
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 task automatic run_mp_test(input string name, output bit known);
@@ -2821,46 +3640,60 @@ task automatic run_mp_test(input string name, output bit known);
     return;
   end
   case (name)
-    "mp_raw_repair":                       bira_begin();
-    "mp_ring_conflict", "mp_extest_ports": extest_begin();
-    "mp_start_refusals", "mp_ucode_comp":  apb_begin();
-    default:                               march_begin();
+    "mp_raw_repair", "mp_repair_ports":                  bira_begin();
+    "mp_ring_conflict", "mp_extest_ports":               extest_begin();
+    "mp_start_refusals", "mp_ucode_comp", "mp_apb_alg6": apb_begin();
+    default:                                             march_begin();
   endcase
   march_model.power_budget = KZ_DEFAULT_BUDGET;
   case (name)
-    "mp_cminus_kinds":          mp_cminus_kinds();
-    "mp_comp_backgrounds":      mp_comp_backgrounds();
-    "mp_fault_data_out":        mp_fault_data_out();
-    "mp_fault_decoder":         mp_fault_decoder();
-    "mp_fault_interport":       mp_fault_interport();
-    "mp_both_reads":            mp_both_reads();
-    "mp_rf_stuck_read_drain":   mp_rf_stuck_read_drain();
-    "mp_stop_companion":        mp_stop_companion();
-    "mp_raw_repair":            mp_raw_repair();
-    "mp_start_refusals":        mp_start_refusals();
-    "mp_prog_error_first":      mp_prog_error_first();
-    "mp_prog_error_loop":       mp_prog_error_loop();
-    "mp_prog_error_undeclared": mp_prog_error_undeclared();
-    "mp_prog_error_same_write": mp_prog_error_same_write();
-    "mp_prog_error_raw":        mp_prog_error_raw();
-    "mp_session_weights":       mp_session_weights();
+    "mp_cminus_kinds":           mp_cminus_kinds();
+    "mp_comp_backgrounds":       mp_comp_backgrounds();
+    "mp_fault_data_out":         mp_fault_data_out();
+    "mp_fault_decoder":          mp_fault_decoder();
+    "mp_fault_interport":        mp_fault_interport();
+    "mp_both_reads":             mp_both_reads();
+    "mp_rf_stuck_read_drain":    mp_rf_stuck_read_drain();
+    "mp_stop_companion":         mp_stop_companion();
+    "mp_raw_repair":             mp_raw_repair();
+    "mp_start_refusals":         mp_start_refusals();
+    "mp_prog_error_first":       mp_prog_error_first();
+    "mp_prog_error_loop":        mp_prog_error_loop();
+    "mp_prog_error_undeclared":  mp_prog_error_undeclared();
+    "mp_prog_error_same_write":  mp_prog_error_same_write();
+    "mp_prog_error_raw":         mp_prog_error_raw();
+    "mp_session_weights":        mp_session_weights();
     "mp_transparent": begin
       tm_begin();
       mp_transparent();
     end
-    "mp_ring_conflict":         mp_ring_conflict();
-    "mp_extest_ports":          mp_extest_ports();
-    "mp_functional_ports":      mp_functional_ports();
-    "mp_abort_pass1":           mp_abort_pass1();
-    "mp_serial_pass1":          mp_serial_pass1();
-    "mp_rst_pass1":             mp_rst_pass1();
-    "mp_wrstn_pass1":           mp_wrstn_pass1();
-    "mp_first_access":          mp_first_access();
-    "mp_random":                mp_random();
-    "mp_cminus_2rw_time":       mp_cminus_2rw_time();
-    "mp_comp_2rw_time":         mp_comp_2rw_time();
-    "mp_ucode_comp":            mp_ucode_comp();
-    default:                    known = 1'b0;
+    "mp_ring_conflict":          mp_ring_conflict();
+    "mp_extest_ports":           mp_extest_ports();
+    "mp_functional_ports":       mp_functional_ports();
+    "mp_abort_pass1":            mp_abort_pass1();
+    "mp_serial_pass1":           mp_serial_pass1();
+    "mp_rst_pass1":              mp_rst_pass1();
+    "mp_wrstn_pass1":            mp_wrstn_pass1();
+    "mp_first_access":           mp_first_access();
+    "mp_random":                 mp_random();
+    "mp_cminus_2rw_time":        mp_cminus_2rw_time();
+    "mp_comp_2rw_time":          mp_comp_2rw_time();
+    "mp_ucode_comp":             mp_ucode_comp();
+    "mp_stop_double":            mp_stop_double();
+    "mp_prog_error_fails":       mp_prog_error_fails();
+    "mp_prog_error_single_port": mp_prog_error_single_port();
+    "mp_apb_abort_pass1":        mp_apb_abort_pass1();
+    "mp_spare_passes":           mp_spare_passes();
+    "mp_repair_ports":           mp_repair_ports();
+    "mp_double_fail_drain":      mp_double_fail_drain();
+    "mp_stop_unissued":          mp_stop_unissued();
+    "mp_pass1_commands":         mp_pass1_commands();
+    "mp_apb_alg6":               mp_apb_alg6();
+    "mp_tm_pass1": begin
+      tm_begin();
+      mp_tm_pass1();
+    end
+    default:                     known = 1'b0;
   endcase
 endtask
 
