@@ -242,6 +242,24 @@ function automatic void mp_sample();
           mp_pin_error($sformatf("mem %0d has no port %0d but drives it", mem, port));
         continue;
       end
+
+      // Pins that a port lacks stay 0 in every cycle
+      if (!kz_port_writes(
+              MEM_CFG[mem], port
+          ) && (pins.we !== 1'b0 || pins.wdata !== '0 || pins.wmask !== '0)) begin
+        mp_pin_error($sformatf(
+                     "mem %0d port %0d cannot write but drives we=%b wdata=0x%0h wmask=0x%0h",
+                     mem,
+                     port,
+                     pins.we,
+                     pins.wdata,
+                     pins.wmask
+                     ));
+      end
+      if (port != 0 && MEM_CFG[mem].spare_rows == 0 && pins.spare_row !== 1'b0) begin
+        mp_pin_error($sformatf("mem %0d has no spare rows but port %0d drives spare_row", mem, port
+                     ));
+      end
       if (pins.ce !== 1'b1) continue;
       if (mp_ce[mem][port] == 0) mp_first_ce[mem][port] = clk_cycles;
       mp_last_ce[mem][port] = clk_cycles;
