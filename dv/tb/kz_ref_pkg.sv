@@ -1346,25 +1346,23 @@ package kz_ref_pkg;
     // later access of a shifted stream would be reported again. The ports of
     // one memory are observed in increasing port order within a cycle.
     function string observe(int unsigned mem, kz_mem_req_t req);
-      return observe_port(mem, 0, req.we, req.spare_row, 1'b1, req.raw, req.addr, req.wdata,
-                          req.wmask);
+      return observe_port(mem, 0, req.we, req.spare_row, req.raw, req.addr, req.wdata, req.wmask);
     endfunction
 
-    function string observe_extra(int unsigned mem, int unsigned port, kz_mem_port_req_t req);
-      return observe_port(mem, port, req.we, req.spare_row, 1'b0, 1'b0, req.addr, req.wdata,
-                          req.wmask);
+    // Only port 0 has the raw pin, and it acts on every port of the memory,
+    // so an access of ports 1 to 3 is compared with the raw pin of port 0.
+    function string observe_extra(int unsigned mem, int unsigned port, kz_mem_port_req_t req,
+                                  logic raw);
+      return observe_port(mem, port, req.we, req.spare_row, raw, req.addr, req.wdata, req.wmask);
     endfunction
 
-    // Only port 0 has the raw pin. A flag rather than an x marks the other
-    // ports, because Verilator reads x as 0.
     function string observe_port(int unsigned mem, int unsigned port, logic we, logic spare_row,
-                                 bit has_raw, logic raw, logic [KZ_ADDR_W-1:0] addr,
+                                 logic raw, logic [KZ_ADDR_W-1:0] addr,
                                  logic [KZ_TDATA_W-1:0] wdata, logic [KZ_TDATA_W-1:0] wmask);
       kz_ref_access_t want;
       int unsigned    index;
       string          action;
       logic           same_data;
-      logic           same_raw;
       if (!armed || !mask[mem] || broken[mem]) return "";
       index  = seen[mem];
       action = we ? "write" : "read";
@@ -1385,9 +1383,8 @@ package kz_ref_pkg;
 
       want      = expected[mem][index];
       same_data = !want.we || (wmask === want.wmask && (wdata & want.wmask) === (want.wdata & want.wmask));
-      same_raw  = !has_raw || raw === want.raw;
-      if (port == want.port && we === want.we && spare_row === want.spare_row && same_raw &&
-          addr === want.addr && same_data) begin
+      if (port == want.port && we === want.we && spare_row === want.spare_row &&
+          raw === want.raw && addr === want.addr && same_data) begin
         return "";
       end
       errors++;

@@ -44,11 +44,11 @@ class diag_checker;
   endfunction
 
   // Read pins carry no data, so only a write compares data and enables.
-  // Ports 1 to 3 have no raw pin.
+  // The raw pin of port 0 acts on every port and is logged with each access.
   function bit same_access(input kz_ref_pkg::kz_ref_access_t observed,
                            input kz_ref_pkg::kz_ref_access_t expected);
     if (observed.we !== expected.we || observed.spare_row !== expected.spare_row ||
-        (observed.port == 0 && observed.raw !== expected.raw) || observed.addr !== expected.addr ||
+        observed.raw !== expected.raw || observed.addr !== expected.addr ||
         observed.port != expected.port) begin
       return 1'b0;
     end
@@ -503,6 +503,9 @@ task automatic diag_back_to_back();
   if (status.run_cycles != clean.run_cycles) begin
     error($sformatf("run_cycles %0d with fails, %0d without", status.run_cycles, clean.run_cycles));
   end
+  $display("%t back to back: %0d records, run_cycles %0d with fails and %0d without, frozen %0d",
+           $realtime, diag_model.records.size(), status.run_cycles, clean.run_cycles,
+           status.frozen_cycles);
   diag_finish_run("back to back", status);
 endtask
 

@@ -840,13 +840,22 @@ task automatic march_reset_mid();
   wait_clk(3000);
   u_sys.stop_random();
 
-  // A new run numbers its records from 0
+  // A new run numbers its records from 0. The stuck cell of memory 0 fails
+  // the R0 of MATS+ once in each port pass.
   march_clear_faults();
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) u_sys.forget(mem);
   march_add_fault(0, kz_stuck_at(kz_cell(1'b0, 'h2A, 6), 1'b1));
   march_run("after reset", march_setup(16'h0001, 2), status);
-  check(march_model.records.size() == 1 && march_model.records[0].seq == 0,
-        "after reset: the model expects one record numbered 0");
+  check(march_model.records.size() == mp_passes(0), $sformatf(
+        "after reset: the model expects %0d records, one per port pass, and has %0d",
+        mp_passes(0),
+        march_model.records.size()
+        ));
+  foreach (march_model.records[i]) begin
+    check(march_model.records[i].seq == KZ_SEQ_W'(i) && march_model.records[i].session == i,
+          $sformatf("after reset: model record %0d has seq %0d in session %0d", i,
+                    march_model.records[i].seq, march_model.records[i].session));
+  end
 endtask
 
 // -----------------------------------------------------------------------------
