@@ -227,12 +227,14 @@ module kz_func_monitor
             "mem %0d port %0d locked with sys_rdata 0x%0h", mem, port, sys_port_rdata_i[mem][port]
             ));
       end
-      if (mem_port_req_i[mem][port].ce !== 1'b0 && !kz_func_state.run_mask[mem]) begin
+      if ((mem_port_req_i[mem][port].ce !== 1'b0 || mem_port_req_i[mem][port].we !== 1'b0) &&
+          !kz_func_state.run_mask[mem]) begin
         report($sformatf(
-               "mem %0d port %0d locked with ce=%b outside a run",
+               "mem %0d port %0d locked with ce=%b we=%b outside a run",
                mem,
                port,
-               mem_port_req_i[mem][port].ce
+               mem_port_req_i[mem][port].ce,
+               mem_port_req_i[mem][port].we
                ));
       end
     end
@@ -263,8 +265,14 @@ module kz_func_monitor
           if (sys_rdata_i[mem] !== '0 && !kz_ref_external_test) begin
             report($sformatf("mem %0d locked with sys_rdata 0x%0h", mem, sys_rdata_i[mem]));
           end
-          if (mem_req_i[mem].ce !== 1'b0 && !kz_func_state.run_mask[mem]) begin
-            report($sformatf("mem %0d locked with ce=%b outside a run", mem, mem_req_i[mem].ce));
+          if ((mem_req_i[mem].ce !== 1'b0 || mem_req_i[mem].we !== 1'b0) &&
+              !kz_func_state.run_mask[mem]) begin
+            report($sformatf(
+                   "mem %0d locked with ce=%b we=%b outside a run",
+                   mem,
+                   mem_req_i[mem].ce,
+                   mem_req_i[mem].we
+                   ));
           end
           check_ports_locked(mem);
           if (kz_func_state.owned_known && !kz_func_state.owned[mem] && since_reset >= ReleaseCycles &&

@@ -24,8 +24,8 @@ module kz_op_monitor
         end
         for (int unsigned port = 1; port < KZ_PORTS_MAX; port++) begin
           if (mem_port_req_i[mem][port].ce !== 1'b0) begin
-            message = kz_op_check.observe_extra(mem, port, mem_port_req_i[mem][port],
-                                                mem_req_i[mem].raw);
+            message =
+                kz_op_check.observe_extra(mem, port, mem_port_req_i[mem][port], mem_req_i[mem].raw);
             if (message != "") tb_top.error(message);
           end
         end

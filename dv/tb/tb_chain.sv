@@ -321,8 +321,52 @@ module tb_chain;
             rdata
             ));
     end
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      for (int unsigned port = 1; port < KZ_PORTS_MAX; port++) begin
+        check_extest_port(label, dut_index, cells, mem, port);
+      end
+    end
     check(lock[dut_index] === '1, $sformatf(
           "%s: instance %0d lock_o 0x%04h", label, dut_index, lock[dut_index]));
+  endfunction
+
+  // Ports 1 to 3 as port 0. Pins without a cell, and every output of a port
+  // the memory lacks, are 0, and so is the system read data of a port that
+  // cannot read.
+  function automatic void check_extest_port(input string label, input int unsigned dut_index,
+                                            input kz_scan_t cells, input int unsigned mem,
+                                            input int unsigned port);
+    kz_mem_port_req_t           inputs;
+    kz_ref_pkg::kz_ref_word_t   outputs;
+    logic       [KZ_DATA_W-1:0] rdata;
+    bit                         reads;
+    kz_ref_pkg::kz_ref_wbr_get_port(cells, kz_ref_pkg::kz_ref_wbr_offset(KZ_DEFAULT_CFG, mem),
+                                    KZ_DEFAULT_CFG[mem], port, inputs, outputs);
+    inputs.ce = 1'b0;
+    inputs.we = 1'b0;
+    rdata     = KZ_DATA_W'(outputs & kz_ref_pkg::kz_ref_low_bits(KZ_DEFAULT_CFG[mem].width));
+    reads     = port < kz_port_count(KZ_DEFAULT_CFG[mem]) && kz_port_reads(KZ_DEFAULT_CFG[mem], port);
+    if (!reads) begin
+      rdata = '0;
+    end
+    check(mem_port_req[dut_index][mem][port] === inputs, $sformatf(
+          "%s: instance %0d mem %0d port %0d pins 0x%0h, cells 0x%0h",
+          label,
+          dut_index,
+          mem,
+          port,
+          mem_port_req[dut_index][mem][port],
+          inputs
+          ));
+    check(sys_port_rdata[dut_index][mem][port] === rdata, $sformatf(
+          "%s: instance %0d mem %0d port %0d sys_rdata 0x%0h, output cells 0x%0h",
+          label,
+          dut_index,
+          mem,
+          port,
+          sys_port_rdata[dut_index][mem][port],
+          rdata
+          ));
   endfunction
 
   // Cells of a request per memory, each with CE set where mask has its bit
@@ -396,6 +440,23 @@ module tb_chain;
             seen_outputs,
             outputs
             ));
+      for (int unsigned port = 1; port < kz_port_count(KZ_DEFAULT_CFG[mem]); port++) begin
+        kz_mem_port_req_t port_cells;
+        kz_mem_port_req_t seen_port_inputs;
+        kz_ref_pkg::kz_ref_wbr_get_port(cells, offset, KZ_DEFAULT_CFG[mem], port, port_cells,
+                                        outputs);
+        kz_ref_pkg::kz_ref_wbr_get_port(data_out >> low, offset, KZ_DEFAULT_CFG[mem], port,
+                                        seen_port_inputs, seen_outputs);
+        check(seen_port_inputs === '0 && seen_outputs === outputs, $sformatf(
+              "%s: mem %0d port %0d captured inputs 0x%0h outputs 0x%0h, expected 0 and 0x%0h",
+              label,
+              mem,
+              port,
+              seen_port_inputs,
+              seen_outputs,
+              outputs
+              ));
+      end
     end
   endtask
 

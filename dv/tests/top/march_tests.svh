@@ -802,9 +802,10 @@ endtask
 // rst_ni alone in mid-march: no spurious access, memories back in function
 task automatic march_reset_mid();
   /* verilator no_inline_task */
-  kz_setup_t  setup;
-  kz_status_t status;
-  string      messages[$];
+  kz_setup_t   setup;
+  kz_status_t  status;
+  string       messages[$];
+  int unsigned passes;
 
   setup = march_setup('1, 1);
   march_model.run(setup);
@@ -846,15 +847,20 @@ task automatic march_reset_mid();
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) u_sys.forget(mem);
   march_add_fault(0, kz_stuck_at(kz_cell(1'b0, 'h2A, 6), 1'b1));
   march_run("after reset", march_setup(16'h0001, 2), status);
-  check(march_model.records.size() == mp_passes(0), $sformatf(
+  passes = mp_passes(0);
+  check(march_model.records.size() == passes, $sformatf(
         "after reset: the model expects %0d records, one per port pass, and has %0d",
-        mp_passes(0),
+        passes,
         march_model.records.size()
         ));
   foreach (march_model.records[i]) begin
     check(march_model.records[i].seq == KZ_SEQ_W'(i) && march_model.records[i].session == i,
-          $sformatf("after reset: model record %0d has seq %0d in session %0d", i,
-                    march_model.records[i].seq, march_model.records[i].session));
+          $sformatf(
+          "after reset: model record %0d has seq %0d in session %0d",
+          i,
+          march_model.records[i].seq,
+          march_model.records[i].session
+          ));
   end
 endtask
 
