@@ -762,6 +762,7 @@ task automatic apb_pslverr();
       12'h1FC,
       12'h280,
       12'h2FC,
+      12'h300,
       12'h400,
       12'h800,
       12'hFFC,
