@@ -129,14 +129,16 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | March C- on memory 2 (4,096 words) | 10n + 40 = 41,000 cycles | 40,977 cycles | `make test`, `march_cminus_4096` |
 | Raw March C- on memory 2 (repair bypassed, spare columns tested) | 10n + 40 = 41,000 cycles | 40,986 cycles | `make test`, `march_cminus_4096_raw` |
 | Transparent March C- on memory 2 (4,096 words), prediction and test pass | 30n + 100 = 122,980 cycles | 122,903 cycles, content unchanged | `make test`, `tm_cminus_4096_time` |
-| 16 mixed memories in one session, March C- | 1.02 x memory 1 alone (167,134 cycles) | 163,857 cycles, equal to memory 1 alone | `make test`, `march_session_16` |
+| First session of a March C- run on all 16 memories (port pass 0 of every memory) | 1.02 x memory 1 alone (167,134 cycles) | within 163,857 cycles, equal to memory 1 alone (an upper bound: the run total less the distance between the last operations of sessions 0 and 1). The whole run, with pass 1 of memories 0, 5 and 6 in a second session, takes 168,982 cycles | `make test`, `march_session_16` |
+| March C- on memory 5 (512 words, two read-write ports) through both port passes | 20n + 100 = 10,340 cycles | 10,262 cycles in two sessions | `make test`, `mp_cminus_2rw_time` |
+| March C- with companions (algorithm 6) on memory 5, budget that admits the doubled weight | no cycle more than March C- | 10,262 cycles, equal to March C- at the same budget | `make test`, `mp_comp_2rw_time` |
 | March C- with 1,992 fails on three memories, drained through KZ_DIAG at the WRCK rate | no record lost, pause and resume cycles reported | 1,992 records in order, none lost or duplicated, 1,069,915 frozen cycles | `make test`, `diag_2000_fails` |
 | Fail records accepted on consecutive cycles | one per cycle | one per cycle, 32 in a row | `make test`, `dv/unit/diag` and `diag_back_to_back` |
 | BIRA repair rate on random fault maps that the exhaustive allocator repairs with the usable spares | at least 95% for every spare pair | 96.1% or more for all 25 pairs from 0 and 0 to 4 and 4 (lowest 96.1% at 4 and 4, then 97.4% at 3 and 3 and at 3 and 4), 1,000 repairable maps each | `make test`, `dv/unit/bira` |
 | BIRA repair rate as above, on the geometry of memory 3 (1,024 words of 72 bits, mux 4) | at least 95% for every spare pair | 96.0% or more for all 25 pairs (lowest 96.0% at 4 and 4, then 98.0% at 3 and 4), 1,000 repairable maps each, no pair missed | `make bira-rates` (not in CI) |
 | Analyzer cells, memories with 2 and 2 spares | at most 4,000 each | 2,550 to 3,627 (memory 9, 72 bits) | `make synth`, per-unit table |
 | Analyzer cells, memories 3, 7 and 12 (4 and 4 spares) | at most 12,000 | 13,565, 12,278 and 12,922 (all three missed in the last run, see known issues) | `make synth`, per-unit table |
-| Sessions under a cap of 8 weights, all 16 memories, MATS+ | sum of the sessions' depths plus the stated gaps | 5 sessions, 194,596 cycles, 6 cycles between sessions | `make test`, `session_budget`, `march_session_gap` |
+| Sessions under a cap of 8 weights, all 16 memories, MATS+ | sum of the sessions' depths plus the stated gaps | 6 sessions (the sixth holds pass 1 of memories 0, 5 and 6), 197,161 cycles, equal to the reference model's issue cycles plus gaps, 6 cycles between sessions | `make test`, `session_budget`, `march_session_gap` |
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 218,554 cells (45,235 of them ABC buffers), 37,505 flops, `kz_apb` 1,772 cells, collars 757 to 4,334 cells per slot, before placement and without wire parasitics | `make synth` |
 | Formal proofs | full proofs, none undecided | 14 of 14 proved by k-induction (kz_diag, kz_apb, kz_sched, kz_seq, kz_slot, kz_handshake, kz_bira_sub, kz_bira_spares, kz_fuse), 35 s in the CI run on 8 cores. The `kz_seq` proof shows that a prediction pass issues no write, that a pass-end op never has `valid` and that `first` marks reads only | `make formal`, `.ci/run` |
@@ -171,9 +173,15 @@ that fail, each with its reason.
 | BIRA rate against a physical allocator | Against an allocator that may use a faulty spare row whose failing bits the chosen columns cover, six pairs with three or four spare rows reach 91.96% to 94.87% (`make test`, `dv/unit/bira`). The specification counts a faulty spare as unusable. |
 | Soft repair loads the chain in parallel | Power-up loads and burns shift the repair chain, but a soft repair captures the new values into the shift stages of the chain in one cycle and then updates the locked memories. A shift of the whole chain would hold the repair pins back by 554 cycles, while the specification lets them change in the second cycle after the request. |
 | Formal proof limits | Each harness applies reset only at the start, the handshake proofs treat synchronizer flops as ideal, and two planner checks (`a_plan_late`, `a_session_empty`) run in simulation only. The `rtl/wsp` wrappers around `kz_handshake`, `kz_bira` apart from `kz_bira_sub` and `kz_bira_spares`, and `kz_collar` and `kz_agen` are covered by simulation only, so the MISR, the base register and the verdict of the collar are checked by the slot bench and the top-level tests only. |
-| Status snapshot area | `kz_wsp` holds the 668-bit status three times (the `clk_i` snapshot, the WRCK holding register and the shift stage). With the 649-bit status of version 1.0 that was 3,110 flops in all. Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. |
+| Status snapshot area | `kz_wsp` holds the 727-bit status of version 1.2 three times (the `clk_i` snapshot, the WRCK holding register and the shift stage), 3,376 of its flops in the `make synth` run of the multi-port tree. Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. |
 | Status age margin | At a `clk_i` to WRCK ratio of 2 the status capture age is bounded by 7.5 WRCK cycles against the 8 allowed, and a synchronizer that resolves late adds about 1.5 more. At 80 and 20 MHz the bound holds with margin. |
-| Counter saturation at top level | No top-level test saturates a 24-bit fail counter, because one run on the default cluster gives a memory at most about 11.4 million fails. Saturation is checked in the diagnosis unit bench. |
+| Counter saturation at top level | No top-level test saturates a 27-bit fail counter, because one run on the default cluster gives a memory at most about 12.2 million failing reads (memory 1), against 134,217,727. Saturation is checked in the diagnosis unit bench, and the bin is listed in `dv/cov/known_misses.txt`. |
+| Port kinds outside the clusters | No memory of `KZ_DEFAULT_CFG` or `KZ_PNR_CFG` is a 1R2W or a 3R1W register file, and the top-level testbench builds only these two clusters, so these kinds and port pass 2 are checked only through the pass functions of `kz_pkg` against the pass table of the specification (`port_model_selftest`) and in the unit benches. Their cover bins are listed in `dv/cov/known_misses.txt`. |
+| Read latency 2 on ports 1 to 3 | Every multi-port memory of the two clusters has read latency 1, so no top-level test runs ports 1 to 3 or a companion read at latency 2. |
+| Companion credits on single-port memories | No test shows that a write with a companion field on a single-port memory takes a read credit, because no stimulus at the pins makes the credit limit visible for it deterministically. |
+| Abort between two sessions | No test lands an abort exactly in the gap between two port-pass sessions, because the specification does not give the delay from a command to the pins to the cycle. |
+| External test cells of ports 1 to 3 in the older tests | The single-instance `extest_` tests and the ring check of the transparent control tests set and check the cells of port 0 only. Ports 1 to 3 are covered by `mp_extest_ports`, `mp_ring_conflict` and the chain test `extest_chain`. |
+| First-session figure | The block does not show the cycle at which a run starts, so `march_session_16` bounds the end of session 0 from above (the run total less the distance between the last operations of sessions 0 and 1) instead of measuring it. |
 | Mutant draw rules | `draw.py` never draws a line in a reset branch, so no row changes a reset value. Wrong reset values are caught only by the tests, the X checks of the assertions and the gate-level reset check. |
 | Mutant equivalence proofs | `equiv/<module>` proves a mutated module equal to the tree's by pairing flops and nets by name (Yosys `equiv_simple`), with X read as 0, from the first clock edge on. It takes only a module without parameters and with one clock edge, compares no RTL assertions and says nothing about the power-up state before the first edge. One row (M029) rests on it. |
 | Test build optimization | The testbench C++ is built at -O1 because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). The construct has not been found. |
