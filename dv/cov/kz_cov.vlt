@@ -30,3 +30,36 @@ coverage_off -file "*rtl/fuse/kz_fuse_otp.sv" -lines 56
 // Default arm, reached only by a next word after PH_END, which
 // a_next_past_end forbids
 coverage_off -file "*rtl/fuse/kz_fuse_rec.sv" -lines 127
+
+// pass_ports, a constant function that sets localparams at elaboration, so
+// the simulation never runs it
+coverage_off -file "*rtl/slot/kz_agen.sv" -lines 94-108
+
+// comp_beside, a constant function that sets localparams at elaboration
+coverage_off -file "*rtl/slot/kz_agen.sv" -lines 117-124
+
+// Raising arm of the port clash flag, which only a_port_clash reads. A clash
+// in a test session is a design error, so the arm stays dead.
+coverage_off -file "*rtl/slot/kz_agen.sv" -lines 409-411
+
+// reading_ports, a constant function that sets a localparam at elaboration
+coverage_off -file "*rtl/slot/kz_collar.sv" -lines 91-95
+
+// in_cells, out_cells and port_offset, constant functions that size the
+// ring at elaboration (port_spare above them is also called at run time)
+coverage_off -file "*rtl/slot/kz_wbr.sv" -lines 71-86
+
+// companion_mems, a constant function that sets a localparam at elaboration
+coverage_off -file "*rtl/diag/kz_diag_intake.sv" -lines 62-68
+
+// port_table, a constant function that sets localparams at elaboration
+coverage_off -file "*rtl/diag/kz_diag_record.sv" -lines 51-59
+
+// Checks of the constant program ROM, run only by initial assertions. They
+// read no input of a test, so no test changes the lines they execute, and
+// their failing returns need a broken table.
+coverage_off -file "*rtl/seq/kz_seq_rom.sv" -lines 205-281
+
+// Assertion bookkeeping of the companion words, whose flags rise only on a
+// word that the assertions below it forbid
+coverage_off -file "*rtl/seq/kz_seq_fetch.sv" -lines 188-199
