@@ -92,7 +92,8 @@ module kz_cov_monitor
     PROG_SAME_WRITE,
     PROG_UNDECLARED,
     PROG_RAW,
-    PROG_SPARE_REGION
+    PROG_SPARE_REGION,
+    PROG_RESERVED
   } prog_error_e;
 
   // verilog_format: off  Verible does not align localparam values
@@ -333,6 +334,7 @@ module kz_cov_monitor
       bins undeclared    = {PROG_UNDECLARED};
       bins raw           = {PROG_RAW};
       bins spare_region  = {PROG_SPARE_REGION};
+      bins reserved      = {PROG_RESERVED};
     }
   endgroup
 
@@ -577,7 +579,8 @@ module kz_cov_monitor
           count = (insn.count == 0) ? 1 : (insn.count == 7) ? KZ_OPS_PER_ELEM : int'(insn.count);
           for (int unsigned op = 0; op < count; op++) begin
             comp = program_comp(int'(setup.alg), pc, op);
-            if (comp.kind != KZ_COMP_NEXT && comp.kind != KZ_COMP_SAME) continue;
+            if (comp.kind == KZ_COMP_NONE) continue;
+            if (comp.kind != KZ_COMP_NEXT && comp.kind != KZ_COMP_SAME) return PROG_RESERVED;
             if (!companions) return PROG_UNDECLARED;
             if (setup.raw) return PROG_RAW;
             if (setup.spare_region) return PROG_SPARE_REGION;
