@@ -55,6 +55,10 @@ coverage_off -file "*rtl/diag/kz_diag_intake.sv" -lines 62-68
 // port_table, a constant function that sets localparams at elaboration
 coverage_off -file "*rtl/diag/kz_diag_record.sv" -lines 51-59
 
+// main_step_masks, a constant function that sets a localparam of the
+// assertions at elaboration
+coverage_off -file "*rtl/diag/kz_diag_record.sv" -lines 217-223
+
 // Checks of the constant program ROM, run only by initial assertions. They
 // read no input of a test, so no test changes the lines they execute, and
 // their failing returns need a broken table.
