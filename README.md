@@ -152,5 +152,5 @@ that fail, each with its reason.
 | Counter saturation at top level | No top-level test saturates a 24-bit fail counter, because one run on the default cluster gives a memory at most about 11.4 million fails. Saturation is checked in the diagnosis unit bench. |
 | Mutant draw rules | `draw.py` never draws a line in a reset branch, so no row changes a reset value. Wrong reset values are caught only by the tests, the X checks of the assertions and the gate-level reset check. |
 | Mutant equivalence proofs | `equiv/<module>` proves a mutated module equal to the tree's by pairing flops and nets by name (Yosys `equiv_simple`), with X read as 0, from the first clock edge on. It takes only a module without parameters and with one clock edge, compares no RTL assertions and says nothing about the power-up state before the first edge. One row (M029) rests on it. |
-| Test build optimization | The testbench C++ is built at -O1 because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). The construct has not been found. |
+| Test build optimization | The design and monitor C++ of the testbenches is built at -O1, and the files that hold only test tasks without optimization, because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). The construct has not been found. |
 | Verible formatting | `make lint` checks the layout against `rtl/lint/verible.flags`, but Verible cannot align `localparam` values, typedefs or coverpoint bins and splits a case on a concatenation, so 87 regions stay in `verilog_format: off`. It also puts every argument of a long call in the testbench on a line of its own. The layout was made with the Verible build of this machine (version `head`), and another Verible version may format some lines differently and fail `make lint`. |
