@@ -1074,6 +1074,51 @@ in clock cycles, or in global steps for the handshake.
      - k-induction
      - 10
      - 7
+   * - ``kz_sched`` (passes)
+     - 16 memories, ``KZ_DEFAULT_CFG``, the planner's own assertions
+       assumed
+     - Every session starts with the next session index, and a memory
+       enters a session only in a port pass that it has. Pass p of a memory
+       runs only after its pass p-1, and every pass of every memory of the
+       mask has run when the last session ends. A start of algorithm 6 in a
+       raw or spare-region run is refused with the algorithm error, and no
+       run with companions is taken as transparent. A program error ends
+       the run at once with its own error, and a ring conflict sets its
+       error.
+     - k-induction
+     - 8
+     - 42
+   * - ``kz_sched_plan``
+     - ``KZ_DEFAULT_CFG``, and a wide cluster of every port kind (3R1W
+       and 1R2W among them, up to three passes) with a budget above the
+       largest weight sum
+     - The planner closes sessions pass by pass. A memory is planned into a
+       session of its own pass only, the first session of each pass follows
+       the last of the pass before, no closed session is empty, and the
+       session count stays within the session field.
+     - k-induction
+     - 4
+     - 62 and 83
+   * - ``kz_diag_queue``
+     - 16 memories, primary and companion fail bits
+     - One grant per cycle takes one pending fail bit. The grants of one
+       entry go up in memory index, with the primary read of a memory before
+       its companion, and the head entry retires only after its last grant.
+     - k-induction
+     - 6
+     - 2
+   * - ``kz_slot_ports``
+     - Memory 5 of ``KZ_PNR_CFG`` (2RW), and a 2R2W register file
+     - No cycle that the slot drives, in parallel test or in a ring access,
+       writes a word through one port while another port of the memory
+       accesses the same word.
+     - k-induction
+     - 8
+     - 9 and 8
+
+The multi-port rows were measured by one ``make formal`` run of the
+multi-port tree on the shared machine, where all 20 proofs took 281 s of
+proof time.
 
 Order strings are written from position 0, as in the Sub-analyzers section
 of the Konstanz-MBIST Interface Specification.
