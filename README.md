@@ -145,8 +145,8 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Mutants | at least 36 rows, three on every unit, at most two waived | 51 rows, at least three on every unit: 50 killed, 1 proved equivalent by `dv/mutants/equiv.py` (M029, a widened part-select of `kz_apb` whose extra bits the assignment drops), none waived. M030 left the table when the APB read decode rewrote its line. M029 and M030 had left the table once while their lines were still in the RTL and came back unchanged, and M031 came back on the line that now does its job. M041, once waived, is killed by the four-state bench `unit/rst_sync` on Icarus, and M046, once waived, by the restart cases of `unit/seq`. M004 is applied to its own branch again. See `doc/implementation.rst`, Mutants | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.1 with the APB read multiplexer on the registered decode (run E): 0 DRC and 0 antenna violations, setup +0.438 ns (slow) and +1.187 ns (fast), hold +0.071 ns (slow) and +0.044 ns (fast), no endpoint under 0.3 ns of setup slack at the slow corner, 83,329 cells, 17,477 flops, 33.7% of a 2,214 x 2,211 um core, 2 h 41 min on 8 cores. Run D of the tree before that change missed slow-corner setup by 0.264 ns on the APB read path. See `doc/implementation.rst`, Layout runs | `make pnr` |
 | Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.1 (run E): reset check from X passes (memories released after 1,678 cycles) and 24 of 24 tests of `dv/gls/gls.list` pass, among them the transparent control tests `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test`. Run D's netlist had passed the same 24 | `make gls` |
-| Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit at least 99.5% of lines and 97.9% of branches (`kz_seq`: an element without reads and the false returns of an elaboration-time ROM check), block 99.9% (2,283 of 2,285 lines) and 99.7% (888 of 891 branch arms), 4 exclusions with reasons | `make coverage`, coverage phase of `.ci/run` |
-| Cover points and functional bins | every one hit or listed | 10 of 10 `KZ_COVER` points, 338 of 339 bins, among them the 11 of `cg_transparent` (abort, WS_EXTEST and WS_INTEST_RING load in each pass) and the failing-verdict and deferred-abort corners (the fail counter saturation bin is listed as unreachable at the top level) | `make coverage`, coverage phase of `.ci/run` |
+| Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit 100% of lines and every unit 100% of branches except `kz_seq` at 99.4% (167 of 168, a prediction pass without reads), block 100% (2,598 of 2,598 lines) and 99.9% (1,008 of 1,009 branch arms), 14 exclusions with reasons, 10 of them constant functions of the multi-port code that only set parameters at elaboration | `make coverage`, coverage phase of `.ci/run` |
+| Cover points and functional bins | every one hit or listed | 10 of 10 `KZ_COVER` points, 401 of 418 bins. Every memory kind of the two clusters, every port pass, companion kind and error they can reach is hit. The 17 missed bins are listed: 15 for the 1R2W and 3R1W kinds that no cluster of the testbench has, the fail counter saturation, and the reserved companion kind, which only the sequencer bench drives | `make coverage`, coverage phase of `.ci/run` |
 | `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | 8 cores, beside other builds: 2,953 s, test 2,171 s (190 passed, 0 failed, 8,629 s CPU), coverage 17 s, lint 80 s, elab 54 s, formal 36 s (14 of 14), mutants 729 s (51 rows, 50 killed, 1 proved, 3,719 s CPU). 2 cores: not measured on a quiet machine; the CPU seconds of the 8-core run give at least 6,250 s (104 minutes), and the earlier run held to 2 cores beside a layout took 6,735 s (112 minutes). The 100-minute aim on 2 cores is missed, see known issues | `.ci/run` |
 
 The repair rate counts a faulty spare as unusable, as the analyzer does.
