@@ -1666,7 +1666,46 @@ File                Lines      Code                                      Reason
 Coverage results
 ----------------
 
-The figures below were measured by the coverage phase of ``bash .ci/run``
+The coverage phase of ``bash .ci/run`` on the multi-port tree (version
+1.2, default cluster) merged the 14 unit bench entries and the 219
+top-level and chain tests of ``make test``, all of which passed. The units
+are listed below, with lines and branches as hit and total after the
+exclusions above.
+
+==========  ========================  ====================  ======
+Unit        Lines                     Branches              Cover
+==========  ========================  ====================  ======
+kz_wsp      154 of 154 (100%)         84 of 84 (100%)       None
+kz_apb      185 of 185 (100%)         76 of 76 (100%)       None
+kz_sched    352 of 352 (100%)         110 of 110 (100%)     4 of 4
+kz_seq      433 of 433 (100%)         167 of 168 (99.4%)    None
+kz_bus      58 of 58 (100%)           10 of 10 (100%)       None
+kz_agen     97 of 97 (100%)           55 of 55 (100%)       None
+kz_wbr      143 of 143 (100%)         40 of 40 (100%)       None
+kz_collar   154 of 154 (100%)         59 of 59 (100%)       None
+kz_diag     216 of 216 (100%)         72 of 72 (100%)       None
+kz_bira     449 of 449 (100%)         166 of 166 (100%)     2 of 2
+kz_fuse     320 of 320 (100%)         151 of 151 (100%)     4 of 4
+kz_top      37 of 37 (100%)           18 of 18 (100%)       None
+Block       2,598 of 2,598 (100%)     1,008 of 1,009        10 of 10
+                                      (99.9%)
+==========  ========================  ====================  ======
+
+The missed arm is ``kz_seq_fetch.sv`` line 177, a prediction pass of an
+element without reads. Ten of the 14 exclusions are constant functions of
+the multi-port code (port tables, cell counts, companion masks), which set
+parameters at elaboration and never run in simulation, and one is the arm
+that raises the port clash flag of ``kz_agen``, which only an assertion
+reads. Of the 418 functional bins 401 were hit. The 17 others are listed in
+``dv/cov/known_misses.txt``: 15 belong to the 1R2W and 3R1W kinds, which
+neither cluster of the testbench has, one is the saturated fail counter
+and one the reserved companion kind, which only the sequencer bench drives.
+In the first coverage run of the merged tree the port passes and
+companions were sampled from an open input, because the coverage monitor
+was not connected to ports 1 to 3. It is now.
+
+The figures of version 1.0 follow. They were measured by the coverage
+phase of ``bash .ci/run``
 (``make coverage-report`` after ``make test``) on the default cluster, over
 the 12 unit bench entries and the 141 top-level and chain tests of
 ``make test``, all of which passed. Lines and branches are given as hit and
