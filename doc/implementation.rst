@@ -239,8 +239,8 @@ endpoint failed 80 MHz at the slow corner.
 =================================  ==========  ==========  ==========  ==========  ==========  ==========
 Figure                             Flat        Units kept  Reworked    1.0         1.1         1.2
 =================================  ==========  ==========  ==========  ==========  ==========  ==========
-Cells as synthesized               498,144     343,903     206,106     207,031     218,554     264,747
-Buffers among them                 271,554     117,217     42,868      42,957      45,235      72,984
+Cells as synthesized               498,144     343,903     206,106     207,031     218,554     264,435
+Buffers among them                 271,554     117,217     42,868      42,957      45,235      72,816
 Flops                              39,427      39,730      35,012      35,014      37,505      40,675
 Latches                            0           0           0           0           0           0
 Worst setup slack, slow corner     +0.445 ns   +0.720 ns   +0.720 ns   +1.380 ns   +1.380 ns   +1.380 ns
@@ -249,14 +249,18 @@ Worst setup slack, wrck_i paths    +4.163 ns   +4.054 ns   +4.054 ns   +4.054 ns
 Worst setup slack, feedthrough     +0.445 ns   +0.720 ns   +0.720 ns   +1.380 ns   +1.380 ns   +1.380 ns
 Worst setup slack, crossings       +6.263 ns   +6.539 ns   +6.539 ns   +6.539 ns   +6.539 ns   +6.382 ns
 Failing endpoints                  0           0           0           0           0           0
-Run time on a shared machine       3,109 s     6,527 s     2,382 s     2,215 s     1,517 s     2,765 s
+Run time on a shared machine       3,109 s     6,527 s     2,382 s     2,215 s     1,517 s     7,451 s
 Cores                              4           2           2           2           2           2
 =================================  ==========  ==========  ==========  ==========  ==========  ==========
 
-The run of version 1.2 was made on commit 30d2648 of the multi-port tree,
-and the RTL under ``rtl/`` has not changed since. Its summary
-(``$(BUILD)/synth/summary.txt``) gives 46,193 cells, 27,749 buffers and
-3,170 flops more than version 1.1. The worst slack stays at +1.380 ns on
+The run of version 1.2 was made on the RTL of the multi-port tree as it is
+released, on a machine that also ran a regression, which explains its run
+time. Its summary (``$(BUILD)/synth/summary.txt``) gives 45,881 cells,
+27,581 buffers and 3,170 flops more than version 1.1. An earlier run on the
+tree before the assertions of the design review (commit 30d2648) gave
+264,747 cells and the same slack figures, and the per-unit figures of this
+section come from it. The two differ by at most 135 cells per unit
+(``kz_diag``), within the spread of the flow. The worst slack stays at +1.380 ns on
 the feedthrough budget, which paths of port 0 (``sys_req_i`` to
 ``mem_req_o``) and of ports 1 to 3 (``sys_port_req_i`` to
 ``mem_port_req_o``) reach alike. The ``clk_i`` paths keep +5.300 ns. The
@@ -267,8 +271,9 @@ WRCK. The crossing check found 13,665 crossing endpoints (13,094 in version
 The setup check of the timing run reports 2,241 register clock pins that
 see both clocks, one for every bit of the boundary register. Before the
 fanout buffering of the timing run the worst slack was -429.152 ns
-(-410.095 ns in version 1.1), and the buffering inserted 26,187 buffers,
-which took the netlist to 290,934 cells.
+(-410.095 ns in version 1.1), and the buffering inserted 26,201 buffers,
+which took the netlist to 290,636 cells (26,187 and 290,934 in the run on
+30d2648).
 
 The tightest unit of version 1.2 is ``kz_sched``, whose worst path into its
 registers starts at ``penable_i`` and has +1.959 ns of slack through 31

@@ -136,11 +136,11 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Fail records accepted on consecutive cycles | one per cycle | one per cycle, 32 in a row | `make test`, `dv/unit/diag` and `diag_back_to_back` |
 | BIRA repair rate on random fault maps that the exhaustive allocator repairs with the usable spares | at least 95% for every spare pair | 96.1% or more for all 25 pairs from 0 and 0 to 4 and 4 (lowest 96.1% at 4 and 4, then 97.4% at 3 and 3 and at 3 and 4), 1,000 repairable maps each | `make test`, `dv/unit/bira` |
 | BIRA repair rate as above, on the geometry of memory 3 (1,024 words of 72 bits, mux 4) | at least 95% for every spare pair | 96.0% or more for all 25 pairs (lowest 96.0% at 4 and 4, then 98.0% at 3 and 4), 1,000 repairable maps each, no pair missed | `make bira-rates` (not in CI) |
-| Analyzer cells, memories with 2 and 2 spares | at most 4,000 each | 2,550 to 3,627 (memory 9, 72 bits) | `make synth`, per-unit table |
-| Analyzer cells, memories 3, 7 and 12 (4 and 4 spares) | at most 12,000 | 13,565, 12,278 and 12,922 (all three missed in the last run, see known issues) | `make synth`, per-unit table |
+| Analyzer cells, memories with 2 and 2 spares | at most 4,000 each | at most 3,820 (memory 9, 72 bits) | `make synth`, per-unit table |
+| Analyzer cells, memories 3, 7 and 12 (4 and 4 spares) | at most 12,000 | 13,487, 11,824 and 12,307 (memories 3 and 12 missed, see known issues) | `make synth`, per-unit table |
 | Sessions under a cap of 8 weights, all 16 memories, MATS+ | sum of the sessions' depths plus the stated gaps | 6 sessions (the sixth holds pass 1 of memories 0, 5 and 6), 197,161 cycles, equal to the reference model's issue cycles plus gaps, 6 cycles between sessions | `make test`, `session_budget`, `march_session_gap` |
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
-| Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, 0 failing endpoints, 218,554 cells (45,235 of them ABC buffers), 37,505 flops, `kz_apb` 1,772 cells, collars 757 to 4,334 cells per slot, before placement and without wire parasitics | `make synth` |
+| Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | Version 1.2: +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, +4.128 ns on `wrck_i`, 0 failing endpoints, 0 crossings without an exception, 264,435 cells (72,816 buffers), 40,675 flops, `kz_apb` 1,842 cells, collars 856 to 4,510 cells per slot, before placement and without wire parasitics. Version 1.1 had 218,554 cells and 37,505 flops | `make synth` |
 | Formal proofs | full proofs, none undecided | 20 of 20 proved by k-induction (kz_apb, kz_bira_spares at 2 and 4 spares, three kz_bira_sub orders, kz_diag, kz_diag_queue, kz_fuse, kz_handshake both ways, kz_sched_control, kz_sched_passes, kz_sched_plan on two clusters, kz_seq, kz_slot on memories 0 and 3, and kz_slot_ports on a 2RW and a 2R2W memory), 281 s of proof time in all in a `make formal` run of the multi-port tree beside other builds. `kz_slot_ports` shows that no cycle that the slot drives writes a word through one port while another port of the memory accesses it | `make formal`, `.ci/run` |
 | Mutants | at least 36 rows, three on every unit, at most two waived | 51 rows, at least three on every unit: 50 killed, 1 proved equivalent by `dv/mutants/equiv.py` (M029, a widened part-select of `kz_apb` whose extra bits the assignment drops), none waived. M030 left the table when the APB read decode rewrote its line. M029 and M030 had left the table once while their lines were still in the RTL and came back unchanged, and M031 came back on the line that now does its job. M041, once waived, is killed by the four-state bench `unit/rst_sync` on Icarus, and M046, once waived, by the restart cases of `unit/seq`. M004 is applied to its own branch again. See `doc/implementation.rst`, Mutants | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.1 with the APB read multiplexer on the registered decode (run E): 0 DRC and 0 antenna violations, setup +0.438 ns (slow) and +1.187 ns (fast), hold +0.071 ns (slow) and +0.044 ns (fast), no endpoint under 0.3 ns of setup slack at the slow corner, 83,329 cells, 17,477 flops, 33.7% of a 2,214 x 2,211 um core, 2 h 41 min on 8 cores. Run D of the tree before that change missed slow-corner setup by 0.264 ns on the APB read path. See `doc/implementation.rst`, Layout runs | `make pnr` |
@@ -167,7 +167,7 @@ that fail, each with its reason.
 | Unit-by-unit layout | The second layout attempt is set up (`make pnr KZ_UNIT=...`) but was not needed. Only `kz_apb` was routed with it (0 DRC, setup +0.477 ns, hold +0.127 ns at the fast corner), `kz_slot` was placed and `kz_wsp` passed clock tree synthesis. Each unit port may use 40% of its clock period, so two units on one path may together use more than a period, and an assembled block would have to be timed again. |
 | CI time on 2 cores | The last CI run, on 8 cores beside other builds, used 12,500 s of CPU (test 8,629 s, mutants 3,719 s), so a run held to 2 cores needs at least 6,250 s (104 minutes), above the 100 minutes aimed at and within CI's 120. The testbenches now compile their test-task files without optimization and the mutant rows on unit benches rebuild from the compiler cache of the test phase, which took the top-level testbench build with coverage to 945 s of CPU, but the test runs themselves (5,785 s of CPU) dominate. A run held to 2 cores on a quiet machine was not made, because the machine carried a layout and other builds for the whole time available. The earlier run held to 2 cores beside a layout took 6,735 s. |
 | Fuse program tie in `meet_apb_fuse_pgm` | The test cannot see the cycle in which a KZ_FUSE_PGM request reaches the repair unit, so it sweeps the APB start across it, checks that the outcome switches once from start taken to burn taken within 0 to 4 cycles after the update edge, and accepts either outcome at the switch. The tie itself (start taken, burn refused) is checked only through that switch point. |
-| Analyzer cells at 4 and 4 spares | The last `make synth` counts 13,565 cells for memory 3, 12,278 for memory 7 and 12,922 for memory 12 against the 12,000 budget. Memory 7 had 11,695 in the run before with the same analyzer RTL, so the count varies by about 5% between runs of the flow. A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
+| Analyzer cells at 4 and 4 spares | The `make synth` run of version 1.2 counts 13,487 cells for memory 3, 11,824 for memory 7 and 12,307 for memory 12 against the 12,000 budget, and the run of version 1.1 had 13,565, 12,278 and 12,922 with the same analyzer RTL, so the count varies by about 5% between runs of the flow. A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
 | BIRA margin at 4 and 4 | The 4 and 4 pair repairs 96.1% of the maps on the unit bench geometry (256 words, 16 bits) and 96.0% on the geometry of memory 3 (1,024 words, 72 bits), close to the 95% target. The other memories of the default cluster are not measured. |
 | BIRA rates of memory 3 outside CI | `make bira-rates` measures the rates on the geometry of memory 3 in a run of its own, because it took 1,213 s on the shared machine with its build (863 s of simulation, 696 s of processor time) and the CI run has no room for it on two cores. It is not part of `make test` or `.ci/run`. |
 | BIRA rate against a physical allocator | Against an allocator that may use a faulty spare row whose failing bits the chosen columns cover, six pairs with three or four spare rows reach 91.96% to 94.87% (`make test`, `dv/unit/bira`). The specification counts a faulty spare as unusable. |
