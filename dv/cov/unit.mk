@@ -10,6 +10,14 @@ VFLAGS += --coverage-line --coverage-user $(ROOT)/dv/cov/kz_cov.vlt
 # The DFG optimizer numbers its temporaries across the whole model, so a fault
 # would rename them in the class header and every file would miss the cache.
 VFLAGS += -fno-dfg
+
+# Coverage puts every point of a bench into one configure function, which
+# gcc at -O1 took half an hour over on the slot bench, and every fault then
+# missed the cache, because the files were compiled in groups. The files are
+# compiled one by one, and the slow code, which runs once at start-up, is
+# compiled without optimization, as in the top-level testbench.
+VFLAGS := $(subst -CFLAGS -O1,-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1,$(VFLAGS))
+VFLAGS += --output-groups 0 --output-split-cfuncs 5000
 ifeq ($(COVERAGE_TOGGLE),1)
 VFLAGS += --coverage-toggle
 endif
