@@ -147,7 +147,7 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.1 (run E): reset check from X passes (memories released after 1,678 cycles) and 24 of 24 tests of `dv/gls/gls.list` pass, among them the transparent control tests `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test`. Run D's netlist had passed the same 24 | `make gls` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit 100% of lines and every unit 100% of branches except `kz_seq` at 99.4% (167 of 168, a prediction pass without reads), block 100% (2,598 of 2,598 lines) and 99.9% (1,008 of 1,009 branch arms), 14 exclusions with reasons, 10 of them constant functions of the multi-port code that only set parameters at elaboration | `make coverage`, coverage phase of `.ci/run` |
 | Cover points and functional bins | every one hit or listed | 10 of 10 `KZ_COVER` points, 401 of 418 bins. Every memory kind of the two clusters, every port pass, companion kind and error they can reach is hit. The 17 missed bins are listed: 15 for the 1R2W and 3R1W kinds that no cluster of the testbench has, the fail counter saturation, and the reserved companion kind, which only the sequencer bench drives | `make coverage`, coverage phase of `.ci/run` |
-| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | 8 cores, beside other builds: 2,953 s, test 2,171 s (190 passed, 0 failed, 8,629 s CPU), coverage 17 s, lint 80 s, elab 54 s, formal 36 s (14 of 14), mutants 729 s (51 rows, 50 killed, 1 proved, 3,719 s CPU). 2 cores: not measured on a quiet machine; the CPU seconds of the 8-core run give at least 6,250 s (104 minutes), and the earlier run held to 2 cores beside a layout took 6,735 s (112 minutes). The 100-minute aim on 2 cores is missed, see known issues | `.ci/run` |
+| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, under 100 minutes on 2 | Version 1.2 was not run to the end. On a clean clone of the multi-port tree before its last three fixes, 8 cores beside `make synth` and a mutant run: test 3,278 s (233 passed, 0 failed, 13,932 s CPU), coverage met (23 s), lint and elaboration clean, formal 19 of 20 in 92 s (`kz_diag` undecided, fixed since), and the mutant phase was stopped after 2,387 s with no row finished, because each row on `unit/slot` recompiled its coverage build for about 30 minutes of CPU. The unit coverage builds now compile file by file with the slow code unoptimized: `unit/slot` takes 385 s of CPU from an empty cache instead of 1,952 s, and its mutant rows M011 and M050 took 76 s and 58 s. After these fixes `make formal` passed 20 of 20 and every unit bench passed with coverage; the whole run was not repeated. Version 1.1 passed in 2,953 s on 8 cores beside other builds. The aims are missed, see known issues | `.ci/run` |
 
 The repair rate counts a faulty spare as unusable, as the analyzer does.
 Counted against an allocator that may also use a faulty spare row whose
@@ -165,7 +165,7 @@ that fail, each with its reason.
 | Transparent tests on the default cluster | The `tm_` and `tmctl_` tests run on `KZ_DEFAULT_CFG`. Only `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test` also run on `KZ_PNR_CFG`, in the reference run of the mutant phase and in `make gls`. |
 | Transparent model scope | The reference model of transparent runs leaves out retention faults (its fault timing uses issue cycles) and checks `run_cycles` against the bounds of the specification, not to the cycle. Aborts, external-test loads and resets in mid-run are checked by the control tests against the specification, not by the model. |
 | Unit-by-unit layout | The second layout attempt is set up (`make pnr KZ_UNIT=...`) but was not needed. Only `kz_apb` was routed with it (0 DRC, setup +0.477 ns, hold +0.127 ns at the fast corner), `kz_slot` was placed and `kz_wsp` passed clock tree synthesis. Each unit port may use 40% of its clock period, so two units on one path may together use more than a period, and an assembled block would have to be timed again. |
-| CI time on 2 cores | The last CI run, on 8 cores beside other builds, used 12,500 s of CPU (test 8,629 s, mutants 3,719 s), so a run held to 2 cores needs at least 6,250 s (104 minutes), above the 100 minutes aimed at and within CI's 120. The testbenches now compile their test-task files without optimization and the mutant rows on unit benches rebuild from the compiler cache of the test phase, which took the top-level testbench build with coverage to 945 s of CPU, but the test runs themselves (5,785 s of CPU) dominate. A run held to 2 cores on a quiet machine was not made, because the machine carried a layout and other builds for the whole time available. The earlier run held to 2 cores beside a layout took 6,735 s. |
+| CI time | Version 1.2 has 233 entries in `make test`, whose test phase took 3,278 s and 13,932 s of CPU on 8 shared cores, against 2,171 s and 8,629 s for the 190 entries of version 1.1. From the CPU seconds alone a run held to 2 cores needs well over two hours, above the 100 minutes aimed at and above CI's 120, and the 8-core run stays above the 30 minutes aimed at. A whole `bash .ci/run` of version 1.2 was not made after the fix of the unit coverage builds, so its mutant phase has no measured time. The longest entries are `diag_2000_fails`, `tm_raw_16` and the testbench builds. Next candidates, not measured: a `tb_chain` build without optimization and one Verilator runtime for all unit benches. |
 | Fuse program tie in `meet_apb_fuse_pgm` | The test cannot see the cycle in which a KZ_FUSE_PGM request reaches the repair unit, so it sweeps the APB start across it, checks that the outcome switches once from start taken to burn taken within 0 to 4 cycles after the update edge, and accepts either outcome at the switch. The tie itself (start taken, burn refused) is checked only through that switch point. |
 | Analyzer cells at 4 and 4 spares | The `make synth` run of version 1.2 counts 13,487 cells for memory 3, 11,824 for memory 7 and 12,307 for memory 12 against the 12,000 budget, and the run of version 1.1 had 13,565, 12,278 and 12,922 with the same analyzer RTL, so the count varies by about 5% between runs of the flow. A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
 | BIRA margin at 4 and 4 | The 4 and 4 pair repairs 96.1% of the maps on the unit bench geometry (256 words, 16 bits) and 96.0% on the geometry of memory 3 (1,024 words, 72 bits), close to the 95% target. The other memories of the default cluster are not measured. |
