@@ -3061,6 +3061,42 @@ The six rows on ``unit/slot`` that had run by then rebuilt the bench in
 63 s to 179 s CPU, against 181 s for a build from an empty cache. M034 and
 M038 recompiled most of it.
 
+The multi-port tree was run with ``bash .ci/run`` on a clean clone with an
+empty ``HOME``, on 8 cores beside ``make synth`` and a mutant run of two
+rows at a time. Its phases are listed below in wall seconds, with CPU
+seconds in parentheses.
+
+========================  ====================
+Phase                     8 cores, shared
+========================  ====================
+``make test``             3,278 s (13,932 s)
+Coverage report           23 s (22 s)
+``make lint``             84 s (63 s)
+``make elab``             51 s (40 s)
+``make formal``           92 s (109 s)
+``make mutants``          stopped after 2,387 s
+========================  ====================
+
+The 233 entries of ``make test`` passed, the coverage targets were met and
+``make formal`` failed on ``kz_diag``, whose induction did not close on a
+record check added by the design review. That check and its neighbour read
+the op context, which the proof leaves free, so both are now checked in
+simulation only, and ``make formal`` passed 20 of 20 afterwards. The
+mutant phase passed its reference run (744 s) and was stopped with no row
+finished, because each of the four rows on ``unit/slot`` that it ran first
+recompiled the coverage build of the bench for about 30 minutes of CPU.
+
+That build had grown from 181 s to 1,952 s of CPU. Coverage puts every
+point of the bench into one configure function, which the multi-port
+slots of the bench lengthened, and the unit makefiles compiled every file
+at ``-O1`` and in groups, so the slow group with that function missed the
+cache in every row. ``dv/cov/unit.mk`` now compiles the files one by one,
+splits long functions and leaves the slow code unoptimized, as the
+top-level testbench does. ``unit/slot`` then built in 385 s of CPU from an
+empty cache, and M011 and M050 rebuilt it in 76 s and 58 s and were killed.
+Every unit bench passed with coverage under the new flags. The whole run
+was not repeated after these two changes.
+
 Source format
 =============
 
