@@ -1380,9 +1380,13 @@ M054     ``kz_diag_intake`` read issue    Killed. Left when companion reads
 M065     ``kz_wbr`` ring conflict         Never run. Left when the conflict
          spare-row term ``||`` to ``&&``  check moved to the cell contents,
                                           and M082 was drawn in its place
-M075     ``kz_bus`` fail return stage     Never decided. Left because
+M075     ``kz_bus`` fail return stage     Left undecided because
          index past the shift             ``unit/diag`` does not build it, and
-                                          M083 was drawn in its place
+                                          M083 was drawn in its place. Came
+                                          back under its old id without
+                                          ``unit/diag``, naming
+                                          ``diag_disjoint_16`` and
+                                          ``equiv/kz_bus``
 =======  ===============================  ====================================
 
 When the rows on the top-level testbench moved to ``KZ_PNR_CFG``, six tests
@@ -1409,12 +1413,15 @@ Rows M057 to M083 were drawn for two-port memories and multi-port register
 files, with ``--since`` on the lines that the change added or changed.
 ``kz_slot.sv`` is a unit of its own for the draw. The changed lines of the
 ``wsp`` unit carry no operator, so M081 was drawn from all of its lines, and
-M083 replaced M075 from all lines of ``kz_bus``. No top row was drawn,
-because the changed lines of ``kz_top.sv`` carry no operator and
-``kz_top_pnr.sv`` is simulated only as a netlist. Of the 25 rows, 16 are in
-control logic. Rows on port, companion and ring logic name top-level tests
-that reach the 2RW memory 5 and the 1R1W memory 6 of ``KZ_PNR_CFG`` beside
-their unit bench. The results are listed below.
+M083 replaced M075 from all lines of ``kz_bus`` before M075 came back. No
+top row was drawn, because the changed lines of ``kz_top.sv`` carry no
+operator and ``kz_top_pnr.sv`` is simulated only as a netlist. Every row
+except M081 lies on a line that the change added or changed. Of the 26
+rows, 17 are in control logic by the rule of ``draw.py``, which counts M061
+as control only because the name ``comp_entry`` matches its enable pattern.
+Rows on port, companion and ring logic name top-level tests that reach the
+2RW memory 5 and the 1R1W memory 6 of ``KZ_PNR_CFG`` beside their unit
+bench. The results of the last run are listed below.
 
 =======  ======  =======  ==================================  =========================
 Row      Unit    Logic    Fault                               Result
@@ -1451,6 +1458,8 @@ M072     sched   control  First session taken for the pass    Killed by ``unit/s
 M073     sched   data     ``exists_o`` one session past the   Killed by ``unit/sched``
                           count
 M074     sched   data     Plan load on an empty rest          Killed by ``unit/sched``
+M075     bus     control  Fail return stage index past the    Proved, ``equiv/kz_bus``
+                          shift
 M076     diag    control  Fail mask only from primary and     Killed by ``unit/diag``
                           companion fails together
 M077     diag    control  Lowest grant index from every       Killed by ``unit/diag``
@@ -1458,7 +1467,7 @@ M077     diag    control  Lowest grant index from every       Killed by ``unit/d
 M078     diag    data     Companion fail on every intake      Killed by ``unit/diag``
 M079     apb     data     UCODE write check ``&&`` to ``||``  Killed by
                                                               ``apb_regs_header``
-M080     apb     data     UCODE_COMP window one word longer   Survived
+M080     apb     data     UCODE_COMP window one word longer   Killed by ``apb_pslverr``
 M081     wsp     control  Record confirm flag set on an       Killed by ``unit/wsp``
                           update or abandon
 M082     wbr     control  Write cells for ports that cannot   Killed by ``unit/slot``
@@ -1471,9 +1480,20 @@ M060, M062, M064, M076 and M078 were first run against their unit bench
 alone, before the top-level testbench held the multi-port tests, and the
 bench killed each of them. ``apb_soft_repair`` left the column of M080
 before the row was first run, because it fails on ``KZ_PNR_CFG`` without a
-fault in the raw runs of the 2RW memory 5. The rows before M057 were not run
-again on the multi-port tree, apart from M008, M046 and M047, whose
-placement changed.
+fault in the raw runs of the 2RW memory 5. It passes there now that the op
+monitor compares ``raw`` on port 0 only, but still fails, because its
+stuck cell in memory 2 lies outside that memory on ``KZ_PNR_CFG``, so M080
+is decided by a fixed probe of word 0x300 in ``apb_pslverr``.
+
+A run of the whole table on the multi-port tree, two rows at a time on the
+shared machine with the unit coverage builds as they were before the fix of
+section Regression run time, had decided 32 of the 70 rows when the release
+was made, every one killed or proved: M011, M012, M021, M022, M026 to
+M028, M029 (proved), M031, M032, M034, M035, M038, M040, M041, M044, M050,
+M051, M055, M056, M060, M061 (proved), M062, M064, M066, M075 (proved),
+M076 to M080 and M083 (proved). The other rows before M057 were last run
+on the tree before the multi-port change, apart from M008, M046 and M047,
+whose placement changed.
 
 Survivors
 ---------
