@@ -1480,9 +1480,9 @@ M060, M062, M064, M076 and M078 were first run against their unit bench
 alone, before the top-level testbench held the multi-port tests, and the
 bench killed each of them. ``apb_soft_repair`` left the column of M080
 before the row was first run, because it fails on ``KZ_PNR_CFG`` without a
-fault in the raw runs of the 2RW memory 5. It passes there now that the op
-monitor compares ``raw`` on port 0 only, but still fails, because its
-stuck cell in memory 2 lies outside that memory on ``KZ_PNR_CFG``, so M080
+fault in the raw runs of the 2RW memory 5. Those runs pass now that the op
+monitor compares ``raw`` on port 0 only, but the test still fails on that
+cluster, because its stuck cell in memory 2 lies outside the memory, so M080
 is decided by a fixed probe of word 0x300 in ``apb_pslverr``.
 
 A run of the whole table on the multi-port tree, two rows at a time on the
