@@ -142,7 +142,7 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | Version 1.2: +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, +4.128 ns on `wrck_i`, 0 failing endpoints, 0 crossings without an exception, 264,435 cells (72,816 buffers), 40,675 flops, `kz_apb` 1,842 cells, collars 856 to 4,510 cells per slot, before placement and without wire parasitics. Version 1.1 had 218,554 cells and 37,505 flops | `make synth` |
 | Formal proofs | full proofs, none undecided | 20 of 20 proved by k-induction (kz_apb, kz_bira_spares at 2 and 4 spares, three kz_bira_sub orders, kz_diag, kz_diag_queue, kz_fuse, kz_handshake both ways, kz_sched_control, kz_sched_passes, kz_sched_plan on two clusters, kz_seq, kz_slot on memories 0 and 3, and kz_slot_ports on a 2RW and a 2R2W memory), 281 s of proof time in all in a `make formal` run of the multi-port tree beside other builds. `kz_slot_ports` shows that no cycle that the slot drives writes a word through one port while another port of the memory accesses it | `make formal`, `.ci/run` |
-| Mutants | at least 36 rows, three on every unit, at most two waived | 51 rows, at least three on every unit: 50 killed, 1 proved equivalent by `dv/mutants/equiv.py` (M029, a widened part-select of `kz_apb` whose extra bits the assignment drops), none waived. M030 left the table when the APB read decode rewrote its line. M029 and M030 had left the table once while their lines were still in the RTL and came back unchanged, and M031 came back on the line that now does its job. M041, once waived, is killed by the four-state bench `unit/rst_sync` on Icarus, and M046, once waived, by the restart cases of `unit/seq`. M004 is applied to its own branch again. See `doc/implementation.rst`, Mutants | `make mutants`, `.ci/run` |
+| Mutants | at least 36 rows, three on every unit, at most two waived; new rows of the multi-port change drawn with `draw.py --since`, half in control logic, each killed or proved | 70 rows, none waived. The 26 rows of the multi-port change (M057 to M083 with M075, 17 in control logic) were each killed or proved when last run (M059, M061, M075 and M083 proved by `dv/mutants/equiv.py`, M080 killed by a fixed probe of word 0x300 in `apb_pslverr`). A run of the whole table on the multi-port tree had decided 32 of the 70 rows at the release, all killed or proved; the other older rows were last run on version 1.1, where 50 were killed and 1 proved. The CI run of the multi-port tree was stopped in its mutant phase, see the CI row. See `doc/implementation.rst`, Mutants | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.1 with the APB read multiplexer on the registered decode (run E): 0 DRC and 0 antenna violations, setup +0.438 ns (slow) and +1.187 ns (fast), hold +0.071 ns (slow) and +0.044 ns (fast), no endpoint under 0.3 ns of setup slack at the slow corner, 83,329 cells, 17,477 flops, 33.7% of a 2,214 x 2,211 um core, 2 h 41 min on 8 cores. Run D of the tree before that change missed slow-corner setup by 0.264 ns on the APB read path. See `doc/implementation.rst`, Layout runs | `make pnr` |
 | Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.1 (run E): reset check from X passes (memories released after 1,678 cycles) and 24 of 24 tests of `dv/gls/gls.list` pass, among them the transparent control tests `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test`. Run D's netlist had passed the same 24 | `make gls` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit 100% of lines and every unit 100% of branches except `kz_seq` at 99.4% (167 of 168, a prediction pass without reads), block 100% (2,598 of 2,598 lines) and 99.9% (1,008 of 1,009 branch arms), 14 exclusions with reasons, 10 of them constant functions of the multi-port code that only set parameters at elaboration | `make coverage`, coverage phase of `.ci/run` |
@@ -182,6 +182,7 @@ that fail, each with its reason.
 | Abort between two sessions | No test lands an abort exactly in the gap between two port-pass sessions, because the specification does not give the delay from a command to the pins to the cycle. |
 | External test cells of ports 1 to 3 in the older tests | The single-instance `extest_` tests and the ring check of the transparent control tests set and check the cells of port 0 only. Ports 1 to 3 are covered by `mp_extest_ports`, `mp_ring_conflict` and the chain test `extest_chain`. |
 | First-session figure | The block does not show the cycle at which a run starts, so `march_session_16` bounds the end of session 0 from above (the run total less the distance between the last operations of sessions 0 and 1) instead of measuring it. |
+| `apb_soft_repair` on `KZ_PNR_CFG` | The test places its stuck cell in memory 2 at an address of the default cluster, which lies outside memory 2 of the reduced cluster, so it fails there and no mutant row names it. It passes on the default cluster in `make test`. |
 | Mutant draw rules | `draw.py` never draws a line in a reset branch, so no row changes a reset value. Wrong reset values are caught only by the tests, the X checks of the assertions and the gate-level reset check. |
 | Mutant equivalence proofs | `equiv/<module>` proves a mutated module equal to the tree's by pairing flops and nets by name (Yosys `equiv_simple`), with X read as 0, from the first clock edge on. It takes only a module without parameters and with one clock edge, compares no RTL assertions and says nothing about the power-up state before the first edge. One row (M029) rests on it. |
 | Test build optimization | The design and monitor C++ of the testbenches is built at -O1, and the files that hold only test tasks without optimization, because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). The construct has not been found. |
