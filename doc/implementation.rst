@@ -1487,13 +1487,9 @@ is decided by a fixed probe of word 0x300 in ``apb_pslverr``.
 
 A run of the whole table on the multi-port tree, two rows at a time on the
 shared machine with the unit coverage builds as they were before the fix of
-section Regression run time, had decided 32 of the 70 rows when the release
-was made, every one killed or proved: M011, M012, M021, M022, M026 to
-M028, M029 (proved), M031, M032, M034, M035, M038, M040, M041, M044, M050,
-M051, M055, M056, M060, M061 (proved), M062, M064, M066, M075 (proved),
-M076 to M080 and M083 (proved). The other rows before M057 were last run
-on the tree before the multi-port change, apart from M008, M046 and M047,
-whose placement changed.
+section Regression run time, took 14,326 s (33,020 s CPU) and decided every
+row: 65 killed and 5 proved (M029, M059, M061, M075 and M083), none
+survived. Its reference run on ``KZ_PNR_CFG`` passed in 1,165 s.
 
 Survivors
 ---------

@@ -142,7 +142,7 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | Version 1.2: +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, +4.128 ns on `wrck_i`, 0 failing endpoints, 0 crossings without an exception, 264,435 cells (72,816 buffers), 40,675 flops, `kz_apb` 1,842 cells, collars 856 to 4,510 cells per slot, before placement and without wire parasitics. Version 1.1 had 218,554 cells and 37,505 flops | `make synth` |
 | Formal proofs | full proofs, none undecided | 20 of 20 proved by k-induction (kz_apb, kz_bira_spares at 2 and 4 spares, three kz_bira_sub orders, kz_diag, kz_diag_queue, kz_fuse, kz_handshake both ways, kz_sched_control, kz_sched_passes, kz_sched_plan on two clusters, kz_seq, kz_slot on memories 0 and 3, and kz_slot_ports on a 2RW and a 2R2W memory), 281 s of proof time in all in a `make formal` run of the multi-port tree beside other builds. `kz_slot_ports` shows that no cycle that the slot drives writes a word through one port while another port of the memory accesses it | `make formal`, `.ci/run` |
-| Mutants | at least 36 rows, three on every unit, at most two waived; new rows of the multi-port change drawn with `draw.py --since`, half in control logic, each killed or proved | 70 rows, none waived. The 26 rows of the multi-port change (M057 to M083 with M075, 17 in control logic) were each killed or proved when last run (M059, M061, M075 and M083 proved by `dv/mutants/equiv.py`, M080 killed by a fixed probe of word 0x300 in `apb_pslverr`). A run of the whole table on the multi-port tree had decided 32 of the 70 rows at the release, all killed or proved; the other older rows were last run on version 1.1, where 50 were killed and 1 proved. The CI run of the multi-port tree was stopped in its mutant phase, see the CI row. See Konstanz-MBIST Implementation, section Mutants | `make mutants`, `.ci/run` |
+| Mutants | at least 36 rows, three on every unit, at most two waived; new rows of the multi-port change drawn with `draw.py --since`, half in control logic, each killed or proved | 70 rows, none waived. The 26 rows of the multi-port change (M057 to M083 with M075, 17 in control logic) were each killed or proved when last run (M059, M061, M075 and M083 proved by `dv/mutants/equiv.py`, M080 killed by a fixed probe of word 0x300 in `apb_pslverr`). A run of the whole table on the multi-port tree (`dv/mutants/run.py --parallel 2`, shared 8-core machine, with the unit coverage flags before their fix, 14,326 s) decided every row: 65 killed, 5 proved (M029, M059, M061, M075, M083), none survived. The `make mutants` phase of the CI run of the multi-port tree was stopped, see the CI row. See Konstanz-MBIST Implementation, section Mutants | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.1 with the APB read multiplexer on the registered decode (run E): 0 DRC and 0 antenna violations, setup +0.438 ns (slow) and +1.187 ns (fast), hold +0.071 ns (slow) and +0.044 ns (fast), no endpoint under 0.3 ns of setup slack at the slow corner, 83,329 cells, 17,477 flops, 33.7% of a 2,214 x 2,211 um core, 2 h 41 min on 8 cores. Run D of the tree before that change missed slow-corner setup by 0.264 ns on the APB read path. See Konstanz-MBIST Implementation, section Layout runs | `make pnr` |
 | Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.1 (run E): reset check from X passes (memories released after 1,678 cycles) and 24 of 24 tests of `dv/gls/gls.list` pass, among them the transparent control tests `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test`. Run D's netlist had passed the same 24 | `make gls` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit 100% of lines and every unit 100% of branches except `kz_seq` at 99.4% (167 of 168, a prediction pass without reads), block 100% (2,598 of 2,598 lines) and 99.9% (1,008 of 1,009 branch arms), 14 exclusions with reasons, 10 of them constant functions of the multi-port code that only set parameters at elaboration | `make coverage`, coverage phase of `.ci/run` |
