@@ -262,10 +262,10 @@ Memory  Words    Width  Mux  Latency  Rs  Cs  Weight  Scramble  Kind
 8       128      24     2    1        2   2   1       FOLD      1RW
 9       4,096    72     4    2        2   2   4       NONE      1RW
 10      1,024    8      4    1        2   0   1       FOLD      1R1W
-11      2,048    40     8    1        0   2   2       NONE      1RW
+11      2,048    40     8    2        0   2   2       NONE      1R2W
 12      512      64     4    2        4   4   3       SWAP      1RW
 13      8,192    16     16   1        2   2   2       NONE      1RW
-14      256      48     2    2        2   2   2       FOLD      1RW
+14      256      48     2    2        2   2   2       FOLD      3R1W
 15      1,024    12     4    1        2   2   1       NONE      1RW
 ======  =======  =====  ===  =======  ==  ==  ======  ========  =====
 

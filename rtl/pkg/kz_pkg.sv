@@ -181,10 +181,10 @@ package kz_pkg;
   //                                 log2 width mux lat Rs Cs wt scramble
   localparam kz_cluster_cfg_t KZ_DEFAULT_CFG = '{
     15: kz_mem(10, 12, 2, 1, 2, 2, 1, KZ_SCRAMBLE_NONE),
-    14: kz_mem(8, 48, 1, 2, 2, 2, 2, KZ_SCRAMBLE_FOLD),
+    14: kz_ports(kz_mem(8, 48, 1, 2, 2, 2, 2, KZ_SCRAMBLE_FOLD), 0, 1, 3),
     13: kz_mem(13, 16, 4, 1, 2, 2, 2, KZ_SCRAMBLE_NONE),
     12: kz_mem(9, 64, 2, 2, 4, 4, 3, KZ_SCRAMBLE_SWAP),
-    11: kz_mem(11, 40, 3, 1, 0, 2, 2, KZ_SCRAMBLE_NONE),
+    11: kz_ports(kz_mem(11, 40, 3, 2, 0, 2, 2, KZ_SCRAMBLE_NONE), 0, 2, 1),
     10: kz_ports(kz_mem(10, 8, 2, 1, 2, 0, 1, KZ_SCRAMBLE_FOLD), 0, 1, 1),
     9:  kz_mem(12, 72, 2, 2, 2, 2, 4, KZ_SCRAMBLE_NONE),
     8:  kz_mem(7, 24, 1, 1, 2, 2, 1, KZ_SCRAMBLE_FOLD),
