@@ -923,6 +923,25 @@ of port pass 1 or 2                               KZ_ERR_SERIAL_ABORT and no lat
 Abort from either port in a session of port pass  As in session 0: issue stops and no later
 1 or 2                                            session starts, deferred to the next restore mark
                                                   in a transparent test pass
+Abort in the gap between two sessions             Let P be the cycle in which the last operation
+                                                  of session s drives the memory pins. An abort
+                                                  that arrives in cycle P-5 to P lets every
+                                                  operation of session s reach the pins and no
+                                                  operation of session s+1. The run ends as after
+                                                  any abort: ``busy`` 0, ``done`` 1, ``aborted``
+                                                  1, ``go`` 0, counts and fail mask of the
+                                                  operations issued kept, ``stop_point``
+                                                  unchanged, no further CE and the memories owned
+                                                  until a release. ``session`` reads s for an
+                                                  arrival in P-5 to P-3 and s+1 for one in P-2 to
+                                                  P (section 14.2). In a transparent run session
+                                                  s gives its verdict, except for an arrival in
+                                                  P-5
+Abort in the cycle in which session s+1 issues    An abort in session s+1. That cycle is P+1, and
+its first operation                               that operation drives the pins in cycle P+6. An
+                                                  abort that arrives in cycle c from P+1 on lets
+                                                  the operations of session s+1 up to pin cycle
+                                                  c+5 through, and ``session`` reads s+1
 ``rst_ni`` in a session of port pass 1 or 2       As in session 0 (section 2): the run stops at
                                                   once, CE and WE of every port go inactive and
                                                   every memory is locked
@@ -1025,6 +1044,14 @@ without issue. This holds for every program that begins with an element, and
 the built-in algorithms all do. The run ends after the last session, and
 ``run_cycles``, ``done`` and ``go`` describe the whole run.
 
+An operation drives the memory pins 5 cycles after the cycle in which it is
+issued. Outside the test pass of a transparent run, an abort stops issue
+from the cycle after the one in which it arrives (section 13), so an
+operation issued in that cycle or earlier still reaches the pins and no later
+one does. Session s+1 starts 3 cycles after the last operation of session s
+is issued, and the status names session s+1 from then on, also when an abort
+ends the run before session s+1 has issued an operation.
+
 The ``session`` field of a fail record, of the stop point and of the status
 gives the session in which the operation was issued. ``session_count``
 gives the number of sessions planned for the run. Planning takes 2 cycles
@@ -1044,7 +1071,9 @@ every operation of session s+1.
   the next session has started, and the 16-operation bound of section 9.3
   still holds.
 - An abort or a program error stops issue in the current session, and no
-  later session starts.
+  later session starts. An abort that arrives after the last operation of
+  session s is issued and before the first operation of session s+1 is
+  issued ends the run without any operation of session s+1.
 - A full record FIFO freezes issue in whichever session is running, and a
   freeze can hold the first read of a session.
 - The redundancy analyzers see one start when the run is accepted and one
