@@ -711,6 +711,7 @@ module kz_sched
   `KZ_ASSERT_NEVER(a_start_seq_busy, seq_start_q & seq_busy_i, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_start_state, seq_start_d & ~(state_q inside {SCHED_PLAN, SCHED_RUN}), clk_i,
                    rst_ni)
+  `KZ_ASSERT_NEVER(a_start_aborted, seq_start_d & (abort_run | aborted_q), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_plan_late, seq_start_d & ~next_pass & ~plan_ready, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_session_empty, seq_start_d & ~next_pass & (plan_mask == '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_pass_normal, (pass_q == KZ_PASS_TEST) & ~setup_q.transparent, clk_i, rst_ni)
