@@ -2732,7 +2732,9 @@ therefore follow the order of section 9.2.
 
 The credit rule of section 11 counts every operation that has a read or a
 companion field of kind next or same, whether or not a memory of the session
-issues the companion, because a write with a companion can fail as well.
+issues the companion, because a write with a companion can fail as well. A
+write with a companion field therefore takes credit also in a session that
+holds only single-port memories.
 
 A record of a multi-port memory has the fields below in addition to those of
 a single-port memory. The other fields (``session``, ``bg``, ``elem``,

@@ -204,10 +204,12 @@ Credit and stop
 ``credit_i`` is sampled in the cycle in which an op is loaded into S0, which
 is the cycle before the op appears on ``op_o``. A read, and a write with a
 companion, is loaded only while ``credit_i`` is high. Other writes never
-wait for credit. An op that waits produces a cycle with ``frozen_o`` high
-and ``op_o.valid`` low, and the next cycle retries the same op. Every cycle
-of a run therefore shows at most one of ``op_o.valid``, ``pausing_o`` and
-``frozen_o``.
+wait for credit. The sequencer does not know which memories of the session
+take companions, so a write with a companion field also waits in a session
+of single-port memories, where no memory issues the companion. An op that
+waits produces a cycle with ``frozen_o`` high and ``op_o.valid`` low, and
+the next cycle retries the same op. Every cycle of a run therefore shows at
+most one of ``op_o.valid``, ``pausing_o`` and ``frozen_o``.
 
 ``abort_i``, ``abort_now_i`` or ``stop_i`` high in cycle c stops issue at
 once. The op on ``op_o`` in cycle c was issued before and stays valid, no op
@@ -401,6 +403,10 @@ Companion algorithm    Algorithm 6 at D_max 1, 2, 8, 64, 1024 and 4096 with one 
                        four backgrounds and random credit, a frozen write with a
                        companion, companions not allowed, a transparent start, stop
                        and abort
+Companion credit       A write with a ``next`` companion held by credit low in the
+                       cycle of its issue while a plain write is not, and 64 such
+                       writes between plain writes under a pool of 16 credits held
+                       for 20 cycles each, with the done cycles worked out by hand
 Companion RAM          Companion words written after the program, cleared by an
                        instruction write, written alone and written then cleared,
                        words beside control entries, fields past the op count with

@@ -622,6 +622,21 @@ module kz_seq_tb;
     return !write || comp != KZ_COMP_NONE;
   endfunction
 
+  // Credit pool in the manner of the pending queue: at most pool_size credit
+  // ops show on op_o in any pool_window consecutive cycles. The credit of
+  // cycle t admits an op that shows in cycle t+1, so it is high only while
+  // the ops shown in the last pool_window - 1 cycles and cycle t leave room.
+  int credit_shown[$];
+
+  function automatic logic pool_credit(input int size, input int window, input int t);
+    int held;
+    held = 0;
+    foreach (credit_shown[i]) begin
+      if (credit_shown[i] > t - window) held++;
+    end
+    return held < size;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // One run, checked cycle by cycle
   // ---------------------------------------------------------------------------
@@ -655,6 +670,9 @@ module kz_seq_tb;
     bit         restart;      // next case starts in the cycle after done
     bit         allowed;      // comp_allowed_i
     bit         write_stall;  // a write with a companion must wait for credit
+    bit [63:0]  credit_low;   // credit low in these cycles, high in all others
+    int         pool_size;    // credit pool, 0 for the random pattern
+    int         pool_window;  // cycles a credit op holds its pool entry
     bit         error_case;   // the listing must end in a program error
     string      heading;
     bit         load;
@@ -666,6 +684,12 @@ module kz_seq_tb;
 
   int last_run_cycles;
   bit start_now;
+
+  function automatic logic case_credit(input case_t tc, input int t);
+    if (tc.pool_size != 0) return pool_credit(tc.pool_size, tc.pool_window, t);
+    if (tc.credit_low != '0) return !(t < 64 && tc.credit_low[t]);
+    return next_credit();
+  endfunction
 
   // A running risk count outlives the run, so a back-to-back start takes it
   // over, with its fall cycle counted from the new start
@@ -708,6 +732,7 @@ module kz_seq_tb;
     seed(tc.seed);
     credit_low_pct = tc.low_pct;
     burst_left     = 0;
+    credit_shown.delete();
     session        = KZ_SESSION_W'(rnd());
     port_pass      = KZ_PORT_PASS_W'(rnd() % 3);
 
@@ -738,7 +763,7 @@ module kz_seq_tb;
     transparent  = tc.transparent;
     pass         = tc.pass;
     comp_allowed = tc.allowed;
-    credit       = next_credit();
+    credit       = case_credit(tc, 0);
     prev_credit  = credit;
     @(negedge clk);
     start           = 1'b0;
@@ -934,7 +959,8 @@ module kz_seq_tb;
       end
 
       // Inputs for cycle t
-      credit = next_credit();
+      if (op.valid && needs_credit(op.write, op.comp)) credit_shown.push_back(t);
+      credit = case_credit(tc, t);
       prev_credit = credit;
       abort = 1'b0;
       if (tc.ending == END_ABORT && !abort_fired &&
@@ -1048,6 +1074,9 @@ module kz_seq_tb;
     tc.restart     = 1'b0;
     tc.allowed     = 1'(seed_value);
     tc.write_stall = 1'b0;
+    tc.credit_low  = '0;
+    tc.pool_size   = 0;
+    tc.pool_window = 0;
     tc.error_case  = 1'b0;
     tc.heading     = "";
     tc.load        = 1'b0;
@@ -1484,6 +1513,36 @@ module kz_seq_tb;
     add(tc);
     add(mk_comp("comp_stop_mid_element", 4'b0011, 6, 20, 510, END_STOP, 300));
     add(mk_comp("comp_abort_while_frozen", 4'b0001, 6, 95, 511, END_ABORT, 200));
+
+    // A write with a companion takes credit also in a session of single-port
+    // memories, where no memory issues the companion, because the sequencer
+    // sees only the companion field. At D_max = 4 element 0 issues in cycles
+    // 4 to 7. Credit low in cycle 3 leaves the plain write alone, credit low
+    // in cycle 7 holds the first write with a companion for one cycle.
+    next_heading = "Companion credit on single-port memories";
+    foreach (prog[i]) prog[i] = W_END;
+    foreach (comps[i]) comps[i] = '0;
+    prog[0]        = w_elem("any", "W0");
+    prog[1]        = w_elem("up", "W1");
+    comps[1]       = c_word("n0");
+    tc             = mk("comp_write_credit_edge", 0, 4'b0001, 0, 2, 0, 512);
+    tc.allowed     = 1'b1;
+    tc.write_stall = 1'b1;
+    tc.credit_low  = 64'h88;
+    tc.expect_done = 4 + 4 + 1 + 4;
+    add_with_comps(tc, prog, comps);
+
+    // A pool of 16 entries held for 20 cycles admits 16 writes with a
+    // companion and then freezes 5 cycles, so 64 of them take three waits.
+    // The plain writes after them meet the full pool and never wait.
+    prog[2]        = w_elem("up", "W0");
+    tc             = mk("comp_write_credit_pool", 0, 4'b0001, 0, 6, 0, 513);
+    tc.allowed     = 1'b1;
+    tc.write_stall = 1'b1;
+    tc.pool_size   = KZ_PENDING_DEPTH;
+    tc.pool_window = 20;
+    tc.expect_done = 4 + 64 + 64 + 3 * (20 + 1 - KZ_PENDING_DEPTH) + 64;
+    add_with_comps(tc, prog, comps);
 
     // Companion words in the instruction RAM: written, cleared by an
     // instruction write to their entry, and written alone. Words beside
