@@ -2681,10 +2681,10 @@ issued, in each of the cases below.
   companions that the setup does not declare.
 - A companion field of kind 3 at a position that the element runs.
 
-A program error sets ``aborted`` and KZ_ERR_PROGRAM. The run then ends as
-after an abort command (section 11) that arrives in the cycle in which the
-first operation of the offending instruction would have been issued, and no
-later session starts. The checks depend on the program and the setup only,
+A program error sets ``aborted`` and KZ_ERR_PROGRAM. No operation of the
+offending instruction is issued, every operation issued before it completes,
+and the run then ends as after an abort command (section 11). No later
+session starts. The checks depend on the program and the setup only,
 not on the memories of the session.
 
 The companion words of the instruction RAM are held in a companion RAM of
