@@ -2496,8 +2496,11 @@ begins in the cycle after the last read of its prediction pass. A pass ends
 with the cycle after its last operation. An abort in the cycles before the
 first write of a test pass is therefore deferred as well, and a WS_EXTEST or
 WS_INTEST_RING update in those cycles sets ``content_lost`` although nothing
-has been written yet. With the built-in programs, a deferred abort in March
-C- takes effect at most two elements after the element in which it arrives.
+has been written yet. An abort that arrives in the first or second cycle
+after the last read of a prediction pass is issued still ends the run at
+once, as in the prediction pass, and one that arrives later is deferred.
+With the built-in programs, a deferred abort in March C- takes effect at
+most two elements after the element in which it arrives.
 
 Content risk output
 -------------------
