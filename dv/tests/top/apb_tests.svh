@@ -1963,8 +1963,33 @@ endtask
 
 task automatic apb_soft_repair();
   /* verilator no_inline_task */
-  kz_fault_t faults[$];
-  kz_setup_t setup;
+  kz_fault_t              faults[$];
+  kz_setup_t              setup;
+  int unsigned            cell_mem;
+  int unsigned            cell_addr;
+  int unsigned            cell_bit;
+  int unsigned            line_row;
+  logic [KZ_NUM_MEMS-1:0] faulty;
+
+  // Fault sites from the built cluster. The stuck cell goes to the first
+  // memory of the run, other than the line memory, with a spare row and a
+  // spare column, and both sites wrap into the memory's own geometry.
+  cell_mem = ApbCellMem;
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    if (ApbRepairMask[mem] && mem != ApbLineMem && MEM_CFG[mem].spare_rows != 0 &&
+        MEM_CFG[mem].spare_cols != 0) begin
+      cell_mem = mem;
+      break;
+    end
+  end
+  cell_addr = ApbCellAddr % (1 << MEM_CFG[cell_mem].depth_log2);
+  cell_bit  = ApbCellBit % int'(MEM_CFG[cell_mem].width);
+  line_row  = ApbLineRow % (1 << (MEM_CFG[ApbLineMem].depth_log2 - MEM_CFG[ApbLineMem].mux_log2));
+  faulty    = KZ_NUM_MEMS'(1) << ApbLineMem | KZ_NUM_MEMS'(1) << cell_mem;
+  check(MEM_CFG[ApbLineMem].spare_rows != 0 && MEM_CFG[cell_mem].spare_rows != 0,
+        "the cluster has no memory with spares for the faults");
+  $display("%t soft repair faults: mem %0d row %0d, mem %0d word 0x%0h bit %0d", $realtime,
+           ApbLineMem, line_row, cell_mem, cell_addr, cell_bit);
 
   foreach (apb_bira[mem]) begin
     apb_bira[mem]     = new(MEM_CFG[mem]);
@@ -1974,13 +1999,13 @@ task automatic apb_soft_repair();
 
   // Pins of the memories without faults must never move
   fuse_static_pins = mem_repair;
-  fuse_static_mask = ~(KZ_NUM_MEMS'(1) << ApbLineMem | KZ_NUM_MEMS'(1) << ApbCellMem);
+  fuse_static_mask = ~faulty;
 
   // Faults
   kz_dead_row(int'(MEM_CFG[ApbLineMem].width) + int'(MEM_CFG[ApbLineMem].spare_cols),
-              int'(MEM_CFG[ApbLineMem].mux_log2), 1'b0, ApbLineRow, 1'b1, faults);
+              int'(MEM_CFG[ApbLineMem].mux_log2), 1'b0, line_row, 1'b1, faults);
   foreach (faults[i]) march_add_fault(ApbLineMem, faults[i]);
-  march_add_fault(ApbCellMem, kz_stuck_at(kz_cell(1'b0, ApbCellAddr, ApbCellBit), 1'b1));
+  march_add_fault(cell_mem, kz_stuck_at(kz_cell(1'b0, cell_addr, cell_bit), 1'b1));
   apb_store("irq enable", apb_reg("IRQ_ENABLE"), apb_mask("IRQ_DONE") | apb_mask("IRQ_ERROR"));
 
   // Refused with no valid solution
@@ -1997,17 +2022,17 @@ task automatic apb_soft_repair();
   // Spare region, then the main array
   apb_raw_run("spare region", 1'b1);
   apb_raw_run("main array", 1'b0);
-  check(apb_bira[ApbLineMem].sol.repairable && apb_bira[ApbCellMem].sol.repairable,
+  check(apb_bira[ApbLineMem].sol.repairable && apb_bira[cell_mem].sol.repairable,
         "main array: the model finds the faults unrepairable");
   check(apb_bira[ApbLineMem].sol.repair.row_en != '0, "main array: the model spends no spare row");
 
   // Soft repair of the owned memories
   apb_soft_repair_cmd("soft repair", 1'b0);
-  check(mem_repair[ApbLineMem] != '0 && mem_repair[ApbCellMem] != '0,
+  check(mem_repair[ApbLineMem] != '0 && mem_repair[cell_mem] != '0,
         "soft repair: a faulty memory was left without repair");
   $display("%t soft repair: mem %0d %s, mem %0d %s", $realtime, ApbLineMem,
-           kz_ref_bira_pkg::kz_bira_repair_str(mem_repair[ApbLineMem]), ApbCellMem,
-           kz_ref_bira_pkg::kz_bira_repair_str(mem_repair[ApbCellMem]));
+           kz_ref_bira_pkg::kz_bira_repair_str(mem_repair[ApbLineMem]), cell_mem,
+           kz_ref_bira_pkg::kz_bira_repair_str(mem_repair[cell_mem]));
 
   // The repair hides every fault from a normal march, so the prediction is
   // taken from the march model with its faults removed. The memory models
@@ -2023,8 +2048,8 @@ task automatic apb_soft_repair();
 
   // Released memories work on the repaired lines
   apb_release("repaired release");
-  fuse_functional_row("repaired release", ApbLineMem, ApbLineRow);
-  fuse_functional_row("repaired release", ApbCellMem, ApbCellAddr >> MEM_CFG[ApbCellMem].mux_log2);
+  fuse_functional_row("repaired release", ApbLineMem, line_row);
+  fuse_functional_row("repaired release", cell_mem, cell_addr >> MEM_CFG[cell_mem].mux_log2);
   apb_check_segments("repaired release");
   fuse_static_mask = '0;
 endtask
