@@ -6,17 +6,16 @@
 // Settings
 // -----------------------------------------------------------------------------
 // verilog_format: off  Verible does not align localparam values
-localparam int              GapFirstDelta  = -6;        // abort arrival less the last op of session 0
+localparam int              GapFirstDelta  = -6;       // abort less the last op of session 0
 localparam int              GapLastDelta   = 12;
-localparam int unsigned     GapStuckWords  = 2;         // failing words at the top of memory 5
-localparam int unsigned     GapWspSteps    = 3;
-localparam int              GapWspAims[GapWspSteps] = '{-9, -6, -3};  // UpdateWR less the last op
-localparam int              GapIssueToPins = 5;         // issue cycle to pin cycle of an op
-localparam int              GapNextStart   = 3;         // last issue of a session to the next session
-localparam int              GapStopPoints  = 1;         // steps up to this delta read the stop point
-localparam longint unsigned GapStartLimit  = 100_000;   // clk_i cycles to the first op
-localparam int unsigned     GapQuiet       = 16;        // clk_i cycles watched after a run
-localparam logic [3:0]      GapReserved    = 4'hF;      // companion kind 3, both pol bits set
+localparam int unsigned     GapStuckWords  = 2;        // failing words at the top of memory 5
+localparam int              GapWspAims[3]  = '{-9, -6, -3};  // UpdateWR less the last op
+localparam int              GapIssueToPins = 5;        // issue cycle to pin cycle of an op
+localparam int              GapNextStart   = 3;        // last issue of session s to session s+1
+localparam int              GapStopPoints  = 1;        // steps up to this delta read stop_point
+localparam longint unsigned GapStartLimit  = 100_000;  // clk_i cycles to the first op
+localparam int unsigned     GapQuiet       = 16;       // clk_i cycles watched after a run
+localparam logic [3:0]      GapReserved    = 4'hF;     // companion kind 3, both pol bits set
 // verilog_format: on
 
 function automatic bit gap_cluster_ok();
@@ -46,11 +45,13 @@ typedef struct {
   int unsigned     fails;
 } gap_step_t;
 
-longint unsigned gap_first;  // first op of session 0, cycles after the start
-longint unsigned gap_last;  // last op of session 0, cycles after the start
-int unsigned gap_ops0;  // ops of session 0
-int unsigned gap_ops_all;  // ops of the run
-longint unsigned gap_fail_ops[$];  // op number of every failing read of the model
+// First and last op of session 0 in cycles after the start, op counts, and
+// the op number of every failing read of the model
+longint unsigned gap_first;
+longint unsigned gap_last;
+int unsigned gap_ops0;
+int unsigned gap_ops_all;
+longint unsigned gap_fail_ops[$];
 gap_step_t gap_steps[$];
 
 function automatic kz_setup_t gap_setup(input bit record_en);
@@ -352,7 +353,7 @@ task automatic gap_apb_step(input string label, input longint delta, output gap_
   apb_release({label, " release"});
 endtask
 
-// Outcome of the steps against the stated rule, as a table in the log
+// Ops at the pins against the issue rule, and a table of the steps in the log
 function automatic void gap_judge_apb();
   int switch_delta;
   switch_delta = GapLastDelta + 1;
@@ -405,13 +406,114 @@ task automatic gap_abort_apb();
 endtask
 
 // -----------------------------------------------------------------------------
+// Abort after a transparent test pass
+// -----------------------------------------------------------------------------
+// A stuck cell fails the signature of both sessions. An abort in P-4 to P
+// lets session 0 give its verdict, while one in P-5 meets the last issue of
+// the test pass, is deferred and ends the run without a verdict.
+task automatic gap_tm_step(input string label, input kz_setup_t setup, input bit full,
+                           input longint delta, output longint unsigned start, output bit verdict);
+  /* verilator no_inline_task */
+  longint unsigned planned;
+  longint unsigned arrival;
+  apb_word_t       word;
+  logic      [KZ_NUM_MEMS-1:0] lost;
+
+  tm_fill_random(setup.mem_mask);
+  kz_func_state.owned_known = 1'b0;
+  kz_func_state.run_mask    = setup.mem_mask;
+  apb_write_setup(label, setup);
+  mp_watch_start(setup.mem_mask);
+  gap_apb_command(label, apb_ctrl(setup.mem_mask, setup.alg, "START"), start);
+  if (!full) begin
+    gap_wait_first(label);
+    planned = longint'(start + gap_last) + delta;
+    gap_wait_until(label, planned);
+    gap_apb_command(label, apb_ctrl('0, 0, "ABORT"), arrival);
+    check(arrival == planned, $sformatf(
+          "%s: abort in cycle %0d, planned for %0d", label, arrival, planned));
+  end
+  apb_wait_done(label);
+  mp_watch      = 1'b0;
+  apb_owner_apb = 1'b1;
+  apb_settled(setup.mem_mask);
+  apb_readout(label);
+  apb_load(label, apb_reg("CONTENT_LOST"), word);
+  lost    = KZ_NUM_MEMS'(apb_get("CONTENT_LOST", word));
+  verdict = apb_seen_fail_mask[MpTwoPort];
+  check(lost == apb_seen_fail_mask && (apb_seen_fail_mask & ~setup.mem_mask) == '0, $sformatf(
+        "%s: CONTENT_LOST 0x%04h with FAIL_MASK 0x%04h", label, lost, apb_seen_fail_mask));
+  $display("GAP transparent %s: ops %0d and %0d, session %0d, FAIL_MASK 0x%04h", label,
+           mp_ce[MpTwoPort][0], mp_ce[MpTwoPort][1], apb_get("STATUS_SESSION", apb_status),
+           apb_seen_fail_mask);
+endtask
+
+task automatic gap_abort_transparent();
+  /* verilator no_inline_task */
+  localparam int Deltas[5] = '{-5, -4, -3, -2, 0};
+  kz_setup_t       setup;
+  longint unsigned start;
+  int unsigned     ops0;
+  bit              verdict;
+
+  if (!gap_cluster_ok()) return;
+  u_apb.set_gap(0, 0);
+  setup             = gap_setup(1'b0);
+  setup.transparent = 1'b1;
+  march_add_fault(MpTwoPort, kz_stuck_at(kz_cell(1'b0, 3, 1), 1'b1));
+
+  // A full run fails both sessions and gives the last op of session 0
+  gap_tm_step("transparent full run", setup, 1'b1, 0, start, verdict);
+  ops0      = mp_ce[MpTwoPort][0];
+  gap_first = mp_first_ce[MpTwoPort][0] - start;
+  gap_last  = mp_last_ce[MpTwoPort][0] - start;
+  check(verdict && !apb_flag("STATUS_ABORTED", apb_status
+        ) && mp_ce[MpTwoPort][1] > 0 && mp_writes[MpTwoPort][1] > 0, $sformatf(
+        "transparent full run: STATUS 0x%08h", apb_status));
+  apb_clear("transparent full run clear");
+  apb_release("transparent full run release");
+
+  foreach (Deltas[i]) begin
+    string label;
+    label = $sformatf("transparent abort at %0d", Deltas[i]);
+    gap_tm_step(label, setup, 1'b0, Deltas[i], start, verdict);
+    check(apb_flag("STATUS_DONE", apb_status) && apb_flag("STATUS_ABORTED", apb_status
+          ) && !apb_flag("STATUS_BUSY", apb_status) && !apb_flag("STATUS_GO", apb_status
+          ) && !apb_flag("STATUS_ABORT_PENDING", apb_status), $sformatf(
+          "%s: STATUS 0x%08h", label, apb_status));
+    check(verdict == (Deltas[i] != -5), $sformatf(
+          "%s: session 0 verdict %b, expected %b", label, verdict, Deltas[i] != -5));
+    check(mp_ce[MpTwoPort][0] == ops0 && mp_ce[MpTwoPort][1] == 0, $sformatf(
+          "%s: %0d ops of session 0 (%0d in the full run) and %0d of session 1",
+          label,
+          mp_ce[MpTwoPort][0],
+          ops0,
+          mp_ce[MpTwoPort][1]
+          ));
+    check(apb_get("STATUS_SESSION", apb_status) == gap_expected_session(gap_last + Deltas[i]),
+          $sformatf(
+          "%s: session %0d, expected %0d",
+          label,
+          apb_get(
+              "STATUS_SESSION", apb_status
+          ),
+          gap_expected_session(
+              gap_last + Deltas[i]
+          )
+          ));
+    apb_clear({label, " clear"});
+    apb_release({label, " release"});
+  end
+endtask
+
+// -----------------------------------------------------------------------------
 // Abort through the WSP
 // -----------------------------------------------------------------------------
 // The WSP run writes records, and its abort is sent so that the UpdateWR
 // edge falls at the cycle given relative to the last op of session 0. The
 // crossing is not seen, so each step is judged by the ops that reached the
 // pins: the records are a prefix of the model's, the counters those of the
-// ops issued, and session 1 shows in STATUS exactly when it reached the pins.
+// ops issued, and STATUS names session 1 whenever it reached the pins.
 task automatic gap_wsp_step(input string label, input longint lead, output gap_step_t step);
   /* verilator no_inline_task */
   kz_setup_t       setup;
@@ -541,10 +643,10 @@ endtask
 // -----------------------------------------------------------------------------
 // Reserved companion kind
 // -----------------------------------------------------------------------------
-// The reference model reads kind 3 as no companion, while the specification
-// makes it a program error of its instruction. The model is therefore given
-// a same companion beside a write of that instruction, which is an error of
-// the same instruction under every setup.
+// The reference model reads kind 3 as no companion, but kind 3 at a position
+// that the element runs is a program error of its instruction. The model is
+// therefore given a same companion beside a write of that instruction, which
+// is an error of the same instruction under every setup.
 function automatic kz_comp_word_t gap_model_word(input logic [31:0] insn,
                                                  input kz_comp_word_t word);
   kz_insn_t      decoded;
@@ -763,11 +865,12 @@ task automatic run_gap_test(input string name, output bit known);
   apb_begin();
   march_model.power_budget = KZ_DEFAULT_BUDGET;
   case (name)
-    "gap_abort_apb":     gap_abort_apb();
-    "gap_abort_wsp":     gap_abort_wsp();
-    "gap_reserved_kind": gap_reserved_kind();
-    "gap_cminus_2rw":    gap_cminus_2rw();
-    default:             known = 1'b0;
+    "gap_abort_apb":         gap_abort_apb();
+    "gap_abort_wsp":         gap_abort_wsp();
+    "gap_reserved_kind":     gap_reserved_kind();
+    "gap_cminus_2rw":        gap_cminus_2rw();
+    "gap_abort_transparent": gap_abort_transparent();
+    default:                 known = 1'b0;
   endcase
 endtask
 
