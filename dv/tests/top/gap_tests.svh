@@ -490,15 +490,15 @@ task automatic gap_abort_transparent();
           ops0,
           mp_ce[MpTwoPort][1]
           ));
-    check(apb_get("STATUS_SESSION", apb_status) == gap_expected_session(gap_last + Deltas[i]),
-          $sformatf(
+    check(apb_get("STATUS_SESSION", apb_status) == gap_expected_session(
+          longint'(gap_last) + Deltas[i]), $sformatf(
           "%s: session %0d, expected %0d",
           label,
           apb_get(
               "STATUS_SESSION", apb_status
           ),
           gap_expected_session(
-              gap_last + Deltas[i]
+              longint'(gap_last) + Deltas[i]
           )
           ));
     apb_clear({label, " clear"});
