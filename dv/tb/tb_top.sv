@@ -631,6 +631,7 @@ module tb_top;
   `include "meet_tests.svh"
   `include "tm_tests.svh"
   `include "tmctl_tests.svh"
+  `include "mp_kinds_tests.svh"
 
   // One out-of-line function per group, so that no group is compiled into
   // the dispatch process
@@ -773,6 +774,7 @@ module tb_top;
     if (!known) dispatch_bira(test_name, known);
     if (!known) dispatch_cov(test_name, known);
     if (!known) dispatch_meet(test_name, known);
+    if (!known) dispatch_mp_kinds(test_name, known);
     if (!known) dispatch_tm(test_name, known);
     if (!known) dispatch_tmctl(test_name, known);
     if (!known) end_test($sformatf("unknown test %s", test_name));
