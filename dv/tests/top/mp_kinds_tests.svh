@@ -67,13 +67,17 @@ endfunction
 // word. Reads and writes are also listed per port in the order in which
 // the ports take over, which shows the port passes of a transparent run.
 bit          kinds_watch;
+bit          kinds_spare_only;
 int unsigned kinds_write_pairs[KZ_NUM_MEMS];
 int unsigned kinds_read_pairs[KZ_NUM_MEMS];
 int unsigned kinds_watch_errors;
 int unsigned kinds_read_order[KZ_NUM_MEMS][$];
 int unsigned kinds_write_order[KZ_NUM_MEMS][$];
 
-initial kinds_watch = 1'b0;
+initial begin
+  kinds_watch      = 1'b0;
+  kinds_spare_only = 1'b0;
+end
 
 function automatic void kinds_watch_error(input string message);
   kinds_watch_errors++;
@@ -97,6 +101,12 @@ function automatic void kinds_sample();
       pins[port] = mp_pins(mem, port);
       if (pins[port].ce !== 1'b1) continue;
       active++;
+      if (kinds_spare_only && pins[port].spare_row !== 1'b1) begin
+        kinds_watch_error(
+            $sformatf(
+            "cycle watch: mem %0d port %0d accesses the main array in a spare-region run", mem, port
+            ));
+      end
       if (pins[port].we === 1'b1) begin
         writer = int'(port);
         kinds_note(kinds_write_order[mem], port);
@@ -376,6 +386,93 @@ task automatic mp_kinds_port_fault();
         status.stop_point.comp
         ));
   end
+  march_release();
+endtask
+
+// -----------------------------------------------------------------------------
+// Faults between ports
+// -----------------------------------------------------------------------------
+// Aggressor and victim are words that an up element of fast-column order
+// visits one after the other, so a next companion reads the victim in the
+// cycle in which the op accesses the aggressor. Only companions drive two
+// ports of a memory in one cycle, so March C- finds none of the faults.
+task automatic mp_kinds_interport();
+  /* verilator no_inline_task */
+  kz_setup_t  setup;
+  kz_status_t status;
+  kz_record_t records[$];
+
+  mp_add_fault(KindsTwoWrite, kz_write_read('h100, 'h101, 2));
+  mp_add_fault(KindsThreeRead, kz_read_read('h30, 'h31, 9));
+  mp_add_fault(KindsThreeRead, kz_double_read(kz_cell(1'b0, 'h2A, 4)));
+
+  setup = march_setup(KindsMask, 1, 4'b0001);
+  mp_run("march c-", setup, status, records);
+  check(status.go && status.fail_mask == '0, $sformatf(
+        "march c-: an inter-port fault failed without a second port (%s)", kz_status_str(status)));
+
+  // Every pass of both memories fails in a companion
+  setup.alg = 6;
+  mp_run("alg 6", setup, status, records);
+  check(status.fail_mask == KindsMask, $sformatf("alg 6: fail_mask 0x%04h", status.fail_mask));
+  kinds_check_records("alg 6", records, KindsTwoWrite, KindsShared, 6'b001111, 6'b001010);
+  kinds_check_records("alg 6", records, KindsThreeRead, KindsShared, 6'b111111, 6'b101010);
+  march_release();
+endtask
+
+// -----------------------------------------------------------------------------
+// Spare-region runs
+// -----------------------------------------------------------------------------
+// The 1R2W has no spare rows and idles through its sessions, and the 3R1W
+// visits its spare rows through the ports of each of its three passes.
+task automatic mp_kinds_spare();
+  /* verilator no_inline_task */
+  kz_setup_t  setup;
+  kz_status_t status;
+  kz_record_t records[$];
+
+  setup              = march_setup(KindsMask, 1, 4'b0011);
+  setup.spare_region = 1'b1;
+  kinds_watch_start();
+  kinds_spare_only = 1'b1;
+  mp_run("spare region", setup, status, records);
+  kinds_watch = 1'b0;
+  check(status.go && status.session_count == 3 && status.session == 2, $sformatf(
+        "spare region: %s session %0d of %0d",
+        kz_status_str(
+            status
+        ),
+        status.session,
+        status.session_count
+        ));
+  check(mp_segments.size() == 3, $sformatf(
+        "spare region: %0d sessions at the pins, the plan has three", mp_segments.size()));
+  for (int unsigned s = 0; s < mp_segments.size() && s < 3; s++) begin
+    check(mp_segments[s].mask == kinds_bit(KindsThreeRead
+          ) && mp_segments[s].ports[KindsThreeRead] == kinds_spec_ports(KindsThreeRead, s, 1'b0
+          ) && mp_segments[s].last - mp_segments[s].first + 1 == march_model.session_cycles[s],
+          $sformatf(
+          "spare region: session %0d ran memories 0x%04h, ports %04b of mem 14 for %0d cycles",
+          s,
+          mp_segments[s].mask,
+          mp_segments[s].ports[KindsThreeRead],
+          mp_segments[s].last - mp_segments[s].first + 1
+          ));
+  end
+  check(mp_ce_total(KindsTwoWrite) == 0, $sformatf(
+        "spare region: the 1R2W without spare rows made %0d accesses", mp_ce_total(KindsTwoWrite)));
+
+  // A stuck read-data bit of port 3 fails the spare rows in pass 2 only
+  mp_add_fault(KindsThreeRead, kz_data_out(3, 40, 1'b1));
+  kinds_watch_start();
+  mp_run("spare region port fault", setup, status, records);
+  kinds_watch      = 1'b0;
+  kinds_spare_only = 1'b0;
+  check(status.fail_mask == kinds_bit(KindsThreeRead), $sformatf(
+        "spare region port fault: fail_mask 0x%04h", status.fail_mask));
+  kinds_check_records("spare region port fault", records, KindsThreeRead, KindsShared, 6'b010000,
+                      6'b010000);
+  check(kinds_watch_errors == 0, $sformatf("%0d cycle watch errors", kinds_watch_errors));
   march_release();
 endtask
 
@@ -1129,6 +1226,8 @@ task automatic run_mp_kinds_test(input string name, output bit known);
   case (name)
     "mp_kinds_passes":     mp_kinds_passes();
     "mp_kinds_port_fault": mp_kinds_port_fault();
+    "mp_kinds_interport":  mp_kinds_interport();
+    "mp_kinds_spare":      mp_kinds_spare();
     "mp_kinds_drain":      mp_kinds_drain();
     "mp_kinds_ring":       mp_kinds_ring();
     "mp_kinds_extest":     mp_kinds_extest();
