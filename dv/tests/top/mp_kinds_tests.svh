@@ -227,13 +227,15 @@ localparam int unsigned KindsAloneThreeRead[3] = '{1, 3, 4};
 // every write whose next word exists, and on the 3R1W register file also
 // beside every read whose next word exists and beside every read of
 // element 5.
-function automatic void kinds_check_pass_pins(input string label, input bit companions);
+function automatic void kinds_check_pass_pins(input string label,
+                                              input logic [KZ_NUM_MEMS-1:0] mask,
+                                              input bit companions, input int unsigned backgrounds);
   check(mp_segments.size() == 3, $sformatf(
         "%s: %0d sessions at the pins, the plan has three", label, mp_segments.size()));
   for (int unsigned s = 0; s < mp_segments.size() && s < 3; s++) begin
     for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
       logic [KZ_PORTS_MAX-1:0] expected;
-      expected = KindsMask[mem] ? kinds_spec_ports(mem, s, companions) : '0;
+      expected = mask[mem] ? kinds_spec_ports(mem, s, companions) : '0;
       check(mp_segments[s].ports[mem] == expected, $sformatf(
             "%s: session %0d mem %0d used ports %04b, the pass table gives %04b",
             label,
@@ -249,10 +251,10 @@ function automatic void kinds_check_pass_pins(input string label, input bit comp
     int unsigned write_pairs;
     int unsigned read_pairs;
     if (!KindsMask[mem]) continue;
-    depth       = 1 << MEM_CFG[mem].depth_log2;
-    write_pairs = companions ? 4 * (depth - 1) * kinds_spec_passes(mem) : 0;
-    read_pairs  = (companions && mem == KindsThreeRead) ?
-        (4 * (depth - 1) + depth) * kinds_spec_passes(mem) : 0;
+    depth       = mask[mem] ? 1 << MEM_CFG[mem].depth_log2 : 1;
+    write_pairs = companions ? 4 * (depth - 1) * kinds_spec_passes(mem) * backgrounds : 0;
+    read_pairs  = (companions && mask[mem] && mem == KindsThreeRead) ?
+        (4 * (depth - 1) + depth) * kinds_spec_passes(mem) * backgrounds : 0;
     check(kinds_write_pairs[mem] == write_pairs && kinds_read_pairs[mem] == read_pairs, $sformatf(
           "%s: mem %0d had %0d writes and %0d reads beside a second port, expected %0d and %0d",
           label,
@@ -267,10 +269,12 @@ endfunction
 
 task automatic mp_kinds_passes();
   /* verilator no_inline_task */
-  kz_setup_t  setup;
-  kz_status_t status;
-  int unsigned algs[3] = '{1, 6, 6};
-  int unsigned orders[3] = '{0, 0, 1};
+  kz_setup_t              setup;
+  kz_status_t             status;
+  logic [KZ_NUM_MEMS-1:0] masks[4];
+  int unsigned            algs[4] = '{1, 6, 6, 6};
+  int unsigned            orders[4] = '{0, 0, 1, 0};
+  logic [3:0]             backgrounds[4] = '{4'b0001, 4'b0001, 4'b0010, 4'b1100};
 
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     if (!KindsMask[mem]) continue;
@@ -288,17 +292,21 @@ task automatic mp_kinds_passes();
           ));
   end
 
+  // The backgrounds other than solid depend on the physical address, and so
+  // on the scramble of each memory. The 3R1W runs the stripes alone.
+  masks = '{KindsMask, KindsMask, KindsMask, kinds_bit(KindsThreeRead)};
   foreach (algs[i]) begin
     string label;
-    label       = $sformatf("alg %0d order %0d", algs[i], orders[i]);
-    setup       = march_setup(KindsMask, algs[i], 4'b0001);
+    label       = $sformatf("alg %0d order %0d backgrounds %04b mask 0x%04h", algs[i], orders[i],
+                            backgrounds[i], masks[i]);
+    setup       = march_setup(masks[i], algs[i], backgrounds[i]);
     setup.order = kz_order_e'(orders[i]);
     kinds_watch_start();
     mp_clean_run(label, setup, status);
     kinds_watch = 1'b0;
     check(status.session_count == 3 && status.session == 2, $sformatf(
           "%s: session %0d of %0d, expected 2 of 3", label, status.session, status.session_count));
-    kinds_check_pass_pins(label, algs[i] == 6);
+    kinds_check_pass_pins(label, masks[i], algs[i] == 6, $countones(backgrounds[i]));
   end
   check(kinds_watch_errors == 0, $sformatf("%0d cycle watch errors", kinds_watch_errors));
   march_release();
