@@ -485,6 +485,102 @@ task automatic mp_kinds_spare();
 endtask
 
 // -----------------------------------------------------------------------------
+// Run control in port pass 2
+// -----------------------------------------------------------------------------
+// March C- on the 3R1W alone runs pass 0 to 2 in sessions 0 to 2, and only
+// pass 2 reads through port 3. An abort command or a WS_EXTEST update that
+// comes once port 3 has begun ends the run in session 2.
+localparam int unsigned KindsPortThreeReads = 5 * 256 * 2;  // March C-, two backgrounds
+
+function automatic kz_setup_t kinds_pass_two_setup();
+  return march_setup(kinds_bit(KindsThreeRead), 1, 4'b0011);
+endfunction
+
+task automatic kinds_pass_two_start(input kz_setup_t setup, output longint unsigned run_sent);
+  /* verilator no_inline_task */
+  longint unsigned start;
+  march_model.run(setup);
+  check(march_model.sessions.size() == 3 && march_model.session_passes[2] == 2,
+        "the model plans the pass 2 run otherwise");
+  kz_op_check.arm(march_model, 1'b1);
+  mp_watch_start(setup.mem_mask);
+  march_start(setup);
+  run_sent = clk_cycles;
+  start    = clk_cycles;
+  while (mp_ce[KindsThreeRead][3] < 100 && clk_cycles - start < 200_000) @(posedge clk_i);
+  check(mp_ce[KindsThreeRead][3] >= 100, "pass 2 of mem 14 did not start");
+endtask
+
+function automatic void kinds_check_cut(input string label, input kz_status_t status);
+  check(status.session == 2 && status.session_count == 3, $sformatf(
+        "%s: session %0d of %0d, expected 2 of 3", label, status.session, status.session_count));
+  check(mp_ce[KindsThreeRead][3] < KindsPortThreeReads, $sformatf(
+        "%s: port 3 made all %0d reads of pass 2", label, mp_ce[KindsThreeRead][3]));
+endfunction
+
+task automatic mp_kinds_pass2_control();
+  /* verilator no_inline_task */
+  kz_setup_t       setup;
+  kz_status_t      status;
+  kz_record_t      records[$];
+  longint unsigned run_sent;
+  longint unsigned abort_sent;
+  string           messages[$];
+
+  // Abort command
+  setup = kinds_pass_two_setup();
+  kinds_pass_two_start(setup, run_sent);
+  u_wsp.run_cmd(KZ_CMD_ABORT);
+  abort_sent = clk_cycles;
+  march_finish(setup, records, status);
+  mp_watch = 1'b0;
+  check(status.aborted && !status.go && !status.stopped && status.errors == '0, $sformatf(
+        "abort in pass 2: %s", kz_status_str(status)));
+  check(
+      longint'(status.run_cycles) <= longint'(abort_sent - run_sent + MpAbortBound + MpCommandSkew),
+      $sformatf(
+      "abort in pass 2: run_cycles %0d, abort sent %0d cycles after the run",
+      status.run_cycles,
+      abort_sent - run_sent
+      ));
+  kinds_check_cut("abort in pass 2", status);
+
+  // WS_EXTEST update
+  kinds_pass_two_start(setup, run_sent);
+  expect_no_access     = ~setup.mem_mask;
+  kz_func_state.serial = 1'b1;
+  extest_enter(KZ_WIR_EXTEST, ExtestBusySwitch);
+  mp_watch = 1'b0;
+  kz_op_check.disarm(messages);
+  foreach (messages[i]) error($sformatf("WS_EXTEST in pass 2: %s", messages[i]));
+  expect_no_access = '1;
+  check(lock === '1, $sformatf("WS_EXTEST in pass 2: lock_o 0x%04h in the mode", lock));
+  extest_leave(KZ_WIR_SETUP);
+  wait_clk(4);
+  expect_no_access          = '0;
+  kz_func_state.serial      = 1'b0;
+  march_owned               = march_owned | setup.mem_mask;
+  kz_func_state.run_mask    = '0;
+  kz_func_state.owned       = march_owned;
+  kz_func_state.owned_known = 1'b1;
+  u_wsp.idle(KZ_TB_STATUS_AGE + 2);
+  u_wsp.read_status(status);
+  check(
+      status.done && status.aborted && !status.go &&
+        status.errors == KZ_ERR_W'(1) << KZ_ERR_SERIAL_ABORT && status.owned == march_owned,
+      $sformatf("WS_EXTEST in pass 2: %s errors 0x%05h", kz_status_str(status), status.errors));
+  kinds_check_cut("WS_EXTEST in pass 2", status);
+  check(lock === march_owned, $sformatf(
+        "WS_EXTEST in pass 2: lock_o 0x%04h after leaving the mode", lock));
+  u_wsp.run_cmd(KZ_CMD_CLEAR);
+  march_model.clear_errors();
+
+  // The memory stays owned and the next run passes
+  march_run("after the aborts", march_setup(kinds_bit(KindsThreeRead), 6), status);
+  march_release();
+endtask
+
+// -----------------------------------------------------------------------------
 // Companion fails at a full record FIFO
 // -----------------------------------------------------------------------------
 // Bit 0 of neighbouring words of both memories is stuck at 1 at the same
@@ -1232,19 +1328,20 @@ task automatic run_mp_kinds_test(input string name, output bit known);
   march_model.power_budget = KZ_DEFAULT_BUDGET;
   kinds_watch_errors       = 0;
   case (name)
-    "mp_kinds_passes":     mp_kinds_passes();
-    "mp_kinds_port_fault": mp_kinds_port_fault();
-    "mp_kinds_interport":  mp_kinds_interport();
-    "mp_kinds_spare":      mp_kinds_spare();
-    "mp_kinds_drain":      mp_kinds_drain();
-    "mp_kinds_ring":       mp_kinds_ring();
-    "mp_kinds_extest":     mp_kinds_extest();
-    "mp_kinds_functional": mp_kinds_functional();
+    "mp_kinds_passes":        mp_kinds_passes();
+    "mp_kinds_port_fault":    mp_kinds_port_fault();
+    "mp_kinds_interport":     mp_kinds_interport();
+    "mp_kinds_spare":         mp_kinds_spare();
+    "mp_kinds_pass2_control": mp_kinds_pass2_control();
+    "mp_kinds_drain":         mp_kinds_drain();
+    "mp_kinds_ring":          mp_kinds_ring();
+    "mp_kinds_extest":        mp_kinds_extest();
+    "mp_kinds_functional":    mp_kinds_functional();
     "mp_kinds_transparent": begin
       tm_begin();
       mp_kinds_transparent();
     end
-    default:               known = 1'b0;
+    default:                  known = 1'b0;
   endcase
 endtask
 
