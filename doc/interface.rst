@@ -351,8 +351,8 @@ instruction takes effect on its update. The codes are listed below.
 Code  Instruction      DR length   Data register
 ====  ===============  ==========  =============================================
 0x0   WS_BYPASS        1           WBY, captures 0
-0x1   WS_EXTEST        2,241       Boundary register (External test)
-0x2   WS_INTEST_RING   2,241       Boundary register (External test)
+0x1   WS_EXTEST        2,572       Boundary register (External test)
+0x2   WS_INTEST_RING   2,572       Boundary register (External test)
 0x3   KZ_SETUP         89          Setup (section 6), captures its update stage
 0x4   KZ_RUN           3           Command code (section 7), captures 0
 0x5   KZ_STATUS        727         Status snapshot (section 8)
@@ -987,26 +987,29 @@ spare-region runs, where a memory without spare rows idles through its
 session.
 
 KZ_DEFAULT_BUDGET is 40. The summed weight of the default cluster is 35, or
-40 with companions, so a run of all 16 default memories is two sessions
-unless a smaller cap is set: pass 0 of all 16 memories, then pass 1 of
-memories 0, 5 and 6. The plan of the default cluster with all 16 memories
-and ``budget`` 8 is given below as an example, without and with companions.
+44 with companions. A run of all 16 default memories with the default cap is
+therefore three sessions: pass 0 of all 16 memories, then pass 1 of memories
+0, 5, 6, 11 and 14, then pass 2 of memory 14. With companions pass 0 is split
+after memory 13, which gives four sessions. The plan of the default cluster
+with all 16 memories and ``budget`` 8 is given below as an example, without
+and with companions.
 
-=======  ====  =============  ======  =============  ======
-Session  Pass  Memories       Weight  Memories with  Weight
-                                      companions
-=======  ====  =============  ======  =============  ======
-0        0     0 to 2         7       0 to 2         8
-1        0     3 to 5         8       3 and 4        6
-2        0     6 to 8         5       5 and 6        6
-3        0     9 to 11        7       7 to 9         8
-4        0     12 to 15       8       10 to 12       7
-5        1     0, 5 and 6     4       13 to 15       5
-6        1     -              -       0, 5 and 6     8
-=======  ====  =============  ======  =============  ======
-
-In the run with companions session 5 is still of pass 0, and session 6 is
-pass 1.
+=======  ====  =================  ======  ====  =================  ======
+\        Without companions               With companions
+-------  -------------------------------  -------------------------------
+Session  Pass  Memories           Weight  Pass  Memories           Weight
+=======  ====  =================  ======  ====  =================  ======
+0        0     0 to 2             7       0     0 to 2             8
+1        0     3 to 5             8       0     3 and 4            6
+2        0     6 to 8             5       0     5 and 6            6
+3        0     9 to 11            7       0     7 to 9             8
+4        0     12 to 15           8       0     10 and 11          6
+5        1     0, 5, 6, 11, 14    8       0     12 and 13          5
+6        2     14                 2       0     14 and 15          5
+7        -     -                  -       1     0, 5 and 6         8
+8        -     -                  -       1     11 and 14          8
+9        -     -                  -       2     14                 4
+=======  ====  =================  ======  ====  =================  ======
 
 Execution
 ---------
@@ -1337,11 +1340,11 @@ A port that can write and read therefore has 2 + D + 3T cells, a write-only
 port 2 + D + 2T, and a read-only port 1 + D + T, each with one more cell
 when the memory has spare rows. The segments of the default cluster are
 listed below. Memory m starts at the sum of the lengths of memories 0 to
-m-1, and the register is 2,241 bits long.
+m-1, and the register is 2,572 bits long.
 
-======  ==  ==  ======  ======  ======================================
+======  ==  ==  ======  ======  ===========================================
 Memory  D   T   Offset  Length  Ports 1 to 3 (start in segment, cells)
-======  ==  ==  ======  ======  ======================================
+======  ==  ==  ======  ======  ===========================================
 0       6   8   0       88      1 at 34 (24), 2 at 58 (15), 3 at 73 (15)
 1       14  34  88      120
 2       12  18  208     70
@@ -1353,12 +1356,12 @@ Memory  D   T   Offset  Length  Ports 1 to 3 (start in segment, cells)
 8       7   26  1,209   89
 9       12  74  1,298   238
 10      10  8   1,536   58      1 at 38 (20)
-11      11  42  1,594   141
-12      9   68  1,735   217
-13      13  18  1,952   71
-14      8   50  2,023   162
-15      10  14  2,185   56
-======  ==  ==  ======  ======  ======================================
+11      11  42  1,594   292     1 at 141 (97), 2 at 238 (54)
+12      9   68  1,886   217
+13      13  18  2,103   71
+14      8   50  2,174   342     1 at 162 (60), 2 at 222 (60), 3 at 282 (60)
+15      10  14  2,516   56
+======  ==  ==  ======  ======  ===========================================
 
 Modes
 -----
@@ -2565,7 +2568,8 @@ Kind   Passes  Pass 0      Pass 1      Pass 2      Companions issued
 
 A memory takes companions when it has two read-write ports or is a register
 file. A session of port pass j holds only memories that have a pass j. The
-default cluster therefore has pass 1 for memories 0, 5 and 6 and no pass 2.
+default cluster therefore has pass 1 for memories 0, 5, 6, 11 and 14, and
+pass 2 for memory 14 alone.
 
 Companion reads
 ---------------
