@@ -1008,16 +1008,17 @@ task automatic session_budget();
   overhead = apb_seen_run_cycles - march_model.issue_cycles;
   apb_release("one session release");
 
-  // The planning example of the specification, pass 1 of memories 0, 5
-  // and 6 in the last session
+  // The planning example of the specification, pass 1 of memories 0, 5, 6,
+  // 11 and 14 and then pass 2 of memory 14 in the last two sessions
   setup        = march_setup('1, apb_const("ALG_MATS_PLUS"), 4'b0001, 1'b0);
   setup.budget = ApbTightBudget;
   march_model.run(setup);
   check(
-      march_model.sessions.size() == 6 && march_model.sessions[0] == 16'h0007 &&
+      march_model.sessions.size() == 7 && march_model.sessions[0] == 16'h0007 &&
         march_model.sessions[1] == 16'h0038 && march_model.sessions[2] == 16'h01C0 &&
         march_model.sessions[3] == 16'h0E00 && march_model.sessions[4] == 16'hF000 &&
-        march_model.sessions[5] == 16'h0061 && march_model.session_passes[5] == 1,
+        march_model.sessions[5] == 16'h4861 && march_model.session_passes[5] == 1 &&
+        march_model.sessions[6] == 16'h4000 && march_model.session_passes[6] == 2,
       "model: the budget 8 plan differs from the specification");
 
   // All memories under budget 8, polled for the session in progress
@@ -1068,8 +1069,8 @@ task automatic session_budget();
   setup.budget = 63;
   apb_run("budget 63", setup);
   check(
-      march_model.sessions.size() == 2 && march_model.sessions[0] == '1 &&
-        march_model.sessions[1] == 16'h0061,
+      march_model.sessions.size() == 3 && march_model.sessions[0] == '1 &&
+        march_model.sessions[1] == 16'h4861 && march_model.sessions[2] == 16'h4000,
       "budget 63: the model plans otherwise");
   apb_release("budget 63 release");
 endtask

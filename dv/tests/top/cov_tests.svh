@@ -151,7 +151,7 @@ task automatic cov_march_matrix();
 endtask
 
 // -----------------------------------------------------------------------------
-// Runs of 2 to 19 sessions
+// Runs of 2 to 22 sessions
 // -----------------------------------------------------------------------------
 // A cap of 1 puts every memory in a session of its own, for each of its
 // port passes, and a one-element program keeps the 16 runs short.

@@ -936,11 +936,11 @@ task automatic march_cminus_4096();
 endtask
 
 // Session 0 of a run of all 16 memories holds pass 0 of every memory, and
-// session 1 pass 1 of the multi-port ones. Session 1 issues its ops after
-// those of session 0 at the same distance as at the pins, and the run ends
-// no earlier than its last op, so run_cycles less that distance bounds the
-// cycles from the start of run_cycles to the issue of the last op of
-// session 0 from above.
+// the later sessions the further passes of the multi-port ones. They issue
+// their ops after those of session 0 at the same distance as at the pins,
+// and the run ends no earlier than the last op, so run_cycles less that
+// distance bounds the cycles from the start of run_cycles to the issue of
+// the last op of session 0 from above.
 task automatic march_session_16();
   /* verilator no_inline_task */
   kz_setup_t       setup;
@@ -948,17 +948,21 @@ task automatic march_session_16();
   longint unsigned session;
   longint unsigned total;
   longint unsigned largest;
+  int unsigned     last;
   setup = march_setup('1, 1);
   mp_clean_run("march c- all", setup, status);
   total = status.run_cycles;
   check(
-      mp_segments.size() == 2 && mp_segments[0].mask == '1 && mp_segments[1].mask == MpPassOneMask,
+      mp_segments.size() == march_model.sessions.size() && mp_segments.size() > 1 &&
+        mp_segments[0].mask == '1,
       $sformatf(
-      "march c- all: %0d sessions, the first of memories 0x%04h",
+      "march c- all: %0d sessions, the model plans %0d, the first of memories 0x%04h",
       mp_segments.size(),
+      march_model.sessions.size(),
       (mp_segments.size() > 0) ? mp_segments[0].mask : '0
       ));
-  session = (mp_segments.size() == 2) ? total - (mp_segments[1].last - mp_segments[0].last) : total;
+  last    = mp_segments.size() - 1;
+  session = (last > 0) ? total - (mp_segments[last].last - mp_segments[0].last) : total;
   march_run("march c- mem 1", march_setup(KZ_NUM_MEMS'(1) << MarchLargestMem, 1), status);
   largest = status.run_cycles;
   $display(
@@ -976,31 +980,36 @@ localparam int unsigned MarchSessionGap    = 6;   // last op of one session to f
 // verilog_format: on
 
 // The plan is formed here from the planning rule of the specification:
-// pass 0 of every memory, then pass 1 of the memories that have one, and
-// the pins of every port show where each session begins and ends.
+// pass 0 of every memory, then pass 1 and pass 2 of the memories that have
+// them, and the pins of every port show where each session begins and ends.
 task automatic march_session_gap();
   /* verilator no_inline_task */
   kz_setup_t              setup;
   kz_status_t             status;
   kz_record_t             records[$];
   logic [KZ_NUM_MEMS-1:0] planned[$];
+  int unsigned            planned_passes[$];
   logic [KZ_NUM_MEMS-1:0] current;
   int unsigned            weight;
 
-  for (int unsigned pass = 0; pass < 2; pass++) begin
+  for (int unsigned pass = 0; pass < 3; pass++) begin
     current = '0;
     weight  = 0;
     for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
       if (pass >= mp_passes(mem)) continue;
       if (current != '0 && weight + MEM_CFG[mem].weight > MarchSessionBudget) begin
         planned.push_back(current);
+        planned_passes.push_back(pass);
         current = '0;
         weight  = 0;
       end
       current[mem] = 1'b1;
       weight += MEM_CFG[mem].weight;
     end
-    if (current != '0) planned.push_back(current);
+    if (current != '0) begin
+      planned.push_back(current);
+      planned_passes.push_back(pass);
+    end
   end
 
   setup        = march_setup('1, 1, 4'b0001, 1'b0);
@@ -1028,24 +1037,30 @@ task automatic march_session_gap();
           ));
 
     // Every memory of a session of pass 0 starts with it, and so does the
-    // write port of pass 1 of a read-write memory or a register file with
-    // two write ports
+    // write port of a later pass when no earlier pass wrote through it, as
+    // in a read-write memory or a register file with two write ports
     for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
       longint unsigned first;
+      int unsigned     pass;
       int unsigned     port;
+      bit              written;
       if (!planned[session][mem]) continue;
+      pass  = planned_passes[session];
       first = 0;
-      if (session < planned.size() - 1 || mp_passes(mem) == 1) begin
+      if (pass == 0) begin
         for (int unsigned p = 0; p < kz_port_count(MEM_CFG[mem]); p++) begin
           if (mp_ce[mem][p] != 0 && (first == 0 || mp_first_ce[mem][p] < first)) begin
             first = mp_first_ce[mem][p];
           end
         end
-      end else if (mp_spec_pass(mem, 1).write_port != mp_spec_pass(mem, 0).write_port) begin
-        port  = mp_spec_pass(mem, 1).write_port;
-        first = mp_first_ce[mem][port];
       end else begin
-        continue;
+        port    = kz_ref_pass_ports(MEM_CFG[mem], pass).write_port;
+        written = 1'b0;
+        for (int unsigned earlier = 0; earlier < pass; earlier++) begin
+          if (kz_ref_pass_ports(MEM_CFG[mem], earlier).write_port == port) written = 1'b1;
+        end
+        if (written) continue;
+        first = mp_first_ce[mem][port];
       end
       check(first == mp_segments[session].first, $sformatf(
             "sessions: memory %0d starts at %0d, its session at %0d",

@@ -439,10 +439,10 @@ task automatic tm_model_selftest();
   int unsigned            predict  [4] = '{5, 2, 17, 6};
   int unsigned            test     [4] = '{25, 12, 41, 18};
   int unsigned            ops      [4] = '{9, 4, 25, 10};
-  logic [KZ_NUM_MEMS-1:0] example  [6] = '{16'h0007, 16'h0038, 16'h01C0, 16'h0E00, 16'hF000,
-                                            16'h0061};
+  logic [KZ_NUM_MEMS-1:0] example  [7] = '{16'h0007, 16'h0038, 16'h01C0, 16'h0E00, 16'hF000,
+                                            16'h4861, 16'h4000};
   int unsigned            passes   [KZ_NUM_MEMS];
-  int unsigned            pass_one;
+  int unsigned            later_depths;
 
   // Polynomial table against the shared package
   for (int unsigned width = KZ_TM_SIG_MIN; width <= KZ_TM_SIG_W; width++) begin
@@ -517,23 +517,24 @@ task automatic tm_model_selftest();
   setup.stop_mode = KZ_STOP_FIRST;
   tm_expect("stop_mode", kz_tm_setup_ok(setup), 0);
 
-  // Session plan of the specification's example, pass 1 of memories 0, 5
-  // and 6 last
+  // Session plan of the specification's example, pass 1 of memories 0, 5,
+  // 6, 11 and 14 and pass 2 of memory 14 last
   model = new(KZ_DEFAULT_CFG);
   setup = tm_setup('1, 1);
   setup.budget = KZ_BUDGET_W'(TmBudget);
   model.plan_sessions(setup.mem_mask, model.session_cap(setup), planned);
-  tm_expect("example sessions", planned.size(), 6);
+  tm_expect("example sessions", planned.size(), 7);
   foreach (planned[i]) begin
-    if (i < 6) tm_expect($sformatf("example session %0d", i), planned[i], example[i]);
+    if (i < 7) tm_expect($sformatf("example session %0d", i), planned[i], example[i]);
   end
   setup.budget = '0;
   model.plan_sessions(setup.mem_mask, model.session_cap(setup), planned);
-  tm_expect("default budget sessions", planned.size(), 2);
+  tm_expect("default budget sessions", planned.size(), 3);
 
-  // Memories 0 and 5 of the mask run a second pass over 512 words at most
+  // Memories 0, 5 and 14 of the mask run a second pass over 512 words at
+  // most, and memory 14 a third pass over its 256 words
   foreach (passes[mem]) passes[mem] = mp_passes(mem);
-  pass_one = 512;
+  later_depths = 512 + 256;
 
   // Fault-free runs keep every word and give equal signatures
   model.check_restore = 1'b1;
@@ -561,9 +562,9 @@ task automatic tm_model_selftest();
       end
     end
     tm_expect($sformatf("alg %0d issue cycles", alg), model.issue_cycles,
-              (predict[alg-1] + test[alg-1]) * (n + pass_one));
+              (predict[alg-1] + test[alg-1]) * (n + later_depths));
     tm_expect($sformatf("alg %0d bound", alg), model.run_limit(),
-              (predict[alg-1] + test[alg-1]) * (n + pass_one) + 12 * 2 - 6 + 40);
+              (predict[alg-1] + test[alg-1]) * (n + later_depths) + 12 * 3 - 6 + 40);
   end
 
   // Issue cycles of a single March C- session: the test pass begins 6

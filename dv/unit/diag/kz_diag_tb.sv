@@ -1176,10 +1176,19 @@ module kz_diag_tb;
     report("fail_free_companion_credit", errors_before);
   endtask
 
-  // Random primary and companion fails in port passes 0 and 1 with random
-  // drain and long stalls. The second session holds the multi-port memories
-  // alone, so the small ones see fails too, and every port shows in the
-  // records as primary and as companion.
+  // Memories that take companions (pass 0) or that have the given pass
+  function automatic logic [KZ_NUM_MEMS-1:0] pass_mask(input int unsigned pass);
+    logic [KZ_NUM_MEMS-1:0] mask = '0;
+    for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
+      mask[m] = (pass == 0) ? kz_takes_companion(MEM_CFG[m]) : kz_port_passes(MEM_CFG[m]) > pass;
+    end
+    return mask;
+  endfunction
+
+  // Random primary and companion fails in every port pass with random drain
+  // and long stalls. The second session holds the multi-port memories alone,
+  // so the small ones see fails too, and every port shows in the records as
+  // primary and as companion.
   task automatic test_companion_random(input int unsigned ops, input int unsigned fail_permille,
                                        input int unsigned comp_fail_permille,
                                        input int unsigned drain_rate);
@@ -1197,12 +1206,14 @@ module kz_diag_tb;
     begin_run(1'b1, 16'hFFFF);
     add_ops(ops, 600, fail_permille, '0, 1'b0, 700, comp_fail_permille);
     end_session();
-    begin_session(16'h0461, 1'b0, 1, 0);
+    begin_session(pass_mask(0), 1'b0, 1, 0);
     add_ops(ops / 2, 600, fail_permille, '0, 1'b0, 700, comp_fail_permille);
     end_session();
-    begin_session(16'h0061, 1'b0, 2, 1);
-    add_ops(ops / 2, 600, fail_permille, '0, 1'b0, 700, comp_fail_permille);
-    end_session();
+    for (int unsigned pass = 1; pass < kz_cluster_passes(MEM_CFG); pass++) begin
+      begin_session(pass_mask(pass), 1'b0, KZ_SESSION_W'(pass + 1), KZ_PORT_PASS_W'(pass));
+      add_ops(ops / 2, 600, fail_permille, '0, 1'b0, 700, comp_fail_permille);
+      end_session();
+    end
     drain_all();
     check_status(1'b1);
     pause_permille = 0;
