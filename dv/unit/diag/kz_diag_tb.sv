@@ -1176,19 +1176,21 @@ module kz_diag_tb;
     report("fail_free_companion_credit", errors_before);
   endtask
 
-  // Memories that take companions (pass 0) or that have the given pass
+  // Memories of at most 1,024 words that take companions (pass 0) or that
+  // have the given pass
   function automatic logic [KZ_NUM_MEMS-1:0] pass_mask(input int unsigned pass);
     logic [KZ_NUM_MEMS-1:0] mask = '0;
     for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
       mask[m] = (pass == 0) ? kz_takes_companion(MEM_CFG[m]) : kz_port_passes(MEM_CFG[m]) > pass;
+      if (MEM_CFG[m].depth_log2 > 10) mask[m] = 1'b0;
     end
     return mask;
   endfunction
 
   // Random primary and companion fails in every port pass with random drain
-  // and long stalls. The second session holds the multi-port memories alone,
-  // so the small ones see fails too, and every port shows in the records as
-  // primary and as companion.
+  // and long stalls. The later sessions hold the small multi-port memories
+  // alone, so that a deeper memory does not dilute their fails, and every
+  // port shows in the records as primary and as companion.
   task automatic test_companion_random(input int unsigned ops, input int unsigned fail_permille,
                                        input int unsigned comp_fail_permille,
                                        input int unsigned drain_rate);
