@@ -278,10 +278,10 @@ module kz_cov_monitor
     }
   endgroup
 
-  // Up to 19 sessions in the default cluster: every memory alone and pass 1
-  // of memories 0, 5 and 6 under a cap of 1
+  // Up to 22 sessions in the default cluster: every memory alone in each of
+  // its port passes under a cap of 1
   covergroup cg_sessions with function sample (int unsigned count);
-    cp_count: coverpoint count {bins sessions[] = {[1 : 19]};}
+    cp_count: coverpoint count {bins sessions[] = {[1 : 22]};}
   endgroup
 
   // Port pass of a session as the pins of one memory show it, as 4 * kind +

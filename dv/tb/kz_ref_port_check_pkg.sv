@@ -60,28 +60,37 @@ package kz_ref_port_check_pkg;
 
     // One session per pass without a cap
     kz_ref_plan_port_sessions(KZ_DEFAULT_CFG, '1, 0, 1'b0, masks, passes);
-    kz_check("plan uncapped sessions", masks.size(), 2);
-    kz_check("plan uncapped pass 1 mask", masks[1], 16'h0061);
+    kz_check("plan uncapped sessions", masks.size(), 3);
+    kz_check("plan uncapped pass 1 mask", masks[1], 16'h4861);
     kz_check("plan uncapped pass 1", passes[1], 1);
+    kz_check("plan uncapped pass 2 mask", masks[2], 16'h4000);
+    kz_check("plan uncapped pass 2", passes[2], 2);
 
-    // Budget 8, the five sessions of pass 0 and one of pass 1
+    // Budget 8, the five sessions of pass 0, one of pass 1 and one of pass 2
     kz_ref_plan_port_sessions(KZ_DEFAULT_CFG, '1, 8, 1'b0, masks, passes);
-    kz_check("plan 8 sessions", masks.size(), 6);
+    kz_check("plan 8 sessions", masks.size(), 7);
     kz_check("plan 8 session 0", masks[0], 16'h0007);
     kz_check("plan 8 session 4", masks[4], 16'hF000);
-    kz_check("plan 8 session 5", masks[5], 16'h0061);
+    kz_check("plan 8 session 5", masks[5], 16'h4861);
+    kz_check("plan 8 session 6", masks[6], 16'h4000);
+    kz_check("plan 8 pass 6", passes[6], 2);
 
-    // Budget 8 with companions: memories 0, 5, 6 and 10 count double
+    // Budget 8 with companions: memories 0, 5, 6, 10, 11 and 14 count double
     kz_ref_plan_port_sessions(KZ_DEFAULT_CFG, '1, 8, 1'b1, masks, passes);
-    kz_check("plan comp sessions", masks.size(), 7);
+    kz_check("plan comp sessions", masks.size(), 10);
     kz_check("plan comp session 0", masks[0], 16'h0007);
     kz_check("plan comp session 1", masks[1], 16'h0018);
     kz_check("plan comp session 2", masks[2], 16'h0060);
     kz_check("plan comp session 3", masks[3], 16'h0380);
-    kz_check("plan comp session 4", masks[4], 16'h1C00);
-    kz_check("plan comp session 5", masks[5], 16'hE000);
-    kz_check("plan comp session 6", masks[6], 16'h0061);
-    kz_check("plan comp pass 6", passes[6], 1);
+    kz_check("plan comp session 4", masks[4], 16'h0C00);
+    kz_check("plan comp session 5", masks[5], 16'h3000);
+    kz_check("plan comp session 6", masks[6], 16'hC000);
+    kz_check("plan comp session 7", masks[7], 16'h0061);
+    kz_check("plan comp session 8", masks[8], 16'h4800);
+    kz_check("plan comp session 9", masks[9], 16'h4000);
+    kz_check("plan comp pass 6", passes[6], 0);
+    kz_check("plan comp pass 8", passes[8], 1);
+    kz_check("plan comp pass 9", passes[9], 2);
 
     // The budget field of the setup, capped by POWER_BUDGET
     begin
@@ -95,11 +104,11 @@ package kz_ref_port_check_pkg;
       kz_check("budget cap", model.session_cap(setup), 8);
       model.plan_port_sessions(setup.mem_mask, model.session_cap(setup), model.run_companions(setup
                                ), masks, passes);
-      kz_check("budget comp sessions", masks.size(), 7);
+      kz_check("budget comp sessions", masks.size(), 10);
       setup = kz_ref_with_budget(setup, 0);
       model.plan_port_sessions(setup.mem_mask, model.session_cap(setup), model.run_companions(setup
                                ), masks, passes);
-      kz_check("default budget comp sessions", masks.size(), 2);
+      kz_check("default budget comp sessions", masks.size(), 4);
     end
 
     // Memory 5 alone at weight 4 is heavier than a budget of 3
@@ -111,9 +120,7 @@ package kz_ref_port_check_pkg;
   // Port passes of every legal kind
   // ---------------------------------------------------------------------------
   // The pass table of the specification, as write, read and companion port of
-  // passes 0 to 2, with 0 where a kind has no such pass. The kinds 1R2W and
-  // 3R1W are in no cluster, so only the package functions can be held
-  // against the table.
+  // passes 0 to 2, with 0 where a kind has no such pass
   function automatic void kz_check_kinds();
     // verilog_format: off  Verible does not keep the columns of the table
     int unsigned counts[7][3] = '{'{1, 0, 0}, '{2, 0, 0}, '{0, 1, 1}, '{0, 2, 1}, '{0, 1, 2},
