@@ -680,12 +680,13 @@ task automatic tm_mixed_session();
   setup       = tm_setup(TmMixedMask, 4);
   setup.order = KZ_ORDER_FAST_ROW;
   tm_run("mixed session", setup, status);
-  check(status.go && status.session_count == 2, $sformatf(
-        "mixed session: %s, session_count %0d, pass 1 of memory 0 makes 2",
+  check(status.go && int'(status.session_count) == tm_model.sessions.size(), $sformatf(
+        "mixed session: %s, session_count %0d, the model plans %0d",
         kz_status_str(
             status
         ),
-        status.session_count
+        status.session_count,
+        tm_model.sessions.size()
         ));
   tm_check_content(~TmMixedMask, "mixed session outside the run");
 endtask
