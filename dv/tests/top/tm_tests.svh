@@ -700,7 +700,7 @@ task automatic tm_sessions_budget();
   setup        = tm_setup(TmSmallMask, 2);
   setup.budget = KZ_BUDGET_W'(TmBudget);
   tm_run("sessions", setup, status);
-  check(tm_model.sessions.size() == 5, $sformatf(
+  check(tm_model.sessions.size() == 6, $sformatf(
         "sessions: the model plans %0d sessions", tm_model.sessions.size()));
   check(status.go, $sformatf("sessions: %s", kz_status_str(status)));
   tm_check_content('1, "sessions, every memory");
