@@ -1177,13 +1177,15 @@ package kz_ref_pkg;
     endfunction
 
     // The sequencer refuses an instruction before any of its ops is issued
-    // when a companion is not allowed in the run, a same companion sits beside
-    // a write, or a next companion sits in the first element of the pass
-    // (first = the first element after the start or after a loop jump).
+    // when it runs a companion of the reserved kind 3, a companion is not
+    // allowed in the run, a same companion sits beside a write, or a next
+    // companion sits in the first element of the pass (first = the first
+    // element after the start or after a loop jump).
     protected function bit bad_companions(kz_insn_t insn, kz_comp_word_t word, int unsigned count,
                                           bit first);
       for (int unsigned op = 0; op < count; op++) begin
         if (word[op].kind == KZ_COMP_NONE) continue;
+        if (word[op].kind != KZ_COMP_NEXT && word[op].kind != KZ_COMP_SAME) return 1'b1;
         if (!comp_allowed) return 1'b1;
         if (word[op].kind == KZ_COMP_SAME && insn.ops[op].write) return 1'b1;
         if (word[op].kind == KZ_COMP_NEXT && first) return 1'b1;
@@ -1205,15 +1207,6 @@ package kz_ref_pkg;
       end else begin
         kz_ref_rom(int'(setup.alg), image);
         kz_ref_rom_comp(int'(setup.alg), comp_image);
-      end
-
-      // Kind code 3 is not defined and is taken as no companion
-      foreach (comp_image[i]) begin
-        foreach (comp_image[i][op]) begin
-          if (comp_image[i][op].kind != KZ_COMP_NEXT && comp_image[i][op].kind != KZ_COMP_SAME) begin
-            comp_image[i][op] = '0;
-          end
-        end
       end
 
       for (int i = 0; i < 4; i++) begin

@@ -643,33 +643,7 @@ endtask
 // -----------------------------------------------------------------------------
 // Reserved companion kind
 // -----------------------------------------------------------------------------
-// The reference model reads kind 3 as no companion, but kind 3 at a position
-// that the element runs is a program error of its instruction. The model is
-// therefore given a same companion beside a write of that instruction, which
-// is an error of the same instruction under every setup.
-function automatic kz_comp_word_t gap_model_word(input logic [31:0] insn,
-                                                 input kz_comp_word_t word);
-  kz_insn_t      decoded;
-  kz_comp_word_t model_word;
-  int unsigned   count;
-  bit            reserved;
-  decoded  = insn;
-  count    = (decoded.count == 0) ? 1 : ((decoded.count > 6) ? 6 : int'(decoded.count));
-  reserved = 1'b0;
-  for (int unsigned op = 0; op < count; op++) reserved |= 4'(word[op]) >= 4'hC;
-  if (!reserved) return word;
-  model_word = '0;
-  for (int unsigned op = 0; op < count; op++) begin
-    if (decoded.ops[op].write) begin
-      model_word[op] = mp_comp(KZ_COMP_SAME);
-      return model_word;
-    end
-  end
-  error("a reserved kind sits in an instruction without a write");
-  return word;
-endfunction
-
-// Loads the design through the WSP or APB, and the model with its own words
+// Loads the design through the WSP or APB, and the model
 task automatic gap_load(input string label, input bit apb, input logic [31:0] insns[$],
                         input kz_comp_word_t comps[$]);
   /* verilator no_inline_task */
@@ -682,7 +656,7 @@ task automatic gap_load(input string label, input bit apb, input logic [31:0] in
     if (i >= insns.size() || comps[i] == '0) continue;
     if (apb) apb_store(label, apb_array("UCODE_COMP", i), 32'(comps[i]));
     else mp_ucode_write(i, 32'(comps[i]), 1'b1);
-    march_model.load_ucode_comp(i, gap_model_word(insns[i], comps[i]));
+    march_model.load_ucode_comp(i, comps[i]);
   end
 endtask
 
