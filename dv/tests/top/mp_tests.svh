@@ -1742,13 +1742,81 @@ function automatic kz_ref_word_t mp_captured_read(input kz_scan_t captured, inpu
   return rdata;
 endfunction
 
+// Ring test memories taken from the built cluster: the first memory of each
+// multi-port kind, and the first single-port memory
+function automatic void mp_ring_memories(output int unsigned mems[$], output int unsigned other);
+  mems  = {};
+  other = KZ_NUM_MEMS;
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    bit known;
+    if (mp_port_count(mem) == 1) begin
+      if (other == KZ_NUM_MEMS) other = mem;
+      continue;
+    end
+    known = 1'b0;
+    foreach (mems[i]) begin
+      known |= MEM_CFG[mems[i]].rw_ports == MEM_CFG[mem].rw_ports &&
+          MEM_CFG[mems[i]].w_ports == MEM_CFG[mem].w_ports &&
+          MEM_CFG[mems[i]].r_ports == MEM_CFG[mem].r_ports;
+    end
+    if (!known) mems.push_back(mem);
+  end
+endfunction
+
+// Port other than port 0 that reads, the first for rank 0
+function automatic int unsigned mp_other_reader(input int unsigned mem, input int unsigned rank);
+  int unsigned seen;
+  seen = 0;
+  for (int unsigned port = 1; port < mp_port_count(mem); port++) begin
+    if (!kz_port_reads(MEM_CFG[mem], port)) continue;
+    if (seen == rank) return port;
+    seen++;
+  end
+  return 0;
+endfunction
+
+function automatic int unsigned mp_last_reader(input int unsigned mem);
+  for (int unsigned port = mp_port_count(mem) - 1; port > 0; port--) begin
+    if (kz_port_reads(MEM_CFG[mem], port)) return port;
+  end
+  return 0;
+endfunction
+
+function automatic int unsigned mp_count_ports(input int unsigned mem, input bit writes);
+  int unsigned count;
+  count = 0;
+  for (int unsigned port = 0; port < mp_port_count(mem); port++) begin
+    if (writes ? kz_port_writes(MEM_CFG[mem], port) : kz_port_reads(MEM_CFG[mem], port)) count++;
+  end
+  return count;
+endfunction
+
+function automatic string mp_kind_name(input int unsigned mem);
+  if (MEM_CFG[mem].rw_ports != 0) return $sformatf("%0dRW", MEM_CFG[mem].rw_ports);
+  return $sformatf("%0dR%0dW", MEM_CFG[mem].r_ports, MEM_CFG[mem].w_ports);
+endfunction
+
 task automatic mp_ring_conflict();
   /* verilator no_inline_task */
-  localparam int unsigned Other = 2;
   kz_scan_t     captured;
   kz_ref_word_t words[KZ_NUM_MEMS][4];
   int unsigned  addrs[KZ_NUM_MEMS][4];
-  int unsigned  kinds[4] = '{MpFourPort, MpTwoPort, MpTwoRead, MpRegFile};
+  int unsigned  kinds[$];
+  int unsigned  other;
+  int unsigned  other_mask;
+  int unsigned  picked[$];
+
+  mp_ring_memories(kinds, other);
+  check(kinds.size() != 0 && other < KZ_NUM_MEMS, $sformatf(
+        "ring: %0d multi-port kinds and single-port memory %0d in the cluster", kinds.size(), other
+        ));
+  if (kinds.size() == 0 || other >= KZ_NUM_MEMS) return;
+  other_mask = (1 << MEM_CFG[other].depth_log2) - 1;
+  foreach (kinds[k]) begin
+    $display("%t ring: mem %0d, %s, read latency %0d, %0d spare rows", $realtime, kinds[k],
+             mp_kind_name(kinds[k]), MEM_CFG[kinds[k]].read_latency, MEM_CFG[kinds[k]].spare_rows);
+  end
+  $display("%t ring: single-port mem %0d", $realtime, other);
 
   mp_check_wbr_layout();
   mp_clear_cells();
@@ -1761,44 +1829,94 @@ task automatic mp_ring_conflict();
     int unsigned reader;
     string       label;
     mem    = kinds[k];
-    reader = mp_spec_pass(mem, 0).read_port;
+    reader = mp_other_reader(mem, 0);
     label  = $sformatf("conflict on mem %0d", mem);
     foreach (mp_cells0[m]) mp_ring_idle(m);
     mp_ring_set(mem, 0, 1'b1, 1'b1, 'h11 + k, mp_random_word(mem));
-    mp_ring_set(mem, (reader == 0) ? 1 : reader, 1'b1, 1'b0, 'h11 + k);
-    mp_ring_set(Other, 0, 1'b1, 1'b1, 'h100 + k, mp_random_word(Other));
+    mp_ring_set(mem, reader, 1'b1, 1'b0, 'h11 + k);
+    mp_ring_set(other, 0, 1'b1, 1'b1, ('h100 + k) & other_mask, mp_random_word(other));
     check(mp_conflict(mem), $sformatf("%s: the cells hold no conflict", label));
     mp_ring_access(label, captured);
 
     // The next update without a conflict is made
     mp_ring_set(mem, 0, 1'b1, 1'b1, 'h11 + k, mp_random_word(mem));
-    mp_ring_set(mem, (reader == 0) ? 1 : reader, 1'b1, 1'b0, 'h12 + k);
-    mp_ring_set(Other, 0, 1'b0, 1'b0, 0);
+    mp_ring_set(mem, reader, 1'b1, 1'b0, 'h12 + k);
+    mp_ring_set(other, 0, 1'b0, 1'b0, 0);
     mp_ring_access({label, ", then apart"}, captured);
   end
 
-  // Two writes of one word on the two write ports of the 2R2W register file
-  foreach (mp_cells0[m]) mp_ring_idle(m);
-  mp_ring_set(MpFourPort, 0, 1'b1, 1'b1, 'h21, mp_random_word(MpFourPort));
-  mp_ring_set(MpFourPort, 1, 1'b1, 1'b1, 'h21, mp_random_word(MpFourPort));
-  mp_ring_access("two writes of one word", captured);
+  // Two writes of one word on the first two write ports
+  picked = {};
+  foreach (kinds[k]) begin
+    int unsigned mem;
+    mem = kinds[k];
+    if (mp_count_ports(mem, 1'b1) < 2) continue;
+    picked.push_back(mem);
+    foreach (mp_cells0[m]) mp_ring_idle(m);
+    mp_ring_set(mem, 0, 1'b1, 1'b1, 'h21, mp_random_word(mem));
+    mp_ring_set(mem, 1, 1'b1, 1'b1, 'h21, mp_random_word(mem));
+    check(mp_conflict(mem), $sformatf("two writes on mem %0d: the cells hold no conflict", mem));
+    mp_ring_access($sformatf("two writes of one word on mem %0d", mem), captured);
+  end
+  if (picked.size() == 0)
+    $display("%t ring: no memory with two write ports, two writes not run", $realtime);
 
   // On a memory without spare rows the spare cell of port 0 does not count
-  foreach (mp_cells0[m]) mp_ring_idle(m);
-  mp_ring_set(MpTwoRead, 0, 1'b1, 1'b1, 'h27, mp_random_word(MpTwoRead), 1'b1);
-  mp_ring_set(MpTwoRead, 2, 1'b1, 1'b0, 'h27);
-  check(mp_conflict(MpTwoRead), "spare cell: the cells hold no conflict");
-  mp_ring_access("spare cell without spare rows", captured);
+  picked = {};
+  foreach (kinds[k]) begin
+    int unsigned mem;
+    int unsigned reader;
+    mem = kinds[k];
+    if (MEM_CFG[mem].spare_rows != 0) continue;
+    reader = mp_last_reader(mem);
+    picked.push_back(mem);
+    foreach (mp_cells0[m]) mp_ring_idle(m);
+    mp_ring_set(mem, 0, 1'b1, 1'b1, 'h27, mp_random_word(mem), 1'b1);
+    mp_ring_set(mem, reader, 1'b1, 1'b0, 'h27);
+    check(mp_conflict(mem), $sformatf("spare cell on mem %0d: the cells hold no conflict", mem));
+    mp_ring_access($sformatf("spare cell without spare rows on mem %0d", mem), captured);
+  end
+  if (picked.size() == 0)
+    $display(
+        "%t ring: no multi-port memory without spare rows, spare cell case not run", $realtime
+    );
 
-  // Two reads of one word are no conflict, nor a spare-row write beside a
-  // main-array read of the same address bits
+  // Two reads of one word are no conflict
+  picked = {};
   foreach (mp_cells0[m]) mp_ring_idle(m);
-  mp_ring_set(MpFourPort, 2, 1'b1, 1'b0, 'h21);
-  mp_ring_set(MpFourPort, 3, 1'b1, 1'b0, 'h21);
-  mp_ring_set(MpRegFile, 0, 1'b1, 1'b1, 'h1, mp_random_word(MpRegFile), 1'b1);
-  mp_ring_set(MpRegFile, 1, 1'b1, 1'b0, 'h1);
-  check(!mp_conflict(MpFourPort) && !mp_conflict(MpRegFile), "reads: the cells hold a conflict");
-  mp_ring_access("two reads, spare row beside main array", captured);
+  foreach (kinds[k]) begin
+    int unsigned mem;
+    int unsigned first;
+    int unsigned second;
+    mem = kinds[k];
+    if (mp_count_ports(mem, 1'b0) < 2) continue;
+    first  = kz_port_reads(MEM_CFG[mem], 0) ? 0 : mp_other_reader(mem, 0);
+    second = mp_other_reader(mem, (first == 0) ? 0 : 1);
+    picked.push_back(mem);
+    mp_ring_set(mem, first, 1'b1, 1'b0, 'h21);
+    mp_ring_set(mem, second, 1'b1, 1'b0, 'h21);
+    check(!mp_conflict(mem), $sformatf("two reads on mem %0d: the cells hold a conflict", mem));
+  end
+  if (picked.size() == 0)
+    $display("%t ring: no memory with two read ports, two reads not run", $realtime);
+  else mp_ring_access("two reads of one word", captured);
+
+  // Nor is a spare-row write beside a main-array read of the same address
+  // bits
+  picked = {};
+  foreach (mp_cells0[m]) mp_ring_idle(m);
+  foreach (kinds[k]) begin
+    int unsigned mem;
+    mem = kinds[k];
+    if (MEM_CFG[mem].spare_rows == 0) continue;
+    picked.push_back(mem);
+    mp_ring_set(mem, 0, 1'b1, 1'b1, 'h1, mp_random_word(mem), 1'b1);
+    mp_ring_set(mem, mp_other_reader(mem, 0), 1'b1, 1'b0, 'h1);
+    check(!mp_conflict(mem), $sformatf("spare row on mem %0d: the cells hold a conflict", mem));
+  end
+  if (picked.size() == 0)
+    $display("%t ring: no multi-port memory with spare rows, spare row case not run", $realtime);
+  else mp_ring_access("spare row beside main array", captured);
 
   // Every port of every kind in one access, each on a word of its own
   foreach (mp_cells0[m]) mp_ring_idle(m);
