@@ -181,8 +181,8 @@ task automatic extest_begin();
   apb_begin();
   specified = extest_spec_length();
   if (MEM_CFG == KZ_DEFAULT_CFG) begin
-    check(specified == 2241, $sformatf(
-          "segment formula gives %0d bits, the default cluster has 2,241", specified));
+    check(specified == 2572, $sformatf(
+          "segment formula gives %0d bits, the default cluster has 2,572", specified));
   end
   extest_length = kz_ref_wbr_length(MEM_CFG);
   check(extest_length == specified, $sformatf(

@@ -1489,8 +1489,8 @@ task automatic mp_check_wbr_layout();
   /* verilator no_inline_task */
   int unsigned starts[KZ_NUM_MEMS][KZ_PORTS_MAX];
   int unsigned cells[KZ_NUM_MEMS][KZ_PORTS_MAX];
-  int unsigned lengths[KZ_NUM_MEMS] = '{88, 120, 70, 242, 213, 229, 110, 137, 89, 238, 58, 141, 217,
-                                        71, 162, 56};
+  int unsigned lengths[KZ_NUM_MEMS] = '{88, 120, 70, 242, 213, 229, 110, 137, 89, 238, 58, 292, 217,
+                                        71, 342, 56};
   int unsigned offset;
   if (MEM_CFG != KZ_DEFAULT_CFG) return;
   foreach (starts[mem, port]) begin
@@ -1511,6 +1511,16 @@ task automatic mp_check_wbr_layout();
   cells[6][2]  = 25;
   starts[10][1] = 38;
   cells[10][1]  = 20;
+  starts[11][1] = 141;
+  cells[11][1]  = 97;
+  starts[11][2] = 238;
+  cells[11][2]  = 54;
+  starts[14][1] = 162;
+  cells[14][1]  = 60;
+  starts[14][2] = 222;
+  cells[14][2]  = 60;
+  starts[14][3] = 282;
+  cells[14][3]  = 60;
   offset = 0;
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     check(kz_ref_wbr_offset(MEM_CFG, mem) == offset && kz_ref_wbr_segment(MEM_CFG[mem]
@@ -1545,8 +1555,8 @@ task automatic mp_check_wbr_layout();
     end
     offset += lengths[mem];
   end
-  check(kz_ref_wbr_length(MEM_CFG) == 2241, $sformatf(
-        "wbr: %0d cells, specified 2,241", kz_ref_wbr_length(MEM_CFG)));
+  check(kz_ref_wbr_length(MEM_CFG) == 2572, $sformatf(
+        "wbr: %0d cells, specified 2,572", kz_ref_wbr_length(MEM_CFG)));
 endtask
 
 // Cells of every port of every memory, kept here between scans
