@@ -10,9 +10,11 @@ ROOT=$PWD
 BUILD=${BUILD:-build}
 [[ $BUILD == /* ]] || BUILD=$ROOT/$BUILD
 TOP_LIST=dv/tests/top.list
+PNR_LIST=dv/tests/top_pnr.list
 KNOWN_LIST=dv/tests/known_issues.list
 TB_FILELIST=dv/tb/tb.f
 TB_BIN=$BUILD/tb/Vtb_top
+PNR_BIN=$BUILD/tb_pnr/Vtb_top
 CHAIN_FILELIST=dv/tb/tb_chain.f
 CHAIN_BIN=$BUILD/tb_chain/Vtb_chain
 CHAIN_TESTS="wsp_chain_bypass extest_chain"
@@ -39,7 +41,7 @@ COVERAGE_TOGGLE=${COVERAGE_TOGGLE:-0}
 UNIT_COVERAGE=${UNIT_COVERAGE:-$COVERAGE}
 COVERAGE_DIR=$BUILD/coverage
 
-export ROOT BUILD TB_BIN CHAIN_BIN CHAIN_TESTS DEFAULT_SEED UNIT_TIMEOUT TEST_TIMEOUT FIRST_FAIL
+export ROOT BUILD TB_BIN PNR_BIN CHAIN_BIN CHAIN_TESTS DEFAULT_SEED UNIT_TIMEOUT TEST_TIMEOUT FIRST_FAIL
 export COVERAGE COVERAGE_TOGGLE UNIT_COVERAGE COVERAGE_DIR
 
 # -----------------------------------------------------------------------------
@@ -164,9 +166,18 @@ run_unit() {
   record "$BUILD/results/unit_$name" "$verdict" "$((SECONDS - start))" "$reason"
 }
 
+# A line of the reduced-cluster list comes as pnr/<name> and runs on its own
+# build of tb_top, with results and coverage data of its own names
 run_top() {
   local line=$1
   local name=${line%% *}
+  local prefix=""
+  local bin=$TB_BIN
+  if [[ $name == pnr/* ]]; then
+    name=${name#pnr/}
+    prefix=pnr.
+    bin=$PNR_BIN
+  fi
   local args=""
   [[ $line == *" "* ]] && args=${line#* }
   local seed=$DEFAULT_SEED
@@ -176,7 +187,7 @@ run_top() {
   else
     args="$args +SEED=$seed"
   fi
-  local tag=${name}_s$seed
+  local tag=${prefix}${name}_s$seed
   local log=$BUILD/tests/$tag.log
 
   if killed_mark; then
@@ -187,8 +198,7 @@ run_top() {
   local verdict=PASS
   local reason=""
   local start=$SECONDS
-  local bin=$TB_BIN
-  [[ " $CHAIN_TESTS " == *" $name "* ]] && bin=$CHAIN_BIN
+  [[ -z $prefix && " $CHAIN_TESTS " == *" $name "* ]] && bin=$CHAIN_BIN
   ((COVERAGE)) && args="$args +verilator+coverage+file+$COVERAGE_DIR/top_$tag.dat"
 
   # shellcheck disable=SC2086
@@ -206,7 +216,7 @@ run_top() {
     verdict=FAIL reason="no TEST PASSED line"
   fi
   cpu_now
-  log_cpu "run $tag" "$((SECONDS - start))" "$CPU_MS"
+  log_cpu "run ${prefix:+pnr/}${tag#"$prefix"}" "$((SECONDS - start))" "$CPU_MS"
   record "$BUILD/results/top_$tag" "$verdict" "$((SECONDS - start))" "$reason"
 }
 
@@ -248,7 +258,16 @@ for name in $CHAIN_TESTS; do
   top_lines+=("$name")
 done
 
-# Entries named on the command line (unit/<name> or a top-level test name)
+# The reduced-cluster list is optional, and an empty one builds nothing
+if [[ -f $PNR_LIST ]]; then
+  while read -r line; do
+    [[ -z $line || $line == \#* ]] && continue
+    top_lines+=("pnr/$line")
+  done <"$PNR_LIST"
+fi
+
+# Entries named on the command line (unit/<name>, a top-level test name or
+# pnr/<name> for a test of the reduced-cluster list)
 if (($# > 0)); then
   selected_units=()
   selected_lines=()
@@ -363,20 +382,22 @@ build_tb() (
   local top=$2
   local dir=$3
   local jobs=$4
+  local label=$5
   local start=$SECONDS
   cpu_now
   local cpu_start=$CPU_MS
   mkdir -p "$dir"
   local options=()
   [[ $top == tb_top ]] && options=("${TB_OPTIONS[@]}")
+  [[ $label == tb_top_pnr ]] && options+=(+define+KZ_PNR_CLUSTER)
   verilator "${TB_FLAGS[@]}" "${options[@]}" -j "$jobs" -f "$filelist" --top-module "$top" \
     -Mdir "$dir" -o "V$top" >"$dir/build.log" 2>&1 &&
     slow_tasks "$dir/V${top}_classes.mk" >>"$dir/build.log" 2>&1 &&
     make -C "$dir" -f "V$top.mk" -j "$jobs" "${TB_MAKE[@]}" "V$top" >>"$dir/build.log" 2>&1
   local status=$?
   cpu_now
-  log_cpu "build $top" "$((SECONDS - start))" "$((CPU_MS - cpu_start))"
-  echo "build: $top in $((SECONDS - start)) s, $(((CPU_MS - cpu_start) / 1000)) s CPU, exit $status"
+  log_cpu "build $label" "$((SECONDS - start))" "$((CPU_MS - cpu_start))"
+  echo "build: $label in $((SECONDS - start)) s, $(((CPU_MS - cpu_start) / 1000)) s CPU, exit $status"
   return $status
 )
 
@@ -399,13 +420,16 @@ run_lines() {
   local short_order=()
   local long
   local line
+  local name
   for long in $LONG_TESTS; do
     for line in "$@"; do
-      [[ ${line%% *} == "$long" ]] && long_order+=("$line")
+      name=${line%% *}
+      [[ ${name#pnr/} == "$long" ]] && long_order+=("$line")
     done
   done
   for line in "$@"; do
-    [[ " $(echo $LONG_TESTS) " == *" ${line%% *} "* ]] || short_order+=("$line")
+    name=${line%% *}
+    [[ " $(echo $LONG_TESTS) " == *" ${name#pnr/} "* ]] || short_order+=("$line")
   done
   if [[ $FIRST_FAIL == 1 ]]; then
     printf '%s\n' "${short_order[@]}" "${long_order[@]}"
@@ -414,19 +438,20 @@ run_lines() {
   fi | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_top "$1"' _ {}
 }
 
-# A testbench that does not build leaves a mark, and its tests are reported
-# as not built
+# A testbench that does not build leaves a mark under its label (tb_top,
+# tb_top_pnr or tb_chain), and its tests are reported as not built
 build_and_run() {
   local filelist=$1
   local top=$2
   local dir=$3
-  local build_jobs=$4
-  local test_jobs=$5
-  shift 5
+  local label=$4
+  local build_jobs=$5
+  local test_jobs=$6
+  shift 6
   if [[ ! -f $filelist ]]; then
-    echo "$filelist is missing" >"$BUILD/results/unbuilt_$top"
-  elif ! build_tb "$filelist" "$top" "$dir" "$build_jobs"; then
-    echo "$top did not build, see $dir/build.log" >"$BUILD/results/unbuilt_$top"
+    echo "$filelist is missing" >"$BUILD/results/unbuilt_$label"
+  elif ! build_tb "$filelist" "$top" "$dir" "$build_jobs" "$label"; then
+    echo "$label did not build, see $dir/build.log" >"$BUILD/results/unbuilt_$label"
   else
     run_lines "$test_jobs" "$@"
   fi
@@ -434,8 +459,11 @@ build_and_run() {
 
 main_lines=()
 chain_lines=()
+pnr_lines=()
 for line in "${top_lines[@]}"; do
-  if [[ " $CHAIN_TESTS " == *" ${line%% *} "* ]]; then
+  if [[ $line == pnr/* ]]; then
+    pnr_lines+=("$line")
+  elif [[ " $CHAIN_TESTS " == *" ${line%% *} "* ]]; then
     chain_lines+=("$line")
   else
     main_lines+=("$line")
@@ -452,13 +480,19 @@ fi
 
 chain_pid=""
 if ((${#chain_lines[@]} > 0)); then
-  build_and_run "$CHAIN_FILELIST" tb_chain "$BUILD/tb_chain" "$CHAIN_JOBS" "$CHAIN_JOBS" \
+  build_and_run "$CHAIN_FILELIST" tb_chain "$BUILD/tb_chain" tb_chain "$CHAIN_JOBS" "$CHAIN_JOBS" \
     "${chain_lines[@]}" &
   chain_pid=$!
 fi
 
 if ((${#main_lines[@]} > 0)); then
-  build_and_run "$TB_FILELIST" tb_top "$BUILD/tb" "$TB_JOBS" "$JOBS" "${main_lines[@]}"
+  build_and_run "$TB_FILELIST" tb_top "$BUILD/tb" tb_top "$TB_JOBS" "$JOBS" "${main_lines[@]}"
+fi
+
+# The reduced cluster builds after the main tests, so that the jobs stay
+# within JOBS
+if ((${#pnr_lines[@]} > 0)); then
+  build_and_run "$TB_FILELIST" tb_top "$BUILD/tb_pnr" tb_top_pnr "$TB_JOBS" "$JOBS" "${pnr_lines[@]}"
 fi
 
 [[ -n $chain_pid ]] && wait "$chain_pid"
@@ -513,7 +547,7 @@ for name in "${units[@]}"; do
   report "unit/$name" "$(cat "$BUILD/results/unit_$name" 2>/dev/null || echo 'FAIL 0 no result')"
 done
 
-for top in tb_top tb_chain; do
+for top in tb_top tb_top_pnr tb_chain; do
   if [[ -f $BUILD/results/unbuilt_$top ]]; then
     printf '  %-6s %s\n' FAIL "$(cat "$BUILD/results/unbuilt_$top")"
   fi
@@ -524,11 +558,16 @@ for line in "${top_lines[@]}"; do
   seed=$DEFAULT_SEED
   [[ $line =~ \+SEED=([0-9]+) ]] && seed=${BASH_REMATCH[1]}
   top=tb_top
+  tag=${name}_s$seed
   [[ " $CHAIN_TESTS " == *" $name "* ]] && top=tb_chain
+  if [[ $name == pnr/* ]]; then
+    top=tb_top_pnr
+    tag=pnr.${name#pnr/}_s$seed
+  fi
   if [[ -f $BUILD/results/unbuilt_$top ]]; then
     report "$name" "BUILD 0 $top not built" "$name +SEED=$seed"
   else
-    report "$name" "$(cat "$BUILD/results/top_${name}_s$seed" 2>/dev/null || echo 'FAIL 0 no result')" \
+    report "$name" "$(cat "$BUILD/results/top_$tag" 2>/dev/null || echo 'FAIL 0 no result')" \
       "$name +SEED=$seed"
   fi
 done

@@ -7,7 +7,9 @@
 import argparse
 import os
 import re
+import resource
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -200,21 +202,45 @@ def apply(tree, row):
     return index + 1
 
 
-CPU_LINE = re.compile(r"^test: (\d+) s CPU in builds, (\d+) s CPU in runs", re.MULTILINE)
-
-
 def run_tree(tree, tests, log, environment):
-    """Run tests in a copy and return the exit code of dv/run_tests.sh and its CPU seconds."""
-    try:
-        test = subprocess.run(["dv/run_tests.sh"] + tests, cwd=tree, env=environment,
-                              capture_output=True, text=True, timeout=TIMEOUT)
-    except subprocess.TimeoutExpired:
-        return None, 0
+    """Run tests in a copy and return the exit code of dv/run_tests.sh and its CPU seconds.
+
+    The CPU seconds are those of the runner and every process it waited for.
+    A time-out ends the whole process group and returns None as the code.
+    """
+    output = log.with_suffix(".out")
+    with open(output, "w") as stream:
+        test = subprocess.Popen(["dv/run_tests.sh"] + tests, cwd=tree, env=environment,
+                                stdout=stream, stderr=subprocess.STDOUT, text=True,
+                                start_new_session=True)
+        deadline = time.monotonic() + TIMEOUT
+        timed_out = False
+        while True:
+            pid, status, usage = os.wait4(test.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() > deadline:
+                timed_out = True
+                os.killpg(test.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(test.pid, 0)
+                break
+            time.sleep(1)
+    test.returncode = os.waitstatus_to_exitcode(status)
+    cpu = round(usage.ru_utime + usage.ru_stime)
     details = [path.read_text(errors="replace")
                for path in sorted((tree / "build").glob("*/*.log"))]
-    log.write_text("\n".join([test.stdout + test.stderr] + details))
-    cpu = CPU_LINE.search(test.stdout)
-    return test.returncode, int(cpu.group(1)) + int(cpu.group(2)) if cpu else 0
+    with open(log, "a") as text:
+        text.write("\n".join([output.read_text(errors="replace")] + details) + "\n")
+    output.unlink()
+    return (None if timed_out else test.returncode), cpu
+
+
+def combined(codes):
+    """Exit code of several runs, ranked as dv/run_tests.sh ranks its entries."""
+    for code in (None, 1, 2, 3):
+        if code in codes:
+            return code
+    return max(codes)
 
 
 def run_mutant(row, work, environment):
@@ -222,6 +248,8 @@ def run_mutant(row, work, environment):
     start = time.monotonic()
     copy_tree(tree)
     cpu = 0
+    log = work / f"{row['id']}.log"
+    log.unlink(missing_ok=True)
 
     simulations, proofs = split_tests(row["test"])
     result = "survived"
@@ -232,9 +260,21 @@ def run_mutant(row, work, environment):
     elif simulations:
         # A row may name several tests, and any failing one kills it. Only
         # the testbench cycle watchdog counts as a kill, never a wall-clock
-        # time-out.
-        code, cpu = run_tree(tree, simulations, work / f"{row['id']}.log",
-                             dict(environment, TB_OPTIONS=CLUSTER_OPTIONS[row["cluster"]]))
+        # time-out. The unit benches of a row run before its top-level tests,
+        # which run only when no bench has killed the row, because a rebuild
+        # of the top-level testbench costs more than any bench.
+        units = [test for test in simulations if test.startswith("unit/")]
+        stages = [stage for stage in (units, [test for test in simulations if test not in units])
+                  if stage]
+        codes = []
+        for stage in stages:
+            code, seconds = run_tree(tree, stage, log,
+                                     dict(environment, TB_OPTIONS=CLUSTER_OPTIONS[row["cluster"]]))
+            codes.append(code)
+            cpu += seconds
+            if code in (1, None):
+                break
+        code = combined(codes)
         result = "timeout" if code is None else OUTCOME.get(code, "build error")
 
     if result == "survived" and proofs:
@@ -269,6 +309,7 @@ def run_reference(cluster, tests, work, environment):
     tree = work / f"reference_{cluster}"
     start = time.monotonic()
     copy_tree(tree)
+    (work / f"reference_{cluster}.log").unlink(missing_ok=True)
     code, cpu = run_tree(tree, sorted(tests), work / f"reference_{cluster}.log",
                          dict(environment, TB_OPTIONS=CLUSTER_OPTIONS[cluster], FIRST_FAIL="0"))
     shutil.rmtree(tree, ignore_errors=True)
@@ -339,7 +380,7 @@ def row_cost(row, cost):
     return total
 
 
-def schedule(rows, work, environment, parallel):
+def schedule(rows, work, environment, parallel, records):
     """Run the rows, each top-level row after the reference run of its cluster.
 
     The reference runs start first, and the unit-bench rows fill the other
@@ -373,6 +414,7 @@ def schedule(rows, work, environment, parallel):
                     outcomes[task] = future.result()
                     continue
                 passed, seconds, cpu = future.result()
+                records.append((f"mutant reference_{task}", seconds, cpu))
                 print(f"mutants: reference run on the {task} cluster "
                       f"{'passed' if passed else 'FAILED'} in {seconds} s, {cpu} s CPU, "
                       f"see {work / f'reference_{task}.log'}", flush=True)
@@ -435,7 +477,8 @@ def main():
     # Longest rows first, as far as the times of make test tell
     cost = costs(build / "results" / "cpu.tsv")
     order = sorted(range(len(rows)), key=lambda index: -row_cost(rows[index], cost))
-    outcomes = schedule([rows[index] for index in order], work, environment, parallel)
+    records = []
+    outcomes = schedule([rows[index] for index in order], work, environment, parallel, records)
     outcomes = dict(zip(order, outcomes))
     results = [outcomes[index][0] for index in range(len(rows))]
 
@@ -447,7 +490,21 @@ def main():
         result, seconds, cpu = outcomes[index]
         print(f"{row['id']:<6} {row['unit']:<8} {where:<34} {cluster:<8} {seconds:>4} s "
               f"{cpu:>4} s  {result:<16} {row['test']}")
-    print(f"mutants: {sum(outcome[2] for outcome in outcomes.values())} s CPU in the rows")
+
+    # CPU seconds of every row and reference run, and of the rest (copies and
+    # proofs), which .ci/run ranks with the entries of make test
+    records += [(f"mutant {row['id']}", outcomes[index][1], outcomes[index][2])
+                for index, row in enumerate(rows)]
+    children = resource.getrusage(resource.RUSAGE_CHILDREN)
+    own = resource.getrusage(resource.RUSAGE_SELF)
+    total = round(children.ru_utime + children.ru_stime + own.ru_utime + own.ru_stime)
+    counted = sum(record[2] for record in records)
+    with open(work / "cpu.tsv", "w") as table:
+        for name, seconds, cpu in records:
+            table.write(f"{name}\t{seconds}\t{cpu}\n")
+        table.write(f"mutant copies and proofs\t0\t{max(0, total - counted)}\n")
+    print(f"mutants: {sum(outcome[2] for outcome in outcomes.values())} s CPU in the rows, "
+          f"{total} s CPU in all, see {work / 'cpu.tsv'}")
 
     killed = sum(result.startswith("killed") for result in results)
     proved = results.count("proved")
