@@ -24,9 +24,11 @@ all: test
 
 build: $(SIM)
 
+# Verilator runs from the root on relative names, so that a copy of the tree
+# under build/mutants writes the same C++ and compiles from the cache.
 $(SIM): $(SOURCES)
 	mkdir -p $(BUILD)
-	verilator $(VFLAGS) $(SOURCES)
+	cd $(ROOT) && verilator $(subst $(ROOT)/,,$(VFLAGS) $(SOURCES))
 
 # The summary line is printed last so it closes the output
 test: $(SIM)
