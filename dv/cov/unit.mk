@@ -18,6 +18,12 @@ VFLAGS += -fno-dfg
 # compiled without optimization, as in the top-level testbench.
 VFLAGS := $(subst -CFLAGS -O1,-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1,$(VFLAGS))
 VFLAGS += --output-groups 0 --output-split-cfuncs 5000
+
+# The runtime objects (verilated.o, verilated_timing.o, verilated_cov.o and
+# the rest) are compiled at -O1 in every bench, so that a run from an empty
+# compiler cache compiles them once and every other bench takes them from it.
+VFLAGS += -MAKEFLAGS OPT_GLOBAL=-O1
+
 ifeq ($(COVERAGE_TOGGLE),1)
 VFLAGS += --coverage-toggle
 endif
