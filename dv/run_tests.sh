@@ -293,6 +293,7 @@ if (($# > 0)); then
   setup_errors=()
 fi
 
+# A known issue of the reduced-cluster list is listed as pnr/<name>
 declare -A known=()
 if [[ -f $KNOWN_LIST ]]; then
   while read -r name reason; do
