@@ -41,7 +41,8 @@ COVERAGE_TOGGLE=${COVERAGE_TOGGLE:-0}
 UNIT_COVERAGE=${UNIT_COVERAGE:-$COVERAGE}
 COVERAGE_DIR=$BUILD/coverage
 
-export ROOT BUILD TB_BIN PNR_BIN CHAIN_BIN CHAIN_TESTS DEFAULT_SEED UNIT_TIMEOUT TEST_TIMEOUT FIRST_FAIL
+export ROOT BUILD TB_BIN PNR_BIN CHAIN_BIN CHAIN_TESTS DEFAULT_SEED UNIT_TIMEOUT TEST_TIMEOUT
+export FIRST_FAIL
 export COVERAGE COVERAGE_TOGGLE UNIT_COVERAGE COVERAGE_DIR
 
 # -----------------------------------------------------------------------------
@@ -398,21 +399,23 @@ build_tb() (
   local status=$?
   cpu_now
   log_cpu "build $label" "$((SECONDS - start))" "$((CPU_MS - cpu_start))"
-  echo "build: $label in $((SECONDS - start)) s, $(((CPU_MS - cpu_start) / 1000)) s CPU, exit $status"
+  echo "build: $label in $((SECONDS - start)) s, $(((CPU_MS - cpu_start) / 1000)) s CPU," \
+    "exit $status"
   return $status
 )
 
 # Long tests first in a regression, short tests first in a mutant run, which
 # wants its first kill soon. The list is ordered by the CPU seconds of each
 # test in make test.
-LONG_TESTS="diag_2000_fails cmd_abort_planning diag_status_during march_backgrounds session_budget fuse_tester_flow
-  march_raw_all march_session_16 march_session_gap bira_spare_dead bira_accumulate
-  march_transparency extest_intest_ring bira_fail_every_read march_fault_disturb
-  extest_wrstn_stopped cov_sessions bira_reset_mid diag_grant_near_full march_refused
-  apb_firmware_flow bira_main_spare_main apb_soft_repair march_cminus_all march_ucode
-  diag_status_once_after apb_release_wrong_port diag_disjoint_16 cov_verdicts march_fault_stuck
-  march_byte_all extest_mid_run bira_dead_line diag_tester_polls_busy diag_gonogo_65k
-  bira_spare_stuck"
+LONG_TESTS="diag_2000_fails tm_raw_16 cmd_abort_planning diag_status_during march_backgrounds
+  tm_cminus_16 session_budget fuse_tester_flow march_raw_all march_session_16
+  march_session_gap tm_bytemask_16 bira_spare_dead bira_accumulate march_transparency
+  extest_intest_ring bira_fail_every_read march_fault_disturb extest_wrstn_stopped
+  cov_sessions bira_reset_mid diag_grant_near_full march_refused apb_firmware_flow
+  bira_main_spare_main apb_soft_repair march_cminus_all march_ucode
+  diag_status_once_after apb_release_wrong_port diag_disjoint_16 cov_verdicts
+  march_fault_stuck march_byte_all extest_mid_run bira_dead_line diag_tester_polls_busy
+  diag_gonogo_65k bira_spare_stuck"
 
 run_lines() {
   local jobs=$1
@@ -493,7 +496,8 @@ fi
 # The reduced cluster builds after the main tests, so that the jobs stay
 # within JOBS
 if ((${#pnr_lines[@]} > 0)); then
-  build_and_run "$TB_FILELIST" tb_top "$BUILD/tb_pnr" tb_top_pnr "$TB_JOBS" "$JOBS" "${pnr_lines[@]}"
+  build_and_run "$TB_FILELIST" tb_top "$BUILD/tb_pnr" tb_top_pnr "$TB_JOBS" "$JOBS" \
+    "${pnr_lines[@]}"
 fi
 
 [[ -n $chain_pid ]] && wait "$chain_pid"
