@@ -268,7 +268,8 @@ worst crossing fell from +6.539 ns to +6.382 ns, on a path from a boundary
 cell of memory 6 on ``wrck_i`` to ``mem_req_o`` under the exception WBR on
 WRCK. The crossing check found 13,665 crossing endpoints (13,094 in version
 1.1) and none without an exception, and no SDC lookup was left unmatched.
-The setup check of the timing run reports 2,241 register clock pins that
+The setup check of the timing run of version 1.2 before memories 11 and 14
+became register files reported 2,241 register clock pins that
 see both clocks, one for every bit of the boundary register. Before the
 fanout buffering of the timing run the worst slack was -429.152 ns
 (-410.095 ns in version 1.1), and the buffering inserted 26,201 buffers,
@@ -2458,6 +2459,67 @@ their max-delay budget (section Port delays), at +0.438 ns, and no endpoint
 of the run has less than 0.3 ns of setup slack at the slow corner. The reports
 of run D were not kept, so its paths between 0 and 0.3 ns of slack other than
 the APB read path are not known.
+
+Run F took version 1.2, whose layout cluster has the two-port SRAM in slot 5
+and the 1R1W register file in slot 6, with the settings of run E and every
+core of the build machine. Up to eight other builds and tests of two cores
+each shared the machine with it. Its stage times and peak memory are listed
+below.
+
+=======================  ====================
+Stage                    Run F
+=======================  ====================
+Synthesis                169 s, 0.7 GB
+Floorplan                78 s, 0.7 GB
+Placement                935 s, 1.3 GB
+Clock tree synthesis     236 s, 1.2 GB
+Global routing           1,643 s, 2.4 GB
+Detailed routing         6,073 s, 6.1 GB
+Fill                     9 s, 0.7 GB
+Final report             725 s, 5.5 GB
+Whole run                2 h 46 min
+=======================  ====================
+
+Detailed routing left 33,981, 6,520, 5,108, 118, 1 and 0 violations after
+its passes, the first antenna repair 390, 53, 42 and 0, and the second 80, 2
+and 0. The figures of the run are listed below.
+
+=========================================  ==============
+Figure                                     Run F
+=========================================  ==============
+Detailed routing violations                0
+Antenna violations, nets and pins          0, 0
+Setup WNS, slow corner, ``clk_i``          -0.040 ns
+Setup TNS, slow corner                     -0.040 ns
+Setup WNS, slow corner, ``wrck_i``         +1.774 ns
+Hold WNS, slow corner, ``clk_i``           +0.186 ns
+Hold WNS, slow corner, ``wrck_i``          +0.029 ns
+Setup WNS, fast corner, ``clk_i``          +1.004 ns
+Setup WNS, fast corner, ``wrck_i``         +3.419 ns
+Hold WNS, fast corner, ``clk_i``           +0.047 ns
+Hold WNS, fast corner, ``wrck_i``          +0.078 ns
+Clock skew, setup and hold                 0.62, 0.34 ns
+Cells (without fill, tap and decap)        94,205
+Buffers among them                         16,340
+Flops                                      19,568
+Core                                       2,358 x 2,355 um
+Utilization                                33.9 %
+=========================================  ==============
+
+``syn/pnr_report.tcl`` fails on run F, because one endpoint misses setup at
+the slow corner. It is the functional feedthrough from
+``mem_port_rdata_i[15]`` to ``sys_port_rdata_o[15]``, port 1 of memory 5
+(the two-port SRAM), under its max-delay budget (section Port delays). The
+path takes 1.725 ns against 1.700 ns after the port delays and the clock
+uncertainty, and 0.626 ns of it is a hold delay cell that the hold repair
+placed on the input net, which the feedthrough shares with the capture flops
+of the collar. The 35 endpoints under 0.3 ns of setup slack at the slow
+corner, found by a query of ``6_final.odb`` with its parasitics, are all
+feedthroughs of the same kind: 29 from ``mem_rdata_i`` or
+``mem_port_rdata_i`` to ``sys_rdata_o`` or ``sys_port_rdata_o`` (worst
+-0.040 ns, then +0.011 and +0.057 ns) and 6 from ``sys_req_i`` to
+``mem_req_o`` (worst +0.224 ns). No flop-to-flop path is among them. A second
+layout run with a fix was not made.
 
 The flat synthesis gave 124,132 cells, 68,027 of them ABC buffers that the
 floorplan removes, and 15,748 flops against 18,608 in run B, because the

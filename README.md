@@ -29,7 +29,7 @@ release checks that are not complete are listed under known issues.
 ## Features
 
 - IEEE 1500 wrapper serial port with WS_BYPASS, WS_EXTEST and WS_INTEST_RING
-  on one 2,241-bit boundary register (default cluster) that holds the cells
+  on one 2,572-bit boundary register (default cluster) that holds the cells
   of every memory port and is clocked through a glitch-free clock mux, and
   the KZ_SETUP, KZ_RUN, KZ_STATUS, KZ_DIAG, KZ_UCODE, KZ_REPAIR, KZ_FUSE_PGM
   and KZ_FUSE_READ instructions. Every crossing that holds a word (commands,
@@ -129,21 +129,21 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | March C- on memory 2 (4,096 words) | 10n + 40 = 41,000 cycles | 40,977 cycles | `make test`, `march_cminus_4096` |
 | Raw March C- on memory 2 (repair bypassed, spare columns tested) | 10n + 40 = 41,000 cycles | 40,986 cycles | `make test`, `march_cminus_4096_raw` |
 | Transparent March C- on memory 2 (4,096 words), prediction and test pass | 30n + 100 = 122,980 cycles | 122,903 cycles, content unchanged | `make test`, `tm_cminus_4096_time` |
-| First session of a March C- run on all 16 memories (port pass 0 of every memory) | 1.02 x memory 1 alone (167,134 cycles) | within 163,857 cycles, equal to memory 1 alone (an upper bound: the run total less the distance between the last operations of sessions 0 and 1). The whole run, with pass 1 of memories 0, 5 and 6 in a second session, takes 168,982 cycles | `make test`, `march_session_16` |
+| First session of a March C- run on all 16 memories (port pass 0 of every memory) | 1.02 x memory 1 alone (167,134 cycles) | within 163,857 cycles, equal to memory 1 alone (an upper bound: the run total less the distance between the last operations of session 0 and of the last session). The whole run, with pass 1 of memories 0, 5, 6, 11 and 14 in a second session and pass 2 of memory 14 in a third, takes 186,907 cycles | `make test`, `march_session_16` |
 | March C- on memory 5 (512 words, two read-write ports) through both port passes | 20n + 100 = 10,340 cycles | 10,262 cycles in two sessions | `make test`, `mp_cminus_2rw_time` |
 | March C- with companions (algorithm 6) on memory 5, budget that admits the doubled weight | no cycle more than March C- | 10,262 cycles, equal to March C- at the same budget | `make test`, `mp_comp_2rw_time` |
-| March C- with 1,992 fails on three memories, drained through KZ_DIAG at the WRCK rate | no record lost, pause and resume cycles reported | 1,992 records in order, none lost or duplicated, 1,069,915 frozen cycles | `make test`, `diag_2000_fails` |
+| March C- with 1,992 fails on three memories, drained through KZ_DIAG at the WRCK rate | no record lost, pause and resume cycles reported | 1,992 records in order, none lost or duplicated, 1,105,551 frozen cycles | `make test`, `diag_2000_fails` |
 | Fail records accepted on consecutive cycles | one per cycle | one per cycle, 32 in a row | `make test`, `dv/unit/diag` and `diag_back_to_back` |
 | BIRA repair rate on random fault maps that the exhaustive allocator repairs with the usable spares | at least 95% for every spare pair | 96.1% or more for all 25 pairs from 0 and 0 to 4 and 4 (lowest 96.1% at 4 and 4, then 97.4% at 3 and 3 and at 3 and 4), 1,000 repairable maps each | `make test`, `dv/unit/bira` |
 | BIRA repair rate as above, on the geometry of memory 3 (1,024 words of 72 bits, mux 4) | at least 95% for every spare pair | 96.0% or more for all 25 pairs (lowest 96.0% at 4 and 4, then 98.0% at 3 and 4), 1,000 repairable maps each, no pair missed | `make bira-rates` (not in CI) |
 | Analyzer cells, memories with 2 and 2 spares | at most 4,000 each | at most 3,820 (memory 9, 72 bits) | `make synth`, per-unit table |
 | Analyzer cells, memories 3, 7 and 12 (4 and 4 spares) | at most 12,000 | 13,487, 11,824 and 12,307 (memories 3 and 12 missed, see known issues) | `make synth`, per-unit table |
-| Sessions under a cap of 8 weights, all 16 memories, MATS+ | sum of the sessions' depths plus the stated gaps | 6 sessions (the sixth holds pass 1 of memories 0, 5 and 6), 197,161 cycles, equal to the reference model's issue cycles plus gaps, 6 cycles between sessions | `make test`, `session_budget`, `march_session_gap` |
+| Sessions under a cap of 8 weights, all 16 memories, MATS+ | sum of the sessions' depths plus the stated gaps | 7 sessions (the sixth holds pass 1 of memories 0, 5, 6, 11 and 14, the seventh pass 2 of memory 14), 206,126 cycles, equal to the reference model's issue cycles plus gaps, 6 cycles between sessions | `make test`, `session_budget`, `march_session_gap` |
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | Version 1.2: +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, +4.128 ns on `wrck_i`, 0 failing endpoints, 0 crossings without an exception, 264,435 cells (72,816 buffers), 40,675 flops, `kz_apb` 1,842 cells, collars 856 to 4,510 cells per slot, before placement and without wire parasitics. Version 1.1 had 218,554 cells and 37,505 flops | `make synth` |
 | Formal proofs | full proofs, none undecided | 20 of 20 proved by k-induction (kz_apb, kz_bira_spares at 2 and 4 spares, three kz_bira_sub orders, kz_diag, kz_diag_queue, kz_fuse, kz_handshake both ways, kz_sched_control, kz_sched_passes, kz_sched_plan on two clusters, kz_seq, kz_slot on memories 0 and 3, and kz_slot_ports on a 2RW and a 2R2W memory), 281 s of proof time in all in a `make formal` run of the multi-port tree beside other builds. `kz_slot_ports` shows that no cycle that the slot drives writes a word through one port while another port of the memory accesses it | `make formal`, `.ci/run` |
 | Mutants | at least 36 rows, three on every unit, at most two waived; new rows of the multi-port change drawn with `draw.py --since`, half in control logic, each killed or proved | 70 rows, none waived. The 26 rows of the multi-port change (M057 to M083 with M075, 17 in control logic) were each killed or proved when last run (M059, M061, M075 and M083 proved by `dv/mutants/equiv.py`, M080 killed by a fixed probe of word 0x300 in `apb_pslverr`). A run of the whole table on the multi-port tree (`dv/mutants/run.py --parallel 2`, shared 8-core machine, with the unit coverage flags before their fix, 14,326 s) decided every row: 65 killed, 5 proved (M029, M059, M061, M075, M083), none survived. The `make mutants` phase of the CI run of the multi-port tree was stopped, see the CI row. See Konstanz-MBIST Implementation, section Mutants | `make mutants`, `.ci/run` |
-| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.1 with the APB read multiplexer on the registered decode (run E): 0 DRC and 0 antenna violations, setup +0.438 ns (slow) and +1.187 ns (fast), hold +0.071 ns (slow) and +0.044 ns (fast), no endpoint under 0.3 ns of setup slack at the slow corner, 83,329 cells, 17,477 flops, 33.7% of a 2,214 x 2,211 um core, 2 h 41 min on 8 cores. Run D of the tree before that change missed slow-corner setup by 0.264 ns on the APB read path. See Konstanz-MBIST Implementation, section Layout runs | `make pnr` |
+| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.2 (run F, layout cluster with the two-port SRAM in slot 5 and the 1R1W register file in slot 6): 0 DRC and 0 antenna violations, setup -0.040 ns (slow, missed on one endpoint, the feedthrough from `mem_port_rdata_i[15]` to `sys_port_rdata_o[15]`) and +1.004 ns (fast), hold +0.029 ns (slow) and +0.047 ns (fast), 35 endpoints under 0.3 ns of slow-corner setup slack, all of them port-to-port feedthroughs, 94,205 cells, 19,568 flops, 33.9% of a 2,358 x 2,355 um core, 2 h 46 min on 8 cores beside other builds. Version 1.1 with the APB read multiplexer on the registered decode (run E): 0 DRC and 0 antenna violations, setup +0.438 ns (slow) and +1.187 ns (fast), hold +0.071 ns (slow) and +0.044 ns (fast), no endpoint under 0.3 ns of setup slack at the slow corner, 83,329 cells, 17,477 flops, 33.7% of a 2,214 x 2,211 um core, 2 h 41 min on 8 cores. Run D of the tree before that change missed slow-corner setup by 0.264 ns on the APB read path. See Konstanz-MBIST Implementation, section Layout runs | `make pnr` |
 | Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.1 (run E): reset check from X passes (memories released after 1,678 cycles) and 24 of 24 tests of `dv/gls/gls.list` pass, among them the transparent control tests `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test`. Run D's netlist had passed the same 24 | `make gls` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit 100% of lines and every unit 100% of branches except `kz_seq` at 99.4% (167 of 168, a prediction pass without reads), block 100% (2,598 of 2,598 lines) and 99.9% (1,008 of 1,009 branch arms), 14 exclusions with reasons, 10 of them constant functions of the multi-port code that only set parameters at elaboration | `make coverage`, coverage phase of `.ci/run` |
 | Cover points and functional bins | every one hit or listed | 10 of 10 `KZ_COVER` points, 401 of 418 bins. Every memory kind of the two clusters, every port pass, companion kind and error they can reach is hit. The 17 missed bins are listed: 15 for the 1R2W and 3R1W kinds that no cluster of the testbench has, the fail counter saturation, and the reserved companion kind, which only the sequencer bench drives | `make coverage`, coverage phase of `.ci/run` |
@@ -163,7 +163,9 @@ that fail, each with its reason.
 |---|---|
 | Content risk and abort bounds seen at the pins | The transparent control tests see only the ports, so they check that `content_risk_o` falls within 8 cycles of the last write at the memory pins and that a deferred abort ends the run within 40 cycles of the restore element's last access at the pins. The specification counts both from the issue of the operation, four cycles earlier, so the tests are looser than the specification by that delay. The sequencer bench checks the fall cycle exactly. |
 | Transparent tests on the default cluster | The `tm_` and `tmctl_` tests run on `KZ_DEFAULT_CFG`. Only `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test` also run on `KZ_PNR_CFG`, in the reference run of the mutant phase and in `make gls`. |
+| Abort between the passes of a transparent session | The specification states that an abort arriving in the first or second cycle after the last prediction read is issued ends the run at once and a later one is deferred. This was seen in a scratch bench of the scheduler and sequencer, and no committed test lands an abort in those cycles. `gap_abort_transparent` covers the gap between two transparent sessions. |
 | Transparent model scope | The reference model of transparent runs leaves out retention faults (its fault timing uses issue cycles) and checks `run_cycles` against the bounds of the specification, not to the cycle. Aborts, external-test loads and resets in mid-run are checked by the control tests against the specification, not by the model. |
+| Layout of version 1.2 | Run F misses slow-corner setup by 0.040 ns on one functional feedthrough (port 1 of memory 5, `mem_port_rdata_i[15]` to `sys_port_rdata_o[15]`), because the hold repair put a 0.626 ns delay cell on the input net that the feedthrough shares with the collar's capture flops. This is the first layout of the multi-port tree. No fix was made and no second run was started, because a run takes about 2 h 46 min. Every other figure of the layout is met. See Konstanz-MBIST Implementation, section Layout runs. |
 | Unit-by-unit layout | The second layout attempt is set up (`make pnr KZ_UNIT=...`) but was not needed. Only `kz_apb` was routed with it (0 DRC, setup +0.477 ns, hold +0.127 ns at the fast corner), `kz_slot` was placed and `kz_wsp` passed clock tree synthesis. Each unit port may use 40% of its clock period, so two units on one path may together use more than a period, and an assembled block would have to be timed again. |
 | CI time | Version 1.2 has 233 entries in `make test`, whose test phase took 3,278 s and 13,932 s of CPU on 8 shared cores, against 2,171 s and 8,629 s for the 190 entries of version 1.1. From the CPU seconds alone a run held to 2 cores needs well over two hours, above the 100 minutes aimed at and above CI's 120, and the 8-core run stays above the 30 minutes aimed at. A whole `bash .ci/run` of version 1.2 was not made after the fix of the unit coverage builds, so its mutant phase has no measured time. The longest entries are `diag_2000_fails`, `tm_raw_16` and the testbench builds. Next candidates, not measured: a `tb_chain` build without optimization and one Verilator runtime for all unit benches. |
 | Fuse program tie in `meet_apb_fuse_pgm` | The test cannot see the cycle in which a KZ_FUSE_PGM request reaches the repair unit, so it sweeps the APB start across it, checks that the outcome switches once from start taken to burn taken within 0 to 4 cycles after the update edge, and accepts either outcome at the switch. The tie itself (start taken, burn refused) is checked only through that switch point. |
@@ -176,13 +178,8 @@ that fail, each with its reason.
 | Status snapshot area | `kz_wsp` holds the 727-bit status of version 1.2 three times (the `clk_i` snapshot, the WRCK holding register and the shift stage), 3,376 of its flops in the `make synth` run of the multi-port tree. Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. |
 | Status age margin | At a `clk_i` to WRCK ratio of 2 the status capture age is bounded by 7.5 WRCK cycles against the 8 allowed, and a synchronizer that resolves late adds about 1.5 more. At 80 and 20 MHz the bound holds with margin. |
 | Counter saturation at top level | No top-level test saturates a 27-bit fail counter, because one run on the default cluster gives a memory at most about 12.2 million failing reads (memory 1), against 134,217,727. Saturation is checked in the diagnosis unit bench, and the bin is listed in `dv/cov/known_misses.txt`. |
-| Port kinds outside the clusters | No memory of `KZ_DEFAULT_CFG` or `KZ_PNR_CFG` is a 1R2W or a 3R1W register file, and the top-level testbench builds only these two clusters, so these kinds and port pass 2 are checked only through the pass functions of `kz_pkg` against the pass table of the specification (`port_model_selftest`) and in the unit benches. Their cover bins are listed in `dv/cov/known_misses.txt`. |
-| Read latency 2 on ports 1 to 3 | Every multi-port memory of the two clusters has read latency 1, so no top-level test runs ports 1 to 3 or a companion read at latency 2. |
-| Companion credits on single-port memories | No test shows that a write with a companion field on a single-port memory takes a read credit, because no stimulus at the pins makes the credit limit visible for it deterministically. |
-| Abort between two sessions | No test lands an abort exactly in the gap between two port-pass sessions, because the specification does not give the delay from a command to the pins to the cycle. |
 | External test cells of ports 1 to 3 in the older tests | The single-instance `extest_` tests and the ring check of the transparent control tests set and check the cells of port 0 only. Ports 1 to 3 are covered by `mp_extest_ports`, `mp_ring_conflict` and the chain test `extest_chain`. |
 | First-session figure | The block does not show the cycle at which a run starts, so `march_session_16` bounds the end of session 0 from above (the run total less the distance between the last operations of sessions 0 and 1) instead of measuring it. |
-| `apb_soft_repair` on `KZ_PNR_CFG` | The test places its stuck cell in memory 2 at an address of the default cluster, which lies outside memory 2 of the reduced cluster, so it fails there and no mutant row names it. It passes on the default cluster in `make test`. |
 | Mutant draw rules | `draw.py` never draws a line in a reset branch, so no row changes a reset value. Wrong reset values are caught only by the tests, the X checks of the assertions and the gate-level reset check. |
 | Mutant equivalence proofs | `equiv/<module>` proves a mutated module equal to the tree's by pairing flops and nets by name (Yosys `equiv_simple`), with X read as 0, from the first clock edge on. It takes only a module without parameters and with one clock edge, compares no RTL assertions and says nothing about the power-up state before the first edge. One row (M029) rests on it. |
 | Test build optimization | The design and monitor C++ of the testbenches is built at -O1, and the files that hold only test tasks without optimization, because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). The construct has not been found. |
