@@ -1857,7 +1857,8 @@ Version 1.2
 
 The tables below compare the multi-port tree of version 1.2 with version
 1.1, both measured by ``make synth`` (the runs of 264,747 and 218,554 cells
-in section Results). The first table gives the units outside the slots and
+in section Results), before memories 11 and 14 of the default cluster became
+register files. The first table gives the units outside the slots and
 the slot units summed over the 16 slots. The block row leaves out the 93
 tie cells of version 1.2 and the 92 of version 1.1.
 
@@ -1882,8 +1883,9 @@ Block            173,227  37,505   45,235  100.0%   191,670  40,675   72,984  10
 ==============  ========  ======  =======  ======  ========  ======  =======  ======
 
 The second table gives the cells of each slot unit, flops included and
-buffers excluded. Memories 0, 5, 6 and 10 are the multi-port memories of
-the default cluster, and the other twelve are single-port SRAMs (1RW).
+buffers excluded. Memories 0, 5, 6 and 10 were the multi-port memories of
+the default cluster in that run, and the other twelve were single-port SRAMs
+(1RW).
 
 ====  =====  ======  =====  ======  ======  ======  =====  ======  ======
 \     \      Version 1.1                    Version 1.2
@@ -1907,6 +1909,17 @@ Slot  Kind   agen    wbr    collar  bira    agen    wbr    collar  bira
 14    1RW       149  1,137   2,953   3,251     150  1,137   2,910   3,070
 15    1RW       150    411   1,147   2,550     152    411   1,097   2,575
 ====  =====  ======  =====  ======  ======  ======  =====  ======  ======
+
+A later ``make synth`` run took the released tree, with memory 11 a 1R2W
+and memory 14 a 3R1W register file at read latency 2. It met 80 MHz with
++1.380 ns worst slack (feedthrough), +5.300 ns on ``clk_i`` and +4.128 ns on
+``wrck_i``, no failing endpoint and no crossing without an exception, and
+gave 271,179 cells (73,631 buffers) and 41,999 flops in 2,062 s with four
+cores. Slot 11 grew to 334, 2,376, 2,599 and 1,134 cells (agen, wbr, collar
+and bira) and slot 14 to 445, 2,341, 5,349 and 3,042 cells, because both now
+have the boundary cells of their extra ports, the port tables of the
+address generator and the companion compare in the collar. The analyzers
+of memories 3, 7 and 12 took 13,020, 11,793 and 12,477 cells in this run.
 
 The changes from version 1.1 and their causes are listed below.
 
