@@ -1545,7 +1545,11 @@ M059 sets ``raw`` in the port 1 to 3 requests of ``kz_agen``. Only port 0
 carries ``raw`` to the pins, so no test can see it, and the proof covers
 all 32 memory versions. M061 widens a select that the assignment cuts back.
 M066 passed ``unit/slot``, and its drawn top-level tests run no
-transparent march, so it also names ``tm_cminus_16``. M083 reads a stage
+transparent march, so it names ``tm_cminus_16`` alone, which kills it. M040
+also names ``unit/rst_sync``, which kills it before its top-level tests
+run. A row's unit benches run before its top-level tests, and the
+top-level tests run only when no bench has killed the row, so a row that
+a bench kills no longer builds the top-level testbench. M083 reads a stage
 past the top of the two-stage return shift, which the assignment cuts back.
 
 M080 makes 0x300, the first REPAIR word, decode as a companion word. No
@@ -3187,6 +3191,37 @@ top-level testbench does. ``unit/slot`` then built in 385 s of CPU from an
 empty cache, and M011 and M050 rebuilt it in 76 s and 58 s and were killed.
 Every unit bench passed with coverage under the new flags. The whole run
 was not repeated after these two changes.
+
+The released tree, with memories 11 and 14 as register files, the tests of
+those kinds and the mutant runner that runs a row's unit benches before its
+top-level tests, was run with ``bash .ci/run`` on a clean clone with an
+empty ``HOME``, on 8 cores beside ``make synth`` (four cores), ``make gls``
+(two) and a helper build of two cores. It passed in 2,301 s with 12,484 s
+of CPU. Its phases are listed below.
+
+========================  ====================
+Phase                     8 cores, shared
+========================  ====================
+``make test``             1,430 s (8,069 s)
+Coverage report           12 s (12 s)
+``make lint``             38 s (34 s)
+``make elab``             22 s (22 s)
+``make formal``           58 s (67 s)
+``make mutants``          801 s (4,277 s)
+========================  ====================
+
+``make test`` ran 248 entries, all passing, and spent 2,044 s of CPU in
+builds and 6,013 s in runs. The mutant phase decided all 70 rows (65
+killed, 5 proved) with 3,576 s of CPU in the rows, 621 s in the reference
+run on the layout cluster and the rest in copies and proofs. The costliest
+entries were the ``tb_top`` build (722 s), the reference run (621 s), M066
+(516 s), the ``tb_chain`` build (411 s), ``diag_2000_fails`` (254 s) and
+``tm_raw_16`` (203 s). The rows on ``unit/slot`` took 130 s to 160 s each,
+where M060 and M064 had taken 605 s and 629 s when they ran their
+top-level tests first. The whole run stays above the 10,000 s of CPU aimed
+at, about 104 minutes of two cores. The load of the shared machine raises
+the CPU count of each entry somewhat, and no run on a quiet machine or on
+two cores was made.
 
 Source format
 =============
