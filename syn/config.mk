@@ -123,6 +123,12 @@ export IO_PLACER_H     = Metal3
 export IO_PLACER_V     = Metal4
 export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks
 
+# Each feedthrough output pin of the whole instance is placed beside its
+# input pin (syn/kz_io_pairs.tcl).
+ifeq ($(KZ_UNIT),)
+export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/kz_io_pairs.tcl
+endif
+
 # Timing repair at the floorplan works on wire-load estimates and takes
 # longer than placement on this netlist. The synthesis buffers are removed
 # instead, and repair_design buffers the placed netlist.
