@@ -539,6 +539,58 @@ kz_apb         Companion window, SETUP bit 10, STATUS fields
 kz_top         Ports 1 to 3 of every memory, OR of the ring conflicts
 =============  ==============================================================
 
+ROM testing
+===========
+
+A ROM session uses the op stream, the bus and the pass-end op of transparent
+runs. The units of the slot, the verdict and the readout take the work listed
+below.
+
+==========  ==================================================================
+Unit        ROM work
+==========  ==================================================================
+kz_wbr      Port 0 cells of a ROM as for a writing port, pins other than CE
+            and the address driven 0, write cells capture 0
+kz_collar   ROM MISR, tested and failed bits, verdict at S8
+kz_slot     ROM session level, run start from ``bira_ctl_i``, no analyzer
+kz_diag     No credit, slot or count for the reads of a ROM session, credit
+            checks that pass the end marker of a ROM session
+kz_wsp      KZ_ROM_SIG, selection through the view crossing, presented value
+            in the snapshot
+kz_apb      ROM_SIG_SEL, ROM_SIG and ``rom_tested`` in FAIL_MASK
+kz_top      ``ROM_SIG``, ``rom_tested`` of the slots to the scheduler,
+            ``run_cfg.rom`` to the sequencer, repair pins of a ROM at 0
+==========  ==================================================================
+
+The collar of a ROM carries two markers beside the expect pipeline, a read
+and an end marker of a ROM session, so both reach S7 with the read data of
+their op. A read advances the MISR, and the end marker compares it with
+``SIGNATURE``, sets the tested bit and ORs a mismatch into the failed bit. A
+mismatch also raises the verdict at S8, which sets ``fail_mask`` in
+``kz_diag`` 12 cycles after the last read was issued. The acceptance of a
+run with the ROM in its mask clears the MISR and both bits. The run flush
+leaves them alone, so the signature is kept after the session. A ROM
+collar never sets ``read`` or ``sign`` in its descriptor, so it compares no
+read, pushes no fail and takes no part in a transparent pass.
+
+Only the end marker makes a compare. It is issued by the sequencer after the
+last read of a session that ran to its end, so an abort, a stop on the nth
+fail, a serial abort and ``rst_ni`` give none. The slot passes the end
+marker on only with ``spare_region`` low, because a ROM reads nothing in a
+spare-region run. The reads of a ROM session take no diagnosis credit, and
+the intake gives them no slot, while the end marker takes one as in a
+transparent run. They keep ``idle_o`` low while they are in flight. The end
+marker is issued without credit, also behind a queue that RAM fails of the
+session before have filled, so the bound of the pending count allows one
+entry more while a marker of a ROM session is in flight.
+
+The serial port and the APB slave hold separate selections. The serial
+selection travels with a third kind bit in the view crossing and is held on
+``clk_i`` in ``kz_wsp_view``, reset by ``rst_ni`` only. ``kz_wsp`` registers
+the presented value (``kz_rom_sig_dr_t``) one cycle later and sends it to
+WRCK beside the status in the snapshot word. ``kz_apb`` reads the signature
+of its selection in the first access cycle into the registered read data.
+
 Pipeline stages
 ---------------
 
@@ -792,8 +844,8 @@ loaded as the new set and the first session of that pass is kept in
 so a lookup gives the session mask from these registers and the pass from
 ``first_q``. In a run with companions the weights of the memories that take
 companions are doubled, and the sums have 9 bits. The session count is at
-most 16 times the largest number of passes in the cluster, 32 for the
-default cluster. The depth tree of the session moved from ``kz_sched`` into
+most the number of RAMs times the largest number of passes in the cluster,
+plus the number of ROMs (section ROM sessions), 48 for the default cluster. The depth tree of the session moved from ``kz_sched`` into
 the planner and follows the mask that the lookup gives.
 
 Diagnosis
@@ -911,6 +963,154 @@ has not been run on it. The slot of the
 unit-by-unit layout carries memory 3, which has one port, so its ports 1 to 3
 carry no logic.
 
+ROM sessions
+============
+
+The ROM sessions of a run are planned by ``kz_sched_plan``, started by
+``kz_sched`` with the ``rom`` flag of ``kz_run_cfg_t`` high, issued by
+``kz_seq`` from a fixed program and addressed by ``kz_agen``. The work of
+these units is listed below.
+
+=============  ==============================================================
+Unit           ROM session work
+=============  ==============================================================
+kz_sched_plan  ROM group after the last RAM pass, ``session_rom_o``, depth
+               over the column mux in a spare-region run
+kz_sched       ``run_cfg.rom``, one pass per ROM session, ``rom_session`` and
+               ``rom_tested`` in the status, ROMs left out of the analyzer
+               mask and of ``content_lost``
+kz_seq         ROM test program, reads without credit, end marker
+kz_agen        Plain word address, no order or scramble, ``raw`` and
+               ``spare_row`` held at 0
+=============  ==============================================================
+
+Planning
+--------
+
+The planner keeps the ROMs out of every port pass (``pass_mask``). When the
+last RAM pass of a run is planned and the mask holds ROMs, the ROMs of the
+mask are loaded as the pending set of one more group, ``rom_group_q`` is set
+and the first ROM session is kept in ``rom_first_q``. A mask of ROMs alone
+starts in the ROM group. The group is planned by the same prefix and close
+stages as a pass, so a session still takes two cycles. A ROM keeps its
+session in the register of pass 0, and a lookup at or above ``rom_first_q``
+gives ``session_rom_o`` high and pass 0. A ROM never takes the doubled
+weight. In a spare-region run the depth of a ROM is its column mux, so a ROM
+session runs 2n cycles with n the largest mux of its ROMs. The session count
+is at most ``(16 - R) * P + R`` for R ROMs and P passes, which is at most 48
+for every legal cluster. In a cluster without ROMs the group logic is tied off.
+
+Run control
+-----------
+
+``kz_sched`` copies ``session_rom_o`` into ``run_cfg.rom`` together with the
+session mask, in the plan state and at every session change. A ROM session
+has one pass also in a transparent run, where it follows the test pass of
+the last RAM session and is never restarted for a test pass, and
+``seq_transparent_o`` is low in a ROM session. The abort
+paths are those of a normal run. A command abort reaches the sequencer on
+``seq_abort_o`` and is not deferred there, because a ROM session is no test
+pass, and ``abort_pending`` stays low. ``pass_q`` is the prediction value in
+a ROM session, so a serial abort sets no ``content_lost``.
+
+The status takes ``rom_session`` from ``run_cfg.rom`` and ``rom_tested``
+from ``rom_tested_i`` under the ROM mask of the cluster. A ROM fail bit in
+``fail_mask`` clears ``repairable`` and never sets ``content_lost``. The
+start mask of ``bira_ctl_o`` holds the ROMs of the run as well. A ROM slot
+has no analyzer, and its collar takes the start with its mask bit as the
+acceptance that clears its MISR and tested bit.
+
+Sequencer
+---------
+
+``rom_q`` is latched at the start. ``kz_seq_fetch`` then returns the ROM test
+program, up(R0) down(R0) end, from a constant function in place of the
+instruction RAM and the built-in table, with no companion word, so the
+walker, the slot and the issue register run unchanged. The background set is
+forced to solid and the start is never transparent, and ``needs_credit`` is
+low for every op of the run. The end entry gives ``pass_end`` as in a
+transparent pass.
+
+Interface to the collar
+-----------------------
+
+The timing of a complete ROM session at the sequencer (S0), the bus output
+and the ``kz_agen`` output (S3) is listed below, with the last read at S0 in
+cycle c.
+
+=============================================  =====  ==========  =====
+Event                                          S0     Bus output  S3
+=============================================  =====  ==========  =====
+Last read                                      c      c + 2       c + 3
+End marker (``pass_end`` high, valid low)      c + 1  c + 3       c + 4
+Last cycle with the session's ``run_cfg.rom``  c + 1  c + 3       -
+=============================================  =====  ==========  =====
+
+``run_cfg.rom`` rises four cycles before the first read of a ROM session at
+both ends of the bus. ``kz_agen`` passes the marker only while its slot is
+testing, so only the ROMs of the session see it. ``testing_o`` takes the
+mask of the next session in cycle c + 4, after the marker has entered
+``kz_agen`` in cycle c + 3.
+
+Address generator
+-----------------
+
+A ROM slot (``kz_is_rom``) forms its address in fast-column order whatever
+the setup holds, which gives step k in the up element and ``D - 1 - k`` in
+the down element. The row and column bits of its descriptor are 0, so no
+scramble or background shapes a ROM read, and ``raw`` and ``spare_row`` of
+its port are 0 in every run. In a spare-region run a ROM has no spare index
+and stays idle, and its ``kz_agen`` holds the end marker back, so its collar
+makes no compare. A ROM is tested only while its slot is testing, and the
+scheduler puts ROMs only into ROM sessions.
+
+Verification
+------------
+
+The assertions added for ROM sessions are listed below.
+
+=============  ==================================  ==============================
+Unit           Assertion                           Statement
+=============  ==================================  ==============================
+kz_sched       ``a_rom_session_roms``,             A session holds ROMs alone or
+               ``a_ram_session_rams``              RAMs alone
+kz_sched       ``a_rom_session_pass``,             A ROM session has one pass, on
+               ``a_rom_test_pass``                 port 0
+kz_sched       ``a_rom_before_ram``                No RAM session follows a ROM
+                                                   session
+kz_sched_plan  ``a_rom_closed``, ``a_rom_later``,  ROMs are planned in the ROM
+               ``a_group_before``,                 group only, after every RAM
+               ``a_session_kind``                  pass, and a lookup never mixes
+                                                   the kinds
+kz_seq         ``rom_read_only_a``,                A ROM session issues reads
+               ``rom_frozen_a``                    alone and never freezes
+kz_seq         ``rom_marker_complete_a``,          One end marker after exactly
+               ``rom_marker_once_a``,              2n reads in every complete ROM
+               ``rom_no_bubble_a``                 session, no gap between reads
+kz_agen        ``a_rom_write``, ``a_rom_plain``,   A ROM reads only, at the plain
+               ``a_rom_pins``                      address, with ``we``,
+                                                   ``wdata``, ``wmask``, ``raw``
+                                                   and ``spare_row`` at 0
+=============  ==================================  ==============================
+
+The planner testbench checks a cluster of six ROMs between register files of
+three passes and ``KZ_PNR_CFG`` against its own planning model, the
+sequencer testbench runs ROM sessions against a model of the ROM test
+program, and the ``kz_agen`` testbench has three ROMs that read in ROM
+sessions only. The scheduler testbench also runs ``kz_sched`` with
+``kz_seq`` on ``KZ_PNR_CFG`` with random credit, through ten runs of ROMs
+alone, RAMs and ROMs, a transparent and a spare-region run, and an abort, a
+transparent abort, a WS_EXTEST update and a stop in a ROM session. It checks
+every pass against its own plan, the 6-cycle gaps, the 2n back-to-back reads
+and the marker of every complete ROM session with ``run_cfg.rom`` high,
+``rom_session`` and ``content_risk_o`` in ROM sessions, the end flags, the
+``run_cycles`` bound of a run of ROMs alone and the 40-cycle end after an
+abort. Its stand-in for ``kz_diag`` is idle ``KZ_FAIL_LAT`` cycles after the
+last read or marker. The
+planner proof has a third task on the ROM cluster, and the scheduler proofs
+run a second time on ``KZ_PNR_CFG``. No top-level test runs a ROM session
+yet.
+
 Formal proofs
 =============
 
@@ -994,9 +1194,24 @@ in clock cycles, or in global steps for the handshake.
        with several command bits starts none and gets PSLVERR. PSLVERR of a
        command or microcode write is the refusal of the scheduler in the
        first access cycle, and a refused CTRL write keeps the CTRL value.
+       A ROM_SIG_SEL write stores the index, and a read of ROM_SIG_SEL,
+       ROM_SIG or FAIL_MASK returns the value of its first access cycle.
+       A write of ROM_SIG gets PSLVERR.
      - k-induction
      - 4
-     - 2
+     - 5
+   * - ``kz_rom``
+     - ``kz_collar`` of memories 9 and 11 of ``KZ_PNR_CFG`` (ROMs, read
+       latency 2 and 1)
+     - The tested and failed bits of a ROM rise only when an end marker of a
+       ROM session reaches the compare stage and fall only at the
+       acceptance of a run with the ROM, which also clears the signature.
+       Failed implies tested. The verdict follows a failing compare by one
+       cycle, and the signature moves only on a read of the ROM session or
+       at the acceptance. No read of a ROM is compared.
+     - k-induction
+     - 8
+     - 2 and 1
    * - ``kz_sched``
      - 16 memories, ``KZ_DEFAULT_CFG``
      - Memories are taken only by an accepted start and only from its mask.
@@ -1094,6 +1309,16 @@ in clock cycles, or in global steps for the handshake.
      - k-induction
      - 8
      - 42
+   * - ``kz_sched`` (control and passes)
+     - 16 memories, ``KZ_PNR_CFG`` with its ROMs 9 and 11, the planner's
+       own assertions assumed
+     - As for ``KZ_DEFAULT_CFG``, and a session holds ROMs alone or RAMs
+       alone, a ROM session runs one pass on port 0 after every RAM session
+       and holds exactly the ROMs the planner gave its index, and a ROM
+       never takes ``content_lost``.
+     - k-induction
+     - 8
+     - 7 and 12
    * - ``kz_sched_plan``
      - ``KZ_DEFAULT_CFG``, and a wide cluster of every port kind (3R1W
        and 1R2W among them, up to three passes) with a budget above the
@@ -1105,6 +1330,15 @@ in clock cycles, or in global steps for the handshake.
      - k-induction
      - 4
      - 62 and 83
+   * - ``kz_sched_plan``
+     - A cluster of six ROMs and ten RAMs, six of them 3R1W files, budget
+       12
+     - As above, and the ROMs are planned only in the ROM group after the
+       last RAM pass, never beside a RAM, and each pass or group has no more
+       sessions than members.
+     - k-induction
+     - 4
+     - 40
    * - ``kz_diag_queue``
      - 16 memories, primary and companion fail bits
      - One grant per cycle takes one pending fail bit. The grants of one
@@ -1124,7 +1358,18 @@ in clock cycles, or in global steps for the handshake.
 
 The multi-port rows were measured by one ``make formal`` run of the
 multi-port tree on the shared machine, where all 20 proofs took 281 s of
-proof time.
+proof time. The ``kz_rom`` and ``kz_apb`` rows come from ``python3
+dv/formal/run.py`` on the ROM collar tree, which also proved ``kz_diag``,
+``kz_diag_queue``, ``kz_seq``, both ``kz_sched`` tasks, both ``kz_slot``
+tasks and both ``kz_slot_ports`` tasks again. The rows of the ROM cluster and
+of ``KZ_PNR_CFG`` were measured by ``dv/formal/run.py`` runs of the
+scheduler, planner and sequencer proofs alone on the same machine. On the
+merged ROM tree, ``dv/formal/run.py`` proved ``kz_diag``,
+``kz_diag_queue``, ``kz_apb``, ``kz_seq``, both ``kz_rom`` tasks, the four
+``kz_sched`` tasks, the three ``kz_sched_plan`` tasks and both ``kz_slot``
+tasks again. The analyzer, fuse, handshake and ``kz_slot_ports`` proofs were
+not run there.
+``make formal`` was not run on any of these trees as a whole.
 
 Order strings are written from position 0, as in the Sub-analyzers section
 of the Konstanz-MBIST Interface Specification.
@@ -1146,7 +1391,11 @@ simulation wherever the unit runs.
      - A read needs the credit of the cycle before. Fail bits arrive exactly
        ``KZ_FAIL_LAT`` cycles after a read and a syndrome exactly
        ``KZ_GRANT_LAT`` cycles after a grant. ``record_en`` changes and a
-       session starts only while the unit is idle.
+       session starts only while the unit is idle. A ROM session issues no
+       write, and its end marker has ``valid`` low.
+   * - ``kz_collar`` (``kz_rom``)
+     - A read and an end marker of a ROM session never come in one cycle.
+       The harness reads port 0 only, never grants and sends no companion.
    * - ``kz_sched``
      - The sequencer turns busy only after a start, is idle in the cycle
        after its done pulse, and diagnosis leaves idle only while the
@@ -2144,20 +2393,22 @@ Memory  Words  Width  Mux  Latency  Spare rows  Spare columns  Scramble
 6       64     8      2    1        0           0              none
 7       256    8      4    2        0           1              fold
 8       64     8      2    1        0           0              fold
-9       256    8      4    2        1           1              none
+9       512    12     2    2        0           0              none
 10      128    8      2    1        1           0              fold
-11      256    8      4    1        0           0              none
+11      4,096  16     4    1        0           0              swap
 12      128    8      4    2        2           2              swap
 13      256    8      4    1        0           1              none
 14      64     8      2    2        1           0              fold
 15      128    8      2    1        1           1              none
 ======  =====  =====  ===  =======  ==========  =============  ========
 
-Memory 5 is a two-port SRAM with two read-write ports and memory 6 a 1R1W
-register file. Every other memory has one read-write port. The layout runs
-of this document were made before these two memories had their extra
-ports, with memory 5 and memory 6 as single-port SRAMs of the same
-geometry.
+Memory 5 is a two-port SRAM with two read-write ports, memory 6 a 1R1W
+register file, and memories 9 and 11 are ROMs. Every other memory has one
+read-write port. The layout runs of this document were made before memories
+5 and 6 had their extra ports, with both as single-port SRAMs of the same
+geometry, and before memories 9 and 11 became ROMs, when both were
+single-port SRAMs of 256 words and 8 bits with mux 4 (memory 9 with one
+spare row and one spare column, memory 11 without spares).
 
 ``KZ_CLUSTER=pnr`` in ``syn/config.mk`` selects the cluster. The layout
 top is then ``kz_top_pnr`` (``rtl/top/kz_top_pnr.sv``), which holds

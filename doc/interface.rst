@@ -8,13 +8,13 @@ Design
 ======
 
 Konstanz-MBIST tests up to 16 external memories in parallel at one operation
-per memory per clock. A memory is a single-port SRAM, a two-port SRAM or a
-register file with up to four ports. A microcoded sequencer issues one
+per memory per clock. A memory is a single-port SRAM, a two-port SRAM, a
+register file with up to four ports or a ROM. A microcoded sequencer issues one
 broadcast operation per cycle. Each memory slot turns it into an address,
 write data and expected data, applies it through the wrapper boundary register
 and compares the read data locally. Failing reads return to a central
 diagnosis unit, which counts them and turns them into ordered fail records for
-the tester.
+the tester. A ROM is read in full and checked by a signature of its content.
 
 Two ports control the engine. The IEEE 1500 wrapper serial port (WSP) runs on
 ``wrck_i`` and is the tester's path. The APB3 slave runs on ``clk_i`` and is
@@ -57,8 +57,8 @@ Reset                      Effect
 ``rst_ni`` alone           Any run stops at once. CE and WE of every port
                            go inactive in the same instant and every memory
                            is locked. Counters, fail mask, record FIFO,
-                           record sequence number, ownership and sticky
-                           errors are cleared. The WIR and the KZ_SETUP
+                           record sequence number, ownership, sticky
+                           errors and ROM tested bits are cleared. The WIR and the KZ_SETUP
                            update stage keep their contents, but every
                            crossing is reset on both sides, so a record
                            prefetched into the WRCK domain before the reset
@@ -92,6 +92,8 @@ Parameter     Default               Description
 ============  ====================  ============================================
 MEM_CFG       KZ_DEFAULT_CFG        Geometry of the 16 memories (section 4.1)
 POWER_BUDGET  KZ_DEFAULT_BUDGET     Session power budget in weight units
+ROM_SIG       KZ_DEFAULT_ROM_SIG    Expected signature per memory, used for ROMs
+                                    (section 23.7)
 ============  ====================  ============================================
 
 The ports are listed below. Types come from the package ``kz_pkg``. Arrays
@@ -184,6 +186,8 @@ Port that cannot write              ``we``, ``wdata`` and ``wmask`` of its memor
 Port that cannot read               Its system read data, also for port 0 of a
                                     register file
 Memory without spare rows           ``spare_row`` of ports 1 to 3
+ROM                                 ``spare_row`` and ``raw`` of port 0 and every bit
+                                    of ``mem_repair_o``
 ==================================  ===================================================
 
 Port 0 of a register file cannot read but keeps its read-data cells in the
@@ -215,9 +219,11 @@ r_ports       0 to 3       Read-only ports
 scramble      see below    Logical-to-physical address mapping
 ============  ===========  =================================================
 
-A memory has either one or two read-write ports and no other port, or no
+A memory has one or two read-write ports and no other port, or no
 read-write port, one or two write-only ports, at least one read-only port
-and at most four ports in all. Every slot checks this rule at elaboration.
+and at most four ports in all, or exactly one read-only port and no other
+port. The last kind is a ROM, which has no spare rows or columns (section
+23). Every slot checks this rule at elaboration.
 Ports are numbered from 0, read-write ports first, then write-only ports,
 then read-only ports. The legal kinds are listed below.
 
@@ -231,9 +237,11 @@ Kind   rw_ports  w_ports   r_ports   Ports
 2R1W   0         1         2         0 write, 1 and 2 read
 2R2W   0         2         2         0 and 1 write, 2 and 3 read
 3R1W   0         1         3         0 write, 1 to 3 read
+ROM    0         0         1         0 read (section 23)
 =====  ========  ========  ========  ===========================================
 
-A memory with ``rw_ports`` 0 is called a register file in this document.
+A memory with ``rw_ports`` 0 and at least one write-only port is called a
+register file in this document.
 
 A word address holds a row field (upper ``depth_log2 - mux_log2`` bits) and a
 column select (lower ``mux_log2`` bits). The scramble maps them to the
@@ -355,18 +363,19 @@ Code  Instruction      DR length   Data register
 0x2   WS_INTEST_RING   2,572       Boundary register (External test)
 0x3   KZ_SETUP         89          Setup (section 6), captures its update stage
 0x4   KZ_RUN           3           Command code (section 7), captures 0
-0x5   KZ_STATUS        727         Status snapshot (section 8)
+0x5   KZ_STATUS        744         Status snapshot (section 8)
 0x6   KZ_DIAG          134         Valid bit and fail record (section 9)
 0x7   KZ_UCODE         39          Microcode write (section 10.3), captures 0
 0x8   KZ_REPAIR        197         Read view of a memory's repair (section 5.6)
 0x9   KZ_FUSE_PGM      1           Fuse programming request, captures 0
 0xA   KZ_FUSE_READ     197         Read view of an OTP word (section 5.6)
-0xB+  unused           1           WBY
+0xB   KZ_ROM_SIG       78          Signature of a selected ROM (section 23.5)
+0xC+  unused           1           WBY
 ====  ===============  ==========  =============================================
 
 The lengths follow from the packed types in ``kz_pkg`` (``KZ_SETUP_W``,
 ``KZ_RUN_DR_W``, ``KZ_STATUS_W``, ``KZ_DIAG_DR_W``, ``KZ_UCODE_DR_W``,
-``KZ_VIEW_W``). The boundary register length is that of the default cluster
+``KZ_VIEW_W``, ``KZ_ROM_SIG_DR_W``). The boundary register length is that of the default cluster
 and follows from the memory geometry as given in section External test.
 
 Updates that send a command
@@ -515,8 +524,9 @@ Bits       Field            Meaning
 1          done             A run has ended since the last accepted start
 2          go               done, no failing read or failing signature, not
                             aborted, not stopped
-3          repairable       Some solution is valid and every valid solution
-                            is repairable (section 17)
+3          repairable       Some solution is valid, every valid solution
+                            is repairable (section 17) and no ROM failed
+                            its signature (section 23.4)
 4          records_waiting  The record FIFO is not empty
 5          frozen           Issue is held for diagnosis credit
 6          stopped          The stop-on-nth condition ended the run
@@ -526,7 +536,8 @@ Bits       Field            Meaning
 9          wbr_on_wrck      The boundary register is not clocked by clk_i
 15:10      record_count     Records in the FIFO, 0 to 32
 31:16      fail_mask        Memories with at least one counted fail, or with
-                            a failing signature in a transparent run
+                            a failing signature in a transparent run or a
+                            ROM session
 47:32      owned            Memories owned by a run
 63:48      repairable_mask  Memories whose valid solution is repairable
 79:64      solution_valid   Memories with a valid analyzer solution
@@ -548,12 +559,16 @@ Bits       Field            Meaning
 710        content_risk     Level of ``content_risk_o`` (section 21.8)
 726:711    content_lost     Memories whose content a transparent run left
                             undefined, sticky (section 21.6)
+742:727    rom_tested       ROMs whose last ROM session compared its
+                            signature (section 23.4)
+743        rom_session      ``session`` is a ROM session (section 23.2)
 =========  ===============  ==================================================
 
 ``run_cycles`` counts ``clk_i`` cycles from the cycle in which the RUN
 command arrives in the ``clk_i`` domain up to and including the last busy
 cycle. In record mode a run stays busy until the last record of the run has
-entered the FIFO, so the tester drains while busy is high. Counters and flags of a run are cleared when the next run is accepted.
+entered the FIFO, so the tester drains while busy is high. Counters and flags of a run are cleared when the next run is accepted,
+except ``rom_tested``, which section 23.4 describes.
 
 Fail records
 ============
@@ -899,7 +914,7 @@ FROZEN_CYCLES, PAUSE_CYCLES or RUN_CYCLES         that ends the setup cycle, and
 Status change in the setup, first or second       Each field reads its value of the first access
 access cycle of an APB read of STATUS, ERRORS,    cycle. A change made at the edge that ends the
 FAIL_MASK, REPAIRABLE, SOFT_REPAIR, OWNED,        setup cycle shows, and one made at the edge that
-CONTENT_LOST or REPAIR                            ends the first access cycle does not
+CONTENT_LOST, REPAIR, ROM_SIG_SEL or ROM_SIG      ends the first access cycle does not
 WSP clear taken in the setup cycle of an APB      The read shows every bit cleared, except a bit
 read of ERRORS                                    set in the same cycle
 WSP clear taken in the first or second access     The read shows the bits as before the clear
@@ -973,6 +988,25 @@ third rising edge after ``rst_ni`` rises          (section 2) that its register 
 ``wrstn_i`` during an APB transfer                No effect. The transfer ends as without the
                                                   reset, and a read shows the register value of
                                                   its first access cycle
+Stop on the nth fail of a RAM session seen after  The ROM session ends without a compare, and the
+a ROM session has started                         tested bits of its ROMs stay 0 (section 23.4)
+Abort, WS_EXTEST or WS_INTEST_RING update in a    The run ends at once without a compare, also in
+ROM session                                       a transparent run (section 23.6)
+``rst_ni`` in a ROM session                       The run stops at once. Tested bits, signatures
+                                                  and both signature selections clear
+``wrstn_i`` in a ROM session                      The session goes on and compares. The KZ_ROM_SIG
+                                                  selection is kept
+KZ_FUSE_PGM request during a ROM session          Refused with KZ_ERR_FUSE_REFUSED, no OTP access
+KZ_ROM_SIG capture less than 8 WRCK cycles after  Can show the signature of the earlier run with
+a start with the selected ROM in its mask         ``valid`` 1. A later capture shows ``valid`` 0
+arrives                                           until the ROM's compare
+KZ_ROM_SIG capture less than 12 WRCK cycles       Can show the earlier selection, with its own
+after a selecting update                          ``index``
+KZ_ROM_SIG update or ROM_SIG_SEL write while      Allowed, the selection changes and the run goes
+busy                                              on. Neither changes the other port's selection
+KZ_ROM_SIG update and another selecting update    Not allowed, the later one can be lost
+or a KZ_FUSE_PGM request closer than 4 WRCK
+cycles
 ================================================  ==================================================
 
 Sessions
@@ -989,7 +1023,8 @@ otherwise the smaller of ``budget`` and POWER_BUDGET.
 
 A session holds one port pass. Pass 0 of the memories of the mask is planned
 first, then pass 1 of every memory of the mask that has one, then pass 2.
-Within a pass the memories are taken in increasing index order. A memory
+ROMs take part in no port pass and are planned after pass 2 in ROM sessions
+of their own (section 23.2). Within a pass the memories are taken in increasing index order. A memory
 joins the current session when that session is empty or when the summed
 weight of its memories, the new one included, stays at or below the cap.
 Otherwise the current session is closed and the memory opens the next one.
@@ -1164,13 +1199,14 @@ cleared by writing 1.
 =============  ==============  ======  ===========  ================================================
 Offset         Register        Access  Reset        Content
 =============  ==============  ======  ===========  ================================================
-0x000          ID              RO      0x4B5A_0102  Block identification
+0x000          ID              RO      0x4B5A_0103  Block identification
 0x004          CTRL            RW      0            Memory mask, algorithm and commands
 0x008          SETUP           RW      0            Run options
 0x00C          PAUSE           RW      0            ``pause_cycles`` in bits 23:0
 0x010          STATUS          RO                   Run state (below)
 0x014          ERRORS          RO      0            ``errors`` in bits 16:0 (section 12)
-0x018          FAIL_MASK       RO      0            ``fail_mask`` in bits 15:0
+0x018          FAIL_MASK       RO      0            ``fail_mask`` in bits 15:0, ``rom_tested`` in
+                                                    bits 31:16
 0x01C          REPAIRABLE      RO      0            ``repairable_mask`` in bits 15:0
 0x020          IRQ_STATUS      W1C     0            Interrupt events (below)
 0x024          IRQ_ENABLE      RW      0            Interrupt enables, same bits as IRQ_STATUS
@@ -1183,6 +1219,10 @@ Offset         Register        Access  Reset        Content
 0x03C          OWNED           RO      0            ``owned`` in bits 15:0, bit 16 set when the
                                                     owner is an APB run
 0x040          CONTENT_LOST    RO      0            ``content_lost`` in bits 15:0
+0x044          ROM_SIG_SEL     RW      0            Selection of the signature readout
+                                                    (section 23.5)
+0x048 + 4*i    ROM_SIG[i]      RO      0            Signature word i of the selected memory, 0 to 2
+                                                    (section 23.5)
 0x100 + 4*m    FAIL_COUNT[m]   RO      0            ``fail_count`` of memory m in bits 26:0
 0x200 + 4*i    UCODE[i]        WO      0            Microcode entry i, 0 to 31
 0x280 + 4*i    UCODE_COMP[i]   WO      0            Companion word of microcode entry i in bits
@@ -1195,8 +1235,9 @@ KZ_STATUS (section 8) and are read live, not from the snapshot.
 
 The ID register holds the block code 0x4B5A (``KZ``) in bits 31:16, the
 major version in bits 15:8 and the minor version in bits 7:0. This document
-describes version 1.2, which adds multi-port memories (section 22) to
-version 1.1. Version 1.1 added transparent runs (section 21) to 1.0.
+describes version 1.3, which adds ROM testing (section 23) to version 1.2.
+Version 1.2 added multi-port memories (section 22) to 1.1, and version 1.1
+added transparent runs (section 21) to 1.0.
 
 Control
 -------
@@ -1505,7 +1546,8 @@ spare rows and spare columns while the march runs and gives the memory's
 verdict once the run has ended. The verdict is held as a solution
 (``kz_bira_sol_t``), which the repair path copies into the repair pins and
 which KZ_REPAIR reads. Runs with ``raw`` low leave the analyzers unchanged,
-except that a transparent run clears ``valid`` (section 21.6).
+except that a transparent run clears ``valid`` (section 21.6). The analyzer
+of a ROM never sets ``valid`` (section 23.4).
 
 In this section W, Rs and Cs are the width, spare rows and spare columns of
 one memory. The row of a read is the row field of the word address on the
@@ -2599,9 +2641,10 @@ Kind   Passes  Pass 0      Pass 1      Pass 2      Companions issued
 =====  ======  ==========  ==========  ==========  ============================
 
 A memory takes companions when it has two read-write ports or is a register
-file. A session of port pass j holds only memories that have a pass j. The
-default cluster therefore has pass 1 for memories 0, 5, 6, 11 and 14, and
-pass 2 for memory 14 alone.
+file. A ROM has no port pass and is read in ROM sessions (section 23.2). A
+session of port pass j holds only memories that have a pass j. The default
+cluster therefore has pass 1 for memories 0, 5, 6, 11 and 14, and pass 2 for
+memory 14 alone.
 
 Companion reads
 ---------------
@@ -2794,3 +2837,266 @@ targets below hold with no fail and no pause.
   session 0 holds pass 0 of every memory. The cycles from the start of
   ``run_cycles`` to the issue of its last operation are at most 1.02 times
   the ``run_cycles`` of March C- on memory 1 alone.
+
+ROM testing
+===========
+
+Operation
+---------
+
+A ROM is a memory with one read-only port and no other port (section 4.1).
+Its content is fixed in silicon, so the block does not compare single reads.
+It reads every word of the ROM in a fixed order, compacts the words into a
+multiple-input signature register (MISR) in the ROM's collar and compares the
+final signature with an expected signature. The expected signature is a
+constant of the instance (parameter ``ROM_SIG``), one per memory, which the
+integration computes from the ROM image with the script of section 23.7.
+
+A ROM is tested in ROM sessions of its own, which follow the RAM sessions of
+every run that has the ROM in its mask, whatever the algorithm. A run whose
+mask holds only ROMs has only ROM sessions. The ROM sessions need no setup
+field, and a ROM is not an algorithm that can be selected.
+
+A ROM has no spare rows or columns and any depth, width, column mux and read
+latency of the geometry table. Its port is port 0 with the pins of
+``mem_req_o`` and ``mem_rdata_i``. ``we``, ``wdata``, ``wmask``,
+``spare_row`` and ``raw`` of its memory pins and every bit of its
+``mem_repair_o`` are driven 0 in every mode, and ``we``, ``wdata`` and
+``wmask`` of its system request are ignored. In functional mode the port is
+transparent as for any port that reads (section 4.3).
+
+ROM sessions
+------------
+
+The ROMs of the mask are planned after the last port pass of the RAMs, as one
+more group, in increasing index order and by the joining rule of section
+14.1 under the same cap. A session never holds a ROM and a RAM, and a ROM
+counts its own weight, also in a run with companions. ROM sessions are
+numbered on from the RAM sessions, so ``session`` and ``session_count``
+include them, and a run still has at most 48 sessions, because a ROM has
+one session where a RAM can have three. The status field ``rom_session``
+shows whether ``session`` is a ROM session.
+
+Every ROM session runs the same program over its largest visited depth n:
+an up element and then a down element, each with one read per step and no
+write. At step k (0 to n-1) a ROM of depth D takes part when k < D. It reads
+word address k in the up element and ``D - 1 - k`` in the down element, so
+it reads its words 0 to D-1 and then D-1 to 0, 2D reads in all. The address
+pins carry this plain word address. The setup's ``order`` and ``bg_set``
+play no part, nor does the memory's scramble, which shapes only data
+backgrounds. A ROM shorter than n idles with CE low past its own end in each
+element.
+
+The down element follows the up element without a cycle between them, so a
+session issues its 2n reads in 2n consecutive cycles. The reads of a ROM
+session take no diagnosis credit (section 11) and are never frozen. A ROM
+session has no background loop and no retention pause. The last read of
+the session carries an end marker down the pipeline to the collars of its
+ROMs. The first read of a ROM session is issued exactly 6 cycles after the
+last operation of the session before it, as between other sessions, also
+while fails of that session are still pending. The first read of the
+session that follows is issued exactly 6 cycles after its last read.
+
+Signatures
+----------
+
+The MISR of a ROM of width W has ``M = max(32, W)`` bits, the width of
+section 21.5, and uses the polynomial P of width M from the table of that
+section. It is cleared by ``rst_ni`` and when a run with the ROM in its mask
+is accepted. For each read of the ROM in the order of section 23.2, with
+read data ``d`` (W bits, with zeros above bit W-1 up to bit M-1), the MISR
+``s`` takes the value
+
+``s' = (s << 1) ^ (s[M-1] ? P : 0) ^ d``
+
+where the shift drops bit M-1. A word is never wider than the MISR. Only the
+ROM's own reads advance its MISR, so it holds its value while the ROM idles
+and after its session until the next run with the ROM in its mask is
+accepted.
+
+The example below follows the MISR of a ROM of width 32 (M = 32, P =
+0x0040_0007) over its first four reads, which are the words at addresses 0
+to 3. The MISR starts at 0.
+
+====  ===========  ============================  ===========
+Read  d            Shifted s, feedback applied   New s
+====  ===========  ============================  ===========
+0     0x8000_0001  0x0000_0000                   0x8000_0001
+1     0x4000_0002  0x0040_0005                   0x4040_0007
+2     0x0123_4567  0x8080_000E                   0x81A3_4569
+3     0xFEDC_BA98  0x0306_8AD5                   0xFDDA_304D
+====  ===========  ============================  ===========
+
+A complete example is a ROM of 64 words and width 8 in which word a holds
+the value a. Its 128 reads give the signature 0x6398_14A4.
+
+Verdict and tested bits
+-----------------------
+
+Every ROM has a tested bit (``rom_tested`` in KZ_STATUS and FAIL_MASK). It is
+cleared by ``rst_ni`` and when a run with the ROM in its mask is accepted.
+When the end marker of a ROM session reaches a ROM's collar, every read of
+that ROM has been compacted. The collar then compares the MISR with the
+ROM's expected signature and sets the tested bit. When they differ, it also
+sets the ROM's ``fail_mask`` bit. Both bits are in FAIL_MASK and KZ_STATUS
+at most 12 cycles after the last read of the session is issued, and before
+the run ends.
+
+Only the end marker of a ROM session that issued all its reads makes a
+compare. A ROM session that ends in any other way makes none, so the ROM's
+fail bit stays clear and its tested bit stays 0. These ends are an abort, a
+stop on the nth fail of an earlier session that is seen after the ROM
+session has started, a WS_EXTEST or WS_INTEST_RING update and ``rst_ni``.
+A run that ends before its ROM sessions, by any of these or by a program
+error, leaves the tested bits of its ROMs 0 as well. ``wrstn_i`` does not end
+a run (section 2), and a ROM session goes on through it and compares.
+
+A failing ROM makes the run fail (``go`` 0) and the cluster unrepairable
+(``repairable`` 0 in KZ_STATUS and STATUS) until the next run is accepted. A
+ROM session compares no single read, so it writes no fail record, changes
+no fail counter, gives the redundancy analyzers nothing and never reaches
+the stop-on-nth condition. The rule of section 9.2 that every failing read
+is recorded or counted applies to RAMs only. A ROM's ``fail_count`` stays 0.
+
+The analyzer of a ROM never sets ``valid``, so ``solution_valid`` and
+``repairable_mask`` of a ROM are always 0, and soft repair and KZ_FUSE_PGM
+never take a ROM. A ROM has no repair segment.
+
+``go`` does not require that a ROM was tested. The tester and firmware read
+the tested bits beside the fail bits. A run without the ROM in its mask
+clears the ROM's fail bit with the rest of ``fail_mask`` but keeps its tested
+bit and its signature, so the fail bit of a ROM gives the verdict of the last
+run only when that run had the ROM in its mask.
+
+Signature readout
+-----------------
+
+The signature of one memory at a time can be read by the tester through the
+data register KZ_ROM_SIG (``kz_rom_sig_dr_t``, WIR code 0xB) and by firmware
+through the APB registers ROM_SIG_SEL and ROM_SIG. The two ports hold
+separate selections, and neither changes the other. The fields of
+KZ_ROM_SIG are listed below, bit 0 first.
+
+=======  =========  ==========================================================
+Bits     Field      Meaning
+=======  =========  ==========================================================
+0        valid      The tested bit of the selected memory
+1        rom        The selected memory is a ROM
+5:2      index      Memory index of the selection
+77:6     signature  MISR of the selected ROM in bits M-1:0, 0 above
+=======  =========  ==========================================================
+
+An update of KZ_ROM_SIG sends the index in bits 5:2 of the shifted value to
+the ``clk_i`` domain as the new selection, whatever the other bits hold. It
+uses the crossing of the view selections (section 5.6), so the 4 WRCK cycle
+spacing of that section applies among selecting updates of KZ_REPAIR,
+KZ_FUSE_READ and KZ_ROM_SIG and programming requests. The selection
+reaches the ``clk_i`` domain within 5 ``clk_i`` cycles of the UpdateWR edge
+and is presented within 4 further cycles. The presented value travels in
+the status snapshot, so a capture of KZ_ROM_SIG loads it as it was no more
+than 8 WRCK cycles before the CaptureWR edge. A capture taken at least 12
+WRCK cycles after the selecting update therefore shows the new index. The
+tester compares the index with its selection and captures again while they
+differ. The selection is memory 0 after ``rst_ni`` and is kept through
+``wrstn_i``. A capture after ``wrstn_i`` shows the current state of the
+selection.
+
+With ``valid`` 1 the signature is the final signature of the ROM's last
+complete ROM session. With ``valid`` 0 the signature field is not specified.
+A memory that is not a ROM reads ``rom`` 0, ``valid`` 0 and a signature of 0.
+
+Firmware selects the memory in ROM_SIG_SEL (0x044) and reads its signature
+live from ROM_SIG[0] to ROM_SIG[2] (0x048 to 0x050). ROM_SIG[i] holds
+signature bits ``32*i + 31`` to ``32*i``, and ROM_SIG[2] holds bits 71:64 in
+its bits 7:0. The fields of ROM_SIG_SEL are listed below.
+
+=====  ======  ======  =======================================================
+Bits   Field   Access  Meaning
+=====  ======  ======  =======================================================
+3:0    index   RW      Memory index of the selection
+16     valid   RO      The tested bit of the selected memory
+17     rom     RO      The selected memory is a ROM
+=====  ======  ======  =======================================================
+
+A write of ROM_SIG_SEL changes only ``index``, and a read that follows it
+shows the new selection. The signature and ``valid`` of a ROM change only
+at the acceptance of a run with the ROM in its mask, where ``valid`` falls,
+and at the ROM's compare. Words read while ``valid`` stays 1 therefore
+belong together.
+
+Other runs and events
+---------------------
+
+The kinds of run and the events below act on ROM sessions as listed.
+
+=====================================  ==========================================================
+Run or event                           Effect on ROMs
+=====================================  ==========================================================
+Raw run                                ROM sessions run as in any other run. ``raw`` is driven 0
+                                       on a ROM.
+Spare-region run                       ROM sessions are planned as usual, and every ROM idles as
+                                       a memory without spare rows does (section 10.4). A ROM
+                                       session then lasts 2n cycles, n being the largest mux of
+                                       its ROMs, issues no read and makes no compare.
+Transparent run                        ROM sessions run unchanged after the test pass of the last
+                                       RAM session, with no prediction pass, no restore mark and
+                                       no bubble. ``content_risk_o`` stays low in them.
+Run with companions                    Companions never apply to a ROM, which has one port.
+Start refused for its algorithm or     Refused whole, ROMs included, also for a mask of only
+mode (sections 7 and 21.2)             ROMs. The start checks do not depend on the ROMs.
+Abort from either port in a ROM        Issue stops at once, also in a transparent run, where
+session                                ``abort_pending`` is not set. The run ends within 40 cycles
+                                       with ``aborted`` set, and no later session starts.
+WS_EXTEST or WS_INTEST_RING update     The run ends at once with ``aborted`` and
+in a ROM session                       KZ_ERR_SERIAL_ABORT (section 16.2). ``content_lost`` is
+                                       not set for a ROM.
+``rst_ni`` in a ROM session            The run stops at once (section 2). Tested bits,
+                                       signatures and both signature selections clear.
+KZ_FUSE_PGM during a ROM session       Refused with KZ_ERR_FUSE_REFUSED and no OTP access,
+                                       because a run is busy (section 19.4).
+=====================================  ==========================================================
+
+In every case above that ends a ROM session, nothing needs to be restored.
+The ROMs of that session and of every later session keep their tested bits
+0 and their fail bits clear.
+
+In external test and ring test a ROM has the port 0 part of 4 + D + 3T cells
+of section 16.1, with T = W. Its ``we``, ``wdata``, ``wmask``, ``spare`` and
+``raw`` cells capture 0 in external test and never reach the pins, so a ring
+access with the ``ce`` cell at 1 is a read whatever the ``we`` cell holds. A
+ROM never has a port conflict.
+
+Expected signatures
+-------------------
+
+The script ``rtl/pkg/kz_rom_signature.py`` computes the expected signature
+of a ROM from its image with the rules of section 23.3. An image is a text
+file with exactly D lines, one word per line as hexadecimal digits without a
+prefix, address 0 first, and every word below 2^W. The command
+
+``python3 rtl/pkg/kz_rom_signature.py IMAGE WIDTH``
+
+prints the signature in hexadecimal. The integration places the signatures
+in ``ROM_SIG``, whose entry m is that of memory m in bits M-1:0. The entries
+of memories that are not ROMs are ignored.
+
+The default cluster has no ROM. The layout cluster ``KZ_PNR_CFG`` has the
+two ROMs below, and its signatures are in ``KZ_PNR_ROM_SIG`` of the package
+``kz_rom_pkg``, which the script writes from the two images.
+
+======  =====  =====  ===  =======  ======  ========  ================================
+Memory  Words  Width  Mux  Latency  Weight  Scramble  Image
+======  =====  =====  ===  =======  ======  ========  ================================
+9       512    12     2    2        4       NONE      ``dv/tests/cases/rom_pnr_9.hex``
+11      4,096  16     4    1        2       SWAP      ``dv/tests/cases/rom_pnr_11.hex``
+======  =====  =====  ===  =======  ======  ========  ================================
+
+Run timing and targets
+----------------------
+
+With no pause and no freeze, a run of ROM sessions only ends within the sum
+of 2n over its sessions, plus 6 cycles for each session after the first,
+plus 40 cycles, of ``run_cycles``. A run of RAMs and ROMs adds 6 cycles and
+2n for each ROM session to the time of its RAM sessions. The ROM test of the
+4,096-word ROM of the layout cluster alone therefore ends within 2n + 40
+cycles of ``run_cycles``.

@@ -34,7 +34,9 @@ keep their contents through ``rst_ni``. The ROM is the constant table in
 algorithm and address. Fetch, element decode and the companion checks are
 placed in ``kz_seq_fetch``. A transparent run is executed as two separate
 runs of the sequencer, a prediction pass and a test pass, which the
-scheduler starts one after the other.
+scheduler starts one after the other. A ROM session is a run of its own with
+a fixed program that the fetch supplies in place of both tables (section
+3.8).
 
 Ports
 =====
@@ -53,6 +55,7 @@ pause_cycles_i    in   KZ_PAUSE_W       Length of one pause, latched at start
 depth_log2_i      in   KZ_LOG2_W        log2 of D_max, latched at start
 session_i         in   KZ_SESSION_W     Session number for ``ctx_o``, latched at start
 port_pass_i       in   KZ_PORT_PASS_W   Port pass for ``ctx_o``, latched at start
+rom_i             in   1                ROM session, latched at start
 transparent_i     in   1                Transparent pass, latched at start
 pass_i            in   kz_pass_e        Prediction or test pass, latched at start
 comp_allowed_i    in   1                The run may carry companions, latched at start
@@ -286,6 +289,36 @@ the next one. ``done_o`` and ``start_i`` clear ``risk_o`` in the following
 cycle when no count is running, and a running count ends as timed. ``rst_ni``
 clears it at once.
 
+ROM sessions
+------------
+
+A start with ``rom_i`` high runs the ROM test program in place of the
+program of ``alg_i``, which is listed below. ``alg_i``, ``bg_set_i``,
+``pause_cycles_i``, ``transparent_i``, ``pass_i`` and ``comp_allowed_i`` are
+ignored, and the instruction and companion RAMs are neither read nor
+changed.
+
+=====  =========  ==================
+Entry  Direction  Ops and companions
+=====  =========  ==================
+0      up         R0
+1      down       R0
+2      end
+=====  =========  ==================
+
+The run issues 2n reads over D_max = n in 2n consecutive cycles, the first
+in cycle 4 after ``start_i``, so ``done_o`` comes in cycle 2n + 4. The reads
+take no credit, and ``frozen_o`` and ``pausing_o`` stay low. Every op has
+``pass`` KZ_PASS_PREDICT, ``first`` 0, background solid and no companion,
+and the context gives element 0 or 1, op index 0 and the nibble R0.
+
+The end of the program is marked as the end of a transparent pass, by
+``op_o.pass_end`` high with ``done_o`` and with ``op_o.valid`` low, in the
+cycle after the last read. ``abort_i``, ``abort_now_i`` and ``stop_i`` end
+the run at once as in a normal run, ``abort_i`` is never deferred, and a run
+ended this way, or with ``abort_i`` in the cycle after its last read, gives
+no ``pass_end``.
+
 Timing
 ======
 
@@ -385,6 +418,14 @@ Transparent passes     Both passes of algorithms 1 to 4 at D_max 1, 8 and 64 (wi
                        random credit), March C- at 4096, ``risk_o`` edges, a
                        background set other than solid, transparent starts of
                        algorithms 0 and 5
+ROM sessions           D_max 1, 2, 4, 64, 512, 4096 and 16384 with random credit
+                       (none at all at 512) and random run inputs beside them,
+                       abort in the up and the down element and in the cycle after
+                       the last read, ``abort_now_i``, stop, reset, an abort with
+                       ``transparent_i`` and a test pass at the inputs, and a test
+                       pass, a ROM session, a march, two ROM sessions and a
+                       companion run each started in the cycle after the done
+                       cycle of the one before
 Transparent abort      Abort and ``abort_now_i`` in a prediction pass, deferred
                        abort in the first element, with and after the last op of
                        a restore element, in the last element and in the cycle
@@ -444,8 +485,14 @@ a_same_write           No ``same`` companion is issued beside a write
 a_comp_allowed         No companion is issued in a run that does not allow them
 a_error_op             No op comes with ``program_error_o``
 a_error_after          No op follows ``program_error_o`` before the next start
+a_rom_write            A ROM session issues reads without companions alone
+a_rom_frozen           A ROM session never shows ``frozen_o``
+a_rom_pending          ``abort_pending_o`` is never high in a ROM session
 =====================  ===========================================================
 
 ``kz_seq.sv`` states the credit, ``same`` and program error rules once more
 as concurrent assertions with ``$past`` and cycle delays, which only
-simulation checks.
+simulation checks. The same holds for the ROM session rules that need a read
+count: the end marker follows exactly 2n reads, a complete ROM session that
+met no abort or stop ends with one marker, and no cycle without a read lies
+between the first read and ``done_o``.

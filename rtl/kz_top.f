@@ -9,6 +9,7 @@
 // -----------------------------------------------------------------------------
 rtl/pkg/kz_misr_pkg.sv
 rtl/pkg/kz_pkg.sv
+rtl/pkg/kz_rom_pkg.sv
 rtl/fuse/kz_fuse_pkg.sv
 rtl/common/kz_sync.sv
 rtl/common/kz_rst_sync.sv

@@ -25,6 +25,8 @@
 #define KZ_REG_STOP_COUNT         0x038u
 #define KZ_REG_OWNED              0x03Cu
 #define KZ_REG_CONTENT_LOST       0x040u
+#define KZ_REG_ROM_SIG_SEL        0x044u
+#define KZ_REG_ROM_SIG_BASE       0x048u
 #define KZ_REG_FAIL_COUNT_BASE    0x100u
 #define KZ_REG_UCODE_BASE         0x200u
 #define KZ_REG_UCODE_COMP_BASE    0x280u
@@ -34,6 +36,7 @@
 #define KZ_REG_UCODE(entry)       (KZ_REG_UCODE_BASE + 4u * (unsigned)(entry))
 #define KZ_REG_UCODE_COMP(entry)  (KZ_REG_UCODE_COMP_BASE + 4u * (unsigned)(entry))
 #define KZ_REG_REPAIR(mem, word)  (KZ_REG_REPAIR_BASE + 16u * (unsigned)(mem) + 4u * (unsigned)(word))
+#define KZ_REG_ROM_SIG(word)      (KZ_REG_ROM_SIG_BASE + 4u * (unsigned)(word))
 
 // -----------------------------------------------------------------------------
 // Instance limits and constants
@@ -41,7 +44,8 @@
 #define KZ_NUM_MEMS               16u
 #define KZ_UCODE_DEPTH            32u
 #define KZ_REPAIR_WORDS           4u
-#define KZ_ID_VALUE               0x4B5A0102u
+#define KZ_ROM_SIG_WORDS          3u
+#define KZ_ID_VALUE               0x4B5A0103u
 #define KZ_ID_CODE_SHIFT          16u
 #define KZ_ID_MAJOR_SHIFT         8u
 #define KZ_ID_MINOR_SHIFT         0u
@@ -176,6 +180,8 @@
 // -----------------------------------------------------------------------------
 #define KZ_FAIL_MASK_SHIFT              0u
 #define KZ_FAIL_MASK_MASK               0x0000FFFFu
+#define KZ_FAIL_MASK_ROM_TESTED_SHIFT   16u
+#define KZ_FAIL_MASK_ROM_TESTED_MASK    0xFFFF0000u
 #define KZ_REPAIRABLE_SHIFT             0u
 #define KZ_REPAIRABLE_MASK              0x0000FFFFu
 #define KZ_FAIL_COUNT_SHIFT             0u
@@ -194,6 +200,16 @@
 
 #define KZ_CONTENT_LOST_SHIFT           0u
 #define KZ_CONTENT_LOST_MASK            0x0000FFFFu
+
+// ROM_SIG_SEL, and ROM_SIG[2] with signature bits 71:64
+#define KZ_ROM_SIG_SEL_INDEX_SHIFT      0u
+#define KZ_ROM_SIG_SEL_INDEX_MASK       0x0000000Fu
+#define KZ_ROM_SIG_SEL_VALID_SHIFT      16u
+#define KZ_ROM_SIG_SEL_VALID_MASK       0x00010000u
+#define KZ_ROM_SIG_SEL_ROM_SHIFT        17u
+#define KZ_ROM_SIG_SEL_ROM_MASK         0x00020000u
+#define KZ_ROM_SIG_TOP_SHIFT            0u
+#define KZ_ROM_SIG_TOP_MASK             0x000000FFu
 
 // REPAIR word 0
 #define KZ_REPAIR_VALID_SHIFT           0u

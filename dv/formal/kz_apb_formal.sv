@@ -5,19 +5,20 @@
 module kz_apb_formal
   import kz_pkg::*;
 (
-    input logic                             clk_i,
-    input logic                             psel_i,
-    input logic                             penable_i,
-    input logic                             pwrite_i,
-    input logic         [KZ_APB_ADDR_W-1:0] paddr_i,
-    input logic         [KZ_APB_DATA_W-1:0] pwdata_i,
-    input logic                             cmd_refused_i,
-    input logic                             ucode_refused_i,
-    input logic                             run_end_i,
-    input logic                             err_event_i,
-    input logic                             apb_owner_i,
-    input kz_status_t                       status_i,
-    input kz_bira_sol_t [  KZ_NUM_MEMS-1:0] bira_sol_i
+    input logic                                  clk_i,
+    input logic                                  psel_i,
+    input logic                                  penable_i,
+    input logic                                  pwrite_i,
+    input logic              [KZ_APB_ADDR_W-1:0] paddr_i,
+    input logic              [KZ_APB_DATA_W-1:0] pwdata_i,
+    input logic                                  cmd_refused_i,
+    input logic                                  ucode_refused_i,
+    input logic                                  run_end_i,
+    input logic                                  err_event_i,
+    input logic                                  apb_owner_i,
+    input kz_status_t                            status_i,
+    input kz_bira_sol_t      [  KZ_NUM_MEMS-1:0] bira_sol_i,
+    input kz_rom_sig_table_t                     rom_sig_i
 );
 
   logic rst_ni = 1'b0;
@@ -26,7 +27,10 @@ module kz_apb_formal
     rst_ni <= 1'b1;
   end
 
-  kz_apb u_apb (
+  // The ROMs of the layout cluster
+  kz_apb #(
+      .ROM_MASK(kz_rom_mask(KZ_PNR_CFG))
+  ) u_apb (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .psel_i         (psel_i),
@@ -51,7 +55,8 @@ module kz_apb_formal
       .err_event_i    (err_event_i),
       .apb_owner_i    (apb_owner_i),
       .status_i       (status_i),
-      .bira_sol_i     (bira_sol_i)
+      .bira_sol_i     (bira_sol_i),
+      .rom_sig_i      (rom_sig_i)
   );
 
 endmodule

@@ -6,7 +6,9 @@
 
 module kz_apb_props
   import kz_pkg::*;
-(
+#(
+    parameter logic [KZ_NUM_MEMS-1:0] ROM_MASK = '0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -35,7 +37,11 @@ module kz_apb_props
     input logic setup_transparent_q,
 
     // IRQ_STATUS register
-    input logic [KZ_IRQ_W-1:0] irq_status_q
+    input logic [KZ_IRQ_W-1:0] irq_status_q,
+
+    // ROM signature readout
+    input kz_rom_sig_table_t                    rom_sig_i,
+    input logic              [KZ_MEM_IDX_W-1:0] rom_sel_q
 );
 
   localparam int unsigned CMD_W = KZ_CTRL_SOFT_REPAIR - KZ_CTRL_START + 1;
@@ -232,9 +238,76 @@ module kz_apb_props
              clk_i, rst_ni)
   `KZ_ASSERT(a_lost_refused, !(lost_write && last) || pslverr_o, clk_i, rst_ni)
 
+  // ---------------------------------------------------------------------------
+  // ROM fields
+  // ---------------------------------------------------------------------------
+  // A read returns the values of its first access cycle. ROM_SIG_SEL stores
+  // its index only, and a read that follows shows the new selection.
+  localparam int unsigned SIG_WORDS_W = KZ_ROM_SIG_WORDS * KZ_APB_DATA_W;
+
+  logic                                         sel_write;
+  logic                                         sel_read;
+  logic                                         sig_read;
+  logic                                         sig_write;
+  logic                                         sig_addr;
+  logic                                         mask_read;
+  logic [KZ_APB_DATA_W-1:0]                     sel_value;
+  logic [KZ_ROM_SIG_WORDS-1:0][KZ_APB_DATA_W-1:0] sig_words;
+  logic [KZ_APB_DATA_W-1:0]                     mask_value;
+  logic [KZ_APB_DATA_W-1:0]                     sel_first_q;
+  logic [KZ_ROM_SIG_WORDS-1:0][KZ_APB_DATA_W-1:0] sig_first_q;
+  logic [KZ_APB_DATA_W-1:0]                     mask_first_q;
+  logic [1:0]                                   sig_word;
+
+  assign sel_write = access && pwrite_i && (paddr_i == KZ_REG_ROM_SIG_SEL);
+  assign sel_read  = access && !pwrite_i && (paddr_i == KZ_REG_ROM_SIG_SEL);
+  assign sig_word  = 2'((paddr_i - KZ_REG_ROM_SIG) >> 2);
+  assign sig_addr  = paddr_i inside {KZ_REG_ROM_SIG, KZ_REG_ROM_SIG + 12'd4, KZ_REG_ROM_SIG + 12'd8};
+  assign sig_read  = access && !pwrite_i && sig_addr;
+  assign sig_write = access && pwrite_i && sig_addr;
+  assign mask_read = access && !pwrite_i && (paddr_i == KZ_REG_FAIL_MASK);
+
+  always_comb begin
+    sel_value                       = '0;
+    sel_value[KZ_MEM_IDX_W-1:0]     = rom_sel_q;
+    sel_value[KZ_APB_ROM_SEL_VALID] = ROM_MASK[rom_sel_q] && status_i.rom_tested[rom_sel_q];
+    sel_value[KZ_APB_ROM_SEL_ROM]   = ROM_MASK[rom_sel_q];
+    sig_words = ROM_MASK[rom_sel_q] ? SIG_WORDS_W'(rom_sig_i[rom_sel_q]) : '0;
+    mask_value = {status_i.rom_tested, status_i.fail_mask};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_first_q  <= '0;
+      sig_first_q  <= '0;
+      mask_first_q <= '0;
+    end else if (first) begin
+      sel_first_q  <= sel_value;
+      sig_first_q  <= sig_words;
+      mask_first_q <= mask_value;
+    end
+  end
+
+  `KZ_ASSERT(a_rom_sel_stores,
+             !(sel_write && last && !pslverr_o) || (rom_sel_q == pwdata_i[KZ_MEM_IDX_W-1:0]),
+             clk_i, rst_ni)
+  `KZ_ASSERT(a_rom_sel_read,
+             !(sel_read && last && setup_seen_q) || (!pslverr_o && (prdata_o == sel_first_q)),
+             clk_i, rst_ni)
+  `KZ_ASSERT(
+      a_rom_sig_read,
+      !(sig_read && last && setup_seen_q) || (!pslverr_o && (prdata_o == sig_first_q[sig_word])),
+      clk_i, rst_ni)
+  `KZ_ASSERT(a_rom_sig_refused, !(sig_write && last) || pslverr_o, clk_i, rst_ni)
+  `KZ_ASSERT(a_fail_mask_read,
+             !(mask_read && last && setup_seen_q) || (!pslverr_o && (prdata_o == mask_first_q)),
+             clk_i, rst_ni)
+
 endmodule
 
-bind kz_apb kz_apb_props u_props (
+bind kz_apb kz_apb_props #(
+    .ROM_MASK(ROM_MASK)
+) u_props (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .psel_i             (psel_i),
@@ -255,5 +328,7 @@ bind kz_apb kz_apb_props u_props (
     .ctrl_mask_q        (ctrl_mask_q),
     .ctrl_alg_q         (ctrl_alg_q),
     .setup_transparent_q(setup_q.transparent),
-    .irq_status_q       (irq_status_q)
+    .irq_status_q       (irq_status_q),
+    .rom_sig_i          (rom_sig_i),
+    .rom_sel_q          (rom_sel_q)
 );

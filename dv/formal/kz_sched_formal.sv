@@ -29,6 +29,7 @@ module kz_sched_formal
     input logic                                  fuse_busy_i,
     input logic            [       KZ_ERR_W-1:0] fuse_err_set_i,
     input kz_fuse_status_t                       fuse_status_i,
+    input logic            [    KZ_NUM_MEMS-1:0] rom_tested_i,
     input logic                                  seq_busy_i,
     input logic                                  seq_done_i,
     input logic                                  seq_no_end_i,
@@ -46,7 +47,17 @@ module kz_sched_formal
     rst_ni <= 1'b1;
   end
 
-  kz_sched u_sched (
+  // The layout cluster adds ROM sessions to a two-port SRAM and a register
+  // file
+`ifdef KZ_SCHED_ROM
+  localparam kz_cluster_cfg_t MEM_CFG = KZ_PNR_CFG;
+`else
+  localparam kz_cluster_cfg_t MEM_CFG = KZ_DEFAULT_CFG;
+`endif
+
+  kz_sched #(
+      .MEM_CFG(MEM_CFG)
+  ) u_sched (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .wsp_cmd_valid_i     (wsp_cmd_valid_i),
@@ -72,6 +83,7 @@ module kz_sched_formal
       .fuse_busy_i         (fuse_busy_i),
       .fuse_err_set_i      (fuse_err_set_i),
       .fuse_status_i       (fuse_status_i),
+      .rom_tested_i        (rom_tested_i),
       .seq_busy_i          (seq_busy_i),
       .seq_done_i          (seq_done_i),
       .seq_no_end_i        (seq_no_end_i),

@@ -1,6 +1,7 @@
 [tasks]
 default
 wide
+rom
 
 [options]
 mode prove
@@ -12,6 +13,7 @@ smtbmc yices
 [script]
 default: read_slang -D FORMAL --top kz_sched_plan_formal kz_pkg.sv kz_sched_plan.sv kz_sched_plan_formal.sv
 wide: read_slang -D FORMAL -D KZ_PLAN_WIDE --top kz_sched_plan_formal kz_pkg.sv kz_sched_plan.sv kz_sched_plan_formal.sv
+rom: read_slang -D FORMAL -D KZ_PLAN_ROM --top kz_sched_plan_formal kz_pkg.sv kz_sched_plan.sv kz_sched_plan_formal.sv
 prep -top kz_sched_plan_formal
 
 [files]

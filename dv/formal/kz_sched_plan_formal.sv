@@ -48,6 +48,32 @@ module kz_sched_plan_formal
   // verilog_format: on
 
   localparam int unsigned POWER_BUDGET = 300;
+`elsif KZ_PLAN_ROM
+  // Six ROMs between register files of three port passes, with a ROM heavier
+  // than the cap
+  // verilog_format: off  Verible does not keep the columns of the cluster table
+  //                                   log2 width mux lat wt scramble
+  localparam kz_cluster_cfg_t MEM_CFG = '{
+    15: kz_rom(6, 8, 0, 1, 1, KZ_SCRAMBLE_NONE),
+    14: kz_ports(kz_mem(8, 16, 1, 1, 0, 0, 3, KZ_SCRAMBLE_NONE), 0, 1, 3),
+    13: kz_rom(14, 72, 4, 2, 15, KZ_SCRAMBLE_NONE),
+    12: kz_ports(kz_mem(7, 8, 1, 1, 0, 0, 2, KZ_SCRAMBLE_NONE), 0, 1, 3),
+    11: kz_mem(10, 8, 2, 1, 2, 2, 4, KZ_SCRAMBLE_SWAP),
+    10: kz_rom(12, 16, 2, 1, 2, KZ_SCRAMBLE_SWAP),
+    9:  kz_ports(kz_mem(9, 8, 1, 1, 0, 0, 5, KZ_SCRAMBLE_NONE), 0, 1, 3),
+    8:  kz_rom(9, 12, 1, 2, 4, KZ_SCRAMBLE_NONE),
+    7:  kz_ports(kz_mem(6, 8, 0, 1, 0, 0, 1, KZ_SCRAMBLE_NONE), 0, 2, 2),
+    6:  kz_ports(kz_mem(8, 32, 2, 1, 2, 2, 2, KZ_SCRAMBLE_FOLD), 2, 0, 0),
+    5:  kz_rom(13, 32, 3, 1, 7, KZ_SCRAMBLE_FOLD),
+    4:  kz_ports(kz_mem(11, 8, 3, 2, 0, 0, 6, KZ_SCRAMBLE_NONE), 0, 1, 3),
+    3:  kz_mem(12, 64, 3, 2, 4, 4, 3, KZ_SCRAMBLE_NONE),
+    2:  kz_ports(kz_mem(10, 8, 2, 1, 0, 0, 4, KZ_SCRAMBLE_NONE), 0, 1, 3),
+    1:  kz_rom(7, 8, 1, 1, 0, KZ_SCRAMBLE_NONE),
+    0:  kz_ports(kz_mem(8, 8, 1, 1, 0, 0, 2, KZ_SCRAMBLE_NONE), 0, 1, 3)
+  };
+  // verilog_format: on
+
+  localparam int unsigned POWER_BUDGET = 12;
 `else
   localparam kz_cluster_cfg_t MEM_CFG = KZ_DEFAULT_CFG;
   localparam int unsigned POWER_BUDGET = KZ_DEFAULT_BUDGET;
@@ -70,6 +96,7 @@ module kz_sched_plan_formal
       .index_i       (index_i),
       .session_mask_o(),
       .session_pass_o(),
+      .session_rom_o (),
       .session_log2_o(),
       .ready_o       (),
       .exists_o      (),

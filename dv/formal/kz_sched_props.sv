@@ -44,6 +44,8 @@ module kz_sched_props
     input logic                                                     plan_exists,
     input logic [KZ_NUM_MEMS-1:0][    PASSES-1:0][KZ_SESSION_W-1:0] plan_session_of,
     input logic [     PASSES-1:0][KZ_SESSION_W:0]                   plan_first,
+    input logic [ KZ_SESSION_W:0]                                   plan_rom_first,
+    input logic                                                     rom_session,
 
     // Start checks
     input logic      wsp_run,
@@ -118,6 +120,12 @@ module kz_sched_props
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // One read-only port and nothing else
+  function automatic bit rom_of(input int unsigned mem);
+    return (MEM_CFG[mem].rw_ports == 0) && (MEM_CFG[mem].w_ports == 0) &&
+        (MEM_CFG[mem].r_ports == 1);
+  endfunction
+
   function automatic int unsigned passes_of(input int unsigned mem);
     int unsigned rw;
     int unsigned w;
@@ -128,6 +136,12 @@ module kz_sched_props
     if (rw != 0) return rw;
     return (w > r) ? w : r;
   endfunction
+
+  logic [KZ_NUM_MEMS-1:0] roms;
+
+  always_comb begin
+    for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) roms[m] = rom_of(m);
+  end
 
   logic                   seq_busy_q;
   logic                   seq_start_q;
@@ -210,8 +224,9 @@ module kz_sched_props
   // Passes
   // ---------------------------------------------------------------------------
   // A test pass follows the prediction pass of the same session at the same
-  // depth, every restart of a transparent run changes the pass, and no pass
-  // or session starts after an abort
+  // depth, every restart of a transparent run changes the pass until the ROM
+  // sessions, which have one pass, and no pass or session starts after an
+  // abort
   logic test_start;
   logic same_session;
 
@@ -225,7 +240,8 @@ module kz_sched_props
   `KZ_ASSERT(a_test_from_predict,
              !test_start || (run_state && seq_done_i && (pass_q == KZ_PASS_PREDICT)), clk_i, rst_ni)
   `KZ_ASSERT(a_test_same_session, !test_start || same_session, clk_i, rst_ni)
-  `KZ_ASSERT(a_restart_flips, !(seq_start_d && run_state && transparent) || (pass_q != pass_d),
+  `KZ_ASSERT(a_restart_flips,
+             !(seq_start_d && run_state && transparent && !rom_session) || (pass_q != pass_d),
              clk_i, rst_ni)
   `KZ_ASSERT(a_pass_held, (pass_q == pass_d) || seq_start_d || !run_state, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_restart_aborted, seq_start_d && run_state && (abort_run || aborted_q), clk_i,
@@ -235,7 +251,8 @@ module kz_sched_props
   // Aborts and content loss
   // ---------------------------------------------------------------------------
   // content_lost only grows between clears, and takes the session of a test
-  // pass hit by a serial abort and every verdict of a transparent run
+  // pass hit by a serial abort and every verdict of a transparent run, except
+  // the verdict of a ROM, which loses nothing
   logic serial_in_test;
 
   assign serial_in_test = run_state && serial_rise && (pass_q == KZ_PASS_TEST);
@@ -244,7 +261,9 @@ module kz_sched_props
   `KZ_ASSERT(a_abort_now, !seq_abort_now_d || serial_rise || seq_no_end_i, clk_i, rst_ni)
   `KZ_ASSERT(a_lost_serial, !serial_in_test || ((session_mask & ~lost_d) == '0), clk_i, rst_ni)
   `KZ_ASSERT(a_lost_verdict,
-             !transparent || ((fail_mask & ~fail_mask_q & run_mask & ~lost_d) == '0), clk_i, rst_ni)
+             !transparent || ((fail_mask & ~fail_mask_q & run_mask & ~roms & ~lost_d) == '0),
+             clk_i, rst_ni)
+  `KZ_ASSERT(a_lost_rom, (lost_d & ~lost_q & roms) == '0, clk_i, rst_ni)
   `KZ_ASSERT(a_lost_clear, clear_request || ((lost_q & ~lost_d) == '0), clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
@@ -292,7 +311,8 @@ module kz_sched_props
   // Sessions run in index order, each with the memories the planner gave its
   // index in its own pass. A memory therefore runs each pass once, a pass
   // only after the session of the pass before it, and all its passes before
-  // the last session of the run ends.
+  // the last session of the run ends. ROM sessions follow every RAM session
+  // and hold the ROMs the planner gave their index.
   logic session_start;
   logic last_session_end;
 
@@ -300,14 +320,25 @@ module kz_sched_props
 
   // The last session ends without an abort or a stop
   assign last_session_end = run_state && seq_done_i && !abort_run && !aborted_q && !stopped &&
-                            !(transparent && (pass_q == KZ_PASS_PREDICT)) && !plan_exists;
+                            !(transparent && !rom_session && (pass_q == KZ_PASS_PREDICT)) &&
+                            !plan_exists;
 
   `KZ_ASSERT(a_port_index,
              !session_start || ({1'b0, session_d} == (plan_state ? '0 : {1'b0, session_q} + 1'b1)),
              clk_i, rst_ni)
 
+  `KZ_ASSERT(a_rom_session_index,
+             !(run_state && rom_session) || (plan_rom_first <= {1'b0, session_q}), clk_i, rst_ni)
+  `KZ_ASSERT(a_rom_session_port, !(run_state && rom_session) || (port_pass_q == '0), clk_i, rst_ni)
+
   for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_mem
     localparam int unsigned MEM_PASSES = passes_of(m);
+    localparam bit IS_ROM = rom_of(m);
+
+    `KZ_ASSERT(a_port_rom_member,
+               !(run_state && rom_session) || (session_mask[m] == (run_mask[m] && IS_ROM &&
+               (plan_session_of[m][0] == session_q))),
+               clk_i, rst_ni)
 
     `KZ_ASSERT(a_port_exists,
                !(session_start && session_mask_d[m]) || (32'(port_pass_d) < MEM_PASSES), clk_i,
@@ -319,8 +350,8 @@ module kz_sched_props
       logic                    running;
 
       assign planned_session = plan_session_of[m][p];
-      assign pass_end        = (p + 1 < PASSES) ? plan_first[(p+1)%PASSES] : '1;
-      assign running         = run_state && (32'(port_pass_q) == p);
+      assign pass_end        = (p + 1 < PASSES) ? plan_first[(p+1)%PASSES] : plan_rom_first;
+      assign running         = run_state && !rom_session && (32'(port_pass_q) == p);
 
       if (p > 0) begin : g_later
         `KZ_ASSERT(a_port_order,
@@ -348,10 +379,13 @@ module kz_sched_props
   end
 
   // The plan state is the cycle after the start, with the first session
-  // closing in the planner
-  logic plan_fresh;
+  // closing in the planner over the RAMs of the mask, or over its ROMs when
+  // it holds nothing else
+  logic [KZ_NUM_MEMS-1:0] first_set;
+  logic                   plan_fresh;
 
-  assign plan_fresh = (plan_count == '0) && plan_sum_valid && (plan_pending == plan_run_mask);
+  assign first_set  = ((plan_run_mask & ~roms) != '0) ? (plan_run_mask & ~roms) : plan_run_mask;
+  assign plan_fresh = (plan_count == '0) && plan_sum_valid && (plan_pending == first_set);
 
   `KZ_ASSERT(a_port_clear, !plan_state || (session_q == '0) && plan_fresh, clk_i, rst_ni)
   `KZ_ASSERT(a_port_in_range, 32'(port_pass_q) < PASSES, clk_i, rst_ni)
@@ -390,6 +424,8 @@ bind kz_sched kz_sched_props #(
     .plan_exists        (plan_exists),
     .plan_session_of    (u_plan.session_of),
     .plan_first         (u_plan.first_q),
+    .plan_rom_first     (u_plan.rom_first),
+    .rom_session        (run_cfg_q.rom),
     .wsp_run            (wsp_run),
     .apb_run            (apb_run),
     .wsp_accept         (wsp_accept),

@@ -17,6 +17,7 @@ module kz_seq_props
     input logic stop_i,
     input logic credit_i,
     input logic done_o,
+    input logic frozen_o,
     input logic program_error_o,
     input logic abort_pending_o,
 
@@ -29,6 +30,7 @@ module kz_seq_props
 
     // Run setup
     input logic                         run,
+    input logic                         rom,
     input logic                         transparent,
     input kz_pass_e                     pass,
     input logic     [     KZ_ALG_W-1:0] alg,
@@ -122,7 +124,15 @@ module kz_seq_props
   `KZ_ASSERT_NEVER(a_predict_write, op_valid && op_write && predict, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_pass_end_valid, op_pass_end && op_valid, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_first_write, op_first && op_write, clk_i, rst_ni)
-  `KZ_ASSERT(a_pass_end_done, !op_pass_end || (done_o && transparent), clk_i, rst_ni)
+  `KZ_ASSERT(a_pass_end_done, !op_pass_end || (done_o && (transparent || rom)), clk_i, rst_ni)
+
+  // ---------------------------------------------------------------------------
+  // ROM sessions
+  // ---------------------------------------------------------------------------
+  `KZ_ASSERT_NEVER(a_rom_write, op_valid && rom && (op_write || (op_comp != KZ_COMP_NONE)), clk_i,
+                   rst_ni)
+  `KZ_ASSERT_NEVER(a_rom_frozen, frozen_o && rom, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_rom_pending, abort_pending_o && rom, clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
   // Companions and program error
@@ -167,6 +177,15 @@ module kz_seq_props
              rst_ni)
   `KZ_ASSERT(i_ended_pending, !(run && ended_q) || abort_pending_o, clk_i, rst_ni)
 
+  // A ROM session is never transparent and holds no write or companion
+  `KZ_ASSERT(i_rom_normal, !rom || !transparent, clk_i, rst_ni)
+  `KZ_ASSERT(i_rom_slot, !(rom && slot_valid && slot_elem) || !slot_write && !slot_comp, clk_i,
+             rst_ni)
+  `KZ_ASSERT(
+      i_rom_elem,
+      !(rom && cand_valid) || !elem_write && !elem_comp && !cand_write && (cand_comp == KZ_COMP_NONE),
+      clk_i, rst_ni)
+
   // Slot, element and candidate never hold a SAME companion beside a write,
   // nor any companion in a run that does not allow them. A program error ends
   // the run, and no run follows before the next start.
@@ -193,6 +212,7 @@ bind kz_seq kz_seq_props u_props (
     .stop_i         (stop_i),
     .credit_i       (credit_i),
     .done_o         (done_o),
+    .frozen_o       (frozen_o),
     .program_error_o(program_error_o),
     .abort_pending_o(abort_pending_o),
     .op_valid       (op_o.valid),
@@ -201,6 +221,7 @@ bind kz_seq kz_seq_props u_props (
     .op_pass_end    (op_o.pass_end),
     .op_comp        (op_o.comp),
     .run            (run_q),
+    .rom            (rom_q),
     .transparent    (transparent_q),
     .pass           (pass_q),
     .alg            (alg_q),

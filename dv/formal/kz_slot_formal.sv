@@ -67,6 +67,8 @@ module kz_slot_formal
       .bira_ctl_i       (bira_ctl_i),
       .segment_i        (segment_i),
       .bira_sol_o       (),
+      .rom_tested_o     (),
+      .rom_sig_o        (),
       .wbr_clk_i        (clk_i),
       .wbr_serial_i     (wbr_serial_i),
       .wbr_ring_i       (wbr_ring_i),

@@ -26,6 +26,7 @@ module kz_slot_props
   localparam int unsigned SETTLE    = KZ_MEM_CYCLE - KZ_BUS_STAGES;  // testing_i to the pins
   localparam int unsigned WIDTH     = 32'(CFG.width);
   localparam int unsigned ADDR_BITS = 32'(CFG.depth_log2);
+  localparam logic        ROM       = kz_is_rom(CFG);
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -36,13 +37,15 @@ module kz_slot_props
   always_comb begin
     expected    = '0;
     expected.ce = sys_req_i.ce;
-    expected.we = sys_req_i.we;
     for (int unsigned i = 0; i < ADDR_BITS; i++) begin
       expected.addr[i] = sys_req_i.addr[i];
     end
-    for (int unsigned b = 0; b < WIDTH; b++) begin
-      expected.wdata[b] = sys_req_i.wdata[b];
-      expected.wmask[b] = sys_req_i.wmask[b];
+    if (!ROM) begin
+      expected.we = sys_req_i.we;
+      for (int unsigned b = 0; b < WIDTH; b++) begin
+        expected.wdata[b] = sys_req_i.wdata[b];
+        expected.wmask[b] = sys_req_i.wmask[b];
+      end
     end
   end
 

@@ -52,6 +52,10 @@ static const kz_dpi_entry_t kz_dpi_registers[] = {
   KZ_DPI_REG(STOP_COUNT),
   KZ_DPI_REG(OWNED),
   KZ_DPI_REG(CONTENT_LOST),
+#ifdef KZ_REG_ROM_SIG_SEL
+  KZ_DPI_REG(ROM_SIG_SEL),
+  KZ_DPI_REG(ROM_SIG_BASE),
+#endif
   KZ_DPI_REG(FAIL_COUNT_BASE),
   KZ_DPI_REG(UCODE_BASE),
 #ifdef KZ_REG_UCODE_COMP_BASE
@@ -90,6 +94,9 @@ static const kz_dpi_entry_t kz_dpi_constants[] = {
   KZ_DPI_CONST(COMP_SAME),
 #endif
   KZ_DPI_CONST(NUM_ALGS),
+#ifdef KZ_ROM_SIG_WORDS
+  KZ_DPI_CONST(ROM_SIG_WORDS),
+#endif
 };
 
 static const kz_dpi_field_t kz_dpi_fields[] = {
@@ -131,6 +138,13 @@ static const kz_dpi_field_t kz_dpi_fields[] = {
   KZ_DPI_FIELD(STATUS_ABORT_PENDING),
   KZ_DPI_FIELD(STATUS_CONTENT_RISK),
   KZ_DPI_FIELD(FAIL_MASK),
+#ifdef KZ_FAIL_MASK_ROM_TESTED_SHIFT
+  KZ_DPI_FIELD(FAIL_MASK_ROM_TESTED),
+  KZ_DPI_FIELD(ROM_SIG_SEL_INDEX),
+  KZ_DPI_FIELD(ROM_SIG_SEL_VALID),
+  KZ_DPI_FIELD(ROM_SIG_SEL_ROM),
+  KZ_DPI_FIELD(ROM_SIG_TOP),
+#endif
   KZ_DPI_FIELD(REPAIRABLE),
   KZ_DPI_FIELD(FAIL_COUNT),
   KZ_DPI_FIELD(SOFT_REPAIR_VALID),
@@ -232,6 +246,12 @@ int kz_dpi_array(const char *name, int index, int word, int *offset) {
     *offset = (int)KZ_REG_REPAIR(index, word);
     return 1;
   }
+#ifdef KZ_REG_ROM_SIG_SEL
+  if (strcmp(name, "ROM_SIG") == 0) {
+    *offset = (int)KZ_REG_ROM_SIG(index);
+    return 1;
+  }
+#endif
 #else
   (void)name;
   (void)index;

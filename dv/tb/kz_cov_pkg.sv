@@ -28,6 +28,7 @@ package kz_cov_pkg;
       KZ_WIR_DIAG:                       return KZ_DIAG_DR_W;
       KZ_WIR_UCODE:                      return KZ_UCODE_DR_W;
       KZ_WIR_REPAIR, KZ_WIR_FUSE_READ:   return KZ_VIEW_W;
+      KZ_WIR_ROM_SIG:                    return KZ_ROM_SIG_DR_W;
       default:                           return 1;
     endcase
   endfunction

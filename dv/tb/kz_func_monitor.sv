@@ -60,7 +60,8 @@ module kz_func_monitor
   // ---------------------------------------------------------------------------
   // Bits the memory has must follow the request exactly. Data and mask bits
   // between W and 72 may be passed on or driven 0, and spare-column bits
-  // must be 0.
+  // must be 0. Port 0 of a ROM cannot write, so its WE, write data and mask
+  // are 0 whatever the request holds.
   function automatic void check_transparent(input int unsigned mem);
     kz_sys_req_t                 sys;
     kz_mem_req_t                 pins;
@@ -76,6 +77,12 @@ module kz_func_monitor
     sys_wdata = word_t'(sys.wdata);
     sys_wmask = word_t'(sys.wmask);
     addr_bits = KZ_ADDR_W'((1 << MEM_CFG[mem].depth_log2) - 1);
+    if (!kz_port_writes(MEM_CFG[mem], 0)) begin
+      sys.we    = 1'b0;
+      sys_wdata = '0;
+      sys_wmask = '0;
+      free_bits = '0;
+    end
 
     if (pins.ce !== sys.ce || pins.we !== sys.we || pins.spare_row !== 1'b0 || pins.raw !== 1'b0) begin
       report($sformatf(

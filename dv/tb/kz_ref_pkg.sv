@@ -602,7 +602,11 @@ package kz_ref_pkg;
   // weights stay within the budget, otherwise it opens the next one. A
   // memory heavier than the budget runs alone, and a budget of 0 puts every
   // memory of the pass in one session. In a run with companions a memory
-  // that takes them counts twice its weight.
+  // that takes them counts twice its weight. ROMs take part in no port pass
+  // and follow as one more group under the same rule and their own weights,
+  // with KZ_REF_ROM_PASS in passes.
+  localparam int unsigned KZ_REF_ROM_PASS = KZ_PORTS_MAX - 1;
+
   function automatic int unsigned kz_ref_plan_weight(input kz_mem_cfg_t cfg, input bit companions);
     if (companions && kz_takes_companion(cfg)) return 2 * int'(cfg.weight);
     return int'(cfg.weight);
@@ -620,7 +624,7 @@ package kz_ref_pkg;
       current = '0;
       weight  = 0;
       for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-        if (!mask[mem] || kz_port_passes(cfg[mem]) <= pass) continue;
+        if (!mask[mem] || kz_is_rom(cfg[mem]) || kz_port_passes(cfg[mem]) <= pass) continue;
         own = kz_ref_plan_weight(cfg[mem], companions);
         if (limit != 0 && current != '0 && weight + own > limit) begin
           planned.push_back(current);
@@ -636,6 +640,41 @@ package kz_ref_pkg;
         passes.push_back(pass);
       end
     end
+
+    // ROM sessions
+    current = '0;
+    weight  = 0;
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      if (!mask[mem] || !kz_is_rom(cfg[mem])) continue;
+      own = int'(cfg[mem].weight);
+      if (limit != 0 && current != '0 && weight + own > limit) begin
+        planned.push_back(current);
+        passes.push_back(KZ_REF_ROM_PASS);
+        current = '0;
+        weight  = 0;
+      end
+      current[mem] = 1'b1;
+      weight += own;
+    end
+    if (current != '0) begin
+      planned.push_back(current);
+      passes.push_back(KZ_REF_ROM_PASS);
+    end
+  endfunction
+
+  // Largest visited depth of a ROM session, the largest mux in a spare-region
+  // run, where every ROM idles as a memory without spare rows
+  function automatic int unsigned kz_ref_rom_depth(
+      input kz_cluster_cfg_t cfg, input logic [KZ_NUM_MEMS-1:0] session, input bit spare_region);
+    int unsigned depth;
+    int unsigned own;
+    depth = 0;
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      if (!session[mem]) continue;
+      own = 1 << (spare_region ? int'(cfg[mem].mux_log2) : int'(cfg[mem].depth_log2));
+      if (own > depth) depth = own;
+    end
+    return depth;
   endfunction
 
   function automatic void kz_ref_plan_sessions(
@@ -1161,6 +1200,18 @@ package kz_ref_pkg;
       // next one, so the tail runs on across sessions
       foreach (sessions[i]) begin
         if ((stopped && tail_left == 0) || aborted) break;
+
+        // A ROM session issues 2n reads of its own and no RAM op
+        if (session_passes[i] == KZ_REF_ROM_PASS) begin
+          int unsigned rom_depth;
+          if (stopped) break;
+          rom_depth = kz_ref_rom_depth(cfg, sessions[i], setup.spare_region);
+          issue_cycles += 2 * longint'(rom_depth);
+          now += 2 * longint'(rom_depth);
+          session_cycles.push_back(2 * longint'(rom_depth));
+          session_depths.push_back(rom_depth);
+          continue;
+        end
         session_index = i;
         port_pass     = session_passes[i];
         start_cycles  = issue_cycles;

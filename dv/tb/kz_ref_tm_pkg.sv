@@ -297,9 +297,13 @@ package kz_ref_tm_pkg;
     endfunction
 
     // Issue cycles, the gaps between passes and sessions, and the slack
+    // A ROM session has one pass, so it adds one gap
     function longint unsigned run_limit();
+      int unsigned passes;
       if (sessions.size() == 0) return KZ_TM_RUN_SLACK;
-      return issue_cycles + longint'(2 * sessions.size() - 1) * KZ_TM_PASS_GAP + KZ_TM_RUN_SLACK;
+      passes = 0;
+      foreach (session_passes[s]) passes += (session_passes[s] == KZ_REF_ROM_PASS) ? 1 : 2;
+      return issue_cycles + longint'(passes - 1) * KZ_TM_PASS_GAP + KZ_TM_RUN_SLACK;
     endfunction
 
     protected function void clear_results();
@@ -364,6 +368,17 @@ package kz_ref_tm_pkg;
 
       start = 0;
       foreach (sessions[s]) begin
+        // ROM sessions read 2n words with no prediction pass
+        if (session_passes[s] == KZ_REF_ROM_PASS) begin
+          largest = kz_ref_rom_depth(cfg, sessions[s], 1'b0);
+          session_depths.push_back(largest);
+          predict_cycles.push_back(0);
+          test_cycles.push_back(2 * longint'(largest));
+          issue_cycles += 2 * longint'(largest);
+          span_cycles = start + 2 * longint'(largest);
+          start       = span_cycles - 1 + KZ_TM_PASS_GAP;
+          continue;
+        end
         largest = 0;
         for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
           if (sessions[s][mem] && depth(mem) > largest) largest = depth(mem);

@@ -8,10 +8,12 @@
 dv/tb/kz_tb_pkg.sv
 dv/tb/kz_ref_pkg.sv
 dv/tb/kz_ref_tm_pkg.sv
+dv/tb/kz_ref_rom_pkg.sv
 dv/tb/kz_ref_port_check_pkg.sv
 dv/tb/kz_ref_fuse_pkg.sv
 dv/tb/kz_ref_bira_pkg.sv
 dv/tb/kz_sram_model.sv
+dv/tb/kz_rom_model.sv
 dv/tb/kz_otp_model.sv
 dv/tb/kz_sys_driver.sv
 dv/tb/kz_wsp_bfm.sv
@@ -27,6 +29,7 @@ dv/formal/kz_bira_sub_props.sv
 dv/formal/kz_diag_props.sv
 dv/formal/kz_fuse_props.sv
 dv/formal/kz_handshake_props.sv
+dv/formal/kz_rom_props.sv
 dv/formal/kz_sched_props.sv
 dv/formal/kz_seq_props.sv
 dv/formal/kz_slot_props.sv

@@ -17,5 +17,6 @@ dv/formal/kz_bira_sub_props.sv
 dv/formal/kz_diag_props.sv
 dv/formal/kz_fuse_props.sv
 dv/formal/kz_handshake_props.sv
+dv/formal/kz_rom_props.sv
 dv/formal/kz_sched_props.sv
 dv/formal/kz_slot_props.sv

@@ -13,9 +13,11 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // verilog_format: off  Verible does not align localparam values
 `ifdef KZ_PNR_CLUSTER
-  localparam kz_cluster_cfg_t MEM_CFG          = KZ_PNR_CFG;
+  localparam kz_cluster_cfg_t   MEM_CFG        = KZ_PNR_CFG;
+  localparam kz_rom_sig_table_t ROM_SIG        = kz_rom_pkg::KZ_PNR_ROM_SIG;
 `else
-  localparam kz_cluster_cfg_t MEM_CFG          = KZ_DEFAULT_CFG;
+  localparam kz_cluster_cfg_t   MEM_CFG        = KZ_DEFAULT_CFG;
+  localparam kz_rom_sig_table_t ROM_SIG        = KZ_DEFAULT_ROM_SIG;
 `endif
   localparam realtime         ClkPeriod        = 12.5;
   localparam realtime         WrckPeriod       = 50.17;
@@ -157,9 +159,13 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
+  // ROM_SIG is passed before every top level has the parameter, and a
+  // missing one must not stop the build of the tests that do not need it
+  /* verilator lint_off PINNOTFOUND */
   kz_top #(
       .MEM_CFG     (MEM_CFG),
-      .POWER_BUDGET(KZ_DEFAULT_BUDGET)
+      .POWER_BUDGET(KZ_DEFAULT_BUDGET),
+      .ROM_SIG     (ROM_SIG)
   ) u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -198,48 +204,69 @@ module tb_top;
       .mem_port_rdata_i(mem_port_rdata),
       .content_risk_o  (content_risk)
   );
+  /* verilator lint_on PINNOTFOUND */
 
   // ---------------------------------------------------------------------------
   // Memories
   // ---------------------------------------------------------------------------
+  // Both models have main_array and poke, so the paths below fit either
   for (genvar i = 0; i < KZ_NUM_MEMS; i++) begin : g_mem
-    kz_sram_model #(
-        .CFG  (MEM_CFG[i]),
-        .INDEX(i)
-    ) u_mem (
-        .clk_i        (clk_i),
-        .req_i        (mem_req[i]),
-        .port_req_i   (mem_port_req[i]),
-        .repair_i     (mem_repair[i]),
-        .no_access_i  (expect_no_access[i]),
-        .rdata_o      (mem_rdata[i]),
-        .port_rdata_o (mem_port_rdata[i]),
-        .write_count_o(mem_writes[i]),
-        .read_count_o (mem_reads[i]),
-        .error_count_o(mem_errors[i])
-    );
+    if (kz_is_rom(MEM_CFG[i])) begin : g_model
+      kz_rom_model #(
+          .CFG  (MEM_CFG[i]),
+          .INDEX(i)
+      ) u_mem (
+          .clk_i        (clk_i),
+          .check_i      (monitors_on),
+          .req_i        (mem_req[i]),
+          .port_req_i   (mem_port_req[i]),
+          .repair_i     (mem_repair[i]),
+          .no_access_i  (expect_no_access[i]),
+          .rdata_o      (mem_rdata[i]),
+          .port_rdata_o (mem_port_rdata[i]),
+          .write_count_o(mem_writes[i]),
+          .read_count_o (mem_reads[i]),
+          .error_count_o(mem_errors[i])
+      );
+    end else begin : g_model
+      kz_sram_model #(
+          .CFG  (MEM_CFG[i]),
+          .INDEX(i)
+      ) u_mem (
+          .clk_i        (clk_i),
+          .req_i        (mem_req[i]),
+          .port_req_i   (mem_port_req[i]),
+          .repair_i     (mem_repair[i]),
+          .no_access_i  (expect_no_access[i]),
+          .rdata_o      (mem_rdata[i]),
+          .port_rdata_o (mem_port_rdata[i]),
+          .write_count_o(mem_writes[i]),
+          .read_count_o (mem_reads[i]),
+          .error_count_o(mem_errors[i])
+      );
+    end
   end
 
   // Main-array word of any memory, for checks indexed at run time
   function automatic logic [KZ_TDATA_W-1:0] mem_peek(input int unsigned mem,
                                                      input int unsigned index);
     case (mem)
-      0:       return g_mem[0].u_mem.main_array[index];
-      1:       return g_mem[1].u_mem.main_array[index];
-      2:       return g_mem[2].u_mem.main_array[index];
-      3:       return g_mem[3].u_mem.main_array[index];
-      4:       return g_mem[4].u_mem.main_array[index];
-      5:       return g_mem[5].u_mem.main_array[index];
-      6:       return g_mem[6].u_mem.main_array[index];
-      7:       return g_mem[7].u_mem.main_array[index];
-      8:       return g_mem[8].u_mem.main_array[index];
-      9:       return g_mem[9].u_mem.main_array[index];
-      10:      return g_mem[10].u_mem.main_array[index];
-      11:      return g_mem[11].u_mem.main_array[index];
-      12:      return g_mem[12].u_mem.main_array[index];
-      13:      return g_mem[13].u_mem.main_array[index];
-      14:      return g_mem[14].u_mem.main_array[index];
-      15:      return g_mem[15].u_mem.main_array[index];
+      0:       return g_mem[0].g_model.u_mem.main_array[index];
+      1:       return g_mem[1].g_model.u_mem.main_array[index];
+      2:       return g_mem[2].g_model.u_mem.main_array[index];
+      3:       return g_mem[3].g_model.u_mem.main_array[index];
+      4:       return g_mem[4].g_model.u_mem.main_array[index];
+      5:       return g_mem[5].g_model.u_mem.main_array[index];
+      6:       return g_mem[6].g_model.u_mem.main_array[index];
+      7:       return g_mem[7].g_model.u_mem.main_array[index];
+      8:       return g_mem[8].g_model.u_mem.main_array[index];
+      9:       return g_mem[9].g_model.u_mem.main_array[index];
+      10:      return g_mem[10].g_model.u_mem.main_array[index];
+      11:      return g_mem[11].g_model.u_mem.main_array[index];
+      12:      return g_mem[12].g_model.u_mem.main_array[index];
+      13:      return g_mem[13].g_model.u_mem.main_array[index];
+      14:      return g_mem[14].g_model.u_mem.main_array[index];
+      15:      return g_mem[15].g_model.u_mem.main_array[index];
       default: return '0;
     endcase
   endfunction
@@ -273,22 +300,22 @@ module tb_top;
   function automatic void mem_poke(input int unsigned mem, input int unsigned index,
                                    input logic [KZ_TDATA_W-1:0] value);
     case (mem)
-      0:       g_mem[0].u_mem.poke(index, value);
-      1:       g_mem[1].u_mem.poke(index, value);
-      2:       g_mem[2].u_mem.poke(index, value);
-      3:       g_mem[3].u_mem.poke(index, value);
-      4:       g_mem[4].u_mem.poke(index, value);
-      5:       g_mem[5].u_mem.poke(index, value);
-      6:       g_mem[6].u_mem.poke(index, value);
-      7:       g_mem[7].u_mem.poke(index, value);
-      8:       g_mem[8].u_mem.poke(index, value);
-      9:       g_mem[9].u_mem.poke(index, value);
-      10:      g_mem[10].u_mem.poke(index, value);
-      11:      g_mem[11].u_mem.poke(index, value);
-      12:      g_mem[12].u_mem.poke(index, value);
-      13:      g_mem[13].u_mem.poke(index, value);
-      14:      g_mem[14].u_mem.poke(index, value);
-      15:      g_mem[15].u_mem.poke(index, value);
+      0:       g_mem[0].g_model.u_mem.poke(index, value);
+      1:       g_mem[1].g_model.u_mem.poke(index, value);
+      2:       g_mem[2].g_model.u_mem.poke(index, value);
+      3:       g_mem[3].g_model.u_mem.poke(index, value);
+      4:       g_mem[4].g_model.u_mem.poke(index, value);
+      5:       g_mem[5].g_model.u_mem.poke(index, value);
+      6:       g_mem[6].g_model.u_mem.poke(index, value);
+      7:       g_mem[7].g_model.u_mem.poke(index, value);
+      8:       g_mem[8].g_model.u_mem.poke(index, value);
+      9:       g_mem[9].g_model.u_mem.poke(index, value);
+      10:      g_mem[10].g_model.u_mem.poke(index, value);
+      11:      g_mem[11].g_model.u_mem.poke(index, value);
+      12:      g_mem[12].g_model.u_mem.poke(index, value);
+      13:      g_mem[13].g_model.u_mem.poke(index, value);
+      14:      g_mem[14].g_model.u_mem.poke(index, value);
+      15:      g_mem[15].g_model.u_mem.poke(index, value);
       default: ;
     endcase
   endfunction
@@ -633,6 +660,7 @@ module tb_top;
   `include "tmctl_tests.svh"
   `include "gap_tests.svh"
   `include "mp_kinds_tests.svh"
+  `include "rom_tests.svh"
 
   // One out-of-line function per group, so that no group is compiled into
   // the dispatch process
@@ -779,6 +807,7 @@ module tb_top;
     if (!known) dispatch_tm(test_name, known);
     if (!known) dispatch_tmctl(test_name, known);
     if (!known) dispatch_gap(test_name, known);
+    if (!known) dispatch_rom(test_name, known);
     if (!known) end_test($sformatf("unknown test %s", test_name));
     end_test();
   end

@@ -6,7 +6,9 @@
 
 module kz_apb
   import kz_pkg::*;
-(
+#(
+    parameter logic [KZ_NUM_MEMS-1:0] ROM_MASK = '0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -39,7 +41,10 @@ module kz_apb
     /* verilator lint_off UNUSEDSIGNAL */
     input  kz_status_t                         status_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  kz_bira_sol_t [    KZ_NUM_MEMS-1:0] bira_sol_i
+    input  kz_bira_sol_t [    KZ_NUM_MEMS-1:0] bira_sol_i,
+
+    // Signature of every ROM
+    input kz_rom_sig_table_t rom_sig_i
 );
 
   // ---------------------------------------------------------------------------
@@ -76,6 +81,8 @@ module kz_apb
     REG_STOP_COUNT,
     REG_OWNED,
     REG_CONTENT_LOST,
+    REG_ROM_SIG_SEL,
+    REG_ROM_SIG,
     REG_FAIL_COUNT,
     REG_UCODE,
     REG_UCODE_COMP,
@@ -99,6 +106,7 @@ module kz_apb
   localparam logic [WORD_W-1:0] UCODE_WORD      = KZ_REG_UCODE[KZ_APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] UCODE_COMP_WORD = KZ_REG_UCODE_COMP[KZ_APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] REPAIR_WORD     = KZ_REG_REPAIR[KZ_APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] ROM_SIG_WORD    = KZ_REG_ROM_SIG[KZ_APB_ADDR_W-1:2];
   localparam int unsigned       REPAIR_COUNT    = KZ_NUM_MEMS * KZ_REPAIR_WORDS;
   // verilog_format: on
 
@@ -130,9 +138,14 @@ module kz_apb
       KZ_REG_STOP_COUNT:    decode_reg = REG_STOP_COUNT;
       KZ_REG_OWNED:         decode_reg = REG_OWNED;
       KZ_REG_CONTENT_LOST:  decode_reg = REG_CONTENT_LOST;
+      KZ_REG_ROM_SIG_SEL:   decode_reg = REG_ROM_SIG_SEL;
       default: begin
         if (paddr_i[1:0] != 2'b00) begin
           decode_reg = REG_NONE;
+        end else if (paddr_word >= ROM_SIG_WORD &&
+                     paddr_word < ROM_SIG_WORD + WORD_W'(KZ_ROM_SIG_WORDS)) begin
+          decode_reg   = REG_ROM_SIG;
+          decode_index = INDEX_W'(paddr_word - ROM_SIG_WORD);
         end else if (paddr_word >= FAIL_COUNT_WORD &&
                      paddr_word < FAIL_COUNT_WORD + WORD_W'(KZ_NUM_MEMS)) begin
           decode_reg   = REG_FAIL_COUNT;
@@ -163,6 +176,7 @@ module kz_apb
   logic         [   KZ_PAUSE_W-1:0] pause_q;
   logic         [   KZ_COUNT_W-1:0] stop_count_q;
   logic         [     KZ_IRQ_W-1:0] irq_enable_q;
+  logic         [ KZ_MEM_IDX_W-1:0] rom_sel_q;
   logic         [     KZ_IRQ_W-1:0] irq_status_q;
   logic                             irq_q;
 
@@ -220,7 +234,7 @@ module kz_apb
 
   assign read_only = !(req_reg_q inside {REG_CTRL, REG_SETUP, REG_PAUSE, REG_IRQ_STATUS,
                                           REG_IRQ_ENABLE, REG_STOP_COUNT, REG_UCODE,
-                                          REG_UCODE_COMP});
+                                          REG_UCODE_COMP, REG_ROM_SIG_SEL});
 
   assign command_bits = req_wdata_q[KZ_CTRL_SOFT_REPAIR:KZ_CTRL_START];
   assign command_multi = (command_bits & (command_bits - 1'b1)) != '0;
@@ -271,6 +285,13 @@ module kz_apb
   assign repair_mem = req_index_q[INDEX_W-1:2];
   assign repair_sol = bira_sol_i[repair_mem];
 
+  // The signature of a memory that is not a ROM reads 0
+  logic                                                 rom_selected;
+  logic [KZ_ROM_SIG_WORDS*KZ_APB_DATA_W-1:0]            rom_words;
+
+  assign rom_selected = ROM_MASK[rom_sel_q];
+  assign rom_words    = rom_selected ? (KZ_ROM_SIG_WORDS * KZ_APB_DATA_W)'(rom_sig_i[rom_sel_q]) : '0;
+
   always_comb begin
     read_value = '0;
     unique case (req_reg_q)
@@ -299,7 +320,10 @@ module kz_apb
         read_value[KZ_APB_STATUS_RISK]                  = status_i.content_risk;
       end
       REG_ERRORS:        read_value[KZ_ERR_W-1:0] = status_i.errors;
-      REG_FAIL_MASK:     read_value[KZ_NUM_MEMS-1:0] = status_i.fail_mask;
+      REG_FAIL_MASK: begin
+        read_value[KZ_NUM_MEMS-1:0]                      = status_i.fail_mask;
+        read_value[KZ_APB_FAIL_MASK_TESTED+:KZ_NUM_MEMS] = status_i.rom_tested;
+      end
       REG_REPAIRABLE:    read_value[KZ_NUM_MEMS-1:0] = status_i.repairable_mask;
       REG_IRQ_STATUS:    read_value[KZ_IRQ_W-1:0] = irq_status_q;
       REG_IRQ_ENABLE:    read_value[KZ_IRQ_W-1:0] = irq_enable_q;
@@ -316,6 +340,12 @@ module kz_apb
         read_value[KZ_NUM_MEMS]     = apb_owner_i;
       end
       REG_CONTENT_LOST:  read_value[KZ_NUM_MEMS-1:0] = status_i.content_lost;
+      REG_ROM_SIG_SEL: begin
+        read_value[KZ_MEM_IDX_W-1:0]    = rom_sel_q;
+        read_value[KZ_APB_ROM_SEL_VALID] = rom_selected && status_i.rom_tested[rom_sel_q];
+        read_value[KZ_APB_ROM_SEL_ROM]   = rom_selected;
+      end
+      REG_ROM_SIG:       read_value = rom_words[KZ_APB_DATA_W*req_index_q[1:0]+:KZ_APB_DATA_W];
       REG_FAIL_COUNT:    read_value[KZ_COUNT_W-1:0] = status_i.fail_count[req_index_q[3:0]];
       REG_REPAIR: begin
         unique case (req_index_q[1:0])
@@ -400,6 +430,7 @@ module kz_apb
       pause_q      <= '0;
       stop_count_q <= '0;
       irq_enable_q <= '0;
+      rom_sel_q    <= '0;
     end else if (store) begin
       unique case (req_reg_q)
         REG_CTRL: begin
@@ -416,10 +447,11 @@ module kz_apb
           setup_q.companions   <= req_wdata_q[KZ_APB_SETUP_COMP];
           setup_q.budget       <= req_wdata_q[KZ_APB_SETUP_BUDGET+:KZ_BUDGET_W];
         end
-        REG_PAUSE:      pause_q <= req_wdata_q[KZ_PAUSE_W-1:0];
-        REG_STOP_COUNT: stop_count_q <= req_wdata_q[KZ_COUNT_W-1:0];
-        REG_IRQ_ENABLE: irq_enable_q <= req_wdata_q[KZ_IRQ_W-1:0];
-        default:        ;
+        REG_PAUSE:       pause_q <= req_wdata_q[KZ_PAUSE_W-1:0];
+        REG_STOP_COUNT:  stop_count_q <= req_wdata_q[KZ_COUNT_W-1:0];
+        REG_IRQ_ENABLE:  irq_enable_q <= req_wdata_q[KZ_IRQ_W-1:0];
+        REG_ROM_SIG_SEL: rom_sel_q <= req_wdata_q[KZ_MEM_IDX_W-1:0];
+        default:         ;
       endcase
     end
   end
@@ -467,5 +499,9 @@ module kz_apb
   `KZ_ASSERT_KNOWN(a_apb_known, {pready_o, pslverr_o, irq_o, cmd_valid_o, ucode_we_o}, clk_i,
                    rst_ni)
   `KZ_ASSERT_INIT(a_repair_index, REPAIR_COUNT <= (1 << INDEX_W))
+  `KZ_ASSERT_NEVER(a_rom_sig_index,
+                   (req_reg_q == REG_ROM_SIG) && (req_index_q >= INDEX_W'(KZ_ROM_SIG_WORDS)),
+                   clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_rom_sig_ram, !rom_selected && (rom_words != '0), clk_i, rst_ni)
 
 endmodule

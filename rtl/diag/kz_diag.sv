@@ -47,7 +47,10 @@ module kz_diag
     output kz_diag_status_t status_o
 );
 
-  localparam int unsigned TRACK_W = KZ_PENDING_CNT_W + 1;
+  // verilog_format: off  Verible does not align localparam values
+  localparam int unsigned            TRACK_W  = KZ_PENDING_CNT_W + 1;
+  localparam logic [KZ_NUM_MEMS-1:0] ROM_MEMS = kz_rom_mask(MEM_CFG);
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Fail intake
@@ -57,6 +60,7 @@ module kz_diag
   logic    [     KZ_NUM_MEMS-1:0]                 push_bits;
   logic    [     KZ_NUM_MEMS-1:0]                 push_comp_bits;
   logic    [KZ_PENDING_CNT_W-1:0]                 reads_in_flight;
+  logic                                           rom_reads;
   kz_ctx_t                                        stop_point;
   logic    [     KZ_NUM_MEMS-1:0][KZ_COUNT_W-1:0] fail_count;
   logic    [     KZ_NUM_MEMS-1:0]                 fail_mask;
@@ -70,6 +74,7 @@ module kz_diag
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .start_i          (start_i),
+      .rom_i            (run_cfg_i.rom),
       .stop_mode_i      (stop_mode_i),
       .stop_count_i     (stop_count_i),
       .op_i             (op_i),
@@ -84,6 +89,7 @@ module kz_diag
       .push_bits_o      (push_bits),
       .push_comp_bits_o (push_comp_bits),
       .reads_in_flight_o(reads_in_flight),
+      .rom_reads_o      (rom_reads),
       .stop_o           (stop_o),
       .stop_point_o     (stop_point),
       .fail_count_o     (fail_count),
@@ -161,14 +167,15 @@ module kz_diag
   // memory has two readers. A retired entry pops its last buffer 3 cycles
   // after retiring, before any read admitted later can push (9 cycles after
   // its credit), so retired entries need no credit. A pass end is tracked
-  // like a read until its verdict has arrived.
+  // like a read until its verdict has arrived. The reads of a ROM session
+  // take no credit, because they can never fail.
   logic               read_issued;
   logic [TRACK_W-1:0] tracked;
   logic [TRACK_W-1:0] credit_load;
   logic               credit_q;
 
-  assign read_issued = (op_i.valid && (!op_i.write || (op_i.comp != KZ_COMP_NONE))) ||
-                       op_i.pass_end;
+  assign read_issued = (op_i.valid && !run_cfg_i.rom &&
+                        (!op_i.write || (op_i.comp != KZ_COMP_NONE))) || op_i.pass_end;
   assign tracked     = TRACK_W'(reads_in_flight) + TRACK_W'(pending_count);
   assign credit_load = tracked + TRACK_W'(read_issued) + TRACK_W'(credit_q);
 
@@ -189,8 +196,10 @@ module kz_diag
   // written its record six cycles later, so the last read sets the bound.
   // With no op issued after the abort cycle, idle_o is high no later than
   // KZ_FAIL_LAT + 1 = 11 cycles after it. The same bound follows a pass end,
-  // whose verdicts have then set fail_mask.
-  assign idle_o   = (tracked == '0) && !grant_valid_o && !record_busy && !read_issued;
+  // whose verdicts have then set fail_mask. The reads of a ROM session hold
+  // idle_o low while in flight, although they take no credit.
+  assign idle_o   = (tracked == '0) && !grant_valid_o && !record_busy && !read_issued &&
+                    !rom_reads && !(run_cfg_i.rom && op_i.valid);
 
   // ---------------------------------------------------------------------------
   // Status
@@ -211,10 +220,30 @@ module kz_diag
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `KZ_ASSERT_NEVER(a_pending_flight, tracked > TRACK_W'(KZ_PENDING_DEPTH), clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_read_without_credit, run_cfg_i.record_en && read_issued && !$past(credit_q),
+  // The end marker of a ROM session is issued without credit, also behind a
+  // full queue of RAM fails, so it may take one entry over the bound.
+  logic [KZ_FAIL_LAT-1:0] rom_marker_q;
+  logic                   rom_marker;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rom_marker_q <= '0;
+    end else begin
+      rom_marker_q <= {rom_marker_q[KZ_FAIL_LAT-2:0], op_i.pass_end && run_cfg_i.rom};
+    end
+  end
+
+  assign rom_marker = (rom_marker_q != '0) || (op_i.pass_end && run_cfg_i.rom);
+
+  `KZ_ASSERT_NEVER(a_pending_flight, tracked > TRACK_W'(KZ_PENDING_DEPTH) + TRACK_W'(rom_marker),
                    clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_read_without_credit,
+                   run_cfg_i.record_en && !run_cfg_i.rom && read_issued && !$past(credit_q), clk_i,
+                   rst_ni)
   `KZ_ASSERT_KNOWN(a_credit_known, credit_o, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(a_idle_known, idle_o, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_rom_grant, grant_valid_o && ROM_MEMS[grant_mem_o], clk_i, rst_ni)
+  `KZ_ASSUME(e_rom_read_only, !(run_cfg_i.rom && op_i.valid && op_i.write), clk_i, rst_ni)
+  `KZ_ASSUME(e_rom_marker_alone, !(run_cfg_i.rom && op_i.valid && op_i.pass_end), clk_i, rst_ni)
 
 endmodule

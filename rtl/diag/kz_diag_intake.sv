@@ -14,6 +14,7 @@ module kz_diag_intake
 
     // Run control
     input logic                      start_i,
+    input logic                      rom_i,
     input kz_stop_e                  stop_mode_i,
     input logic     [KZ_COUNT_W-1:0] stop_count_i,
 
@@ -38,6 +39,7 @@ module kz_diag_intake
 
     // Tracking and results
     output logic    [KZ_PENDING_CNT_W-1:0]                 reads_in_flight_o,
+    output logic                                           rom_reads_o,
     output logic                                           stop_o,
     output kz_ctx_t                                        stop_point_o,
     output logic    [     KZ_NUM_MEMS-1:0][KZ_COUNT_W-1:0] fail_count_o,
@@ -67,20 +69,28 @@ module kz_diag_intake
     return mems;
   endfunction
 
+  // verilog_format: off  Verible does not align localparam values
   localparam logic [KZ_NUM_MEMS-1:0] COMP_MEMS = companion_mems(MEM_CFG);
+  localparam logic [KZ_NUM_MEMS-1:0] ROM_MEMS  = kz_rom_mask(MEM_CFG);
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Read tracking
   // ---------------------------------------------------------------------------
   // Every op that reads, as a read or through a companion, takes a slot. A
-  // pass end takes one too, so its verdicts arrive with intake_valid.
+  // pass end takes one too, so its verdicts arrive with intake_valid. The
+  // reads of a ROM session compare nothing and take no slot, but its end
+  // marker does.
   logic                        read_issued;
+  logic                        rom_read;
   logic [     KZ_FAIL_LAT-1:0] read_pipe_q;
+  logic [     KZ_FAIL_LAT-1:0] rom_pipe_q;
   logic                        intake_valid;
   logic [KZ_PENDING_CNT_W-1:0] in_flight_q;
   logic [KZ_PENDING_CNT_W-1:0] in_flight_d;
 
-  assign read_issued  = (op_i.valid && (!op_i.write || (op_i.comp != KZ_COMP_NONE))) ||
+  assign rom_read     = rom_i && op_i.valid;
+  assign read_issued  = (op_i.valid && !rom_i && (!op_i.write || (op_i.comp != KZ_COMP_NONE))) ||
                         op_i.pass_end;
   assign intake_valid = read_pipe_q[KZ_FAIL_LAT-1];
 
@@ -96,14 +106,17 @@ module kz_diag_intake
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_pipe_q <= '0;
+      rom_pipe_q  <= '0;
       in_flight_q <= '0;
     end else begin
       read_pipe_q <= {read_pipe_q[KZ_FAIL_LAT-2:0], read_issued};
+      rom_pipe_q  <= {rom_pipe_q[KZ_FAIL_LAT-2:0], rom_read};
       in_flight_q <= in_flight_d;
     end
   end
 
   assign reads_in_flight_o = in_flight_q;
+  assign rom_reads_o       = rom_pipe_q != '0;
 
   // ---------------------------------------------------------------------------
   // Context ring
@@ -328,5 +341,20 @@ module kz_diag_intake
   `KZ_ASSERT_NEVER(a_remaining_zero, stop_enabled && !stopped_q && (remaining_q == '0), clk_i,
                    rst_ni)
   `KZ_ASSERT_KNOWN(a_stop_known, stop_o, clk_i, rst_ni)
+
+  // A ROM session reaches neither the queue nor a counter nor the stop count
+  logic rom_intake;
+
+  assign rom_intake = rom_pipe_q[KZ_FAIL_LAT-1];
+
+  `KZ_ASSERT_NEVER(a_rom_fail, rom_intake && ((fail_i | comp_fail_i) != '0), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_rom_counted, rom_intake && (push_valid_o || (counted_total != '0)), clk_i,
+                   rst_ni)
+  `KZ_ASSERT_NEVER(a_rom_mem_counted, ((counted_primary | counted_comp) & ROM_MEMS) != '0, clk_i,
+                   rst_ni)
+
+  for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_rom_count
+    `KZ_ASSERT_NEVER(a_rom_mem_count, ROM_MEMS[m] && (fail_count_q[m] != '0), clk_i, rst_ni)
+  end
 
 endmodule

@@ -13,6 +13,10 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/kz_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/kz_pkg.sv"
 
+// The signature table belongs to the layout cluster and has no user when the
+// default cluster is built.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/kz_rom_pkg.sv"
+
 // -----------------------------------------------------------------------------
 // Top level
 // -----------------------------------------------------------------------------

@@ -165,6 +165,17 @@ package kz_pkg;
     return cfg;
   endfunction
 
+  // One read-only port and no spares
+  function automatic kz_mem_cfg_t kz_rom(input int unsigned depth_log2, input int unsigned width,
+                                         input int unsigned mux_log2, input int unsigned latency,
+                                         input int unsigned weight, input kz_scramble_t scramble);
+    kz_mem_cfg_t cfg;
+    cfg          = kz_mem(depth_log2, width, mux_log2, latency, 0, 0, weight, scramble);
+    cfg.rw_ports = 2'd0;
+    cfg.r_ports  = 2'd1;
+    return cfg;
+  endfunction
+
   // Ports numbered read-write first, then write-only, then read-only
   function automatic kz_mem_cfg_t kz_ports(input kz_mem_cfg_t base, input int unsigned rw_ports,
                                            input int unsigned w_ports, input int unsigned r_ports);
@@ -199,18 +210,20 @@ package kz_pkg;
   };
 
   // Reduced cluster for layout and gate-level simulation. It keeps sixteen
-  // slots with both read latencies and all three scrambles, but only 64 to
-  // 256 words of mostly 8 bits and at most 2 spares of each kind. Memory 5
-  // is a two-port SRAM and memory 6 a 1R1W register file.
+  // slots with both read latencies and all three scrambles, but RAMs of only
+  // 64 to 256 words of mostly 8 bits and at most 2 spares of each kind.
+  // Memory 5 is a two-port SRAM, memory 6 a 1R1W register file, and memories
+  // 9 and 11 are ROMs, in slots that the earlier tests on this cluster do not
+  // name.
   //                                 log2 width mux lat Rs Cs wt scramble
   localparam kz_cluster_cfg_t KZ_PNR_CFG = '{
     15: kz_mem(7, 8, 1, 1, 1, 1, 1, KZ_SCRAMBLE_NONE),
     14: kz_mem(6, 8, 1, 2, 1, 0, 2, KZ_SCRAMBLE_FOLD),
     13: kz_mem(8, 8, 2, 1, 0, 1, 2, KZ_SCRAMBLE_NONE),
     12: kz_mem(7, 8, 2, 2, 2, 2, 3, KZ_SCRAMBLE_SWAP),
-    11: kz_mem(8, 8, 2, 1, 0, 0, 2, KZ_SCRAMBLE_NONE),
+    11: kz_rom(12, 16, 2, 1, 2, KZ_SCRAMBLE_SWAP),
     10: kz_mem(7, 8, 1, 1, 1, 0, 1, KZ_SCRAMBLE_FOLD),
-    9:  kz_mem(8, 8, 2, 2, 1, 1, 4, KZ_SCRAMBLE_NONE),
+    9:  kz_rom(9, 12, 1, 2, 4, KZ_SCRAMBLE_NONE),
     8:  kz_mem(6, 8, 1, 1, 0, 0, 1, KZ_SCRAMBLE_FOLD),
     7:  kz_mem(8, 8, 2, 2, 0, 1, 3, KZ_SCRAMBLE_FOLD),
     6:  kz_ports(kz_mem(6, 8, 1, 1, 0, 0, 1, KZ_SCRAMBLE_NONE), 0, 1, 1),
@@ -224,6 +237,20 @@ package kz_pkg;
   // verilog_format: on
 
   localparam int unsigned KZ_DEFAULT_BUDGET = 40;
+
+  // ---------------------------------------------------------------------------
+  // ROM signatures
+  // ---------------------------------------------------------------------------
+  // Expected signature of memory m in bits M-1:0 of entry m, M being the
+  // MISR width of the ROM. Entries of RAMs are ignored.
+  // verilog_format: off  Verible does not align localparam values
+  localparam int unsigned KZ_ROM_SIG_W     = KZ_DATA_W;
+  localparam int unsigned KZ_SIG_MIN_W     = 32;   // KZ_MISR_MIN_W of kz_misr_pkg
+  // verilog_format: on
+
+  typedef logic [KZ_NUM_MEMS-1:0][KZ_ROM_SIG_W-1:0] kz_rom_sig_table_t;
+
+  localparam kz_rom_sig_table_t KZ_DEFAULT_ROM_SIG = '0;
 
   // ---------------------------------------------------------------------------
   // Microcode
@@ -344,8 +371,10 @@ package kz_pkg;
 
   localparam int unsigned KZ_SETUP_W = $bits(kz_setup_t);
 
-  // Static for the whole run, broadcast beside the op stream
+  // Static for the whole run except the session fields, broadcast beside
+  // the op stream. rom marks a ROM session.
   typedef struct packed {
+    logic                      rom;
     logic                      companions;
     logic [KZ_PORT_PASS_W-1:0] port_pass;
     logic                      transparent;
@@ -467,6 +496,8 @@ package kz_pkg;
   // Status snapshot, bit 0 shifted out first
   // ---------------------------------------------------------------------------
   typedef struct packed {
+    logic                                   rom_session;
+    logic [KZ_NUM_MEMS-1:0]                 rom_tested;
     logic [KZ_NUM_MEMS-1:0]                 content_lost;
     logic                                   content_risk;
     logic                                   abort_pending;
@@ -530,7 +561,8 @@ package kz_pkg;
     KZ_WIR_UCODE       = 4'h7,
     KZ_WIR_REPAIR      = 4'h8,
     KZ_WIR_FUSE_PGM    = 4'h9,
-    KZ_WIR_FUSE_READ   = 4'hA
+    KZ_WIR_FUSE_READ   = 4'hA,
+    KZ_WIR_ROM_SIG     = 4'hB
   } kz_wir_e;
 
   localparam logic [KZ_WIR_W-1:0] KZ_WIR_CAPTURE = 4'b0001;
@@ -544,10 +576,19 @@ package kz_pkg;
     logic                       write;
   } kz_ucode_dr_t;
 
+  // KZ_ROM_SIG data register. An update takes index as the new selection.
+  typedef struct packed {
+    logic [KZ_ROM_SIG_W-1:0] signature;
+    logic [KZ_MEM_IDX_W-1:0] index;
+    logic                    rom;
+    logic                    valid;
+  } kz_rom_sig_dr_t;
+
   // verilog_format: off  Verible does not align localparam values
-  localparam int unsigned KZ_UCODE_DR_W = $bits(kz_ucode_dr_t);
-  localparam int unsigned KZ_RUN_DR_W   = 3;
-  localparam int unsigned KZ_DIAG_DR_W  = KZ_RECORD_W + 1;
+  localparam int unsigned KZ_UCODE_DR_W   = $bits(kz_ucode_dr_t);
+  localparam int unsigned KZ_RUN_DR_W     = 3;
+  localparam int unsigned KZ_DIAG_DR_W    = KZ_RECORD_W + 1;
+  localparam int unsigned KZ_ROM_SIG_DR_W = $bits(kz_rom_sig_dr_t);
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -906,17 +947,20 @@ package kz_pkg;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_STOP_COUNT    = 12'h038;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_OWNED         = 12'h03C;
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_CONTENT_LOST  = 12'h040;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_ROM_SIG_SEL   = 12'h044;
+  localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_ROM_SIG       = 12'h048;  // 3 words
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_FAIL_COUNT    = 12'h100;  // 16 words
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_UCODE         = 12'h200;  // 32 words
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_UCODE_COMP    = 12'h280;  // 32 words
   localparam logic [KZ_APB_ADDR_W-1:0] KZ_REG_REPAIR        = 12'h300;  // 4 words per memory
   // verilog_format: on
 
-  localparam logic [31:0] KZ_ID_VALUE = 32'h4B5A_0102;  // KZ, version 1.2
+  localparam logic [31:0] KZ_ID_VALUE = 32'h4B5A_0103;  // KZ, version 1.3
 
   // verilog_format: off  Verible does not align localparam values
   localparam int unsigned KZ_APB_DATA_W      = 32;
   localparam int unsigned KZ_REPAIR_WORDS    = 4;
+  localparam int unsigned KZ_ROM_SIG_WORDS   = 3;
 
   // CTRL command bits, one per write
   localparam int unsigned KZ_CTRL_ALG_LSB     = 16;
@@ -941,6 +985,13 @@ package kz_pkg;
   localparam int unsigned KZ_APB_STATUS_TRANSP  = 29;
   localparam int unsigned KZ_APB_STATUS_PENDING = 30;
   localparam int unsigned KZ_APB_STATUS_RISK    = 31;
+
+  // rom_tested beside fail_mask in FAIL_MASK
+  localparam int unsigned KZ_APB_FAIL_MASK_TESTED = 16;
+
+  // ROM_SIG_SEL, index in bits 3:0
+  localparam int unsigned KZ_APB_ROM_SEL_VALID = 16;
+  localparam int unsigned KZ_APB_ROM_SEL_ROM   = 17;
 
   // IRQ_STATUS and IRQ_ENABLE
   localparam int unsigned KZ_IRQ_W     = 2;
@@ -993,11 +1044,19 @@ package kz_pkg;
   // ---------------------------------------------------------------------------
   // Memory ports and port passes
   // ---------------------------------------------------------------------------
+  // A ROM has one read-only port and nothing else
+  function automatic logic kz_is_rom(input kz_mem_cfg_t cfg);
+    return (cfg.rw_ports == 2'd0) && (cfg.w_ports == 2'd0) && (cfg.r_ports == 2'd1);
+  endfunction
+
   // Either one or two read-write ports alone, or at least one write-only and
-  // one read-only port, four ports at most
+  // one read-only port, four ports at most, or a ROM without spares
   function automatic logic kz_ports_legal(input kz_mem_cfg_t cfg);
     if (cfg.rw_ports != 2'd0) begin
       return (cfg.rw_ports <= 2'd2) && (cfg.w_ports == 2'd0) && (cfg.r_ports == 2'd0);
+    end
+    if (cfg.w_ports == 2'd0) begin
+      return kz_is_rom(cfg) && (cfg.spare_rows == 3'd0) && (cfg.spare_cols == 3'd0);
     end
     return (cfg.w_ports != 2'd0) && (cfg.w_ports <= 2'd2) && (cfg.r_ports != 2'd0) &&
         (3'(cfg.w_ports) + 3'(cfg.r_ports) <= 3'(KZ_PORTS_MAX));
@@ -1017,15 +1076,17 @@ package kz_pkg;
   endfunction
 
   // A read-write memory has one pass per port, a register file
-  // max(w_ports, r_ports)
+  // max(w_ports, r_ports) and a ROM one, which reads port 0 only
   function automatic int unsigned kz_port_passes(input kz_mem_cfg_t cfg);
     if (cfg.rw_ports != 2'd0) return 32'(cfg.rw_ports);
     return (cfg.w_ports > cfg.r_ports) ? 32'(cfg.w_ports) : 32'(cfg.r_ports);
   endfunction
 
+  // A ROM has no write port and gets port 0, which never writes
   function automatic logic [KZ_PORT_W-1:0] kz_pass_write_port(input kz_mem_cfg_t cfg,
                                                               input int unsigned pass);
     if (cfg.rw_ports != 2'd0) return KZ_PORT_W'(pass);
+    if (cfg.w_ports == 2'd0) return '0;
     return KZ_PORT_W'(pass % 32'(cfg.w_ports));
   endfunction
 
@@ -1045,12 +1106,23 @@ package kz_pkg;
 
   // Two read-capable ports, or a read-only port beside a write port
   function automatic logic kz_takes_companion(input kz_mem_cfg_t cfg);
-    return (cfg.rw_ports == 2'd2) || (cfg.rw_ports == 2'd0);
+    return (cfg.rw_ports == 2'd2) || ((cfg.rw_ports == 2'd0) && (cfg.w_ports != 2'd0));
   endfunction
 
   // Two read-capable ports, so a companion can ride beside a read
   function automatic logic kz_two_readers(input kz_mem_cfg_t cfg);
     return (cfg.rw_ports == 2'd2) || (cfg.r_ports >= 2'd2);
+  endfunction
+
+  // MISR width of a ROM or of a transparent run, at least 32 bits
+  function automatic int unsigned kz_misr_width(input kz_mem_cfg_t cfg);
+    return (32'(cfg.width) > KZ_SIG_MIN_W) ? 32'(cfg.width) : KZ_SIG_MIN_W;
+  endfunction
+
+  function automatic logic [KZ_NUM_MEMS-1:0] kz_rom_mask(input kz_cluster_cfg_t cluster);
+    logic [KZ_NUM_MEMS-1:0] mask;
+    for (int m = 0; m < KZ_NUM_MEMS; m++) mask[m] = kz_is_rom(cluster[m]);
+    return mask;
   endfunction
 
   // Most port passes of any memory of a cluster

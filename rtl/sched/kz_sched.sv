@@ -49,6 +49,9 @@ module kz_sched
     input  logic            [   KZ_ERR_W-1:0] fuse_err_set_i,
     input  kz_fuse_status_t                   fuse_status_i,
 
+    // ROM compares
+    input logic [KZ_NUM_MEMS-1:0] rom_tested_i,
+
     // Sequencer
     output logic                           seq_start_o,
     output logic     [       KZ_ALG_W-1:0] seq_alg_o,
@@ -119,6 +122,9 @@ module kz_sched
 
   // A raw run stays busy until the analyzers hold their final verdict
   localparam int unsigned VERDICT_W = $clog2(KZ_BIRA_VERDICT_LAT + 1);
+
+  localparam logic [KZ_NUM_MEMS-1:0] ROMS = kz_rom_mask(MEM_CFG);
+  localparam logic HAS_ROMS = (ROMS != '0);
 
   sched_state_e                       state_q;
   sched_state_e                       state_d;
@@ -302,6 +308,7 @@ module kz_sched
   logic [    KZ_SESSION_W:0] plan_index;
   logic [   KZ_NUM_MEMS-1:0] plan_mask;
   logic [KZ_PORT_PASS_W-1:0] plan_pass;
+  logic                      plan_rom;
   logic [     KZ_LOG2_W-1:0] plan_log2;
   logic                      plan_ready;
   logic                      plan_exists;
@@ -323,6 +330,7 @@ module kz_sched
       .index_i       (plan_index),
       .session_mask_o(plan_mask),
       .session_pass_o(plan_pass),
+      .session_rom_o (plan_rom),
       .session_log2_o(plan_log2),
       .ready_o       (plan_ready),
       .exists_o      (plan_exists),
@@ -346,10 +354,11 @@ module kz_sched
 
   // The next pass or session starts from the done cycle of the sequencer
   // without waiting for the fails of the last one, which kz_diag keeps in
-  // order. A transparent session restarts once for its test pass.
+  // order. A transparent session restarts once for its test pass, and a ROM
+  // session has one pass in every run.
   assign restart = (state_q == SCHED_RUN) & seq_done_i & ~abort_run & ~aborted_q &
                    ~diag_status_i.stopped;
-  assign next_pass = restart & setup_q.transparent & (pass_q == KZ_PASS_PREDICT);
+  assign next_pass = restart & setup_q.transparent & ~run_cfg_q.rom & (pass_q == KZ_PASS_PREDICT);
   assign next_session = restart & ~next_pass & plan_exists;
   assign test_pass = (state_q == SCHED_RUN) & (pass_q == KZ_PASS_TEST);
 
@@ -373,6 +382,7 @@ module kz_sched
           state_d                = SCHED_PLAN;
           setup_d                = start_setup;
           pass_d                 = KZ_PASS_PREDICT;
+          run_cfg_d.rom          = 1'b0;
           run_cfg_d.companions   = has_companions(start_setup);
           run_cfg_d.port_pass    = '0;
           run_cfg_d.transparent  = start_setup.transparent;
@@ -389,6 +399,7 @@ module kz_sched
       // An abort this early never reaches the sequencer, which has not
       // started yet, so the run drops straight into the drain.
       SCHED_PLAN: begin
+        run_cfg_d.rom          = HAS_ROMS & plan_rom;
         run_cfg_d.session_mask = plan_mask;
         run_cfg_d.port_pass    = plan_pass;
         depth_log2_d           = plan_log2;
@@ -408,6 +419,7 @@ module kz_sched
           pass_d      = KZ_PASS_TEST;
           seq_start_d = 1'b1;
         end else if (next_session) begin
+          run_cfg_d.rom          = HAS_ROMS & plan_rom;
           run_cfg_d.session_mask = plan_mask;
           run_cfg_d.session      = plan_index[KZ_SESSION_W-1:0];
           run_cfg_d.port_pass    = plan_pass;
@@ -445,7 +457,9 @@ module kz_sched
   // Analyzer events
   // ---------------------------------------------------------------------------
   // start follows the accepted run by one cycle with the run's flags. finish
-  // comes when the last read of the last session has passed the collars.
+  // comes when the last read of the last session has passed the collars. The
+  // mask keeps its ROMs, which have no analyzer, because their collars clear
+  // the signature and the tested bit on this start.
   always_comb begin
     bira_ctl_d          = bira_ctl_q;
     bira_ctl_d.start    = 1'b0;
@@ -632,7 +646,7 @@ module kz_sched
   assign seq_bg_set_o = setup_q.bg_set;
   assign seq_pause_cycles_o = setup_q.pause_cycles;
   assign seq_depth_log2_o = depth_log2_q;
-  assign seq_transparent_o = setup_q.transparent;
+  assign seq_transparent_o = setup_q.transparent & ~run_cfg_q.rom;
   assign seq_pass_o = pass_q;
   assign seq_port_pass_o = run_cfg_q.port_pass;
   assign seq_comp_allowed_o = run_cfg_q.companions & ~run_cfg_q.raw & ~run_cfg_q.spare_region;
@@ -677,7 +691,9 @@ module kz_sched
 
   assign lost_set = (serial_rise & test_pass) ? run_cfg_q.session_mask : '0;
 
-  kz_sched_status u_status (
+  kz_sched_status #(
+      .MEM_CFG(MEM_CFG)
+  ) u_status (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .owned_i        (owned_q),
@@ -692,6 +708,8 @@ module kz_sched
       .session_i      (run_cfg_q.session),
       .session_count_i(plan_count),
       .transparent_i  (setup_q.transparent),
+      .rom_session_i  (run_cfg_q.rom),
+      .rom_tested_i   (rom_tested_i),
       .abort_pending_i(seq_abort_pending_i),
       .content_risk_i (content_risk_q),
       .clear_i        (clear_request),
@@ -728,6 +746,21 @@ module kz_sched
              clk_i, rst_ni)
   `KZ_ASSERT(a_comp_run, ~seq_comp_allowed_o | run_cfg_q.companions & ~run_cfg_q.transparent,
              clk_i, rst_ni)
+
+  // A session holds ROMs alone or RAMs alone, and a ROM session has one pass
+  // on port 0
+  `KZ_ASSERT(a_rom_session_roms, ~run_cfg_q.rom | ((run_cfg_q.session_mask & ~ROMS) == '0), clk_i,
+             rst_ni)
+  `KZ_ASSERT(a_ram_session_rams, run_cfg_q.rom | ((run_cfg_q.session_mask & ROMS) == '0), clk_i,
+             rst_ni)
+  `KZ_ASSERT(a_rom_session_pass,
+             ~run_cfg_q.rom | (pass_q == KZ_PASS_PREDICT) & (run_cfg_q.port_pass == '0), clk_i,
+             rst_ni)
+  `KZ_ASSERT_NEVER(a_rom_test_pass, seq_start_d & run_cfg_d.rom & (pass_d == KZ_PASS_TEST), clk_i,
+                   rst_ni)
+  `KZ_ASSERT_NEVER(a_rom_before_ram, seq_start_d & run_cfg_q.rom & ~run_cfg_d.rom, clk_i, rst_ni)
+  `KZ_ASSERT(a_rom_cluster, ~run_cfg_q.rom | HAS_ROMS, clk_i, rst_ni)
+  `KZ_ASSERT(a_rom_plan, ~run_cfg_q.rom | (state_q != SCHED_PLAN), clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(a_outputs_known, {seq_start_o, seq_abort_o, seq_abort_now_o, seq_pass_o,
                                      seq_port_pass_o, seq_comp_allowed_o, diag_start_o,
                                      diag_abort_o, owned_o, testing_o, run_end_o}, clk_i, rst_ni)
@@ -735,5 +768,6 @@ module kz_sched
   `KZ_COVER(c_next_pass, next_pass, clk_i, rst_ni)
   `KZ_COVER(c_test_lost, lost_set != '0, clk_i, rst_ni)
   `KZ_COVER(c_apb_start, apb_accept, clk_i, rst_ni)
+  `KZ_COVER(c_rom_session, seq_start_d & run_cfg_d.rom, clk_i, rst_ni)
 
 endmodule

@@ -24,6 +24,7 @@ module kz_sched_plan
     input  logic [    KZ_SESSION_W:0] index_i,
     output logic [   KZ_NUM_MEMS-1:0] session_mask_o,
     output logic [KZ_PORT_PASS_W-1:0] session_pass_o,
+    output logic                      session_rom_o,
     output logic [     KZ_LOG2_W-1:0] session_log2_o,
     output logic                      ready_o,
     output logic                      exists_o,
@@ -42,14 +43,22 @@ module kz_sched_plan
   localparam logic [SUM_W-1:0] BUDGET_CAP = SUM_W'((POWER_BUDGET > CAP_MAX) ? CAP_MAX
                                                                             : POWER_BUDGET);
   localparam int unsigned      PASSES     = kz_cluster_passes(MEM_CFG);
-  localparam int unsigned      COUNT_MAX  = KZ_NUM_MEMS * PASSES;
+  // verilog_format: on
+
+  // A ROM has one session, where a RAM can have one per pass
+  localparam logic [KZ_NUM_MEMS-1:0] ROMS = kz_rom_mask(MEM_CFG);
+
+  // verilog_format: off  Verible does not align localparam values
+  localparam logic             HAS_ROMS   = (ROMS != '0);
+  localparam int unsigned      ROM_COUNT  = $countones(ROMS);
+  localparam int unsigned      COUNT_MAX  = (KZ_NUM_MEMS - ROM_COUNT) * PASSES + ROM_COUNT;
   // verilog_format: on
 
   `KZ_ASSERT_INIT(a_passes_fit, PASSES <= (1 << KZ_PORT_PASS_W))
   `KZ_ASSERT_INIT(a_sessions_fit, COUNT_MAX < (1 << KZ_SESSION_W))
 
-  // Memories with a given port pass, and memory weights with and without
-  // companions
+  // RAMs with a given port pass, and memory weights with and without
+  // companions. A ROM takes part in no port pass and never takes companions.
   logic [     PASSES-1:0][KZ_NUM_MEMS-1:0] pass_mask;
   logic [KZ_NUM_MEMS-1:0][      SUM_W-1:0] weight_single;
   logic [KZ_NUM_MEMS-1:0][      SUM_W-1:0] weight_double;
@@ -57,11 +66,11 @@ module kz_sched_plan
   always_comb begin
     for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
       for (int unsigned p = 0; p < PASSES; p++) begin
-        pass_mask[p][m] = (kz_port_passes(MEM_CFG[m]) > p);
+        pass_mask[p][m] = !ROMS[m] && (kz_port_passes(MEM_CFG[m]) > p);
       end
       weight_single[m] = SUM_W'(MEM_CFG[m].weight);
-      weight_double[m] = kz_takes_companion(MEM_CFG[m]) ? SUM_W'(MEM_CFG[m].weight) << 1
-                                                        : SUM_W'(MEM_CFG[m].weight);
+      weight_double[m] = (kz_takes_companion(MEM_CFG[m]) && !ROMS[m]) ?
+          SUM_W'(MEM_CFG[m].weight) << 1 : SUM_W'(MEM_CFG[m].weight);
     end
   end
 
@@ -79,9 +88,9 @@ module kz_sched_plan
   // ---------------------------------------------------------------------------
   // The planner takes two cycles per session. The first sums the weights of
   // the memories still unplanned in index order, the second closes the
-  // session where the sum first exceeds the cap. Pass 0 of every memory of
-  // the run is planned first, then pass 1 of the memories that have one, and
-  // so on.
+  // session where the sum first exceeds the cap. Pass 0 of every RAM of the
+  // run is planned first, then pass 1 of the RAMs that have one, and so on.
+  // The ROMs of the run follow as one more group, the ROM group.
   logic [   KZ_NUM_MEMS-1:0]                     left_q;
   logic                                          sum_valid_q;
   logic [   KZ_NUM_MEMS-1:0]                     pending_q;
@@ -93,14 +102,28 @@ module kz_sched_plan
   logic [KZ_PORT_PASS_W-1:0]                     pass_q;
   logic [        PASSES-1:0][    KZ_SESSION_W:0] first_q;
   logic                                          spare_q;
+  logic                                          rom_group_q;
+  logic [    KZ_SESSION_W:0]                     rom_first_q;
 
   logic                                          load;
   logic [   KZ_NUM_MEMS-1:0]                     load_mask;
   logic                                          load_double;
   logic [   KZ_NUM_MEMS-1:0][         SUM_W-1:0] prefix;
+  logic                                          start_roms;
+  logic [   KZ_NUM_MEMS-1:0]                     start_mask;
+  logic                                          rom_group;
+  logic [    KZ_SESSION_W:0]                     rom_first;
+
+  // A cluster without ROMs keeps the ROM group state constant
+  assign rom_group = HAS_ROMS && rom_group_q;
+  assign rom_first = HAS_ROMS ? rom_first_q : '1;
+
+  // A run of ROMs alone opens with the ROM group
+  assign start_roms  = HAS_ROMS && ((mask_i & ~ROMS) == '0);
+  assign start_mask  = start_roms ? mask_i : (mask_i & ~ROMS);
 
   assign load        = start_i || (!sum_valid_q && (left_q != '0));
-  assign load_mask   = start_i ? mask_i : left_q;
+  assign load_mask   = start_i ? start_mask : left_q;
   assign load_double = start_i ? companions_i : double_q;
 
   // Inclusive prefix sum in log2(16) adder levels
@@ -131,9 +154,11 @@ module kz_sched_plan
   logic [KZ_NUM_MEMS-1:0] take;
   logic [KZ_NUM_MEMS-1:0] rest;
   logic [KZ_NUM_MEMS-1:0] next_pass_mask;
+  logic [KZ_NUM_MEMS-1:0] run_roms;
   logic                   close;
   logic                   pass_done;
   logic                   pass_step;
+  logic                   rom_step;
 
   assign lowest = pending_q & (~pending_q + 1'b1);
   assign close  = sum_valid_q && !start_i;
@@ -147,18 +172,21 @@ module kz_sched_plan
   assign take = pending_q & (fits | lowest);
   assign rest = pending_q & ~take;
 
-  // The memories of the next port pass, none after the last one
+  // The RAMs of the next port pass, none after the last one and none in the
+  // ROM group
   always_comb begin
     next_pass_mask = '0;
     for (int unsigned p = 1; p < PASSES; p++) begin
-      if (32'(pass_q) + 1 == p) begin
+      if (!rom_group && (32'(pass_q) + 1 == p)) begin
         next_pass_mask = run_mask_q & pass_mask[p];
       end
     end
   end
 
+  assign run_roms  = run_mask_q & ROMS;
   assign pass_done = close && (rest == '0);
   assign pass_step = pass_done && (next_pass_mask != '0);
+  assign rom_step  = pass_done && !rom_group && (next_pass_mask == '0) && (run_roms != '0);
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -177,6 +205,8 @@ module kz_sched_plan
       first_q     <= '1;
       first_q[0]  <= '0;
       spare_q     <= 1'b0;
+      rom_group_q <= 1'b0;
+      rom_first_q <= '1;
     end else begin
       sum_valid_q <= load;
       if (load) begin
@@ -192,11 +222,17 @@ module kz_sched_plan
         count_q    <= '0;
         pass_q     <= '0;
         first_q    <= '1;
-        first_q[0] <= '0;
-        spare_q    <= spare_region_i;
+        first_q[0]  <= '0;
+        spare_q     <= spare_region_i;
+        rom_group_q <= start_roms;
+        rom_first_q <= start_roms ? '0 : '1;
       end else if (close) begin
-        left_q  <= pass_step ? next_pass_mask : rest;
+        left_q  <= pass_step ? next_pass_mask : rom_step ? run_roms : rest;
         count_q <= count_q + 1'b1;
+        if (rom_step) begin
+          rom_group_q <= 1'b1;
+          rom_first_q <= count_q + 1'b1;
+        end
         if (pass_step) begin
           pass_q <= pass_q + 1'b1;
           for (int unsigned p = 1; p < PASSES; p++) begin
@@ -214,9 +250,10 @@ module kz_sched_plan
   // ---------------------------------------------------------------------------
   // Session of each memory and pass
   // ---------------------------------------------------------------------------
-  // A memory has one session per port pass. The sessions are emptied at the
-  // start of a run, so a pass not planned yet matches no index. A pass that
-  // the memory does not have stays empty.
+  // A RAM has one session per port pass and a ROM one session in the ROM
+  // group, held in place of pass 0. The sessions are emptied at the start of
+  // a run, so a pass not planned yet matches no index. A pass that the
+  // memory does not have stays empty.
   localparam logic [KZ_SESSION_W-1:0] NONE = '1;
 
   logic [KZ_NUM_MEMS-1:0][PASSES-1:0][KZ_SESSION_W-1:0] session_of;
@@ -224,6 +261,7 @@ module kz_sched_plan
 
   for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_mem
     localparam int unsigned MEM_PASSES = kz_port_passes(MEM_CFG[m]);
+    localparam logic IS_ROM = ROMS[m];
 
     logic [MEM_PASSES-1:0] match;
 
@@ -236,7 +274,7 @@ module kz_sched_plan
             session_q <= NONE;
           end else if (start_i) begin
             session_q <= NONE;
-          end else if (close && take[m] && (32'(pass_q) == p)) begin
+          end else if (close && take[m] && (IS_ROM || (32'(pass_q) == p))) begin
             session_q <= count_q[KZ_SESSION_W-1:0];
           end
         end
@@ -259,6 +297,7 @@ module kz_sched_plan
   logic                      fresh;
   logic                      planning;
   logic [KZ_PORT_PASS_W-1:0] planned_pass;
+  logic                      planned_rom;
 
   assign fresh    = close && (count_q == index_i);
   assign planning = sum_valid_q || (left_q != '0);
@@ -272,8 +311,11 @@ module kz_sched_plan
     end
   end
 
+  // A ROM session reads port 0
+  assign planned_rom    = (index_i >= rom_first);
+  assign session_rom_o  = fresh ? rom_group : planned_rom;
   assign session_mask_o = fresh ? take : planned_mask;
-  assign session_pass_o = fresh ? pass_q : planned_pass;
+  assign session_pass_o = session_rom_o ? '0 : fresh ? pass_q : planned_pass;
   assign ready_o        = fresh || (index_i < count_q);
   assign exists_o       = planning || (index_i < count_q);
   assign count_o        = count_q;
@@ -281,8 +323,9 @@ module kz_sched_plan
   // ---------------------------------------------------------------------------
   // Session depth
   // ---------------------------------------------------------------------------
-  // Largest visited depth over the session looked up. A memory without spare
-  // rows is idle in a spare-region run and does not widen the session.
+  // Largest visited depth over the session looked up. A RAM without spare
+  // rows is idle in a spare-region run and does not widen the session. A ROM
+  // idles too, but its session still steps over its column mux.
   for (genvar level = 0; level <= LEVELS; level++) begin : g_depth
     logic [KZ_LOG2_W-1:0] node[KZ_NUM_MEMS>>level];
 
@@ -290,7 +333,7 @@ module kz_sched_plan
       for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_mem
         localparam logic [KZ_LOG2_W-1:0] MAIN_LOG2 = kz_visit_log2(MEM_CFG[m], 1'b0);
         localparam logic [KZ_LOG2_W-1:0] SPARE_LOG2 = kz_visit_log2(MEM_CFG[m], 1'b1);
-        localparam logic SPARE_USED = (MEM_CFG[m].spare_rows != '0);
+        localparam logic SPARE_USED = (MEM_CFG[m].spare_rows != '0) || ROMS[m];
 
         logic [KZ_LOG2_W-1:0] visit_log2;
 
@@ -319,6 +362,7 @@ module kz_sched_plan
   logic [KZ_NUM_MEMS-1:0] remaining;
   logic [ KZ_MEM_IDX_W:0] boundary;
 
+  // The group being planned is a RAM pass or the ROM group
   always_comb begin
     pass_members = '0;
     pass_first   = '0;
@@ -328,9 +372,13 @@ module kz_sched_plan
         pass_first   = first_q[p];
       end
     end
+    if (rom_group) begin
+      pass_members = run_roms;
+      pass_first   = rom_first;
+    end
   end
 
-  // Lowest memory of the current pass still to plan, KZ_NUM_MEMS for none
+  // Lowest memory of the current group still to plan, KZ_NUM_MEMS for none
   assign remaining = left_q | (sum_valid_q ? pending_q : '0);
 
   always_comb begin
@@ -342,33 +390,55 @@ module kz_sched_plan
     end
   end
 
-  // Passes before the current one are planned in full and later ones not at
-  // all. A memory of the current pass is planned, left or pending, and a
-  // planned session is closed and lies within the sessions of its pass.
+  // RAM passes before the current one are planned in full and later ones not
+  // at all. A RAM of the current pass is planned, left or pending, and a
+  // planned session is closed and lies within the sessions of its pass, all
+  // of them before the ROM group.
   for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_check_mem
-    for (genvar p = 0; p < PASSES; p++) begin : g_check_pass
+    if (ROMS[m]) begin : g_rom
       logic                  planned;
       logic                  member;
       logic [KZ_SESSION_W:0] session;
-      logic [KZ_SESSION_W:0] pass_end;
 
-      assign planned  = (session_of[m][p] != NONE);
-      assign member   = run_mask_q[m] && pass_mask[p][m];
-      assign session  = {1'b0, session_of[m][p]};
-      assign pass_end = (p + 1 < PASSES) ? first_q[(p+1)%PASSES] : '1;
+      assign planned = (session_of[m][0] != NONE);
+      assign member  = run_mask_q[m];
+      assign session = {1'b0, session_of[m][0]};
 
-      `KZ_ASSERT(a_planned_closed, !planned || member && (session < count_q), clk_i, rst_ni)
-      `KZ_ASSERT(a_planned_pass, !planned || (first_q[p] <= session) && (session < pass_end), clk_i,
-                 rst_ni)
-      `KZ_ASSERT(a_pass_before, (32'(pass_q) <= p) || !member || planned, clk_i, rst_ni)
-      if (p > 0) begin : g_later
-        `KZ_ASSERT(a_pass_after, (32'(pass_q) >= p) || !planned, clk_i, rst_ni)
-      end
-      `KZ_ASSERT(a_planned_below,
-                 (32'(pass_q) != p) || !planned || ((KZ_MEM_IDX_W + 1)'(m) < boundary), clk_i,
-                 rst_ni)
-      `KZ_ASSERT(a_pass_now, (32'(pass_q) != p) || !member || ($countones(
+      `KZ_ASSERT(a_rom_closed, !planned || member && (rom_first <= session) && (session < count_q),
+                 clk_i, rst_ni)
+      `KZ_ASSERT(a_rom_later, rom_group || !planned, clk_i, rst_ni)
+      `KZ_ASSERT(a_rom_below, !planned || ((KZ_MEM_IDX_W + 1)'(m) < boundary), clk_i, rst_ni)
+      `KZ_ASSERT(a_rom_now, !rom_group || !member || ($countones(
                  {planned, left_q[m], sum_valid_q && pending_q[m]}) == 1), clk_i, rst_ni)
+    end else begin : g_ram
+      for (genvar p = 0; p < PASSES; p++) begin : g_check_pass
+        logic                  planned;
+        logic                  member;
+        logic [KZ_SESSION_W:0] session;
+        logic [KZ_SESSION_W:0] pass_end;
+
+        assign planned  = (session_of[m][p] != NONE);
+        assign member   = run_mask_q[m] && pass_mask[p][m];
+        assign session  = {1'b0, session_of[m][p]};
+        assign pass_end = (p + 1 < PASSES) ? first_q[(p+1)%PASSES] : rom_first;
+
+        `KZ_ASSERT(a_planned_closed, !planned || member && (session < count_q), clk_i, rst_ni)
+        `KZ_ASSERT(
+            a_planned_pass,
+            !planned || (first_q[p] <= session) && (session < pass_end) && (session < rom_first),
+            clk_i, rst_ni)
+        `KZ_ASSERT(a_pass_before, (32'(pass_q) <= p) || !member || planned, clk_i, rst_ni)
+        `KZ_ASSERT(a_group_before, !rom_group || !member || planned, clk_i, rst_ni)
+        if (p > 0) begin : g_later
+          `KZ_ASSERT(a_pass_after, (32'(pass_q) >= p) || !planned, clk_i, rst_ni)
+        end
+        `KZ_ASSERT(
+            a_planned_below,
+            (32'(pass_q) != p) || rom_group || !planned || ((KZ_MEM_IDX_W + 1)'(m) < boundary),
+            clk_i, rst_ni)
+        `KZ_ASSERT(a_pass_now, (32'(pass_q) != p) || !member || ($countones(
+                   {planned, left_q[m], sum_valid_q && pending_q[m]}) == 1), clk_i, rst_ni)
+      end
     end
   end
 
@@ -382,21 +452,68 @@ module kz_sched_plan
                (KZ_SESSION_W + 2)'(KZ_NUM_MEMS)),
                clk_i, rst_ni)
     `KZ_ASSERT(a_first_empty, (32'(pass_q) >= p) || (first_q[p] == '1), clk_i, rst_ni)
+    `KZ_ASSERT(a_first_members,
+               (32'(pass_q) < p) || ({1'b0, first_q[p]} <= {1'b0, first_q[p-1]} +
+               (KZ_SESSION_W + 2)'($countones(
+               run_mask_q & pass_mask[p-1]))), clk_i, rst_ni)
+  end
+
+  // The ROM group follows the last RAM pass, or opens a run of ROMs alone
+  if (HAS_ROMS) begin : g_check_group
+    logic                  run_has_rams;
+    logic [KZ_SESSION_W:0] last_first;
+    logic [KZ_NUM_MEMS-1:0] last_members;
+
+    assign run_has_rams = ((run_mask_q & ~ROMS) != '0);
+
+    always_comb begin
+      last_first   = '0;
+      last_members = '0;
+      for (int unsigned p = 0; p < PASSES; p++) begin
+        if (32'(pass_q) == p) begin
+          last_first   = first_q[p];
+          last_members = pass_mask[p];
+        end
+      end
+    end
+
+    `KZ_ASSERT(a_group_first, rom_group || (rom_first == '1), clk_i, rst_ni)
+    `KZ_ASSERT(a_group_after,
+               !rom_group || (run_has_rams ? (last_first < rom_first) &&
+               ({1'b0, rom_first} <= {1'b0, last_first} + (KZ_SESSION_W + 2)'(KZ_NUM_MEMS))
+               : (rom_first == '0) && (pass_q == '0)),
+               clk_i, rst_ni)
+    `KZ_ASSERT(a_group_members,
+               !rom_group || !run_has_rams || ({1'b0, rom_first} <= {1'b0, last_first} +
+               (KZ_SESSION_W + 2)'($countones(
+               run_mask_q & ~ROMS & last_members))), clk_i, rst_ni)
+    `KZ_ASSERT(a_group_roms, !rom_group || (run_roms != '0), clk_i, rst_ni)
+    `KZ_ASSERT(a_group_rams, run_has_rams || rom_group || (run_mask_q == '0), clk_i, rst_ni)
   end
 
   `KZ_ASSERT(a_first_zero, first_q[0] == '0, clk_i, rst_ni)
   `KZ_ASSERT(a_first_counted, pass_first <= count_q, clk_i, rst_ni)
   `KZ_ASSERT(a_pass_sessions,
              {1'b0, count_q} <= {1'b0, pass_first} + (KZ_SESSION_W + 2)'(boundary), clk_i, rst_ni)
+  `KZ_ASSERT(
+      a_pass_planned,
+      (run_mask_q == '0) || {1'b0, count_q} <= {1'b0, pass_first} + (KZ_SESSION_W + 2)'($countones
+      (pass_members & ~remaining)), clk_i, rst_ni)
   `KZ_ASSERT(a_sets_in_pass, ((left_q | (sum_valid_q ? pending_q : '0)) & ~pass_members) == '0,
              clk_i, rst_ni)
   `KZ_ASSERT(a_plan_done, planning || (next_pass_mask == '0), clk_i, rst_ni)
+  `KZ_ASSERT(a_plan_roms, planning || rom_group || (run_roms == '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_take_empty, close && (pending_q != '0) && (take == '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_close_empty, close && (pending_q == '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_count_over, count_q > (KZ_SESSION_W + 1)'(COUNT_MAX), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_pass_over, 32'(pass_q) >= PASSES, clk_i, rst_ni)
   `KZ_ASSERT(a_take_in_run, !close || ((take & ~run_mask_q) == '0), clk_i, rst_ni)
   `KZ_ASSERT(a_take_in_pass, !close || ((take & ~pass_members) == '0), clk_i, rst_ni)
-  `KZ_ASSERT_KNOWN(a_plan_known, {ready_o, exists_o, count_o, session_pass_o}, clk_i, rst_ni)
+  `KZ_ASSERT(
+      a_session_kind,
+      !ready_o || (session_rom_o ? ((session_mask_o & ~ROMS) == '0) : ((session_mask_o & ROMS) == '0)),
+      clk_i, rst_ni)
+  `KZ_ASSERT_KNOWN(a_plan_known, {ready_o, exists_o, count_o, session_pass_o, session_rom_o},
+                   clk_i, rst_ni)
 
 endmodule

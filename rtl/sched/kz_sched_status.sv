@@ -6,7 +6,9 @@
 
 module kz_sched_status
   import kz_pkg::*;
-(
+#(
+    parameter kz_cluster_cfg_t MEM_CFG = KZ_DEFAULT_CFG
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -25,6 +27,10 @@ module kz_sched_status
     input logic                    transparent_i,
     input logic                    abort_pending_i,
     input logic                    content_risk_i,
+    input logic                    rom_session_i,
+
+    // Tested bits of the ROMs
+    input logic [KZ_NUM_MEMS-1:0] rom_tested_i,
 
     // Content loss
     input logic                   clear_i,
@@ -47,6 +53,10 @@ module kz_sched_status
   // A failing signature shows as a new fail_mask bit, and the bit is passed
   // to the status in the same cycle so that both fields rise together. Only
   // a rising bit counts, which lets a clear take effect after the verdict.
+  // The fail bit of a ROM marks a failing ROM signature, and a ROM never
+  // loses content.
+  localparam logic [KZ_NUM_MEMS-1:0] ROMS = kz_rom_mask(MEM_CFG);
+
   logic [KZ_NUM_MEMS-1:0] fail_mask_q;
   logic [KZ_NUM_MEMS-1:0] lost_now;
   logic [KZ_NUM_MEMS-1:0] content_lost_q;
@@ -55,7 +65,7 @@ module kz_sched_status
   always_comb begin
     lost_now = lost_set_i;
     if (transparent_i) begin
-      lost_now = lost_now | (diag_status_i.fail_mask & ~fail_mask_q & run_mask_i);
+      lost_now = lost_now | (diag_status_i.fail_mask & ~fail_mask_q & run_mask_i & ~ROMS);
     end
   end
 
@@ -75,7 +85,8 @@ module kz_sched_status
   // Snapshot
   // ---------------------------------------------------------------------------
   // Diagnosis fields are taken straight from the kz_diag registers to avoid
-  // a second copy of the fail counters.
+  // a second copy of the fail counters. A failing ROM leaves the cluster
+  // unrepairable until the next run clears fail_mask.
   always_comb begin
     status_o                 = '0;
     status_o.busy            = busy_i;
@@ -103,12 +114,15 @@ module kz_sched_status
     status_o.abort_pending   = abort_pending_i;
     status_o.content_risk    = content_risk_i;
     status_o.content_lost    = content_lost_q | lost_now;
+    status_o.rom_tested      = rom_tested_i & ROMS;
+    status_o.rom_session     = rom_session_i;
     for (int m = 0; m < KZ_NUM_MEMS; m++) begin
       status_o.solution_valid[m]  = bira_sol_i[m].valid;
       status_o.repairable_mask[m] = bira_sol_i[m].valid & bira_sol_i[m].repairable;
     end
     status_o.repairable = (status_o.solution_valid != '0) &&
-                          (status_o.repairable_mask == status_o.solution_valid);
+                          (status_o.repairable_mask == status_o.solution_valid) &&
+                          ((diag_status_i.fail_mask & ROMS) == '0);
   end
 
   // ---------------------------------------------------------------------------
@@ -117,6 +131,7 @@ module kz_sched_status
   `KZ_ASSERT(a_lost_sticky, clear_i || ((content_lost_q & ~content_lost_d) == '0), clk_i, rst_ni)
   `KZ_ASSERT(a_lost_kept, (lost_now & ~content_lost_d) == '0, clk_i, rst_ni)
   `KZ_ASSERT(a_lost_in_run, (lost_now & ~run_mask_i) == '0, clk_i, rst_ni)
+  `KZ_ASSERT(a_lost_no_rom, (lost_now & ROMS) == '0, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(a_lost_known, content_lost_q, clk_i, rst_ni)
 
 endmodule

@@ -16,6 +16,7 @@ module kz_seq
     input  logic     [      KZ_LOG2_W-1:0] depth_log2_i,
     input  logic     [   KZ_SESSION_W-1:0] session_i,
     input  logic     [ KZ_PORT_PASS_W-1:0] port_pass_i,
+    input  logic                           rom_i,
     input  logic                           transparent_i,
     input  kz_pass_e                       pass_i,
     input  logic                           comp_allowed_i,
@@ -100,6 +101,7 @@ module kz_seq
   logic                      single_step_q;
   logic [  KZ_SESSION_W-1:0] session_q;
   logic [KZ_PORT_PASS_W-1:0] port_pass_q;
+  logic                      rom_q;
   logic                      transparent_q;
   kz_pass_e                  pass_q;
   logic                      comp_allowed_q;
@@ -117,9 +119,10 @@ module kz_seq
 
   // A transparent start with an algorithm that cannot run transparently
   // starts a normal run, so the walker never meets an element that opens with
-  // a write. A transparent run uses the solid background alone.
-  assign start_transparent = transparent_i && KZ_ALG_TRANSPARENT[alg_i];
-  assign start_bg_set      = start_transparent ? BG_SOLID : bg_set_i;
+  // a write. A transparent run and a ROM session use the solid background
+  // alone, and a ROM session is never transparent.
+  assign start_transparent = transparent_i && KZ_ALG_TRANSPARENT[alg_i] && !rom_i;
+  assign start_bg_set      = (start_transparent || rom_i) ? BG_SOLID : bg_set_i;
 
   assign predict   = transparent_q && (pass_q == KZ_PASS_PREDICT);
   assign test_pass = transparent_q && (pass_q == KZ_PASS_TEST);
@@ -133,6 +136,7 @@ module kz_seq
       single_step_q  <= 1'b0;
       session_q      <= '0;
       port_pass_q    <= '0;
+      rom_q          <= 1'b0;
       transparent_q  <= 1'b0;
       pass_q         <= KZ_PASS_PREDICT;
       comp_allowed_q <= 1'b0;
@@ -144,6 +148,7 @@ module kz_seq
       single_step_q  <= (depth_log2 == '0);
       session_q      <= session_i;
       port_pass_q    <= port_pass_i;
+      rom_q          <= rom_i;
       transparent_q  <= start_transparent;
       pass_q         <= start_transparent ? pass_i : KZ_PASS_PREDICT;
       comp_allowed_q <= comp_allowed_i;
@@ -222,7 +227,8 @@ module kz_seq
                                     (pending_q && restore_end_q));
   assign live           = run_q && !stopping;
   assign ready          = live && cand_valid_q && (bubble_left_q == '0);
-  assign needs_credit   = !cand_uop_q.write || (cand_comp_q.kind != KZ_COMP_NONE);
+  // ROM reads compare nothing, so they never wait for diagnosis credit
+  assign needs_credit   = !rom_q && (!cand_uop_q.write || (cand_comp_q.kind != KZ_COMP_NONE));
   assign issue          = ready && (!needs_credit || credit_i);
   assign hold           = ready && needs_credit && !credit_i;
   assign elem_done      = issue && cand_last_op_q && cand_last_step_q;
@@ -242,8 +248,8 @@ module kz_seq
   assign finish         = stopping || finish_prog;
 
   // An abort taken in the cycle of the END still ends the pass without a
-  // verdict.
-  assign pass_end       = finish_prog && (slot_kind_q == SLOT_END) && transparent_q &&
+  // verdict. The end of a ROM session is marked the same way.
+  assign pass_end       = finish_prog && (slot_kind_q == SLOT_END) && (transparent_q || rom_q) &&
                           !pending_q && !abort_i;
 
   // ---------------------------------------------------------------------------
@@ -329,6 +335,7 @@ module kz_seq
       .ucode_addr_i  (ucode_addr_i),
       .ucode_data_i  (ucode_data_i),
       .alg_i         (alg_q),
+      .rom_test_i    (rom_q),
       .addr_i        (pc_q[KZ_UCODE_ADDR_W-1:0]),
       .predict_i     (predict),
       .first_elem_i  (walk_first_q),
@@ -663,8 +670,10 @@ module kz_seq
   `KZ_ASSERT_NEVER(start_while_busy_a, start_i && run_q, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(ucode_write_busy_a, ucode_we_i && busy_o, clk_i, rst_ni)
   `KZ_ASSERT(op_only_busy_a, op_o.valid |-> busy_o, clk_i, rst_ni)
-  `KZ_ASSERT(read_needs_credit_a, op_o.valid && !op_o.write |-> $past(credit_i), clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(read_without_credit_a, issue && !cand_uop_q.write && !credit_i, clk_i, rst_ni)
+  `KZ_ASSERT(read_needs_credit_a, op_o.valid && !op_o.write && !rom_q |-> $past(credit_i), clk_i,
+             rst_ni)
+  `KZ_ASSERT_NEVER(read_without_credit_a, issue && !cand_uop_q.write && !credit_i && !rom_q, clk_i,
+                   rst_ni)
   `KZ_ASSERT(comp_needs_credit_a, op_o.valid && op_o.comp != KZ_COMP_NONE |-> $past(credit_i),
              clk_i, rst_ni)
   `KZ_ASSERT_NEVER(comp_without_credit_a, issue && needs_credit && !credit_i, clk_i, rst_ni)
@@ -692,12 +701,48 @@ module kz_seq
   `KZ_ASSERT_NEVER(predict_write_a, op_o.valid && op_o.write && predict, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(first_on_write_a, op_o.first && op_o.write, clk_i, rst_ni)
   `KZ_ASSERT(pass_end_idle_a, op_o.pass_end |-> done_o && !op_o.valid, clk_i, rst_ni)
-  `KZ_ASSERT(pass_end_transparent_a, op_o.pass_end |-> transparent_q, clk_i, rst_ni)
+  `KZ_ASSERT(pass_end_transparent_a, op_o.pass_end |-> transparent_q || rom_q, clk_i, rst_ni)
   `KZ_ASSERT(normal_op_fields_a,
              op_o.valid && !transparent_q |-> !op_o.first && op_o.pass == KZ_PASS_PREDICT, clk_i,
              rst_ni)
   `KZ_ASSERT(pending_in_test_a, abort_pending_o |-> test_pass && busy_o, clk_i, rst_ni)
   `KZ_ASSERT(bubble_in_test_a, bubble_left_q != '0 |-> test_pass, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(rom_transparent_a, rom_q && transparent_q, clk_i, rst_ni)
+  `KZ_ASSERT(rom_read_only_a,
+             op_o.valid && rom_q |-> !op_o.write && op_o.comp == KZ_COMP_NONE && !op_o.first,
+             clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(rom_frozen_a, frozen_o && rom_q, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(rom_pausing_a, pausing_o && rom_q, clk_i, rst_ni)
+
+  // A ROM session issues its 2n reads back to back, and only a session that
+  // issued all of them without an abort or a stop ends with one marker
+  localparam int unsigned ROM_COUNT_W = KZ_STEP_W + 2;
+
+  logic [ROM_COUNT_W-1:0] rom_reads_q;
+  logic [ROM_COUNT_W-1:0] rom_total;
+  logic                   rom_cut_q;
+
+  assign rom_total = single_step_q ? ROM_COUNT_W'(2)
+                                   : (ROM_COUNT_W'(step_penult_q) + ROM_COUNT_W'(2)) << 1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rom_reads_q <= '0;
+      rom_cut_q   <= 1'b0;
+    end else if (start) begin
+      rom_reads_q <= '0;
+      rom_cut_q   <= 1'b0;
+    end else begin
+      if (op_o.valid) rom_reads_q <= rom_reads_q + ROM_COUNT_W'(1);
+      if (run_q && (abort_i || abort_now_i || stop_i)) rom_cut_q <= 1'b1;
+    end
+  end
+
+  `KZ_ASSERT(rom_marker_complete_a, op_o.pass_end && rom_q |-> rom_reads_q == rom_total, clk_i,
+             rst_ni)
+  `KZ_ASSERT(rom_marker_once_a, done_o && rom_q && !rom_cut_q |-> op_o.pass_end, clk_i, rst_ni)
+  `KZ_ASSERT(rom_no_bubble_a, rom_q && $past(op_o.valid) && !op_o.valid |-> done_o, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(rom_too_many_a, op_o.valid && rom_q && (rom_reads_q >= rom_total), clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(op_valid_known_a, op_o.valid, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(busy_known_a, busy_o, clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(done_known_a, done_o, clk_i, rst_ni)

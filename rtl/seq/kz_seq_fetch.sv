@@ -12,6 +12,7 @@ module kz_seq_fetch
     input  logic          [KZ_UCODE_ADDR_W-1:0]                  ucode_addr_i,
     input  logic          [     KZ_UCODE_W-1:0]                  ucode_data_i,
     input  logic          [       KZ_ALG_W-1:0]                  alg_i,
+    input  logic                                                 rom_test_i,
     input  logic          [KZ_UCODE_ADDR_W-1:0]                  addr_i,
     input  logic                                                 predict_i,
     input  logic                                                 first_elem_i,
@@ -36,12 +37,28 @@ module kz_seq_fetch
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
+  // ROM test program
+  // ---------------------------------------------------------------------------
+  // Every ROM session runs up(R0) down(R0) end. It is no algorithm of the
+  // setup, so neither table holds it.
+  function automatic kz_insn_t rom_test_insn(input logic [KZ_UCODE_ADDR_W-1:0] addr);
+    kz_insn_t insn;
+    insn        = '0;
+    insn.kind   = (addr > KZ_UCODE_ADDR_W'(1)) ? KZ_INSN_END : KZ_INSN_ELEM;
+    insn.dir    = (addr == KZ_UCODE_ADDR_W'(1)) ? KZ_DIR_DOWN : KZ_DIR_UP;
+    insn.count  = 3'd1;
+    insn.ops[0] = KZ_UOP_R0;
+    return insn;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Instruction and companion words
   // ---------------------------------------------------------------------------
   logic          insn_we;
   kz_comp_word_t comp_wdata;
   kz_insn_t      ram_insn;
   kz_insn_t      rom_insn;
+  kz_insn_t      test_insn;
   kz_insn_t      insn;
   kz_comp_word_t ram_comp;
   kz_comp_word_t rom_comp;
@@ -83,8 +100,21 @@ module kz_seq_fetch
       .comp_o(rom_comp)
   );
 
-  assign insn      = (alg_i == ALG_RAM) ? ram_insn : rom_insn;
-  assign comp_word = (alg_i == ALG_RAM) ? ram_comp : rom_comp;
+  assign test_insn = rom_test_insn(addr_i);
+
+  always_comb begin
+    if (rom_test_i) begin
+      insn      = test_insn;
+      comp_word = '0;
+    end else if (alg_i == ALG_RAM) begin
+      insn      = ram_insn;
+      comp_word = ram_comp;
+    end else begin
+      insn      = rom_insn;
+      comp_word = rom_comp;
+    end
+  end
+
   assign kind_o    = insn.kind;
   assign down_o    = (insn.dir == KZ_DIR_DOWN);
   assign restore_o = insn.restore;

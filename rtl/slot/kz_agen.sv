@@ -62,6 +62,11 @@ module kz_agen
 
   localparam logic [KZ_SPARE_MAX-1:0] SPARE_ROWS = KZ_SPARE_MAX'((32'd1 << CFG.spare_rows) - 32'd1);
 
+  // A ROM takes part only in ROM sessions, where it reads the plain word
+  // address in fast-column order. Its compare uses no background, so its
+  // scramble is never applied.
+  localparam logic IS_ROM = kz_is_rom(CFG);
+
   // verilog_format: off  Verible does not align localparam values
   localparam int unsigned ROW_SOURCE = 32'(CFG.scramble.row_perm[0]);
   localparam int unsigned COL_SOURCE = 32'(CFG.scramble.col_perm[0]);
@@ -141,6 +146,7 @@ module kz_agen
   // ---------------------------------------------------------------------------
   // Address and activity
   // ---------------------------------------------------------------------------
+  kz_order_e                 order;
   logic [     KZ_ADDR_W-1:0] logical;
   logic [      KZ_ROW_W-1:0] row_field;
   logic [      KZ_COL_W-1:0] col_field;
@@ -152,7 +158,8 @@ module kz_agen
   logic                      row_bit;
   logic                      col_bit;
 
-  assign logical = kz_logical_addr(CFG, spare_region_i, order_i, op_i.down, op_i.step);
+  assign order   = IS_ROM ? KZ_ORDER_FAST_COLUMN : order_i;
+  assign logical = kz_logical_addr(CFG, spare_region_i, order, op_i.down, op_i.step);
 
   assign in_range = spare_region_i ? ((op_i.step & ~SPARE_MASK) == '0)
                                    : ((op_i.step & ~MAIN_MASK) == '0);
@@ -160,7 +167,8 @@ module kz_agen
   assign spare_index = logical[MUX_LOG2+:KZ_SPARE_IDX_W];
   assign spare_ok = !spare_region_i || SPARE_ROWS[spare_index];
   assign active = testing_i && op_i.valid && in_range && spare_ok;
-  assign pass_end = testing_i && op_i.pass_end;
+  // A ROM idles through a spare-region run, so no marker reaches its compare
+  assign pass_end = testing_i && op_i.pass_end && !(IS_ROM && spare_region_i);
 
   // A permutation entry that points past the memory's own row or column bits
   // reads a zero from the extended field instead of a neighbouring field.
@@ -168,8 +176,9 @@ module kz_agen
   assign col_field = KZ_COL_W'(logical & KZ_ADDR_W'((32'd1 << MUX_LOG2) - 32'd1));
 
   // Only bit 0 of the physical row and column select reaches the backgrounds
-  assign row_bit = spare_region_i ? spare_index[0] : row_field[ROW_SOURCE] ^ ROW_INVERT;
-  assign col_bit = (MUX_LOG2 == 0) ? 1'b0 : col_field[COL_SOURCE] ^ COL_INVERT;
+  assign row_bit = IS_ROM ? 1'b0 : spare_region_i ? spare_index[0]
+                                                  : row_field[ROW_SOURCE] ^ ROW_INVERT;
+  assign col_bit = (IS_ROM || MUX_LOG2 == 0) ? 1'b0 : col_field[COL_SOURCE] ^ COL_INVERT;
 
   // ---------------------------------------------------------------------------
   // Companion address
@@ -292,6 +301,12 @@ module kz_agen
 
     if (active) begin
       port_d[0].raw = raw_i;
+    end
+
+    // A ROM drives raw and spare_row low in every run
+    if (IS_ROM) begin
+      port_d[0].raw       = 1'b0;
+      port_d[0].spare_row = 1'b0;
     end
   end
 
@@ -425,6 +440,22 @@ module kz_agen
   `KZ_ASSERT_NEVER(a_comp_spare_region, comp_asked && spare_region_i, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_same_beside_write, comp_asked && op_i.write && (op_i.comp == KZ_COMP_SAME),
                    clk_i, rst_ni)
+
+  // A ROM only reads, at step k going up and at D-1-k going down
+  if (IS_ROM) begin : g_rom_check
+    logic [KZ_ADDR_W-1:0] plain;
+
+    assign plain = KZ_ADDR_W'(op_i.down ? MAIN_MASK - op_i.step : op_i.step);
+
+    `KZ_ASSERT_NEVER(a_rom_write, active && op_i.write, clk_i, rst_ni)
+    `KZ_ASSERT_NEVER(a_rom_companion, comp_issue, clk_i, rst_ni)
+    `KZ_ASSERT(a_rom_plain, !active || spare_region_i || (logical == plain), clk_i, rst_ni)
+    `KZ_ASSERT_NEVER(a_rom_spare, active && spare_region_i, clk_i, rst_ni)
+    `KZ_ASSERT_NEVER(a_rom_pins,
+                     port_q[0].we || port_q[0].raw || port_q[0].spare_row ||
+                     (port_q[0].wmask != '0) || (port_q[0].wdata != '0),
+                     clk_i, rst_ni)
+  end
 
   for (genvar p = 0; p < KZ_PORTS_MAX; p++) begin : g_port_check
     `KZ_ASSERT_NEVER(a_step_past_depth, port_q[p].ce && ((port_q[p].addr & ~MAIN_MASK) != '0),

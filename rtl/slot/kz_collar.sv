@@ -6,7 +6,8 @@ module kz_collar
   import kz_pkg::*;
   import kz_misr_pkg::*;
 #(
-    parameter kz_mem_cfg_t CFG = KZ_DEFAULT_CFG[0]
+    parameter kz_mem_cfg_t                    CFG       = KZ_DEFAULT_CFG[0],
+    parameter logic        [KZ_ROM_SIG_W-1:0] SIGNATURE = '0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -15,6 +16,12 @@ module kz_collar
     input logic transparent_i,
     input logic flush_i,
     input logic grant_i,
+
+    // ROM session and acceptance of a run with this memory, read by a ROM only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic rom_i,
+    input logic start_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Expected-data descriptors from kz_agen (S3)
     input logic                        read_i,
@@ -50,9 +57,14 @@ module kz_collar
     output logic [KZ_TDATA_W-1:0] cmp_syndrome_o,
     output logic [  KZ_ROW_W-1:0] cmp_row_o,
 
-    // Transparent run, failing signature (S8) and base word
+    // Failing signature of a transparent pass or a ROM (S8), base word
     output logic                  verdict_o,
-    output logic [KZ_TDATA_W-1:0] base_o
+    output logic [KZ_TDATA_W-1:0] base_o,
+
+    // ROM tested and failed bits and signature
+    output logic                    rom_tested_o,
+    output logic                    rom_failed_o,
+    output logic [KZ_ROM_SIG_W-1:0] rom_sig_o
 );
 
   `include "kz_assert.svh"
@@ -67,6 +79,7 @@ module kz_collar
   localparam int unsigned MAIN_ROW_W    = 32'(CFG.depth_log2) - 32'(CFG.mux_log2);
   localparam int unsigned ROW_W         = (MAIN_ROW_W > KZ_SPARE_IDX_W) ? MAIN_ROW_W : KZ_SPARE_IDX_W;
   localparam int unsigned MISR_W        = (WIDTH > KZ_MISR_MIN_W) ? WIDTH : KZ_MISR_MIN_W;
+  localparam logic        ROM           = kz_is_rom(CFG);
 
   localparam logic [KZ_TDATA_W-1:0] WIDTH_MASK = KZ_TDATA_W'((77'd1 << WIDTH) - 77'd1);
   localparam logic [KZ_TDATA_W-1:0] TEST_MASK  = KZ_TDATA_W'((77'd1 << TEST_W) - 77'd1);
@@ -107,7 +120,8 @@ module kz_collar
   // Expected-data pipeline (S4 to S7)
   // ---------------------------------------------------------------------------
   // A transparent run compacts its reads into the signature instead of
-  // comparing them, so they travel as sign and never as read.
+  // comparing them, so they travel as sign and never as read. A ROM
+  // compares no read and has a signature path of its own.
   typedef struct packed {
     logic       read;
     logic       raw;
@@ -129,16 +143,16 @@ module kz_collar
       expect_q <= '0;
     end else begin
       expect_q[0] <= '{
-          read: read_i && !transparent_i,
+          read: read_i && !transparent_i && !ROM,
           raw: raw_i,
           pol: pol_i,
           bg: bg_i,
           row: row_i,
           col: col_i,
-          sign: read_i && transparent_i,
+          sign: read_i && transparent_i && !ROM,
           first: first_i,
           pass: pass_i,
-          pass_end: pass_end_i && transparent_i
+          pass_end: pass_end_i && transparent_i && !ROM
       };
       for (int unsigned s = 1; s < EXPECT_STAGES; s++) begin
         expect_q[s] <= expect_q[s-1];
@@ -447,6 +461,7 @@ module kz_collar
   logic [MISR_W-1:0] misr_q;
   logic [MISR_W-1:0] predicted_q;
   logic              verdict_q;
+  logic              rom_fail;
 
   assign restored  = read_data[WIDTH-1:0] ^ expected[WIDTH-1:0];
   assign compacted = (compare.pass == KZ_PASS_PREDICT) ? restored : read_data[WIDTH-1:0];
@@ -486,12 +501,89 @@ module kz_collar
     if (!rst_ni) begin
       verdict_q <= 1'b0;
     end else begin
-      verdict_q <= compare.pass_end && (compare.pass == KZ_PASS_TEST) && (misr_q != predicted_q);
+      verdict_q <= (compare.pass_end && (compare.pass == KZ_PASS_TEST) && (misr_q != predicted_q))
+          || rom_fail;
     end
   end
 
   assign verdict_o = verdict_q;
   assign base_o    = KZ_TDATA_W'(base_q);
+
+  // ---------------------------------------------------------------------------
+  // ROM signature (S7) and verdict (S8)
+  // ---------------------------------------------------------------------------
+  // The markers travel beside the expect pipeline, so a read meets its data
+  // and the end marker meets the signature of the last read. The signature
+  // and the tested bit are kept until the next run with this memory starts.
+  logic                    rom_tested;
+  logic                    rom_failed;
+  logic [KZ_ROM_SIG_W-1:0] rom_sig;
+
+  if (ROM) begin : g_rom
+    localparam logic [MISR_W-1:0] EXPECTED = SIGNATURE[MISR_W-1:0];
+
+    typedef struct packed {
+      logic sign;
+      logic last;
+    } rom_step_t;
+
+    rom_step_t [EXPECT_STAGES-1:0] step_q;
+    rom_step_t                     step;
+    logic      [       MISR_W-1:0] sig_next;
+    logic      [       MISR_W-1:0] sig_q;
+    logic                          tested_q;
+    logic                          failed_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        step_q <= '0;
+      end else begin
+        step_q[0] <= '{sign: read_i && rom_i, last: pass_end_i && rom_i};
+        for (int unsigned s = 1; s < EXPECT_STAGES; s++) begin
+          step_q[s] <= step_q[s-1];
+        end
+      end
+    end
+
+    assign step     = step_q[EXPECT_STAGES-1];
+    assign sig_next = {sig_q[MISR_W-2:0], 1'b0} ^ (sig_q[MISR_W-1] ? MISR_POLY : '0)
+                      ^ MISR_W'(read_data[WIDTH-1:0]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sig_q    <= '0;
+        tested_q <= 1'b0;
+        failed_q <= 1'b0;
+      end else if (start_i) begin
+        sig_q    <= '0;
+        tested_q <= 1'b0;
+        failed_q <= 1'b0;
+      end else if (step.last) begin
+        tested_q <= 1'b1;
+        failed_q <= failed_q || (sig_q != EXPECTED);
+      end else if (step.sign) begin
+        sig_q <= sig_next;
+      end
+    end
+
+    assign rom_fail   = step.last && !start_i && (sig_q != EXPECTED);
+    assign rom_tested = tested_q;
+    assign rom_failed = failed_q;
+    assign rom_sig    = KZ_ROM_SIG_W'(sig_q);
+
+    `KZ_ASSUME(e_rom_marker_alone, !(rom_i && read_i && pass_end_i), clk_i, rst_ni)
+    `KZ_ASSERT_NEVER(a_rom_sign_at_end, step.sign && step.last, clk_i, rst_ni)
+    `KZ_ASSERT(a_rom_verdict_failed, !verdict_q || failed_q, clk_i, rst_ni)
+  end else begin : g_ram
+    assign rom_fail   = 1'b0;
+    assign rom_tested = 1'b0;
+    assign rom_failed = 1'b0;
+    assign rom_sig    = '0;
+  end
+
+  assign rom_tested_o = rom_tested;
+  assign rom_failed_o = rom_failed;
+  assign rom_sig_o    = rom_sig;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -515,8 +607,14 @@ module kz_collar
   `KZ_ASSERT_NEVER(a_sign_at_pass_end, compare.sign && compare.pass_end, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_comp_transparent, comp_read_i && transparent_i, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_comp_raw, comp_read_i && raw_i, clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_read_port, read_i && !$onehot(read_port_i & READERS), clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_comp_port, comp_read_i && !$onehot(comp_port_i & READERS), clk_i, rst_ni)
+  // Yosys reads no $onehot, so the proofs see this form
+  function automatic logic single_port(input port_set_t ports);
+    return (ports != '0) && ((ports & (ports - 1'b1)) == '0);
+  endfunction
+
+  `KZ_ASSERT_NEVER(a_read_port, read_i && !single_port(read_port_i & READERS), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_comp_port, comp_read_i && !single_port(comp_port_i & READERS), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_comp_taken, comp_read_i && !COMPANIONS, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_rom_compare, ROM && (fail_q || comp_fail_q || (push != '0)), clk_i, rst_ni)
 
 endmodule

@@ -5,8 +5,9 @@
 module kz_slot
   import kz_pkg::*;
 #(
-    parameter kz_mem_cfg_t CFG   = KZ_DEFAULT_CFG[0],
-    parameter int unsigned INDEX = 0
+    parameter kz_mem_cfg_t                    CFG       = KZ_DEFAULT_CFG[0],
+    parameter int unsigned                    INDEX     = 0,
+    parameter logic        [KZ_ROM_SIG_W-1:0] SIGNATURE = '0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -42,10 +43,16 @@ module kz_slot
     output kz_mem_port_req_t [KZ_PORTS_MAX-1:1]                 mem_port_req_o,
     input  logic             [KZ_PORTS_MAX-1:1][KZ_TDATA_W-1:0] mem_port_rdata_i,
 
-    // Redundancy analysis
+    // Redundancy analysis, idle in a ROM
+    /* verilator lint_off UNUSEDSIGNAL */
     input  kz_bira_ctl_t bira_ctl_i,
     input  kz_repair_t   segment_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output kz_bira_sol_t bira_sol_o,
+
+    // ROM tested bit and signature
+    output logic                    rom_tested_o,
+    output logic [KZ_ROM_SIG_W-1:0] rom_sig_o,
 
     // Boundary register
     input  logic wbr_clk_i,
@@ -67,6 +74,7 @@ module kz_slot
   localparam int unsigned          PORTS       = kz_port_count(CFG);
   localparam logic                 PORT0_READS = kz_port_reads(CFG, 0);
   localparam logic [KZ_DATA_W-1:0] WIDTH_MASK  = KZ_DATA_W'((73'd1 << CFG.width) - 73'd1);
+  localparam logic                 ROM         = kz_is_rom(CFG);
   // verilog_format: on
 
   if (!kz_ports_legal(CFG)) begin : g_illegal_ports
@@ -218,8 +226,10 @@ module kz_slot
   // which in a spare-region run is the spare index.
   logic [ KZ_ADDR_W-1:0] read_addr;
   logic [  KZ_ROW_W-1:0] test_row;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [KZ_TDATA_W-1:0] cmp_syndrome;
   logic [  KZ_ROW_W-1:0] cmp_row;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     read_addr = read_port[0] ? test_req.addr : '0;
@@ -230,8 +240,17 @@ module kz_slot
 
   assign test_row = KZ_ROW_W'(read_addr >> CFG.mux_log2);
 
+  // A ROM idles in a spare-region run, so its end marker makes no compare
+  logic rom_session;
+  logic run_start;
+  logic rom_failed;
+
+  assign rom_session = run_cfg_i.rom && !run_cfg_i.spare_region;
+  assign run_start   = bira_ctl_i.start && bira_ctl_i.mask[INDEX];
+
   kz_collar #(
-      .CFG(CFG)
+      .CFG      (CFG),
+      .SIGNATURE(SIGNATURE)
   ) u_collar (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -239,6 +258,8 @@ module kz_slot
       .transparent_i (run_cfg_i.transparent),
       .flush_i       (flush_i),
       .grant_i       (grant_i),
+      .rom_i         (rom_session),
+      .start_i       (run_start),
       .read_i        (read),
       .read_port_i   (read_port),
       .raw_i         (test_req.raw),
@@ -262,25 +283,34 @@ module kz_slot
       .cmp_syndrome_o(cmp_syndrome),
       .cmp_row_o     (cmp_row),
       .verdict_o     (verdict_o),
-      .base_o        (base)
+      .base_o        (base),
+      .rom_tested_o  (rom_tested_o),
+      .rom_failed_o  (rom_failed),
+      .rom_sig_o     (rom_sig_o)
   );
 
   // ---------------------------------------------------------------------------
   // Redundancy analysis (S9 and later)
   // ---------------------------------------------------------------------------
-  kz_bira #(
-      .CFG  (CFG),
-      .INDEX(INDEX)
-  ) u_bira (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .ctl_i     (bira_ctl_i),
-      .segment_i (segment_i),
-      .fail_i    (fail_o),
-      .syndrome_i(cmp_syndrome),
-      .row_i     (cmp_row),
-      .sol_o     (bira_sol_o)
-  );
+  // A ROM has no spares and its collar never fails a read, so it has no
+  // analyzer and its solution is never valid.
+  if (ROM) begin : g_no_bira
+    assign bira_sol_o = '0;
+  end else begin : g_bira
+    kz_bira #(
+        .CFG  (CFG),
+        .INDEX(INDEX)
+    ) u_bira (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .ctl_i     (bira_ctl_i),
+        .segment_i (segment_i),
+        .fail_i    (fail_o),
+        .syndrome_i(cmp_syndrome),
+        .row_i     (cmp_row),
+        .sol_o     (bira_sol_o)
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -328,6 +358,9 @@ module kz_slot
       !functional || !PORT0_READS || (sys_rdata_o == (mem_rdata_i[KZ_DATA_W-1:0] & WIDTH_MASK)),
       clk_i, rst_ni)
   `KZ_ASSERT(a_ring_conflict_access, !ring_conflict_o || $past(access), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_rom_analyzer, ROM && bira_sol_o.valid, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_rom_fail, ROM && (fail_o || comp_fail_o), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_rom_failed_untested, ROM && rom_failed && !rom_tested_o, clk_i, rst_ni)
 
   for (genvar p = 1; p < KZ_PORTS_MAX; p++) begin : g_port_check
     localparam logic PORT_READS = (p < PORTS) && kz_port_reads(CFG, p);

@@ -51,7 +51,8 @@ module kz_wbr
   // ---------------------------------------------------------------------------
   // Cell counts
   // ---------------------------------------------------------------------------
-  // Port 0 keeps the segment of a single-port memory. Every further port
+  // Port 0 keeps the segment of a single-port memory, also in a ROM, whose
+  // we, wdata, wmask, spare and raw cells never reach the pins. Every further port
   // follows with CE, WE if it writes, the address, data and mask if it
   // writes and spare_row if the memory has spare rows, then its read data if
   // it reads.
@@ -62,7 +63,12 @@ module kz_wbr
   localparam int unsigned PORTS      = kz_port_count(CFG);
   localparam logic        SPARE_ROWS = CFG.spare_rows != '0;
   localparam int unsigned MAX_IN     = 4 + ADDR_BITS + 2 * TEST_W;
+  localparam logic        ROM        = kz_is_rom(CFG);
   // verilog_format: on
+
+  function automatic logic write_cells(input int unsigned port);
+    return (port == 0) || kz_port_writes(CFG, port);
+  endfunction
 
   function automatic logic port_spare(input int unsigned port);
     return (port == 0) || SPARE_ROWS;
@@ -71,7 +77,7 @@ module kz_wbr
   function automatic int unsigned in_cells(input int unsigned port);
     int unsigned cells;
     cells = 1 + ADDR_BITS + (port_spare(port) ? 1 : 0) + ((port == 0) ? 1 : 0);
-    if (kz_port_writes(CFG, port)) cells += 1 + 2 * TEST_W;
+    if (write_cells(port)) cells += 1 + 2 * TEST_W;
     return cells;
   endfunction
 
@@ -94,7 +100,7 @@ module kz_wbr
     cells    = '0;
     cells[0] = req.ce;
     k        = 1;
-    if (kz_port_writes(CFG, port)) begin
+    if (write_cells(port)) begin
       cells[k] = req.we;
       k++;
     end
@@ -102,7 +108,7 @@ module kz_wbr
       cells[k] = req.addr[i];
       k++;
     end
-    if (kz_port_writes(CFG, port)) begin
+    if (write_cells(port)) begin
       for (int unsigned b = 0; b < TEST_W; b++) begin
         cells[k] = req.wdata[b];
         k++;
@@ -128,7 +134,7 @@ module kz_wbr
     req    = '0;
     req.ce = cells[0];
     k      = 1;
-    if (kz_port_writes(CFG, port)) begin
+    if (write_cells(port)) begin
       req.we = cells[k];
       k++;
     end
@@ -136,7 +142,7 @@ module kz_wbr
       req.addr[i] = cells[k];
       k++;
     end
-    if (kz_port_writes(CFG, port)) begin
+    if (write_cells(port)) begin
       for (int unsigned b = 0; b < TEST_W; b++) begin
         req.wdata[b] = cells[k];
         k++;
@@ -190,11 +196,13 @@ module kz_wbr
     for (int unsigned p = 0; p < KZ_PORTS_MAX; p++) begin
       sys_req[p]    = '0;
       sys_req[p].ce = sys_in[p].ce;
-      sys_req[p].we = sys_in[p].we;
       for (int unsigned i = 0; i < ADDR_BITS; i++) sys_req[p].addr[i] = sys_in[p].addr[i];
-      for (int unsigned b = 0; b < WIDTH; b++) begin
-        sys_req[p].wdata[b] = sys_in[p].wdata[b];
-        sys_req[p].wmask[b] = sys_in[p].wmask[b];
+      if (!ROM) begin
+        sys_req[p].we = sys_in[p].we;
+        for (int unsigned b = 0; b < WIDTH; b++) begin
+          sys_req[p].wdata[b] = sys_in[p].wdata[b];
+          sys_req[p].wmask[b] = sys_in[p].wmask[b];
+        end
       end
     end
   end
@@ -318,7 +326,8 @@ module kz_wbr
   // ---------------------------------------------------------------------------
   // CE and WE from the cells pass only while functional_i, apply_i or a
   // conflict-free access_i is high. All three levels contain ready_i, so a
-  // reset turns CE and WE off without a clock edge.
+  // reset turns CE and WE off without a clock edge. A ROM takes only CE and
+  // the address from its cells.
   logic                           drive;
   kz_mem_req_t [KZ_PORTS_MAX-1:0] pins;
 
@@ -329,6 +338,11 @@ module kz_wbr
       pins[p]    = cell_req[p];
       pins[p].ce = cell_req[p].ce && drive;
       pins[p].we = cell_req[p].we && drive;
+    end
+    if (ROM) begin
+      pins[0]      = '0;
+      pins[0].ce   = cell_req[0].ce && drive;
+      pins[0].addr = cell_req[0].addr;
     end
   end
 
@@ -391,5 +405,9 @@ module kz_wbr
   `KZ_ASSERT(a_functional_ce, !functional_i || (pin_ce == sys_ce), clk_i, rst_ni)
   `KZ_ASSERT(a_functional_we, !functional_i || (pin_we == sys_we), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_conflict_access, access_i && conflict_q && (pin_ce != '0), clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(
+      a_rom_pins,
+      ROM && (mem_req_o.we || mem_req_o.wdata != '0 || mem_req_o.wmask != '0 || mem_req_o.spare_row || mem_req_o.raw),
+      clk_i, rst_ni)
 
 endmodule

@@ -7,8 +7,9 @@
 module kz_top
   import kz_pkg::*;
 #(
-    parameter kz_cluster_cfg_t MEM_CFG      = KZ_DEFAULT_CFG,
-    parameter int unsigned     POWER_BUDGET = KZ_DEFAULT_BUDGET
+    parameter kz_cluster_cfg_t   MEM_CFG      = KZ_DEFAULT_CFG,
+    parameter int unsigned       POWER_BUDGET = KZ_DEFAULT_BUDGET,
+    parameter kz_rom_sig_table_t ROM_SIG      = KZ_DEFAULT_ROM_SIG
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -62,6 +63,8 @@ module kz_top
     output logic content_risk_o
 );
 
+  localparam logic [KZ_NUM_MEMS-1:0] ROM_MASK = kz_rom_mask(MEM_CFG);
+
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
@@ -86,6 +89,8 @@ module kz_top
   logic                       wir_extest;
   logic                       wir_intest_ring;
   kz_status_t                 status;
+  logic [KZ_NUM_MEMS-1:0]     rom_tested;
+  kz_rom_sig_table_t          rom_sig;
   logic                       rec_valid;
   kz_record_t                 rec;
   logic                       rec_pop;
@@ -104,7 +109,9 @@ module kz_top
   logic [KZ_NUM_MEMS:0]       wbr_chain;
 
 
-  kz_wsp u_wsp (
+  kz_wsp #(
+      .ROM_MASK(ROM_MASK)
+  ) u_wsp (
       .wrck_i           (wrck_i),
       .wrstn_i          (wrstn_i),
       .selectwir_i      (selectwir_i),
@@ -132,6 +139,7 @@ module kz_top
       .view_sel_valid_o (view_sel_valid),
       .view_sel_o       (view_sel),
       .view_i           (view),
+      .rom_sig_i        (rom_sig),
       .run_busy_i       (status.busy),
       .wbr_clk_o        (wbr_clk),
       .wbr_on_clk_o     (wbr_on_clk),
@@ -245,6 +253,7 @@ module kz_top
       .fuse_busy_i         (fuse_busy),
       .fuse_err_set_i      (fuse_err_set),
       .fuse_status_i       (fuse_status),
+      .rom_tested_i        (rom_tested),
       .seq_start_o         (seq_start),
       .seq_alg_o           (seq_alg),
       .seq_bg_set_o        (seq_bg_set),
@@ -284,7 +293,9 @@ module kz_top
   // ---------------------------------------------------------------------------
   // APB3 slave
   // ---------------------------------------------------------------------------
-  kz_apb u_apb (
+  kz_apb #(
+      .ROM_MASK(ROM_MASK)
+  ) u_apb (
       .clk_i          (clk_i),
       .rst_ni         (rst_clk_n),
       .psel_i         (psel_i),
@@ -310,7 +321,8 @@ module kz_top
       .err_event_i    (err_event),
       .apb_owner_i    (apb_owner),
       .status_i       (status),
-      .bira_sol_i     (bira_sol)
+      .bira_sol_i     (bira_sol),
+      .rom_sig_i      (rom_sig)
   );
 
   // ---------------------------------------------------------------------------
@@ -333,6 +345,7 @@ module kz_top
       .transparent_i  (seq_transparent),
       .pass_i         (seq_pass),
       .port_pass_i    (seq_port_pass),
+      .rom_i          (run_cfg.rom),
       .comp_allowed_i (seq_comp_allowed),
       .abort_i        (seq_abort),
       .abort_now_i    (seq_abort_now),
@@ -433,8 +446,9 @@ module kz_top
   // ---------------------------------------------------------------------------
   for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_slot
     kz_slot #(
-        .CFG  (MEM_CFG[m]),
-        .INDEX(m)
+        .CFG      (MEM_CFG[m]),
+        .INDEX    (m),
+        .SIGNATURE(ROM_SIG[m])
     ) u_slot (
         .clk_i            (clk_i),
         .rst_ni           (rst_clk_n),
@@ -462,6 +476,8 @@ module kz_top
         .bira_ctl_i       (bira_ctl),
         .segment_i        (segment[m]),
         .bira_sol_o       (bira_sol[m]),
+        .rom_tested_o     (rom_tested[m]),
+        .rom_sig_o        (rom_sig[m]),
         .wbr_clk_i        (wbr_clk),
         .wbr_serial_i     (wbr_serial),
         .wbr_ring_i       (wbr_ring),
@@ -503,7 +519,11 @@ module kz_top
       .status_o        (fuse_status)
   );
 
-  assign mem_repair_o   = segment;
+  // A ROM has no repair segment
+  for (genvar m = 0; m < KZ_NUM_MEMS; m++) begin : g_repair
+    assign mem_repair_o[m] = ROM_MASK[m] ? '0 : segment[m];
+  end
+
   assign content_risk_o = sched_content_risk;
 
   // ---------------------------------------------------------------------------
@@ -512,5 +532,10 @@ module kz_top
   `KZ_ASSERT_KNOWN(a_lock_known, lock_o, clk_i, rst_clk_n)
   `KZ_ASSERT_KNOWN(a_content_risk_known, content_risk_o, clk_i, rst_clk_n)
   `KZ_ASSERT_NEVER(a_test_unowned, |(testing & ~owned), clk_i, rst_clk_n)
+  `KZ_ASSERT_NEVER(a_rom_tested_ram, (rom_tested & ~ROM_MASK) != '0, clk_i, rst_clk_n)
+  `KZ_ASSERT_NEVER(a_rom_session_mask, run_cfg.rom && ((run_cfg.session_mask & ~ROM_MASK) != '0),
+                   clk_i, rst_clk_n)
+  `KZ_ASSERT_NEVER(a_rom_failed_go, status.go && ((status.fail_mask & ROM_MASK) != '0), clk_i,
+                   rst_clk_n)
 
 endmodule

@@ -6,7 +6,9 @@
 
 module kz_top_pnr
   import kz_pkg::*;
-(
+#(
+    parameter kz_rom_sig_table_t ROM_SIG = kz_rom_pkg::KZ_PNR_ROM_SIG
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -171,7 +173,8 @@ module kz_top_pnr
   // Engine
   // ---------------------------------------------------------------------------
   kz_top #(
-      .MEM_CFG(KZ_PNR_CFG)
+      .MEM_CFG(KZ_PNR_CFG),
+      .ROM_SIG(ROM_SIG)
   ) u_top (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

@@ -4,7 +4,9 @@
 
 module kz_wsp
   import kz_pkg::*;
-(
+#(
+    parameter logic [KZ_NUM_MEMS-1:0] ROM_MASK = '0
+) (
     // Wrapper serial port
     input  logic wrck_i,
     input  logic wrstn_i,
@@ -37,6 +39,9 @@ module kz_wsp
     output logic         view_sel_valid_o,
     output kz_view_sel_t view_sel_o,
     input  kz_view_t     view_i,
+
+    // Signature of every ROM
+    input kz_rom_sig_table_t rom_sig_i,
 
     // Boundary register
     input  logic run_busy_i,
@@ -116,7 +121,9 @@ module kz_wsp
   kz_ucode_dr_t send_ucode;
   logic         select;
   logic         select_pgm;
+  logic         select_rom;
   kz_view_sel_t select_view;
+  kz_rom_sig_dr_t rom_sig_hold;
   logic         diag_capture;
   logic         diag_update;
   logic         diag_abandon;
@@ -142,11 +149,13 @@ module kz_wsp
       .rec_valid_i   (record_hold_valid),
       .rec_i         (record_hold),
       .view_i        (view_hold),
+      .rom_sig_i     (rom_sig_hold),
       .send_o        (send),
       .send_cmd_o    (send_cmd),
       .send_ucode_o  (send_ucode),
       .select_o      (select),
       .select_pgm_o  (select_pgm),
+      .select_rom_o  (select_rom),
       .select_view_o (select_view),
       .diag_capture_o(diag_capture),
       .diag_update_o (diag_update),
@@ -182,18 +191,40 @@ module kz_wsp
   // ---------------------------------------------------------------------------
   // View selections and fuse programming
   // ---------------------------------------------------------------------------
+  logic [KZ_MEM_IDX_W-1:0] rom_sel;
+
   kz_wsp_view u_view (
       .wrck_i          (wrck_i),
       .wrck_rst_ni     (wrck_crossing_rst_n),
       .select_i        (select),
       .select_pgm_i    (select_pgm),
+      .select_rom_i    (select_rom),
       .select_view_i   (select_view),
       .clk_i           (clk_i),
       .clk_rst_ni      (clk_crossing_rst_n),
       .fuse_pgm_o      (fuse_pgm_o),
       .view_sel_valid_o(view_sel_valid_o),
-      .view_sel_o      (view_sel_o)
+      .view_sel_o      (view_sel_o),
+      .sel_rst_ni      (clk_rst_n),
+      .rom_sel_o       (rom_sel)
   );
+
+  // ---------------------------------------------------------------------------
+  // ROM signature view
+  // ---------------------------------------------------------------------------
+  // Registered on clk and sent with the status snapshot
+  kz_rom_sig_dr_t rom_view_q;
+
+  always_ff @(posedge clk_i or negedge clk_rst_n) begin
+    if (!clk_rst_n) begin
+      rom_view_q <= '0;
+    end else begin
+      rom_view_q.index     <= rom_sel;
+      rom_view_q.rom       <= ROM_MASK[rom_sel];
+      rom_view_q.valid     <= ROM_MASK[rom_sel] && status_i.rom_tested[rom_sel];
+      rom_view_q.signature <= ROM_MASK[rom_sel] ? rom_sig_i[rom_sel] : '0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Status and view snapshot
@@ -203,10 +234,12 @@ module kz_wsp
       .clk_rst_ni (clk_rst_n),
       .status_i   (status_i),
       .view_i     (view_i),
+      .rom_sig_i  (rom_view_q),
       .wrck_i     (wrck_i),
       .wrck_rst_ni(wrck_status_rst_n),
       .status_o   (status_hold),
-      .view_o     (view_hold)
+      .view_o     (view_hold),
+      .rom_sig_o  (rom_sig_hold)
   );
 
   // ---------------------------------------------------------------------------

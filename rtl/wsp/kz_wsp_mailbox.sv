@@ -5,15 +5,17 @@
 module kz_wsp_mailbox
   import kz_pkg::*;
 (
-    input logic       clk_i,
-    input logic       clk_rst_ni,
-    input kz_status_t status_i,
-    input kz_view_t   view_i,
+    input logic           clk_i,
+    input logic           clk_rst_ni,
+    input kz_status_t     status_i,
+    input kz_view_t       view_i,
+    input kz_rom_sig_dr_t rom_sig_i,
 
-    input  logic       wrck_i,
-    input  logic       wrck_rst_ni,
-    output kz_status_t status_o,
-    output kz_view_t   view_o
+    input  logic           wrck_i,
+    input  logic           wrck_rst_ni,
+    output kz_status_t     status_o,
+    output kz_view_t       view_o,
+    output kz_rom_sig_dr_t rom_sig_o
 );
 
   `include "kz_assert.svh"
@@ -23,7 +25,7 @@ module kz_wsp_mailbox
   // ---------------------------------------------------------------------------
   // A new snapshot is sent in the first cycle the last one is acknowledged.
   // Its number is counted here, so that each number reaches WRCK once.
-  localparam int unsigned SNAPSHOT_W = $bits(kz_status_t) + $bits(kz_view_t);
+  localparam int unsigned SNAPSHOT_W = $bits(kz_status_t) + $bits(kz_view_t) + KZ_ROM_SIG_DR_W;
 
   logic                        busy;
   logic                        valid;
@@ -50,7 +52,7 @@ module kz_wsp_mailbox
       .src_clk_i    (clk_i),
       .src_rst_ni   (clk_rst_ni),
       .src_send_i   (1'b1),
-      .src_data_i   ({status, view_i}),
+      .src_data_i   ({status, view_i, rom_sig_i}),
       .src_busy_o   (busy),
       .dst_clk_i    (wrck_i),
       .dst_rst_ni   (wrck_rst_ni),
@@ -59,7 +61,7 @@ module kz_wsp_mailbox
       .dst_data_o   (snapshot)
   );
 
-  assign {status_o, view_o} = snapshot;
+  assign {status_o, view_o, rom_sig_o} = snapshot;
 
   // ---------------------------------------------------------------------------
   // Assertions

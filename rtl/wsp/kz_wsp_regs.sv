@@ -23,12 +23,15 @@ module kz_wsp_regs
     input  kz_record_t rec_i,
     input  kz_view_t   view_i,
 
+    input kz_rom_sig_dr_t rom_sig_i,
+
     output logic         send_o,
     output kz_cmd_e      send_cmd_o,
     output kz_ucode_dr_t send_ucode_o,
 
     output logic         select_o,
     output logic         select_pgm_o,
+    output logic         select_rom_o,
     output kz_view_sel_t select_view_o,
 
     output logic diag_capture_o,
@@ -53,7 +56,8 @@ module kz_wsp_regs
     DR_REPAIR    = 4'd6,
     DR_FUSE_PGM  = 4'd7,
     DR_FUSE_READ = 4'd8,
-    DR_WBR       = 4'd9
+    DR_WBR       = 4'd9,
+    DR_ROM_SIG   = 4'd10
   } dr_e;
 
   // Every register but the boundary register shifts through one stage as
@@ -64,6 +68,7 @@ module kz_wsp_regs
   `KZ_ASSERT_INIT(wsp_shift_diag_a, SHIFT_W >= KZ_DIAG_DR_W)
   `KZ_ASSERT_INIT(wsp_shift_ucode_a, SHIFT_W >= KZ_UCODE_DR_W)
   `KZ_ASSERT_INIT(wsp_shift_view_a, SHIFT_W >= KZ_VIEW_W)
+  `KZ_ASSERT_INIT(wsp_shift_rom_sig_a, SHIFT_W >= KZ_ROM_SIG_DR_W)
 
   // ---------------------------------------------------------------------------
   // Control decode
@@ -89,6 +94,7 @@ module kz_wsp_regs
       KZ_WIR_REPAIR:      dr_select = DR_REPAIR;
       KZ_WIR_FUSE_PGM:    dr_select = DR_FUSE_PGM;
       KZ_WIR_FUSE_READ:   dr_select = DR_FUSE_READ;
+      KZ_WIR_ROM_SIG:     dr_select = DR_ROM_SIG;
       default:            dr_select = DR_BYPASS;
     endcase
   end
@@ -152,6 +158,7 @@ module kz_wsp_regs
       DR_DIAG:      capture_value = SHIFT_W'(diag_capture);
       DR_REPAIR:    capture_value = SHIFT_W'(view_i);
       DR_FUSE_READ: capture_value = SHIFT_W'(view_i);
+      DR_ROM_SIG:   capture_value = SHIFT_W'(rom_sig_i);
       default:      capture_value = '0;
     endcase
   end
@@ -174,6 +181,7 @@ module kz_wsp_regs
       DR_UCODE:     length = KZ_UCODE_DR_W;
       DR_REPAIR:    length = KZ_VIEW_W;
       DR_FUSE_READ: length = KZ_VIEW_W;
+      DR_ROM_SIG:   length = KZ_ROM_SIG_DR_W;
       default:      length = 1;
     endcase
   end
@@ -247,16 +255,20 @@ module kz_wsp_regs
   localparam int unsigned INDEX_LSB = 1 + $bits(kz_view_kind_e);
   localparam int unsigned INDEX_W = $bits(select_view_o.index);
 
+  // KZ_ROM_SIG holds its index in bits 5:2, the low bits of the view index
   logic select_repair;
   logic select_otp;
   logic select_pgm;
+  logic select_rom;
 
   assign select_repair       = update_dr && dr_select == DR_REPAIR;
   assign select_otp          = update_dr && dr_select == DR_FUSE_READ;
   assign select_pgm          = update_dr && dr_select == DR_FUSE_PGM && shift_q[0];
+  assign select_rom          = update_dr && dr_select == DR_ROM_SIG;
 
-  assign select_o            = select_repair || select_otp || select_pgm;
+  assign select_o            = select_repair || select_otp || select_pgm || select_rom;
   assign select_pgm_o        = select_pgm;
+  assign select_rom_o        = select_rom;
   assign select_view_o.index = shift_q[INDEX_LSB+:INDEX_W];
   assign select_view_o.kind  = select_otp ? KZ_VIEW_OTP : KZ_VIEW_REPAIR;
 

@@ -620,7 +620,7 @@ task automatic apb_regs_header();
   apb_expect_field("ERR_PROGRAM", 16, 16);
 
   // Constants
-  check(apb_const("ID_VALUE") == 32'h4B5A_0102, "kz_regs.h: KZ_ID_VALUE");
+  check(apb_const("ID_VALUE") == 32'h4B5A_0103, "kz_regs.h: KZ_ID_VALUE");
   check(apb_const("NUM_MEMS") == KZ_NUM_MEMS, "kz_regs.h: KZ_NUM_MEMS");
   check(apb_const("UCODE_DEPTH") == KZ_UCODE_DEPTH, "kz_regs.h: KZ_UCODE_DEPTH");
   check(apb_const("FAIL_COUNT_MAX") == KZ_REF_COUNT_MAX, "kz_regs.h: KZ_FAIL_COUNT_MAX");

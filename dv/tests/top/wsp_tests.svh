@@ -226,6 +226,8 @@ task automatic wsp_dr_lengths();
       KZ_WIR_STATUS: wsp_probe(1'b0, label, KZ_STATUS_W, kz_scan_t'(expected), kz_scan_t'(care));
       KZ_WIR_DIAG: wsp_probe(1'b0, label, KZ_DIAG_DR_W, '0, '1);
       KZ_WIR_UCODE: wsp_probe(1'b0, label, KZ_UCODE_DR_W, '0, '1);
+      // Memory 0 is selected and is no ROM
+      KZ_WIR_ROM_SIG: wsp_probe(1'b0, label, KZ_ROM_SIG_DR_W, '0, '1);
       default: wsp_probe(1'b0, label, 1, '0, '1);
     endcase
   end

@@ -18,6 +18,7 @@ module kz_agen_check
     input logic                             raw_i,
     input logic                             transparent_i,
     input logic        [KZ_PORT_PASS_W-1:0] port_pass_i,
+    input logic                             rom_session_i,
     input logic                             testing_i,
     input int unsigned                      op_idx_i,
     input logic                             track_i,
@@ -42,6 +43,9 @@ module kz_agen_check
   localparam int unsigned RW_PORTS   = 32'(CFG.rw_ports);
   localparam int unsigned W_PORTS    = 32'(CFG.w_ports);
   localparam int unsigned R_PORTS    = 32'(CFG.r_ports);
+
+  // A ROM has one read-only port and nothing else
+  localparam bit          IS_ROM     = (RW_PORTS == 0) && (W_PORTS == 0) && (R_PORTS == 1);
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -93,7 +97,8 @@ module kz_agen_check
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
-  // Memories without the session's pass stay out of the session
+  // Memories without the session's pass stay out of the session, and a
+  // session holds either ROMs alone or RAMs alone
   logic                                   testing;
   kz_mem_req_t                            req;
   kz_mem_port_req_t [   PORTS_MAX-1:1]    port_req;
@@ -113,7 +118,7 @@ module kz_agen_check
   kz_pass_e                               pass;
   logic                                   pass_end;
 
-  assign testing = testing_i && (32'(port_pass_i) < pass_count());
+  assign testing = testing_i && (32'(port_pass_i) < pass_count()) && (rom_session_i == IS_ROM);
 
   kz_agen #(
       .CFG(CFG)
@@ -162,7 +167,9 @@ module kz_agen_check
   // Reference model
   // ---------------------------------------------------------------------------
   // Written from the addressing and background rules with integer arithmetic,
-  // independent of kz_logical_addr.
+  // independent of kz_logical_addr. A ROM reads the plain word address, k up
+  // and D-1-k down, whatever the order, and no background or scramble applies
+  // to it.
   typedef struct {
     bit                  active;
     int unsigned         addr;
@@ -196,6 +203,7 @@ module kz_agen_check
     int unsigned row_phys;
     int unsigned col_phys;
 
+    if (IS_ROM) order = KZ_ORDER_FAST_COLUMN;
     result        = '{default: '0};
     result.active = enabled && op.valid && (step < depth);
     index         = op.down ? (depth - 1 - step) : step;
@@ -232,8 +240,8 @@ module kz_agen_check
       col_phys |= 32'(value ^ CFG.scramble.col_inv[i]) << i;
     end
 
-    result.row_bit = bit'(row_phys % 2);
-    result.col_bit = (COL_LOG2 > 0) ? bit'(col_phys % 2) : 1'b0;
+    result.row_bit = IS_ROM ? 1'b0 : bit'(row_phys % 2);
+    result.col_bit = (COL_LOG2 > 0 && !IS_ROM) ? bit'(col_phys % 2) : 1'b0;
 
     for (int unsigned b = 0; b < TEST_W; b++) begin
       int unsigned column = b * MUX + col_phys;
@@ -368,8 +376,9 @@ module kz_agen_check
         next_pins[primary].addr  = KZ_ADDR_W'(model.addr);
         next_pins[primary].wdata = port_writes(primary) ? model.data : '0;
         next_pins[primary].wmask = port_writes(primary) ? model.mask : '0;
-        next_pins[primary].spare_row = (primary == 0 || SPARE_ROWS > 0) && spare_region_i;
-        next_pins[0].raw         = raw_i;
+        next_pins[primary].spare_row = (primary == 0 || SPARE_ROWS > 0) && spare_region_i &&
+                                       !IS_ROM;
+        next_pins[0].raw         = raw_i && !IS_ROM;
       end
       if (comp.issue) begin
         next_pins[comp.port].ce        = 1'b1;
@@ -397,10 +406,11 @@ module kz_agen_check
       primary_port_q <= model.active ? primary : PORTS_MAX;
       comp_port_q    <= comp.issue ? comp.port : PORTS_MAX;
 
-      // The pass is kept from the last active step or pass end
+      // The pass is kept from the last active step or pass end. A ROM takes no
+      // pass end in a spare-region run, where it idles.
       expect_first    <= model.active && op_i.first;
-      expect_pass_end <= testing && op_i.pass_end;
-      if (model.active || (testing && op_i.pass_end)) begin
+      expect_pass_end <= testing && op_i.pass_end && !(IS_ROM && spare_region_i);
+      if (model.active || (testing && op_i.pass_end && !(IS_ROM && spare_region_i))) begin
         expect_pass <= op_i.pass;
       end
     end
@@ -560,7 +570,7 @@ module kz_agen_check
       element_ops[op_idx_i] = op_i;
       element_pass          = 32'(port_pass_i);
       element_comp_ok       = !spare_region_i && !raw_i && !transparent_i && testing;
-      element_order         = order_i;
+      element_order         = IS_ROM ? KZ_ORDER_FAST_COLUMN : order_i;
     end
   end
 

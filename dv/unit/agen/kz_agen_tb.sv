@@ -27,12 +27,15 @@ module kz_agen_tb;
       col_inv: 4'h1
   };
 
-  localparam int unsigned NUM_CFGS = 14;
+  localparam int unsigned NUM_CFGS = 17;
 
-  // Configurations 8 and up have several ports: 2RW, 1R1W, 2R1W, 2R2W, 1R2W
-  // and 3R1W
+  // Configurations 8 to 13 have several ports: 2RW, 1R1W, 2R1W, 2R2W, 1R2W
+  // and 3R1W. Configurations 14 and up are ROMs with every scramble.
   //                                           log2 width mux lat Rs Cs wt scramble
   localparam kz_mem_cfg_t [NUM_CFGS-1:0] CFGS = '{
+      16: kz_rom(8, 8, 3, 1, 1, SCRAMBLE_WIDE),
+      15: kz_rom(12, 16, 2, 1, 2, KZ_SCRAMBLE_SWAP),
+      14: kz_rom(9, 12, 1, 2, 4, KZ_SCRAMBLE_FOLD),
       13: kz_ports(kz_mem(7, 16, 1, 1, 1, 0, 1, SCRAMBLE_INVERT), 0, 1, 3),
       12: kz_ports(kz_mem(8, 8, 2, 2, 2, 1, 1, KZ_SCRAMBLE_SWAP), 0, 2, 1),
       11: kz_ports(kz_mem(6, 8, 0, 1, 0, 0, 1, KZ_SCRAMBLE_NONE), 0, 2, 2),
@@ -66,6 +69,7 @@ module kz_agen_tb;
   logic                             raw;
   logic                             transparent;
   logic        [KZ_PORT_PASS_W-1:0] port_pass;
+  logic                             rom_session;
   logic                             testing;
   int unsigned                      op_idx;
   logic                             track;
@@ -93,6 +97,7 @@ module kz_agen_tb;
         .raw_i         (raw),
         .transparent_i (transparent),
         .port_pass_i   (port_pass),
+        .rom_session_i (rom_session),
         .testing_i     (testing),
         .op_idx_i      (op_idx),
         .track_i       (track),
@@ -194,12 +199,14 @@ module kz_agen_tb;
   endfunction
 
   // The sequencer never issues a companion in a raw, spare-region or
-  // transparent run, nor a SAME companion beside a write
+  // transparent run or in a ROM session, nor a SAME companion beside a write,
+  // and a ROM session issues reads alone
   function automatic kz_op_t legal_comp(input kz_op_t base);
     kz_op_t result = base;
-    if (spare_region || raw || transparent || result.comp == 2'd3) begin
+    if (spare_region || raw || transparent || rom_session || result.comp == 2'd3) begin
       result.comp = KZ_COMP_NONE;
     end
+    if (rom_session) result.write = 1'b0;
     if (result.write && result.comp == KZ_COMP_SAME) result.comp = KZ_COMP_NEXT;
     if (result.comp == KZ_COMP_NONE) result.comp_pol = 2'b00;
     return result;
@@ -240,6 +247,7 @@ module kz_agen_tb;
     raw          = 1'b1;
     transparent  = 1'b0;
     port_pass    = '0;
+    rom_session  = 1'b0;
     testing      = 1'b0;
     op_idx       = 0;
     track        = 1'b0;
@@ -288,6 +296,25 @@ module kz_agen_tb;
 
     port_pass = '0;
 
+    // ROM sessions: one read per step up and down over both regions, with
+    // the order, raw and transparent flags of the run beside them
+    rom_session = 1'b1;
+    for (int unsigned spare = 0; spare < 2; spare++) begin
+      for (int unsigned o = 0; o < 2; o++) begin
+        for (int unsigned down = 0; down < 2; down++) begin
+          ops[0]      = read_op(1'b0, 1'b0);
+          raw         = 1'($urandom);
+          transparent = 1'($urandom);
+          run_element(1'(spare), kz_order_e'(o), 1'(down), kz_bg_e'($urandom_range(0, 3)), ops, 1,
+                      KZ_PASS_PREDICT);
+          elements++;
+        end
+      end
+    end
+    rom_session = 1'b0;
+    raw         = 1'b0;
+    transparent = 1'b0;
+
     // Random ops, run configuration and testing level, with resets in traffic
     for (int unsigned cycle = 0; cycle < RANDOM_CYCLES; cycle++) begin
       @(negedge clk);
@@ -296,7 +323,8 @@ module kz_agen_tb;
         spare_region = 1'($urandom);
         raw          = 1'($urandom);
         transparent  = ($urandom_range(0, 3) == 0);
-        port_pass    = KZ_PORT_PASS_W'($urandom_range(0, 2));
+        rom_session  = ($urandom_range(0, 3) == 0);
+        port_pass    = rom_session ? '0 : KZ_PORT_PASS_W'($urandom_range(0, 2));
       end
       op      = legal_comp(random_op());
       testing = ($urandom_range(0, 9) != 0);

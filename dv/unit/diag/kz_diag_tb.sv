@@ -268,7 +268,7 @@ module kz_diag_tb;
         if ($urandom_range(999) < pause_permille) begin
           seq_pausing <= 1'b1;
           tb_pause_cycles++;
-        end else if (op_reads(stream[0].op) && !credit) begin
+        end else if (op_reads(stream[0].op) && !credit && !run_cfg.rom) begin
           seq_frozen <= 1'b1;
           tb_frozen_cycles++;
         end else begin
@@ -1121,6 +1121,64 @@ module kz_diag_tb;
     report($sformatf("verdict_mixed frozen=%0d", tb_frozen_cycles), errors_before);
   endtask
 
+  // A ROM session right behind a RAM session whose fails are still pending.
+  // Its reads never wait for credit and reach no record, counter or stop
+  // count, and the verdict of its end marker sets the ROM's fail_mask bit.
+  task automatic test_rom_session(input logic [KZ_NUM_MEMS-1:0] roms, input bit fails);
+    int unsigned errors_before;
+    int unsigned frozen_before;
+    int unsigned pending_peak;
+    stream_op_t  item;
+    errors_before  = errors;
+    drain_enable   = 1'b1;
+    drain_permille = 100;
+    stall_enable   = 1'b1;
+    begin_run(1'b1, ~roms, KZ_STOP_NTH, 27'd100000);
+    add_ops(600, 800, 200);
+    while (stream.size() != 0) @(posedge clk);
+    frozen_before = tb_frozen_cycles;
+    pending_peak  = 0;
+    wait_cycles(5);
+    @(posedge clk);
+    run_cfg.rom          <= 1'b1;
+    run_cfg.session_mask <= roms;
+    @(posedge clk);
+    for (int unsigned element = 0; element < 2; element++) begin
+      for (int unsigned k = 0; k < 256; k++) begin
+        item              = '{default: '0};
+        item.op.valid     = 1'b1;
+        item.op.down      = element[0];
+        item.op.step      = KZ_STEP_W'(k);
+        item.ctx.session  = run_cfg.session;
+        item.ctx.uop      = KZ_UOP_R0;
+        item.ctx.down     = element[0];
+        item.ctx.step     = KZ_STEP_W'(k);
+        stream.push_back(item);
+      end
+    end
+    item             = '{default: '0};
+    item.op.pass_end = 1'b1;
+    item.verdict     = fails ? roms : '0;
+    stream.push_back(item);
+    while (stream.size() != 0) begin
+      @(posedge clk);
+      if (int'(dut.pending_count) > pending_peak) pending_peak = int'(dut.pending_count);
+    end
+    if (tb_frozen_cycles != frozen_before) begin
+      error("a ROM read waited for credit");
+    end
+    if (pending_peak == 0) begin
+      error("no RAM fail was pending during the ROM session");
+    end
+    end_session();
+    @(posedge clk);
+    run_cfg.rom <= 1'b0;
+    drain_all();
+    check_status(1'b1);
+    report($sformatf("rom_session roms=%h fails=%0d pending=%0d", roms, fails, pending_peak),
+           errors_before);
+  endtask
+
   // Reset in mid-traffic, then a start in the first cycle after reset
   task automatic test_reset_mid_traffic();
     int unsigned errors_before;
@@ -1481,6 +1539,9 @@ module kz_diag_tb;
     test_abort(1'b1, 1'b1);
     test_abort(1'b0, 1'b1);
     test_saturation_companion();
+
+    test_rom_session(16'h0A00, 1'b1);
+    test_rom_session(16'h0200, 1'b0);
 
     $display("fail buffer peak %0d, FIFO full for %0d cycles, %0d records checked", buffer_peak,
              fifo_full_cycles, records_seen);

@@ -1,5 +1,5 @@
 // =============================================================================
-// kz_sched_tb.sv : session planner unit testbench
+// kz_sched_tb.sv : session planner and scheduler unit testbench
 // =============================================================================
 
 module kz_sched_tb;
@@ -30,11 +30,35 @@ module kz_sched_tb;
     1:  kz_ports(kz_mem(14, 8, 3, 1, 0, 0, 15, KZ_SCRAMBLE_NONE), 0, 1, 2),
     0:  kz_mem(10, 8, 2, 1, 1, 1, 15, KZ_SCRAMBLE_NONE)
   };
+
+  // The ROM cluster mixes six ROMs of all muxes and weights with register
+  // files of three port passes, so a cap of 1 gives 24 RAM sessions and 6 ROM
+  // sessions. Memory 13 is a ROM heavier than the default cap.
+  //                                    log2 width mux lat wt scramble
+  localparam kz_cluster_cfg_t ROM_CFG = '{
+    15: kz_rom(6, 8, 0, 1, 1, KZ_SCRAMBLE_NONE),
+    14: kz_ports(kz_mem(8, 16, 1, 1, 0, 0, 3, KZ_SCRAMBLE_NONE), 0, 1, 3),
+    13: kz_rom(14, 72, 4, 2, 15, KZ_SCRAMBLE_NONE),
+    12: kz_ports(kz_mem(7, 8, 1, 1, 0, 0, 2, KZ_SCRAMBLE_NONE), 0, 1, 3),
+    11: kz_mem(10, 8, 2, 1, 2, 2, 4, KZ_SCRAMBLE_SWAP),
+    10: kz_rom(12, 16, 2, 1, 2, KZ_SCRAMBLE_SWAP),
+    9:  kz_ports(kz_mem(9, 8, 1, 1, 0, 0, 5, KZ_SCRAMBLE_NONE), 0, 1, 3),
+    8:  kz_rom(9, 12, 1, 2, 4, KZ_SCRAMBLE_NONE),
+    7:  kz_ports(kz_mem(6, 8, 0, 1, 0, 0, 1, KZ_SCRAMBLE_NONE), 0, 2, 2),
+    6:  kz_ports(kz_mem(8, 32, 2, 1, 2, 2, 2, KZ_SCRAMBLE_FOLD), 2, 0, 0),
+    5:  kz_rom(13, 32, 3, 1, 7, KZ_SCRAMBLE_FOLD),
+    4:  kz_ports(kz_mem(11, 8, 3, 2, 0, 0, 6, KZ_SCRAMBLE_NONE), 0, 1, 3),
+    3:  kz_mem(12, 64, 3, 2, 4, 4, 3, KZ_SCRAMBLE_NONE),
+    2:  kz_ports(kz_mem(10, 8, 2, 1, 0, 0, 4, KZ_SCRAMBLE_NONE), 0, 1, 3),
+    1:  kz_rom(7, 8, 1, 1, 0, KZ_SCRAMBLE_NONE),
+    0:  kz_ports(kz_mem(8, 8, 1, 1, 0, 0, 2, KZ_SCRAMBLE_NONE), 0, 1, 3)
+  };
   // verilog_format: on
 
   localparam int unsigned DEFAULT_BUDGET = KZ_DEFAULT_BUDGET;
   localparam int unsigned WIDE_BUDGET = 300;
-  localparam int unsigned NUM_DUTS = 2;
+  localparam int unsigned ROM_BUDGET = 12;
+  localparam int unsigned NUM_DUTS = 4;
   localparam int unsigned RUNS = 400;
 
   // ---------------------------------------------------------------------------
@@ -43,6 +67,7 @@ module kz_sched_tb;
   typedef struct {
     logic [KZ_NUM_MEMS-1:0]    mask;
     logic [KZ_PORT_PASS_W-1:0] pass;
+    logic                      rom;
     logic [KZ_LOG2_W-1:0]      log2;
   } session_t;
 
@@ -56,6 +81,7 @@ module kz_sched_tb;
   logic [       NUM_DUTS-1:0][  KZ_SESSION_W:0]   index;
   logic [       NUM_DUTS-1:0][ KZ_NUM_MEMS-1:0]   session_mask;
   logic [       NUM_DUTS-1:0][KZ_PORT_PASS_W-1:0] session_pass;
+  logic [       NUM_DUTS-1:0]                     session_rom;
   logic [       NUM_DUTS-1:0][   KZ_LOG2_W-1:0]   session_log2;
   logic [       NUM_DUTS-1:0]                     ready;
   logic [       NUM_DUTS-1:0]                     exists;
@@ -78,6 +104,7 @@ module kz_sched_tb;
       .index_i       (index[0]),
       .session_mask_o(session_mask[0]),
       .session_pass_o(session_pass[0]),
+      .session_rom_o (session_rom[0]),
       .session_log2_o(session_log2[0]),
       .ready_o       (ready[0]),
       .exists_o      (exists[0]),
@@ -98,10 +125,65 @@ module kz_sched_tb;
       .index_i       (index[1]),
       .session_mask_o(session_mask[1]),
       .session_pass_o(session_pass[1]),
+      .session_rom_o (session_rom[1]),
       .session_log2_o(session_log2[1]),
       .ready_o       (ready[1]),
       .exists_o      (exists[1]),
       .count_o       (count[1])
+  );
+
+  kz_sched_plan #(
+      .MEM_CFG     (KZ_PNR_CFG),
+      .POWER_BUDGET(DEFAULT_BUDGET)
+  ) u_pnr (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .start_i       (start),
+      .mask_i        (mask),
+      .budget_i      (budget),
+      .companions_i  (companions),
+      .spare_region_i(spare_region),
+      .index_i       (index[2]),
+      .session_mask_o(session_mask[2]),
+      .session_pass_o(session_pass[2]),
+      .session_rom_o (session_rom[2]),
+      .session_log2_o(session_log2[2]),
+      .ready_o       (ready[2]),
+      .exists_o      (exists[2]),
+      .count_o       (count[2])
+  );
+
+  kz_sched_plan #(
+      .MEM_CFG     (ROM_CFG),
+      .POWER_BUDGET(ROM_BUDGET)
+  ) u_rom (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .start_i       (start),
+      .mask_i        (mask),
+      .budget_i      (budget),
+      .companions_i  (companions),
+      .spare_region_i(spare_region),
+      .index_i       (index[3]),
+      .session_mask_o(session_mask[3]),
+      .session_pass_o(session_pass[3]),
+      .session_rom_o (session_rom[3]),
+      .session_log2_o(session_log2[3]),
+      .ready_o       (ready[3]),
+      .exists_o      (exists[3]),
+      .count_o       (count[3])
+  );
+
+  // Scheduler and sequencer on the layout cluster, with its own stimulus
+  int unsigned run_passed;
+  int unsigned run_failed;
+  logic        run_done;
+
+  kz_sched_run_check u_run (
+      .clk_i   (clk),
+      .passed_o(run_passed),
+      .failed_o(run_failed),
+      .done_o  (run_done)
   );
 
   // ---------------------------------------------------------------------------
@@ -125,9 +207,16 @@ module kz_sched_tb;
   // Written from the port and weight rules of the interface specification:
   // passes of a read-write memory are its ports, those of a register file the
   // larger of its write and read port counts. A memory with two read-capable
-  // ports or a register file counts twice in a run with companions. The
-  // functions read only some fields of a memory.
+  // ports or a register file counts twice in a run with companions. A ROM
+  // (one read-only port and nothing else) takes no port pass. The ROMs of the
+  // run follow the last pass as one more group, each at its own weight, and
+  // in a spare-region run a ROM session steps over the largest column mux.
+  // The functions read only some fields of a memory.
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit rom_of(input kz_mem_cfg_t cfg);
+    return (cfg.rw_ports == 0) && (cfg.w_ports == 0) && (cfg.r_ports == 1);
+  endfunction
+
   function automatic int unsigned passes_of(input kz_mem_cfg_t cfg);
     int unsigned w;
     int unsigned r;
@@ -139,12 +228,13 @@ module kz_sched_tb;
 
   function automatic int unsigned weight_of(input kz_mem_cfg_t cfg, input bit doubled);
     bit takes;
-    takes = (cfg.rw_ports == 2) || (cfg.rw_ports == 0);
+    takes = (cfg.rw_ports == 2) || (cfg.rw_ports == 0) && !rom_of(cfg);
     return (doubled && takes) ? 2 * int'(cfg.weight) : int'(cfg.weight);
   endfunction
 
   function automatic int unsigned depth_of(input kz_mem_cfg_t cfg, input bit spare);
     if (!spare) return int'(cfg.depth_log2);
+    if (rom_of(cfg)) return int'(cfg.mux_log2);
     if (cfg.spare_rows == 0) return 0;
     return $clog2(int'(cfg.spare_rows)) + int'(cfg.mux_log2);
   endfunction
@@ -158,14 +248,17 @@ module kz_sched_tb;
     int unsigned sum;
     plan.delete();
     cap = (run_budget == 0 || run_budget > power) ? power : run_budget;
-    for (int unsigned p = 0; p < 3; p++) begin
-      current = '{mask: '0, pass: KZ_PORT_PASS_W'(p), log2: '0};
-      sum     = 0;
+    for (int unsigned p = 0; p < 4; p++) begin
+      bit rom_group;
+      rom_group = (p == 3);
+      current   = '{mask: '0, pass: rom_group ? '0 : KZ_PORT_PASS_W'(p), rom: rom_group, log2: '0};
+      sum       = 0;
       for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
-        if (!run_mask[m] || passes_of(cfg[m]) <= p) continue;
+        if (!run_mask[m] || (rom_of(cfg[m]) != rom_group)) continue;
+        if (!rom_group && passes_of(cfg[m]) <= p) continue;
         if (current.mask != '0 && sum + weight_of(cfg[m], doubled) > cap) begin
           plan.push_back(current);
-          current = '{mask: '0, pass: KZ_PORT_PASS_W'(p), log2: '0};
+          current = '{mask: '0, pass: current.pass, rom: rom_group, log2: '0};
           sum     = 0;
         end
         current.mask[m] = 1'b1;
@@ -194,6 +287,9 @@ module kz_sched_tb;
     expected_plan(KZ_DEFAULT_CFG, DEFAULT_BUDGET, run_mask, int'(run_budget), doubled, spare,
                   expected[0]);
     expected_plan(WIDE_CFG, WIDE_BUDGET, run_mask, int'(run_budget), doubled, spare, expected[1]);
+    expected_plan(KZ_PNR_CFG, DEFAULT_BUDGET, run_mask, int'(run_budget), doubled, spare,
+                  expected[2]);
+    expected_plan(ROM_CFG, ROM_BUDGET, run_mask, int'(run_budget), doubled, spare, expected[3]);
 
     @(negedge clk);
     start        = 1'b1;
@@ -234,6 +330,14 @@ module kz_sched_tb;
                   next[d],
                   session_pass[d],
                   expected[d][next[d]].pass
+                  ));
+            check(session_rom[d] == expected[d][next[d]].rom, $sformatf(
+                  "%s dut %0d session %0d rom %0d, expected %0d",
+                  name,
+                  d,
+                  next[d],
+                  session_rom[d],
+                  expected[d][next[d]].rom
                   ));
             check(session_log2[d] == expected[d][next[d]].log2, $sformatf(
                   "%s dut %0d session %0d depth %0d, expected %0d",
@@ -292,6 +396,21 @@ module kz_sched_tb;
     run_plan(16'h0461, KZ_BUDGET_W'(2), 1'b1, 1'b0, 3, "multi-port memories, cap 2");
     run_plan(16'h8000, KZ_BUDGET_W'(0), 1'b0, 1'b1, 0, "memory 15, spare region");
 
+    // ROM groups: ROMs alone, ROMs after three passes, companions and spare
+    // rows, a cap of 1 for the longest plan, and single ROMs
+    run_plan(16'hA526, KZ_BUDGET_W'(0), 1'b0, 1'b0, 0, "ROMs alone");
+    run_plan(16'hA526, KZ_BUDGET_W'(3), 1'b1, 1'b1, 1, "ROMs alone, cap 3, spare region");
+    run_plan('1, KZ_BUDGET_W'(1), 1'b0, 1'b0, 0, "all, cap 1");
+    run_plan('1, KZ_BUDGET_W'(1), 1'b1, 1'b1, 2, "all, cap 1, companions, spare region");
+    run_plan('1, KZ_BUDGET_W'(9), 1'b1, 1'b0, 0, "all, cap 9, companions");
+    run_plan(16'h0A00, KZ_BUDGET_W'(0), 1'b1, 1'b0, 0, "memories 9 and 11");
+    run_plan(16'h0200, KZ_BUDGET_W'(0), 1'b0, 1'b1, 0, "memory 9, spare region");
+    run_plan(16'h2001, KZ_BUDGET_W'(5), 1'b0, 1'b0, 3, "memories 0 and 13, cap 5");
+    for (int unsigned m = 0; m < KZ_NUM_MEMS; m++) begin
+      run_plan(KZ_NUM_MEMS'(1) << m, KZ_BUDGET_W'($urandom()), 1'($urandom()), 1'($urandom()),
+               $urandom_range(2, 0), $sformatf("memory %0d alone", m));
+    end
+
     // Random plans, with gaps that let the planner run ahead or keep pace
     for (int run = 0; run < RUNS; run++) begin
       logic [KZ_NUM_MEMS-1:0] run_mask;
@@ -301,6 +420,9 @@ module kz_sched_tb;
                3, 0), $sformatf("random run %0d", run));
     end
 
+    wait (run_done);
+    passed += int'(run_passed);
+    failed += int'(run_failed);
     $display("sched: %0d passed, %0d failed", passed, failed);
     $finish;
   end

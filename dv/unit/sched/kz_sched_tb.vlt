@@ -1,5 +1,5 @@
 // =============================================================================
-// kz_sched_tb.vlt : Verilator waivers for the session planner testbench
+// kz_sched_tb.vlt : Verilator waivers for the scheduler testbench
 // =============================================================================
 
 `verilator_config
@@ -10,3 +10,12 @@ lint_off -rule UNUSEDSIGNAL -file "*kz_pkg.sv"
 
 // The assertion macros sample rst_ni in disable iff, next to the async reset
 lint_off -rule SYNCASYNCNET -file "*kz_sched_plan.sv"
+lint_off -rule SYNCASYNCNET -file "*kz_sched.sv"
+lint_off -rule SYNCASYNCNET -file "*kz_seq.sv"
+
+// The run check leaves the outputs it does not watch open, reads only some
+// fields of the op, the run configuration and the status, and fills its
+// monitor queue from a clocked block
+lint_off -rule PINCONNECTEMPTY -file "*kz_sched_run_check.sv"
+lint_off -rule UNUSEDSIGNAL -file "*kz_sched_run_check.sv"
+lint_off -rule BLKSEQ -file "*kz_sched_run_check.sv"

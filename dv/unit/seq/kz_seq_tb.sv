@@ -24,6 +24,7 @@ module kz_seq_tb;
   logic    [      KZ_LOG2_W-1:0] depth_log2;
   logic    [   KZ_SESSION_W-1:0] session;
   logic    [ KZ_PORT_PASS_W-1:0] port_pass;
+  logic                          rom;
   logic                          transparent;
   kz_pass_e                      pass;
   logic                          comp_allowed;
@@ -59,6 +60,7 @@ module kz_seq_tb;
       .depth_log2_i   (depth_log2),
       .session_i      (session),
       .port_pass_i    (port_pass),
+      .rom_i          (rom),
       .transparent_i  (transparent),
       .pass_i         (pass),
       .comp_allowed_i (comp_allowed),
@@ -539,6 +541,29 @@ module kz_seq_tb;
     exp_pause_cycles += pauses * pause;
   endfunction
 
+  // ROM session from the ROM testing chapter of the interface specification:
+  // an up element and a down element of one read each over n = 2^log2 steps,
+  // issued back to back on the solid background with no credit, pause or
+  // background loop. The elements carry program addresses 0 and 1 and the
+  // read R0.
+  function automatic void expand_rom(input int log2);
+    exp_q.delete();
+    exp_no_end       = 1'b0;
+    exp_error        = 1'b0;
+    exp_lead         = 0;
+    exp_bound        = 0;
+    exp_ops          = 0;
+    exp_idle         = 0;
+    exp_pause_cycles = 0;
+    for (int e = 0; e < 2; e++) begin
+      for (int k = 0; k < (1 << log2); k++) begin
+        exp_q.push_back(op_item(
+                        4'b0001, 4'b0000, 2'd0, e == 1, KZ_STEP_W'(k), KZ_UCODE_ADDR_W'(e), '0));
+        exp_ops++;
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Stimulus helpers
   // ---------------------------------------------------------------------------
@@ -553,6 +578,7 @@ module kz_seq_tb;
     depth_log2   = '0;
     session      = '0;
     port_pass    = '0;
+    rom          = 1'b0;
     transparent  = 1'b0;
     pass         = KZ_PASS_PREDICT;
     comp_allowed = 1'b0;
@@ -659,6 +685,7 @@ module kz_seq_tb;
     int         seed;
     end_e       ending;
     int         end_at;       // cycles after start for abort, stop or reset
+    bit         rom;          // ROM session
     bit         transparent;
     kz_pass_e   pass;
     bit         abort_last;   // abort in the cycle that shows the last op
@@ -737,8 +764,8 @@ module kz_seq_tb;
     port_pass      = KZ_PORT_PASS_W'(rnd() % 3);
 
     // The built-in programs of algorithms 1 to 4 are the ones that run
-    // transparently
-    transp         = tc.transparent && tc.alg >= 1 && tc.alg <= 4;
+    // transparently, and a ROM session never does
+    transp         = tc.transparent && tc.alg >= 1 && tc.alg <= 4 && !tc.rom;
     test_run       = transp && tc.pass == KZ_PASS_TEST;
 
     if (tc.alg == 0) begin
@@ -748,8 +775,12 @@ module kz_seq_tb;
       builtin(tc.alg, prog);
       builtin_comps(tc.alg, comps);
     end
-    expand(prog, comps, transp ? 4'b0001 : tc.bg_set, tc.pause, tc.log2, transp, tc.pass,
-           tc.allowed);
+    if (tc.rom) begin
+      expand_rom(tc.log2);
+    end else begin
+      expand(prog, comps, transp ? 4'b0001 : tc.bg_set, tc.pause, tc.log2, transp, tc.pass,
+             tc.allowed);
+    end
     if (tc.error_case && !exp_error) error("the listing does not end in a program error");
 
     // Start pulse, in the first cycle after a reset when one was just released
@@ -760,6 +791,7 @@ module kz_seq_tb;
     bg_set       = tc.bg_set;
     pause_cycles = KZ_PAUSE_W'(tc.pause);
     depth_log2   = KZ_LOG2_W'(tc.log2);
+    rom          = tc.rom;
     transparent  = tc.transparent;
     pass         = tc.pass;
     comp_allowed = tc.allowed;
@@ -767,6 +799,7 @@ module kz_seq_tb;
     prev_credit  = credit;
     @(negedge clk);
     start           = 1'b0;
+    rom             = 1'(rnd());
     alg             = KZ_ALG_W'(rnd());
     bg_set          = 4'(rnd());
     transparent     = 1'(rnd());
@@ -858,7 +891,8 @@ module kz_seq_tb;
       if (done) begin
         done_seen    = 1'b1;
         done_cycle   = t;
-        pass_end_exp = transp && !ended_early && !deferred && !exp_no_end && !exp_error;
+        pass_end_exp = (transp || tc.rom) && !ended_early && !deferred && !exp_no_end &&
+                       !exp_error;
         if (op.valid || pausing || frozen) error("done together with issue activity");
         if (op.pass_end !== pass_end_exp) begin
           error($sformatf("pass_end %0b, expected %0b", op.pass_end, pass_end_exp));
@@ -923,7 +957,7 @@ module kz_seq_tb;
                   head.ctx
                   ));
           end
-          if (needs_credit(op.write, op.comp) && !prev_credit)
+          if (needs_credit(op.write, op.comp) && !prev_credit && !tc.rom)
             error("read or companion issued without credit");
           if (frozen || pausing) error("op together with frozen or pausing");
           if (head.restore_last && risk_clear_at < 0) risk_clear_at = t + SPEC_PINS_CYCLE + 1;
@@ -933,7 +967,8 @@ module kz_seq_tb;
       end else if (frozen) begin
         frozen_cycles++;
         if (pausing) error("frozen and pausing together");
-        if (exp_q.size() == 0 || exp_q[0].pause || exp_q[0].idle || prev_credit || !needs_credit(
+        if (tc.rom || exp_q.size() == 0 || exp_q[0].pause || exp_q[0].idle || prev_credit ||
+            !needs_credit(
                 exp_q[0].op.write, exp_q[0].op.comp
             )) begin
           error($sformatf("frozen in cycle %0d without a waiting read or companion", t));
@@ -1063,6 +1098,7 @@ module kz_seq_tb;
     tc.seed        = seed_value;
     tc.ending      = ending;
     tc.end_at      = end_at;
+    tc.rom         = 1'b0;
     tc.transparent = 1'b0;
     tc.pass        = KZ_PASS_PREDICT;
     tc.abort_last  = 1'b0;
@@ -1116,6 +1152,22 @@ module kz_seq_tb;
     tc.allowed     = allowed;
     tc.error_case  = 1'b1;
     tc.expect_done = done_cycle;
+    return tc;
+  endfunction
+
+  // ROM session over n = 2^log2 steps with random run inputs beside it, which
+  // it must ignore. Its done cycle is 4 + 2n.
+  function automatic case_t mk_rom(input string name, input int log2, input int low_pct,
+                                   input int seed_value, input end_e ending = END_NORMAL,
+                                   input int end_at = 0);
+    case_t tc;
+    seed(seed_value);
+    tc             = mk(name, int'(rnd() % 16), 4'(rnd()), int'(rnd() % 8), log2, low_pct,
+                        seed_value, ending, end_at);
+    tc.rom         = 1'b1;
+    tc.transparent = 1'(rnd());
+    tc.pass        = kz_pass_e'(rnd());
+    if (ending == END_NORMAL) tc.expect_done = 4 + 2 * (1 << log2);
     return tc;
   endfunction
 
@@ -1717,6 +1769,52 @@ module kz_seq_tb;
       tc.allowed = (rnd() % 10 != 0);
       add_with_comps(tc, prog, comps);
     end
+
+    // ROM sessions with random credit and random run inputs beside them
+    next_heading = "ROM sessions";
+    add(mk_rom("rom_d1", 0, 0, 800));
+    add(mk_rom("rom_d2_credit", 1, 50, 801));
+    add(mk_rom("rom_d4_credit", 2, 90, 802));
+    add(mk_rom("rom_d64_credit", 6, 30, 803));
+    add(mk_rom("rom_d512_no_credit", 9, 100, 804));
+    add(mk_rom("rom_d4096_credit", 12, 20, 805));
+    add(mk_rom("rom_d16384", 14, 0, 806));
+    add(mk_rom("rom_abort_up", 6, 0, 807, END_ABORT, 30));
+    add(mk_rom("rom_abort_down", 6, 40, 808, END_ABORT, 100));
+    tc            = mk_rom("rom_abort_last", 4, 0, 809, END_ABORT);
+    tc.abort_last = 1'b1;
+    add(tc);
+    tc        = mk_rom("rom_abort_now", 5, 0, 810);
+    tc.now_at = 50;
+    tc.expect_done = 0;
+    add(tc);
+    add(mk_rom("rom_stop", 5, 10, 811, END_STOP, 60));
+    add(mk_rom("rom_reset", 5, 0, 812, END_RESET, 40));
+    add(mk_rom("rom_after_reset", 3, 0, 813));
+    tc             = mk_rom("rom_transparent_test_abort", 6, 0, 814, END_ABORT, 40);
+    tc.alg         = 1;
+    tc.transparent = 1'b1;
+    tc.pass        = KZ_PASS_TEST;
+    add(tc);
+
+    // A test pass, a ROM session and a march, each started in the cycle after
+    // the done cycle of the one before
+    tc          = mk_pass("test_before_rom", 1, KZ_PASS_TEST, 3, 0, 815);
+    tc.restart  = 1'b1;
+    add(tc);
+    tc          = mk_rom("rom_after_test", 5, 40, 816);
+    tc.restart  = 1'b1;
+    add(tc);
+    tc          = mk("march_after_rom", 1, 4'b0011, 0, 4, 20, 817);
+    tc.restart  = 1'b1;
+    add(tc);
+    tc          = mk_rom("rom_after_march", 0, 0, 818);
+    tc.restart  = 1'b1;
+    add(tc);
+    tc          = mk_rom("rom_after_rom", 1, 0, 819);
+    tc.restart  = 1'b1;
+    add(tc);
+    add(mk_comp("companions_after_rom", 4'b0001, 3, 10, 820));
 
     // Run
     idle_inputs();

@@ -28,9 +28,11 @@ RTL := $(ROOT)/rtl/pkg/kz_misr_pkg.sv \
 TB  := $(ROOT)/dv/unit/slot/kz_slot_sram.sv \
        $(ROOT)/dv/unit/slot/kz_slot_mp_sram.sv \
        $(ROOT)/dv/unit/slot/kz_slot_ports_check.sv \
+       $(ROOT)/dv/unit/slot/kz_slot_rom_check.sv \
        $(ROOT)/dv/unit/slot/kz_slot_tb.sv \
        $(ROOT)/dv/formal/kz_slot_props.sv \
        $(ROOT)/dv/formal/kz_slot_ports_props.sv \
+       $(ROOT)/dv/formal/kz_rom_props.sv \
        $(ROOT)/dv/formal/kz_bira_sub_props.sv \
        $(ROOT)/dv/formal/kz_bira_spares_props.sv
 

@@ -214,6 +214,8 @@ module kz_slot_ports_check
       .bira_ctl_i       ('0),
       .segment_i        ('0),
       .bira_sol_o       (),
+      .rom_tested_o     (),
+      .rom_sig_o        (),
       .wbr_clk_i        (clk_i),
       .wbr_serial_i     (wbr_serial),
       .wbr_ring_i       (wbr_ring),

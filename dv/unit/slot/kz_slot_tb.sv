@@ -193,6 +193,8 @@ module kz_slot_tb;
       .bira_ctl_i       ('0),
       .segment_i        ('0),
       .bira_sol_o       (),
+      .rom_tested_o     (),
+      .rom_sig_o        (),
       .wbr_clk_i        (clk),
       .wbr_serial_i     (wbr_serial),
       .wbr_ring_i       (wbr_ring),
@@ -279,6 +281,35 @@ module kz_slot_tb;
         .done_o  (kind_done[k]),
         .passed_o(kind_passed[k]),
         .failed_o(kind_failed[k])
+    );
+  end
+
+  // ROM slots: the 64-word example of the specification at latency 1, and a
+  // 40-bit ROM at latency 2 with a scramble that must not touch its addresses
+  localparam int unsigned NUM_ROMS = 2;
+
+  //                                             log2 width mux lat wt scramble
+  localparam kz_mem_cfg_t [NUM_ROMS-1:0] ROM_CFGS = '{
+      0: kz_rom(6, 8, 0, 1, 1, KZ_SCRAMBLE_NONE),
+      1: kz_rom(7, 40, 1, 2, 2, KZ_SCRAMBLE_SWAP)
+  };
+
+  localparam string ROM_NAMES[NUM_ROMS] = '{"ROM 64x8", "ROM 128x40"};
+
+  logic        [NUM_ROMS-1:0] rom_done;
+  int unsigned                rom_passed[NUM_ROMS];
+  int unsigned                rom_failed[NUM_ROMS];
+
+  for (genvar r = 0; r < NUM_ROMS; r++) begin : g_rom
+    kz_slot_rom_check #(
+        .CFG  (ROM_CFGS[r]),
+        .LABEL(ROM_NAMES[r]),
+        .IMAGE(r)
+    ) u_check (
+        .clk_i   (clk),
+        .done_o  (rom_done[r]),
+        .passed_o(rom_passed[r]),
+        .failed_o(rom_failed[r])
     );
   end
 
@@ -1320,6 +1351,11 @@ module kz_slot_tb;
     for (int unsigned k = 0; k < NUM_KINDS; k++) begin
       passed += kind_passed[k];
       failed += kind_failed[k];
+    end
+    wait (rom_done == '1);
+    for (int unsigned r = 0; r < NUM_ROMS; r++) begin
+      passed += rom_passed[r];
+      failed += rom_failed[r];
     end
     $display("slot: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

@@ -72,7 +72,36 @@ module kz_wsp_tb;
   logic                       wbr_si;
   logic                       wbr_so;
 
-  kz_wsp dut (
+  // ---------------------------------------------------------------------------
+  // ROM signatures
+  // ---------------------------------------------------------------------------
+  // Memories 1, 9 and 11 are ROMs, of which 1 and 11 are tested. Every entry
+  // holds a pattern of its index, also where the memory is not a ROM.
+  // verilog_format: off  Verible does not align localparam values
+  localparam logic [KZ_NUM_MEMS-1:0] RomMask   = 16'h0A02;
+  localparam logic [KZ_NUM_MEMS-1:0] RomTested = 16'h0802;
+  // verilog_format: on
+
+  kz_rom_sig_table_t rom_sig;
+
+  always_comb begin
+    for (int m = 0; m < KZ_NUM_MEMS; m++) begin
+      rom_sig[m] = {8'(m) ^ 8'h5A, 32'hC0DE_0000 | 32'(m), 32'h1234_5678 ^ (32'(m) << 8)};
+    end
+  end
+
+  function automatic kz_rom_sig_dr_t rom_view_of(input int unsigned m);
+    kz_rom_sig_dr_t result;
+    result.index     = KZ_MEM_IDX_W'(m);
+    result.rom       = RomMask[m];
+    result.valid     = RomMask[m] && RomTested[m];
+    result.signature = RomMask[m] ? rom_sig[m] : '0;
+    return result;
+  endfunction
+
+  kz_wsp #(
+      .ROM_MASK(RomMask)
+  ) dut (
       .wrck_i           (wrck),
       .wrstn_i          (wrstn),
       .selectwir_i      (selectwir),
@@ -100,6 +129,7 @@ module kz_wsp_tb;
       .view_sel_valid_o (view_sel_valid),
       .view_sel_o       (view_sel),
       .view_i           (view),
+      .rom_sig_i        (rom_sig),
       .run_busy_i       (run_busy),
       .wbr_clk_o        (wbr_clk),
       .wbr_on_clk_o     (wbr_on_clk),
@@ -139,6 +169,7 @@ module kz_wsp_tb;
     status.content_risk  = 1'b1;
     status.abort_pending = 1'b0;
     status.transparent   = 1'b1;
+    status.rom_tested    = RomTested;
   end
 
   // ---------------------------------------------------------------------------
@@ -744,6 +775,59 @@ module kz_wsp_tb;
     end
     check(selections.size() == 0, "view selections missing");
 
+    // KZ_ROM_SIG: length, memory 0 after reset, then selections captured 12
+    // WRCK cycles after their update. The update takes bits 5:2 whatever the
+    // other bits hold, and it selects no repair view.
+    load_wir(KZ_WIR_ROM_SIG);
+    scan(0, KZ_ROM_SIG_DR_W + 8, 1024'h96, out, 0);
+    check(out[KZ_ROM_SIG_DR_W+:8] == 8'h96, "KZ_ROM_SIG length");
+    check(kz_rom_sig_dr_t'(out[KZ_ROM_SIG_DR_W-1:0]) == rom_view_of(0),
+          "KZ_ROM_SIG selects memory 0 after reset");
+    for (int i = 0; i < 20; i++) begin
+      kz_rom_sig_dr_t shifted;
+      kz_rom_sig_dr_t seen;
+      int unsigned    m;
+      case (i)
+        0:       m = 9;
+        1:       m = 11;
+        2:       m = 1;
+        default: m = $urandom_range(KZ_NUM_MEMS - 1);
+      endcase
+      shifted       = kz_rom_sig_dr_t'({$urandom, $urandom, $urandom});
+      shifted.index = KZ_MEM_IDX_W'(m);
+      scan(0, KZ_ROM_SIG_DR_W, 1024'(shifted), out);
+      idle(11);
+      scan(0, KZ_ROM_SIG_DR_W, '0, out, 0);
+      seen = kz_rom_sig_dr_t'(out[KZ_ROM_SIG_DR_W-1:0]);
+      check(seen == rom_view_of(m), $sformatf(
+            "KZ_ROM_SIG after selecting %0d: index %0d rom %0b valid %0b signature %h",
+            m,
+            seen.index,
+            seen.rom,
+            seen.valid,
+            seen.signature
+            ));
+    end
+    check(selections.size() == 0, "selection from KZ_ROM_SIG");
+
+    // A repair view selection leaves the ROM selection alone
+    begin
+      kz_view_sel_t    want;
+      kz_rom_sig_dr_t  kept;
+      kz_rom_sig_dr_t  seen;
+      kept = kz_rom_sig_dr_t'(out[KZ_ROM_SIG_DR_W-1:0]);
+      want = '{index: 8'd11, kind: KZ_VIEW_REPAIR};
+      load_wir(KZ_WIR_REPAIR);
+      selections.push_back(want);
+      scan(0, KZ_VIEW_W, 1024'(view_of(want)), out);
+      idle(11);
+      load_wir(KZ_WIR_ROM_SIG);
+      scan(0, KZ_ROM_SIG_DR_W, '0, out, 0);
+      seen = kz_rom_sig_dr_t'(out[KZ_ROM_SIG_DR_W-1:0]);
+      check(seen == kept, "KZ_REPAIR selection changed the ROM selection");
+      check(selections.size() == 0, "view selection missing");
+    end
+
     // Fuse programming requests, only with bit 0 set
     load_wir(KZ_WIR_FUSE_PGM);
     for (int i = 0; i < 6; i++) begin
@@ -834,6 +918,25 @@ module kz_wsp_tb;
     idle(4);
     setup_model = '0;
     $display("shortest WBR clock phase %0.2f ns", wbr_short);
+
+    // The ROM selection is kept through the wrapper reset
+    begin
+      kz_rom_sig_dr_t shifted;
+      kz_rom_sig_dr_t seen;
+      load_wir(KZ_WIR_ROM_SIG);
+      shifted       = '0;
+      shifted.index = KZ_MEM_IDX_W'(11);
+      scan(0, KZ_ROM_SIG_DR_W, 1024'(shifted), out);
+      idle(11);
+      wrstn = 0;
+      idle(3);
+      wrstn = 1;
+      idle(4);
+      load_wir(KZ_WIR_ROM_SIG);
+      scan(0, KZ_ROM_SIG_DR_W, '0, out, 0);
+      seen = kz_rom_sig_dr_t'(out[KZ_ROM_SIG_DR_W-1:0]);
+      check(seen == rom_view_of(11), "KZ_ROM_SIG selection lost through WRSTN");
+    end
     check(wbr_short >= clk_half - 0.01, "WBR clock phase shorter than a source phase");
 
     // No message from either reset
