@@ -58,7 +58,8 @@ Reset                      Effect
                            go inactive in the same instant and every memory
                            is locked. Counters, fail mask, record FIFO,
                            record sequence number, ownership, sticky
-                           errors and ROM tested bits are cleared. The WIR and the KZ_SETUP
+                           errors, ROM tested bits, ROM signatures and both
+                           signature selections are cleared. The WIR and the KZ_SETUP
                            update stage keep their contents, but every
                            crossing is reset on both sides, so a record
                            prefetched into the WRCK domain before the reset
@@ -988,15 +989,9 @@ third rising edge after ``rst_ni`` rises          (section 2) that its register 
 ``wrstn_i`` during an APB transfer                No effect. The transfer ends as without the
                                                   reset, and a read shows the register value of
                                                   its first access cycle
-Stop on the nth fail of a RAM session seen after  The ROM session ends without a compare, and the
-a ROM session has started                         tested bits of its ROMs stay 0 (section 23.4)
-Abort, WS_EXTEST or WS_INTEST_RING update in a    The run ends at once without a compare, also in
-ROM session                                       a transparent run (section 23.6)
-``rst_ni`` in a ROM session                       The run stops at once. Tested bits, signatures
-                                                  and both signature selections clear
-``wrstn_i`` in a ROM session                      The session goes on and compares. The KZ_ROM_SIG
-                                                  selection is kept
-KZ_FUSE_PGM request during a ROM session          Refused with KZ_ERR_FUSE_REFUSED, no OTP access
+Stop, abort, WS_EXTEST or WS_INTEST_RING update,  As listed in sections 23.4 and 23.6
+``rst_ni``, ``wrstn_i`` or KZ_FUSE_PGM request
+in a ROM session
 KZ_ROM_SIG capture less than 8 WRCK cycles after  Can show the signature of the earlier run with
 a start with the selected ROM in its mask         ``valid`` 1. A later capture shows ``valid`` 0
 arrives                                           until the ROM's compare
@@ -2942,14 +2937,26 @@ sets the ROM's ``fail_mask`` bit. Both bits are in FAIL_MASK and KZ_STATUS
 at most 12 cycles after the last read of the session is issued, and before
 the run ends.
 
-Only the end marker of a ROM session that issued all its reads makes a
-compare. A ROM session that ends in any other way makes none, so the ROM's
-fail bit stays clear and its tested bit stays 0. These ends are an abort, a
-stop on the nth fail of an earlier session that is seen after the ROM
-session has started, a WS_EXTEST or WS_INTEST_RING update and ``rst_ni``.
-A run that ends before its ROM sessions, by any of these or by a program
-error, leaves the tested bits of its ROMs 0 as well. ``wrstn_i`` does not end
-a run (section 2), and a ROM session goes on through it and compares.
+Only a ROM session that has issued all its reads makes a compare, and it
+makes it also when the run is stopped or aborted after its last read was
+issued. A ROM session that ends before its last read is issued makes none,
+so the fail bits of its ROMs stay clear and their tested bits stay 0. These
+ends are an abort, a stop on the nth fail of an earlier session that is seen
+after the ROM session has started, a WS_EXTEST or WS_INTEST_RING update and
+``rst_ni``. A run that ends before its ROM sessions, by any of these or by a
+program error, leaves the tested bits of its ROMs 0 and their fail bits
+clear as well. ``wrstn_i`` does not end a run (section 2), and a ROM session
+goes on through it and compares.
+
+A stop on the nth fail counts every cycle in which a ROM session issues
+reads as one operation of the bound of section 9.3, so at most 16 such
+cycles follow the operation that contained the nth fail. The cycles between
+two sessions count nothing.
+
+A run that ends early keeps the verdicts of its RAM sessions as any run
+does (section 14.3). ``fail_count``, the RAM bits of ``fail_mask``, the
+records and ``stop_point`` cover the operations issued, ``go`` is 0, and
+``stopped`` or ``aborted`` is set.
 
 A failing ROM makes the run fail (``go`` 0) and the cluster unrepairable
 (``repairable`` 0 in KZ_STATUS and STATUS) until the next run is accepted. A
@@ -2983,7 +2990,7 @@ Bits     Field      Meaning
 0        valid      The tested bit of the selected memory
 1        rom        The selected memory is a ROM
 5:2      index      Memory index of the selection
-77:6     signature  MISR of the selected ROM in bits M-1:0, 0 above
+77:6     signature  Signature of the selected ROM in bits M-1:0, 0 above
 =======  =========  ==========================================================
 
 An update of KZ_ROM_SIG sends the index in bits 5:2 of the shifted value to
@@ -2997,18 +3004,24 @@ the status snapshot, so a capture of KZ_ROM_SIG loads it as it was no more
 than 8 WRCK cycles before the CaptureWR edge. A capture taken at least 12
 WRCK cycles after the selecting update therefore shows the new index. The
 tester compares the index with its selection and captures again while they
-differ. The selection is memory 0 after ``rst_ni`` and is kept through
-``wrstn_i``. A capture after ``wrstn_i`` shows the current state of the
-selection.
+differ. The selection is held in the ``clk_i`` domain. It is memory 0 after
+``rst_ni`` and is kept through ``wrstn_i``, which clears only the shift
+stage of KZ_ROM_SIG. A capture after ``wrstn_i`` shows the current state of
+the selection.
 
-With ``valid`` 1 the signature is the final signature of the ROM's last
-complete ROM session. With ``valid`` 0 the signature field is not specified.
-A memory that is not a ROM reads ``rom`` 0, ``valid`` 0 and a signature of 0.
+The readout shows a result register per ROM, not the MISR. It is loaded
+with the final MISR by the ROM's compare, and it is cleared by ``rst_ni`` and
+when a run with the ROM in its mask is accepted. With ``valid`` 1 the
+signature is therefore the final signature of the ROM's last complete ROM
+session, and with ``valid`` 0 it is 0, also during a ROM session and after a
+session that ended early. A memory that is not a ROM reads ``rom`` 0,
+``valid`` 0 and a signature of 0.
 
 Firmware selects the memory in ROM_SIG_SEL (0x044) and reads its signature
 live from ROM_SIG[0] to ROM_SIG[2] (0x048 to 0x050). ROM_SIG[i] holds
 signature bits ``32*i + 31`` to ``32*i``, and ROM_SIG[2] holds bits 71:64 in
-its bits 7:0. The fields of ROM_SIG_SEL are listed below.
+its bits 7:0 and reads 0 in bits 31:8. The fields of ROM_SIG_SEL are listed
+below, and its other bits read 0.
 
 =====  ======  ======  =======================================================
 Bits   Field   Access  Meaning
@@ -3020,8 +3033,8 @@ Bits   Field   Access  Meaning
 
 A write of ROM_SIG_SEL changes only ``index``, and a read that follows it
 shows the new selection. The signature and ``valid`` of a ROM change only
-at the acceptance of a run with the ROM in its mask, where ``valid`` falls,
-and at the ROM's compare. Words read while ``valid`` stays 1 therefore
+at ``rst_ni``, at the acceptance of a run with the ROM in its mask, where
+both clear, and at the ROM's compare. Words read while ``valid`` stays 1 therefore
 belong together.
 
 Other runs and events
@@ -3044,14 +3057,22 @@ Transparent run                        ROM sessions run unchanged after the test
 Run with companions                    Companions never apply to a ROM, which has one port.
 Start refused for its algorithm or     Refused whole, ROMs included, also for a mask of only
 mode (sections 7 and 21.2)             ROMs. The start checks do not depend on the ROMs.
-Abort from either port in a ROM        Issue stops at once, also in a transparent run, where
-session                                ``abort_pending`` is not set. The run ends within 40 cycles
-                                       with ``aborted`` set, and no later session starts.
-WS_EXTEST or WS_INTEST_RING update     The run ends at once with ``aborted`` and
-in a ROM session                       KZ_ERR_SERIAL_ABORT (section 16.2). ``content_lost`` is
+Abort from either port in a ROM        Issue stops from the cycle after the one in which the
+session                                abort arrives, also in a transparent run, where
+                                       ``abort_pending`` is not set. A read issued in that cycle
+                                       or earlier still reaches the pins, 5 cycles after its
+                                       issue, and no later one does. The run ends within 40
+                                       cycles of the arrival with ``aborted`` set, and no later
+                                       session starts.
+WS_EXTEST or WS_INTEST_RING update     As an abort, with KZ_ERR_SERIAL_ABORT set (section 16.2).
+in a ROM session                       The update arrives in the ``clk_i`` domain within 5
+                                       ``clk_i`` cycles of its UpdateWR edge. ``content_lost`` is
                                        not set for a ROM.
-``rst_ni`` in a ROM session            The run stops at once (section 2). Tested bits,
-                                       signatures and both signature selections clear.
+``rst_ni`` in a ROM session            The run stops at once with the effects of section 2, which
+                                       include the tested bits, the signatures and both
+                                       signature selections.
+``wrstn_i`` in a ROM session           The session goes on and compares. The KZ_ROM_SIG
+                                       selection is kept (section 23.5).
 KZ_FUSE_PGM during a ROM session       Refused with KZ_ERR_FUSE_REFUSED and no OTP access,
                                        because a run is busy (section 19.4).
 =====================================  ==========================================================
@@ -3059,6 +3080,13 @@ KZ_FUSE_PGM during a ROM session       Refused with KZ_ERR_FUSE_REFUSED and no O
 In every case above that ends a ROM session, nothing needs to be restored.
 The ROMs of that session and of every later session keep their tested bits
 0 and their fail bits clear.
+
+``rom_session`` is 1 exactly when ``session`` names a ROM session of the
+plan, in every state of the block. After a run that ends early, ``session``
+names the session of section 14.2, so an abort or a stop that takes effect
+after the status has moved on to the first ROM session leaves ``session`` on
+that ROM session and ``rom_session`` 1, although the session may have issued
+no read. After ``rst_ni`` both read 0.
 
 In external test and ring test a ROM has the port 0 part of 4 + D + 3T cells
 of section 16.1, with T = W. Its ``we``, ``wdata``, ``wmask``, ``spare`` and
