@@ -341,3 +341,61 @@ RTL was written. The findings are listed below.
      - low
      - Fail counters and the stop-on-nth count widen to 27 bits.
      - ``dv/unit/diag`` (counter case at the new maximum and at saturation)
+
+ROM testing
+===========
+
+The plan for ROM testing was reviewed against the requirements in the same
+way as the earlier parts. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 29
+     - A stop on the nth fail seen after the ROM session has started, an
+       abort or a WS_EXTEST load ends a ROM session after part of its reads.
+       A compare of the partial signature fails a good ROM, and a ROM whose
+       fail bit merely stays clear reads as passed.
+     - high
+     - Only a ROM session that has issued all its reads compares. Every ROM
+       has a tested bit, set by its compare and cleared by ``rst_ni`` and
+       when a run with the ROM is accepted, which the tester reads beside
+       the fail bit.
+     - ``rom_review_stop_last_read`` (nth fail in the last RAM read),
+       ``rom_abort_session``, ``rom_extest_session``,
+       ``rom_review_stopped_before``, ``rom_rst_session``
+   * - 30
+     - Two memories of the default cluster are turned into ROMs, so the
+       session of sixteen memories no longer holds sixteen RAMs and its
+       target measures another load.
+     - medium
+     - The default cluster keeps its sixteen RAMs. The two ROMs are placed
+       in the layout cluster ``KZ_PNR_CFG``, on which the ROM tests run.
+     - ``march_session_16`` (unchanged), the tests of the layout-cluster
+       list
+   * - 31
+     - Memory 11 of the layout cluster is a ROM with the SWAP scramble. A
+       slot that forms the ROM address through the scramble or the run's
+       order reads the words in another order than the signature script, so
+       a fault-free ROM fails.
+     - high
+     - A ROM session drives the plain word address, k up and ``D - 1 - k``
+       down, whatever the scramble, the order and the backgrounds of the
+       run.
+     - ``rom_swap_scramble`` (memory 11 in fast-row order with every
+       background, pin addresses and signature against the model and the
+       script's constant)
+   * - 32
+     - KZ_FUSE_PGM arrives in a ROM session, when every RAM session of the
+       run is over. The plan did not say whether the burn waits, starts on
+       the RAM solutions while the run is busy or is refused.
+     - medium
+     - KZ_FUSE_PGM during a ROM session is refused with
+       KZ_ERR_FUSE_REFUSED and no OTP access, as during any run.
+     - ``rom_fuse_pgm_refused``
