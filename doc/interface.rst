@@ -560,8 +560,8 @@ Bits       Field            Meaning
 710        content_risk     Level of ``content_risk_o`` (section 21.8)
 726:711    content_lost     Memories whose content a transparent run left
                             undefined, sticky (section 21.6)
-742:727    rom_tested       ROMs whose last ROM session compared its
-                            signature (section 23.4)
+742:727    rom_tested       ROMs that made their compare in the last
+                            run with them in its mask (section 23.4)
 743        rom_session      ``session`` is a ROM session (section 23.2)
 =========  ===============  ==================================================
 
@@ -2937,6 +2937,23 @@ sets the ROM's ``fail_mask`` bit. Both bits are in FAIL_MASK and KZ_STATUS
 at most 12 cycles after the last read of the session is issued, and before
 the run ends.
 
+A failing ROM makes the run fail (``go`` 0) and the cluster unrepairable
+(``repairable`` 0 in KZ_STATUS and STATUS) until the next run is accepted. A
+ROM session compares no single read, so it writes no fail record, changes
+no fail counter, gives the redundancy analyzers nothing and never reaches
+the stop-on-nth condition. The rule of section 9.2 that every failing read
+is recorded or counted applies to RAMs only. A ROM's ``fail_count`` stays 0.
+
+The analyzer of a ROM never sets ``valid``, so ``solution_valid`` and
+``repairable_mask`` of a ROM are always 0, and soft repair and KZ_FUSE_PGM
+never take a ROM. A ROM has no repair segment.
+
+``go`` does not require that a ROM was tested. The tester and firmware read
+the tested bits beside the fail bits. A run without the ROM in its mask
+clears the ROM's fail bit with the rest of ``fail_mask`` but keeps its tested
+bit and its signature, so the fail bit of a ROM gives the verdict of the last
+run only when that run had the ROM in its mask.
+
 Only a ROM session that has issued all its reads makes a compare, and it
 makes it also when the run is stopped or aborted after its last read was
 issued. A ROM session that ends before its last read is issued makes none,
@@ -2954,26 +2971,9 @@ cycles follow the operation that contained the nth fail. The cycles between
 two sessions count nothing.
 
 A run that ends early keeps the verdicts of its RAM sessions as any run
-does (section 14.3). ``fail_count``, the RAM bits of ``fail_mask``, the
-records and ``stop_point`` cover the operations issued, ``go`` is 0, and
-``stopped`` or ``aborted`` is set.
-
-A failing ROM makes the run fail (``go`` 0) and the cluster unrepairable
-(``repairable`` 0 in KZ_STATUS and STATUS) until the next run is accepted. A
-ROM session compares no single read, so it writes no fail record, changes
-no fail counter, gives the redundancy analyzers nothing and never reaches
-the stop-on-nth condition. The rule of section 9.2 that every failing read
-is recorded or counted applies to RAMs only. A ROM's ``fail_count`` stays 0.
-
-The analyzer of a ROM never sets ``valid``, so ``solution_valid`` and
-``repairable_mask`` of a ROM are always 0, and soft repair and KZ_FUSE_PGM
-never take a ROM. A ROM has no repair segment.
-
-``go`` does not require that a ROM was tested. The tester and firmware read
-the tested bits beside the fail bits. A run without the ROM in its mask
-clears the ROM's fail bit with the rest of ``fail_mask`` but keeps its tested
-bit and its signature, so the fail bit of a ROM gives the verdict of the last
-run only when that run had the ROM in its mask.
+does (section 14.3). ``fail_count``, the RAM bits of ``fail_mask`` and the
+records cover the operations issued, ``stop_point`` is set only by a stop
+(section 9.3), ``go`` is 0, and ``stopped`` or ``aborted`` is set.
 
 Signature readout
 -----------------
