@@ -612,44 +612,22 @@ package kz_ref_pkg;
     return int'(cfg.weight);
   endfunction
 
-  function automatic void kz_ref_plan_port_sessions(
-      input kz_cluster_cfg_t cfg, input logic [KZ_NUM_MEMS-1:0] mask, input int unsigned limit,
-      input bit companions, ref logic [KZ_NUM_MEMS-1:0] planned[$], ref int unsigned passes[$]);
+  // One group of memories packed into sessions of the given pass
+  function automatic void kz_ref_plan_group(
+      input kz_cluster_cfg_t cfg, input logic [KZ_NUM_MEMS-1:0] group, input int unsigned limit,
+      input bit companions, input int unsigned pass, ref logic [KZ_NUM_MEMS-1:0] planned[$],
+      ref int unsigned passes[$]);
     logic [KZ_NUM_MEMS-1:0] current;
     int unsigned            weight;
     int unsigned            own;
-    planned.delete();
-    passes.delete();
-    for (int unsigned pass = 0; pass < KZ_PORTS_MAX - 1; pass++) begin
-      current = '0;
-      weight  = 0;
-      for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-        if (!mask[mem] || kz_is_rom(cfg[mem]) || kz_port_passes(cfg[mem]) <= pass) continue;
-        own = kz_ref_plan_weight(cfg[mem], companions);
-        if (limit != 0 && current != '0 && weight + own > limit) begin
-          planned.push_back(current);
-          passes.push_back(pass);
-          current = '0;
-          weight  = 0;
-        end
-        current[mem] = 1'b1;
-        weight += own;
-      end
-      if (current != '0) begin
-        planned.push_back(current);
-        passes.push_back(pass);
-      end
-    end
-
-    // ROM sessions
     current = '0;
     weight  = 0;
     for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-      if (!mask[mem] || !kz_is_rom(cfg[mem])) continue;
-      own = int'(cfg[mem].weight);
+      if (!group[mem]) continue;
+      own = kz_ref_plan_weight(cfg[mem], companions);
       if (limit != 0 && current != '0 && weight + own > limit) begin
         planned.push_back(current);
-        passes.push_back(KZ_REF_ROM_PASS);
+        passes.push_back(pass);
         current = '0;
         weight  = 0;
       end
@@ -658,8 +636,30 @@ package kz_ref_pkg;
     end
     if (current != '0) begin
       planned.push_back(current);
-      passes.push_back(KZ_REF_ROM_PASS);
+      passes.push_back(pass);
     end
+  endfunction
+
+  function automatic void kz_ref_plan_port_sessions(
+      input kz_cluster_cfg_t cfg, input logic [KZ_NUM_MEMS-1:0] mask, input int unsigned limit,
+      input bit companions, ref logic [KZ_NUM_MEMS-1:0] planned[$], ref int unsigned passes[$]);
+    logic [KZ_NUM_MEMS-1:0] group;
+    logic [KZ_NUM_MEMS-1:0] roms;
+    planned.delete();
+    passes.delete();
+    roms = kz_rom_mask(cfg);
+
+    // RAM port passes
+    for (int unsigned pass = 0; pass < KZ_PORTS_MAX - 1; pass++) begin
+      group = '0;
+      for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+        group[mem] = mask[mem] && !roms[mem] && kz_port_passes(cfg[mem]) > pass;
+      end
+      kz_ref_plan_group(cfg, group, limit, companions, pass, planned, passes);
+    end
+
+    // ROM sessions, where a ROM counts its own weight also with companions
+    kz_ref_plan_group(cfg, mask & roms, limit, 1'b0, KZ_REF_ROM_PASS, planned, passes);
   endfunction
 
   // Largest visited depth of a ROM session, the largest mux in a spare-region
