@@ -22,6 +22,7 @@ localparam int unsigned     RomRamMem      = 2;       // 256 x 8, one port pass
 localparam int unsigned     RomTwoPassMem  = 5;       // two-port SRAM, two port passes
 localparam int unsigned     RomQuietMem    = 0;       // RAM kept free of faults
 localparam int unsigned     RomSolvedMem   = 13;      // spare columns only
+localparam int unsigned     RomSpareMem    = 1;       // one spare row
 localparam int unsigned     RomStuckAddr   = 'h13;
 localparam int unsigned     RomStuckBit    = 3;
 localparam int unsigned     RomAbortReads  = 300;     // reads of the large ROM before an abort
@@ -411,6 +412,19 @@ function automatic void rom_check_few_reads(input string label, input int unsign
   end
 endfunction
 
+// session and rom_session of a run that ended early
+function automatic void rom_check_session(input string label, input kz_status_t status,
+                                          input int unsigned session, input bit rom_session);
+  check(int'(status.session) == session && status.rom_session == rom_session, $sformatf(
+        "%s: session %0d rom_session %b, expected %0d and %b",
+        label,
+        status.session,
+        status.rom_session,
+        session,
+        rom_session
+        ));
+endfunction
+
 // -----------------------------------------------------------------------------
 // Signature readout
 // -----------------------------------------------------------------------------
@@ -460,10 +474,12 @@ task automatic rom_check_readout(input string label, input int unsigned mem);
   kz_rom_sig_dr_t dr;
   apb_word_t      sel;
   kz_rom_sig_t    signature;
+  kz_rom_sig_t    expected;
   bit             is_rom;
   bit             valid;
-  is_rom = rom_roms[mem];
-  valid  = is_rom && rom_model.tested[mem];
+  is_rom   = rom_roms[mem];
+  valid    = is_rom && rom_model.tested[mem];
+  expected = valid ? rom_model.signature[mem] : '0;
 
   rom_wsp_sig(label, mem, dr);
   check(dr.rom == is_rom && dr.valid == valid && int'(dr.index) == mem, $sformatf(
@@ -476,15 +492,13 @@ task automatic rom_check_readout(input string label, input int unsigned mem);
         is_rom,
         valid
         ));
-  if (!is_rom || valid) begin
-    check(dr.signature == (is_rom ? rom_model.signature[mem] : '0), $sformatf(
-          "%s: KZ_ROM_SIG of mem %0d holds 0x%018h, expected 0x%018h",
-          label,
-          mem,
-          dr.signature,
-          is_rom ? rom_model.signature[mem] : '0
-          ));
-  end
+  check(dr.signature == expected, $sformatf(
+        "%s: KZ_ROM_SIG of mem %0d holds 0x%018h, expected 0x%018h",
+        label,
+        mem,
+        dr.signature,
+        expected
+        ));
 
   rom_apb_sig(label, mem, sel, signature);
   check(
@@ -494,15 +508,8 @@ task automatic rom_check_readout(input string label, input int unsigned mem);
       $sformatf(
       "%s: ROM_SIG_SEL 0x%08h for mem %0d, expected rom=%b valid=%b", label, sel, mem, is_rom, valid
       ));
-  if (!is_rom || valid) begin
-    check(signature == (is_rom ? rom_model.signature[mem] : '0), $sformatf(
-          "%s: ROM_SIG of mem %0d holds 0x%018h, expected 0x%018h",
-          label,
-          mem,
-          signature,
-          is_rom ? rom_model.signature[mem] : '0
-          ));
-  end
+  check(signature == expected, $sformatf(
+        "%s: ROM_SIG of mem %0d holds 0x%018h, expected 0x%018h", label, mem, signature, expected));
 endtask
 
 // rom_tested in FAIL_MASK and KZ_STATUS agree
@@ -953,6 +960,7 @@ task automatic rom_end_in_session(input bit extest);
         status.content_lost
         ));
   check(status.fail_mask[RomRamMem], $sformatf("%s: the RAM verdict was lost", label));
+  rom_check_session(label, status, rom_model.rom_session_index[0], 1'b1);
   rom_check_readout(label, rom_large);
   rom_check_apb_tested(label);
 endtask
@@ -1041,6 +1049,7 @@ task automatic rom_rst_session();
   u_wsp.read_status(status);
   check(status.rom_tested == '0 && !status.busy && !status.done && status.owned == '0, $sformatf(
         "status after rst_ni: %s rom_tested=0x%04h", kz_status_str(status), status.rom_tested));
+  rom_check_session("after rst_ni", status, 0, 1'b0);
   rom_check_readout("after rst_ni", rom_small);
   rom_check_readout("after rst_ni", rom_large);
 
@@ -1330,7 +1339,10 @@ task automatic rom_review_stop_last_read();
   check(status.stopped && status.rom_tested == '0 && (status.fail_mask & rom_roms) == '0, $sformatf(
         "stop on the last RAM read: %s rom_tested=0x%04h", kz_status_str(status), status.rom_tested
         ));
+  $display("%t stop on the last RAM read: %0d and %0d ROM reads after the stop", $realtime,
+           rom_pins[rom_small].size(), rom_pins[rom_large].size());
   rom_check_few_reads("stop on the last RAM read", RomStopOps);
+  rom_check_session("stop on the last RAM read", status, rom_model.rom_session_index[0], 1'b1);
   rom_check_readout("stop on the last RAM read", rom_large);
 endtask
 
@@ -1349,6 +1361,15 @@ task automatic rom_review_stopped_before();
   check(status.stopped && status.rom_tested == '0 && (status.fail_mask & rom_roms) == '0, $sformatf(
         "stopped before the ROM sessions: %s", kz_status_str(status)));
   rom_check_few_reads("stopped before the ROM sessions", 0);
+  rom_check_session("stopped before the ROM sessions", status, march_model.stop_point.session,
+                    1'b0);
+  check(status.fail_mask == march_model.fail_mask && status.fail_mask[RomRamMem], $sformatf(
+        "stopped before the ROM sessions: RAM fail_mask 0x%04h, expected 0x%04h",
+        status.fail_mask,
+        march_model.fail_mask
+        ));
+  rom_check_readout("stopped before the ROM sessions", rom_small);
+  rom_check_readout("stopped before the ROM sessions", rom_large);
 endtask
 
 // KZ_FUSE_PGM in a ROM session is refused and the OTP sees nothing
@@ -1385,6 +1406,72 @@ task automatic rom_fuse_pgm_refused();
 endtask
 
 // =============================================================================
+// Readout during a ROM session
+// =============================================================================
+// A complete run leaves both ROMs valid. The next run clears valid and the
+// signature at its acceptance, and both readouts show 0 until the compare.
+task automatic rom_readout_in_session();
+  /* verilator no_inline_task */
+  kz_setup_t      setup;
+  kz_status_t     status;
+  kz_record_t     records[$];
+  kz_rom_sig_dr_t dr;
+  apb_word_t      sel;
+  kz_rom_sig_t    signature;
+
+  setup = rom_setup(rom_roms);
+  rom_run("first run", setup, status);
+  rom_check_readout("first run", rom_small);
+  rom_check_readout("first run", rom_large);
+
+  rom_start(setup);
+  rom_wait_reads("in the session", rom_large, RomAbortReads);
+  rom_apb_sig("in the session", rom_large, sel, signature);
+  check(apb_flag("ROM_SIG_SEL_ROM", sel) && !apb_flag("ROM_SIG_SEL_VALID", sel) && signature == '0,
+        $sformatf(
+        "ROM_SIG_SEL 0x%08h and ROM_SIG 0x%018h of mem %0d in its session", sel, signature, rom_large
+        ));
+  rom_wsp_sig("in the session", rom_small, dr);
+  check(dr.rom && !dr.valid && dr.signature == '0, $sformatf(
+        "KZ_ROM_SIG of mem %0d in its session: valid %b signature 0x%018h",
+        rom_small,
+        dr.valid,
+        dr.signature
+        ));
+  check(rom_pins[rom_large].size() < 2 * rom_model.depth(rom_large),
+        "the ROM session ended before the readout in it");
+
+  rom_finish(setup, records, status);
+  rom_check("after the readout in the session", status, records);
+  rom_check_pins("after the readout in the session");
+  rom_check_readout("after the session", rom_small);
+  rom_check_readout("after the session", rom_large);
+endtask
+
+// =============================================================================
+// Spare-region run with ROMs
+// =============================================================================
+// Memory 1 visits its spare row. The ROMs issue no read and make no compare,
+// so the tested bits and signatures of the run before are cleared.
+task automatic rom_spare_region();
+  /* verilator no_inline_task */
+  kz_setup_t  setup;
+  kz_status_t status;
+
+  setup = rom_setup(rom_roms);
+  rom_run("before the spare-region run", setup, status);
+
+  setup              = rom_setup((KZ_NUM_MEMS'(1) << RomSpareMem) | rom_roms);
+  setup.spare_region = 1'b1;
+  rom_run("spare-region run", setup, status);
+  check(status.go && status.rom_tested == '0 && (status.fail_mask & rom_roms) == '0, $sformatf(
+        "spare-region run: %s rom_tested=0x%04h", kz_status_str(status), status.rom_tested));
+  rom_check_few_reads("spare-region run", 0);
+  rom_check_readout("spare-region run", rom_small);
+  rom_check_readout("spare-region run", rom_large);
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 task automatic dispatch_rom(input string name, output bit known);
@@ -1417,6 +1504,8 @@ task automatic dispatch_rom(input string name, output bit known);
     "rom_review_stop_last_read": rom_review_stop_last_read();
     "rom_review_stopped_before": rom_review_stopped_before();
     "rom_fuse_pgm_refused":      rom_fuse_pgm_refused();
+    "rom_readout_in_session":    rom_readout_in_session();
+    "rom_spare_region":          rom_spare_region();
     default:                     known = 1'b0;
   endcase
 endtask
