@@ -1427,10 +1427,11 @@ task automatic rom_readout_in_session();
   rom_start(setup);
   rom_wait_reads("in the session", rom_large, RomAbortReads);
   rom_apb_sig("in the session", rom_large, sel, signature);
-  check(apb_flag("ROM_SIG_SEL_ROM", sel) && !apb_flag("ROM_SIG_SEL_VALID", sel) && signature == '0,
-        $sformatf(
-        "ROM_SIG_SEL 0x%08h and ROM_SIG 0x%018h of mem %0d in its session", sel, signature, rom_large
-        ));
+  check(
+      apb_flag("ROM_SIG_SEL_ROM", sel) && !apb_flag("ROM_SIG_SEL_VALID", sel) && signature == '0,
+      $sformatf(
+      "ROM_SIG_SEL 0x%08h and ROM_SIG 0x%018h of mem %0d in its session", sel, signature, rom_large
+      ));
   rom_wsp_sig("in the session", rom_small, dr);
   check(dr.rom && !dr.valid && dr.signature == '0, $sformatf(
         "KZ_ROM_SIG of mem %0d in its session: valid %b signature 0x%018h",
