@@ -3009,13 +3009,15 @@ differ. The selection is held in the ``clk_i`` domain. It is memory 0 after
 stage of KZ_ROM_SIG. A capture after ``wrstn_i`` shows the current state of
 the selection.
 
-The readout shows a result register per ROM, not the MISR. It is loaded
-with the final MISR by the ROM's compare, and it is cleared by ``rst_ni`` and
-when a run with the ROM in its mask is accepted. With ``valid`` 1 the
-signature is therefore the final signature of the ROM's last complete ROM
-session, and with ``valid`` 0 it is 0, also during a ROM session and after a
-session that ended early. A memory that is not a ROM reads ``rom`` 0,
-``valid`` 0 and a signature of 0.
+The signature field shows the ROM's MISR (section 23.3), into which every
+read of the ROM that drives its pins is compacted, also one that reaches the
+pins after an abort or a stop. With ``valid`` 1 it is the final signature of
+the ROM's last complete ROM session. With ``valid`` 0 it is 0 after
+``rst_ni`` and from the acceptance of a run with the ROM in its mask, follows
+the reads during the ROM session and, after a session that ended early,
+holds the MISR of the reads made until the next run with the ROM is
+accepted. A memory that is not a ROM reads ``rom`` 0, ``valid`` 0 and a
+signature of 0.
 
 Firmware selects the memory in ROM_SIG_SEL (0x044) and reads its signature
 live from ROM_SIG[0] to ROM_SIG[2] (0x048 to 0x050). ROM_SIG[i] holds
@@ -3032,10 +3034,10 @@ Bits   Field   Access  Meaning
 =====  ======  ======  =======================================================
 
 A write of ROM_SIG_SEL changes only ``index``, and a read that follows it
-shows the new selection. The signature and ``valid`` of a ROM change only
-at ``rst_ni``, at the acceptance of a run with the ROM in its mask, where
-both clear, and at the ROM's compare. Words read while ``valid`` stays 1 therefore
-belong together.
+shows the new selection. Once ``valid`` is 1, neither it nor the signature
+changes until ``rst_ni`` or the acceptance of a run with the ROM in its
+mask, so words read while ``valid`` stays 1 belong together. With ``valid``
+0 the signature can change between the reads of two words.
 
 Other runs and events
 ---------------------
@@ -3050,7 +3052,9 @@ Raw run                                ROM sessions run as in any other run. ``r
 Spare-region run                       ROM sessions are planned as usual, and every ROM idles as
                                        a memory without spare rows does (section 10.4). A ROM
                                        session then lasts 2n cycles, n being the largest mux of
-                                       its ROMs, issues no read and makes no compare.
+                                       its ROMs, issues no read and makes no compare. The run
+                                       leaves the tested bits, fail bits and signatures of its
+                                       ROMs 0.
 Transparent run                        ROM sessions run unchanged after the test pass of the last
                                        RAM session, with no prediction pass, no restore mark and
                                        no bubble. ``content_risk_o`` stays low in them.

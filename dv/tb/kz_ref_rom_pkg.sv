@@ -197,9 +197,9 @@ package kz_ref_rom_pkg;
   // Calls for tests:
   //   new(cfg, rom_sig), load_errors, fault_free(mem), add_fault(mem, fault),
   //   clear_faults(), run(ram_model, setup), run_transparent(tm_model, setup),
-  //   end_in_session(s), reset(), read(mem, addr)
-  // Results: tested, fail, signature (kept across runs as the block keeps
-  // them), compared, fail_mask, go and rom_failed of the last run, and the
+  //   end_in_session(s), ended_after(mem, reads), reset(), read(mem, addr)
+  // Results: tested, fail, signature (the readout, kept across runs as the
+  // block keeps it), compared, fail_mask, go and rom_failed of the last run, and the
   // ROM sessions of the last run in rom_sessions, rom_session_index and
   // rom_session_depths.
   class kz_ref_rom_model;
@@ -347,19 +347,27 @@ package kz_ref_rom_pkg;
       return value;
     endfunction
 
-    // The reads of one complete ROM session
-    function kz_rom_sig_t session_signature(int unsigned mem);
+    // The first count reads of a ROM session, up and then down
+    function kz_rom_sig_t prefix_signature(int unsigned mem, int unsigned count);
       kz_rom_sig_t state;
       int unsigned width;
+      int unsigned addr;
       width = kz_rom_misr_width(cfg[mem]);
       state = '0;
-      for (int unsigned k = 0; k < depth(mem); k++) begin
-        state = kz_rom_misr_step(state, width, read(mem, k));
-      end
-      for (int unsigned k = 0; k < depth(mem); k++) begin
-        state = kz_rom_misr_step(state, width, read(mem, depth(mem) - 1 - k));
+      for (int unsigned i = 0; i < count && i < 2 * depth(mem); i++) begin
+        addr  = (i < depth(mem)) ? i : 2 * depth(mem) - 1 - i;
+        state = kz_rom_misr_step(state, width, read(mem, addr));
       end
       return state;
+    endfunction
+
+    function kz_rom_sig_t session_signature(int unsigned mem);
+      return prefix_signature(mem, 2 * depth(mem));
+    endfunction
+
+    // A session that ended early leaves the MISR of its reads in the readout
+    function void ended_after(int unsigned mem, int unsigned count);
+      signature[mem] = prefix_signature(mem, count);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -427,6 +435,9 @@ package kz_ref_rom_pkg;
         compared &= ~rom_sessions[i];
         tested &= ~rom_sessions[i];
         fail &= ~rom_sessions[i];
+        for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+          if (rom_sessions[i][mem]) signature[mem] = '0;
+        end
       end
       aborted = 1'b1;
       finish();

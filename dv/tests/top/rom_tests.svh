@@ -412,6 +412,16 @@ function automatic void rom_check_few_reads(input string label, input int unsign
   end
 endfunction
 
+// A ROM session that ended early leaves the MISR of the reads that reached
+// each of its ROMs
+function automatic void rom_note_early_end();
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    if (rom_model.run_roms[mem] && !rom_model.compared[mem]) begin
+      rom_model.ended_after(mem, rom_pins[mem].size());
+    end
+  end
+endfunction
+
 // session and rom_session of a run that ended early
 function automatic void rom_check_session(input string label, input kz_status_t status,
                                           input int unsigned session, input bit rom_session);
@@ -479,7 +489,7 @@ task automatic rom_check_readout(input string label, input int unsigned mem);
   bit             valid;
   is_rom   = rom_roms[mem];
   valid    = is_rom && rom_model.tested[mem];
-  expected = valid ? rom_model.signature[mem] : '0;
+  expected = is_rom ? rom_model.signature[mem] : '0;
 
   rom_wsp_sig(label, mem, dr);
   check(dr.rom == is_rom && dr.valid == valid && int'(dr.index) == mem, $sformatf(
@@ -961,6 +971,7 @@ task automatic rom_end_in_session(input bit extest);
         ));
   check(status.fail_mask[RomRamMem], $sformatf("%s: the RAM verdict was lost", label));
   rom_check_session(label, status, rom_model.rom_session_index[0], 1'b1);
+  rom_note_early_end();
   rom_check_readout(label, rom_large);
   rom_check_apb_tested(label);
 endtask
@@ -1264,6 +1275,7 @@ task automatic rom_transparent(input bit abort);
         ));
   check(rom_risk_reads == 0, $sformatf("content_risk_o high during %0d ROM reads", rom_risk_reads));
   if (!abort) rom_check_pins("transparent with ROMs");
+  else rom_note_early_end();
   tm_check_content(rams, "transparent with ROMs");
   rom_check_readout("transparent with ROMs", rom_small);
   rom_check_readout("transparent with ROMs", rom_large);
@@ -1343,6 +1355,7 @@ task automatic rom_review_stop_last_read();
            rom_pins[rom_small].size(), rom_pins[rom_large].size());
   rom_check_few_reads("stop on the last RAM read", RomStopOps);
   rom_check_session("stop on the last RAM read", status, rom_model.rom_session_index[0], 1'b1);
+  rom_note_early_end();
   rom_check_readout("stop on the last RAM read", rom_large);
 endtask
 
@@ -1361,6 +1374,7 @@ task automatic rom_review_stopped_before();
   check(status.stopped && status.rom_tested == '0 && (status.fail_mask & rom_roms) == '0, $sformatf(
         "stopped before the ROM sessions: %s", kz_status_str(status)));
   rom_check_few_reads("stopped before the ROM sessions", 0);
+  rom_note_early_end();
   rom_check_session("stopped before the ROM sessions", status, march_model.stop_point.session,
                     1'b0);
   check(status.fail_mask == march_model.fail_mask && status.fail_mask[RomRamMem], $sformatf(
@@ -1408,8 +1422,29 @@ endtask
 // =============================================================================
 // Readout during a ROM session
 // =============================================================================
-// A complete run leaves both ROMs valid. The next run clears valid and the
-// signature at its acceptance, and both readouts show 0 until the compare.
+// Whether the MISR of the first k reads of a ROM session equals value for
+// some k up to count
+function automatic bit rom_some_prefix(input int unsigned mem, input kz_rom_sig_t value,
+                                       input int unsigned count);
+  kz_rom_sig_t state;
+  int unsigned width;
+  int unsigned words;
+  width = kz_rom_misr_width(MEM_CFG[mem]);
+  words = rom_model.depth(mem);
+  state = '0;
+  for (int unsigned i = 0; i <= count && i <= 2 * words; i++) begin
+    if (state == value) return 1'b1;
+    if (i < 2 * words) begin
+      state =
+          kz_rom_misr_step(state, width, rom_model.read(mem, i < words ? i : 2 * words - 1 - i));
+    end
+  end
+  return 1'b0;
+endfunction
+
+// A complete run leaves both ROMs valid. The next run clears valid at its
+// acceptance, and until the compare both readouts show the MISR of the
+// reads made so far.
 task automatic rom_readout_in_session();
   /* verilator no_inline_task */
   kz_setup_t      setup;
@@ -1427,17 +1462,22 @@ task automatic rom_readout_in_session();
   rom_start(setup);
   rom_wait_reads("in the session", rom_large, RomAbortReads);
   rom_apb_sig("in the session", rom_large, sel, signature);
-  check(
-      apb_flag("ROM_SIG_SEL_ROM", sel) && !apb_flag("ROM_SIG_SEL_VALID", sel) && signature == '0,
-      $sformatf(
-      "ROM_SIG_SEL 0x%08h and ROM_SIG 0x%018h of mem %0d in its session", sel, signature, rom_large
-      ));
+  check(apb_flag("ROM_SIG_SEL_ROM", sel) && !apb_flag("ROM_SIG_SEL_VALID", sel) && rom_some_prefix(
+        rom_large, signature, rom_pins[rom_large].size()), $sformatf(
+        "ROM_SIG_SEL 0x%08h and ROM_SIG 0x%018h of mem %0d in its session after %0d reads",
+        sel,
+        signature,
+        rom_large,
+        rom_pins[rom_large].size()
+        ));
   rom_wsp_sig("in the session", rom_small, dr);
-  check(dr.rom && !dr.valid && dr.signature == '0, $sformatf(
-        "KZ_ROM_SIG of mem %0d in its session: valid %b signature 0x%018h",
+  check(dr.rom && !dr.valid && rom_some_prefix(rom_small, dr.signature, rom_pins[rom_small].size()),
+        $sformatf(
+        "KZ_ROM_SIG of mem %0d in its session: valid %b signature 0x%018h after %0d reads",
         rom_small,
         dr.valid,
-        dr.signature
+        dr.signature,
+        rom_pins[rom_small].size()
         ));
   check(rom_pins[rom_large].size() < 2 * rom_model.depth(rom_large),
         "the ROM session ended before the readout in it");
@@ -1468,6 +1508,7 @@ task automatic rom_spare_region();
   check(status.go && status.rom_tested == '0 && (status.fail_mask & rom_roms) == '0, $sformatf(
         "spare-region run: %s rom_tested=0x%04h", kz_status_str(status), status.rom_tested));
   rom_check_few_reads("spare-region run", 0);
+  rom_note_early_end();
   rom_check_readout("spare-region run", rom_small);
   rom_check_readout("spare-region run", rom_large);
 endtask
