@@ -2850,7 +2850,10 @@ integration computes from the ROM image with the script of section 23.7.
 A ROM is tested in ROM sessions of its own, which follow the RAM sessions of
 every run that has the ROM in its mask, whatever the algorithm. A run whose
 mask holds only ROMs has only ROM sessions. The ROM sessions need no setup
-field, and a ROM is not an algorithm that can be selected.
+field, and a ROM is not an algorithm that can be selected. They run a fixed
+program of their own and never the instruction RAM, so a run of ROMs only
+sets no program error (KZ_ERR_NO_END or KZ_ERR_PROGRAM), whatever the
+instruction RAM and ``companions`` hold.
 
 A ROM has no spare rows or columns and any depth, width, column mux and read
 latency of the geometry table. Its port is port 0 with the pins of
@@ -2885,9 +2888,9 @@ element.
 The down element follows the up element without a cycle between them, so a
 session issues its 2n reads in 2n consecutive cycles. The reads of a ROM
 session take no diagnosis credit (section 11) and are never frozen. A ROM
-session has no background loop and no retention pause. The last read of
-the session carries an end marker down the pipeline to the collars of its
-ROMs. The first read of a ROM session is issued exactly 6 cycles after the
+session has no background loop and no retention pause. In the cycle after
+its last read the session issues an end marker, which travels down the
+pipeline to the collars of its ROMs. The first read of a ROM session is issued exactly 6 cycles after the
 last operation of the session before it, as between other sessions, also
 while fails of that session are still pending. The first read of the
 session that follows is issued exactly 6 cycles after its last read.
@@ -2932,10 +2935,11 @@ Every ROM has a tested bit (``rom_tested`` in KZ_STATUS and FAIL_MASK). It is
 cleared by ``rst_ni`` and when a run with the ROM in its mask is accepted.
 When the end marker of a ROM session reaches a ROM's collar, every read of
 that ROM has been compacted. The collar then compares the MISR with the
-ROM's expected signature and sets the tested bit. When they differ, it also
-sets the ROM's ``fail_mask`` bit. Both bits are in FAIL_MASK and KZ_STATUS
-at most 12 cycles after the last read of the session is issued, and before
-the run ends.
+ROM's expected signature. When they differ, it sets the ROM's ``fail_mask``
+bit. The tested bit rises in the cycle in which the verdict reaches
+``fail_mask``, so the signature is final before ``valid`` of the readout
+rises. Both bits are in FAIL_MASK and KZ_STATUS at most 12 cycles after the
+last read of the session is issued, and before the run ends.
 
 A failing ROM makes the run fail (``go`` 0) and the cluster unrepairable
 (``repairable`` 0 in KZ_STATUS and STATUS) until the next run is accepted. A
@@ -2954,11 +2958,12 @@ clears the ROM's fail bit with the rest of ``fail_mask`` but keeps its tested
 bit and its signature, so the fail bit of a ROM gives the verdict of the last
 run only when that run had the ROM in its mask.
 
-Only a ROM session that has issued all its reads makes a compare, and it
-makes it also when the run is stopped or aborted after its last read was
-issued. A ROM session that ends before its last read is issued makes none,
-so the fail bits of its ROMs stay clear and their tested bits stay 0. These
-ends are an abort, a stop on the nth fail of an earlier session that is seen
+Only a ROM session that has issued its end marker makes a compare, and it
+makes it also when the run is stopped or aborted after the marker was
+issued. A ROM session that ends before it makes none, so the fail bits of
+its ROMs stay clear and their tested bits stay 0. An abort that arrives in
+the cycle in which the last read is issued therefore leaves no compare,
+although every read reached the pins. These ends are an abort, a stop on the nth fail of an earlier session that is seen
 after the ROM session has started, a WS_EXTEST or WS_INTEST_RING update and
 ``rst_ni``. A run that ends before its ROM sessions, by any of these or by a
 program error, leaves the tested bits of its ROMs 0 and their fail bits
@@ -3068,10 +3073,10 @@ session                                abort arrives, also in a transparent run,
                                        issue, and no later one does. The run ends within 40
                                        cycles of the arrival with ``aborted`` set, and no later
                                        session starts.
-WS_EXTEST or WS_INTEST_RING update     As an abort, with KZ_ERR_SERIAL_ABORT set (section 16.2).
-in a ROM session                       The update arrives in the ``clk_i`` domain within 5
-                                       ``clk_i`` cycles of its UpdateWR edge. ``content_lost`` is
-                                       not set for a ROM.
+WS_EXTEST or WS_INTEST_RING update     As an abort that arrives one cycle after the new
+in a ROM session                       instruction reaches the ``clk_i`` domain, with
+                                       KZ_ERR_SERIAL_ABORT set (section 16.2). ``content_lost``
+                                       is not set for a ROM.
 ``rst_ni`` in a ROM session            The run stops at once with the effects of section 2, which
                                        include the tested bits, the signatures and both
                                        signature selections.
