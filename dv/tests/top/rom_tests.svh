@@ -23,6 +23,10 @@ localparam int unsigned     RomTwoPassMem  = 5;       // two-port SRAM, two port
 localparam int unsigned     RomQuietMem    = 0;       // RAM kept free of faults
 localparam int unsigned     RomSolvedMem   = 13;      // spare columns only
 localparam int unsigned     RomSpareMem    = 1;       // one spare row
+localparam int              RomGapFirst    = -5;      // abort arrival less the last RAM pin cycle
+localparam int              RomGapLast     = 1;
+localparam int              RomGapRomFrom  = -2;      // the status names the ROM session
+localparam int unsigned     RomGapQuiet    = 16;      // clk_i cycles watched after a run
 localparam int unsigned     RomStuckAddr   = 'h13;
 localparam int unsigned     RomStuckBit    = 3;
 localparam int unsigned     RomAbortReads  = 300;     // reads of the large ROM before an abort
@@ -1514,6 +1518,109 @@ task automatic rom_spare_region();
 endtask
 
 // =============================================================================
+// Abort in the gap before the ROM session
+// =============================================================================
+// Memory 0 and both ROMs, the abort placed around P, the cycle in which the
+// last RAM op drives the pins. An arrival in P-5 to P lets every RAM op
+// through and no ROM read, and one in P+1, the issue cycle of the first ROM
+// read, lets exactly that read through. The status names the ROM session
+// from P-2 on.
+task automatic rom_abort_gap();
+  /* verilator no_inline_task */
+  kz_setup_t       setup;
+  kz_status_t      status;
+  kz_record_t      records[$];
+  longint unsigned ram_span;
+  longint unsigned planned;
+  longint unsigned arrival;
+  longint unsigned start;
+  int unsigned     reads;
+  int unsigned     ram_ops;
+  bit              named_rom;
+  string           label;
+
+  // The abort must reach the bus in the planned cycle, without random idle
+  // cycles before its setup phase
+  u_apb.set_gap(0, 0);
+  setup = rom_setup((KZ_NUM_MEMS'(1) << RomQuietMem) | rom_roms);
+  rom_run("gap measure", setup, status);
+  ram_ops  = rom_pins[RomQuietMem].size();
+  ram_span = rom_pins[RomQuietMem][$].cycle - rom_pins[RomQuietMem][0].cycle;
+
+  for (int delta = RomGapFirst; delta <= RomGapLast; delta++) begin
+    label = $sformatf("abort at P%s%0d", delta < 0 ? "" : "+", delta);
+    rom_start(setup);
+    start = clk_cycles;
+    while (rom_pins[RomQuietMem].size() == 0 && clk_cycles - start < RomPollLimit) begin
+      @(posedge clk_i);
+    end
+    if (rom_pins[RomQuietMem].size() == 0) begin
+      error($sformatf("%s: memory %0d made no access", label, RomQuietMem));
+      return;
+    end
+    planned = longint'(rom_pins[RomQuietMem][0].cycle + ram_span) + delta;
+    gap_wait_until(label, planned);
+    gap_apb_command(label, apb_ctrl('0, 0, "ABORT"), arrival);
+    check(arrival == planned, $sformatf(
+          "%s: abort in cycle %0d, planned for %0d", label, arrival, planned));
+    rom_model.end_in_session(rom_model.rom_session_index[0]);
+    rom_finish(setup, records, status);
+    wait_clk(RomGapQuiet);
+    rom_check(label, status, records);
+
+    // Every RAM op, and a ROM read only when issued in the arrival cycle
+    reads = (delta > 0) ? 1 : 0;
+    check(rom_pins[RomQuietMem].size() == ram_ops, $sformatf(
+          "%s: memory %0d made %0d accesses", label, RomQuietMem, rom_pins[RomQuietMem].size()));
+    check(rom_pins[rom_small].size() == reads && rom_pins[rom_large].size() == reads, $sformatf(
+          "%s: %0d and %0d ROM reads, expected %0d",
+          label,
+          rom_pins[rom_small].size(),
+          rom_pins[rom_large].size(),
+          reads
+          ));
+    named_rom = delta >= RomGapRomFrom;
+    rom_check_session(label, status, named_rom ? rom_model.rom_session_index[0] : 0, named_rom);
+    check(status.rom_tested == '0 && (status.fail_mask & rom_roms) == '0, $sformatf(
+          "%s: rom_tested 0x%04h fail_mask 0x%04h", label, status.rom_tested, status.fail_mask));
+    rom_note_early_end();
+    rom_check_readout(label, rom_small);
+    rom_check_readout(label, rom_large);
+  end
+  u_apb.set_gap(0, ApbGapMax);
+endtask
+
+// =============================================================================
+// ROMs only, with a broken instruction RAM program
+// =============================================================================
+// The ROM sessions never run the instruction RAM, so neither a program
+// without an end nor the companions bit raises a program error.
+task automatic rom_only_no_end();
+  /* verilator no_inline_task */
+  kz_setup_t   setup;
+  kz_status_t  status;
+  logic [31:0] image[$];
+
+  for (int unsigned i = 0; i < KZ_UCODE_DEPTH; i++) begin
+    image.push_back(kz_ref_elem((i % 2) ? KZ_DIR_DOWN : KZ_DIR_UP, KZ_UOP_W0, KZ_UOP_R0));
+  end
+  march_load(image);
+  setup            = rom_setup(rom_roms, 0);
+  setup.companions = 1'b1;
+  rom_run("ROMs only, program without end", setup, status);
+  check(status.go && status.rom_tested == rom_roms && status.errors == '0, $sformatf(
+        "ROMs only, program without end: %s rom_tested=0x%04h errors=0x%05h",
+        kz_status_str(
+            status
+        ),
+        status.rom_tested,
+        status.errors
+        ));
+  rom_check_readout("ROMs only, program without end", rom_small);
+  rom_check_readout("ROMs only, program without end", rom_large);
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 task automatic dispatch_rom(input string name, output bit known);
@@ -1548,6 +1655,8 @@ task automatic dispatch_rom(input string name, output bit known);
     "rom_fuse_pgm_refused":      rom_fuse_pgm_refused();
     "rom_readout_in_session":    rom_readout_in_session();
     "rom_spare_region":          rom_spare_region();
+    "rom_abort_gap":             rom_abort_gap();
+    "rom_only_no_end":           rom_only_no_end();
     default:                     known = 1'b0;
   endcase
 endtask
