@@ -919,7 +919,7 @@ endtask
 // =============================================================================
 // The run holds a failing RAM and a failing ROM, so the RAM verdicts of the
 // earlier sessions must stay and the ROM must make no compare.
-task automatic rom_end_in_session(input bit extest);
+task automatic rom_end_in_session(input bit extest, input bit ring = 1'b0);
   /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_status_t      status;
@@ -928,7 +928,8 @@ task automatic rom_end_in_session(input bit extest);
   longint unsigned arrival;
   string           label;
 
-  label = extest ? "WS_EXTEST in the ROM session" : "abort in the ROM session";
+  label = !extest ? "abort in the ROM session" :
+      ring ? "WS_INTEST_RING in the ROM session" : "WS_EXTEST in the ROM session";
   march_add_fault(RomRamMem, kz_stuck_at(kz_cell(1'b0, RomStuckAddr, RomStuckBit), 1'b1));
   rom_add_fault(rom_large, kz_rom_bit('h10, 0));
   setup = rom_setup((KZ_NUM_MEMS'(1) << RomRamMem) | rom_roms);
@@ -937,7 +938,7 @@ task automatic rom_end_in_session(input bit extest);
 
   if (extest) begin
     kz_func_state.serial = 1'b1;
-    u_wsp.wir1(KZ_WIR_EXTEST);
+    u_wsp.wir1(ring ? KZ_WIR_INTEST_RING : KZ_WIR_EXTEST);
     arrival = clk_cycles + RomCrossing;
   end else begin
     apb_store(label, apb_reg("CTRL"), apb_ctrl('0, 0, "ABORT"));
@@ -955,6 +956,9 @@ task automatic rom_end_in_session(input bit extest);
   check(!apb_flag("STATUS_BUSY", word) && apb_flag("STATUS_ABORTED", word), $sformatf(
         "%s: STATUS 0x%08h 40 cycles after the end arrived", label, word));
 
+  // Ring test makes an access at every UpdateWR, also that of the next WIR
+  // load, which is no ROM session read
+  if (ring) rom_watching = 1'b0;
   if (extest) begin
     u_wsp.wir1(KZ_WIR_STATUS);
     u_wsp.idle(RomWbrSettle);
@@ -1642,6 +1646,7 @@ task automatic dispatch_rom(input string name, output bit known);
     "rom_budget_split":          rom_budget_split();
     "rom_abort_session":         rom_end_in_session(1'b0);
     "rom_extest_session":        rom_end_in_session(1'b1);
+    "rom_ring_session":          rom_end_in_session(1'b1, 1'b1);
     "rom_rst_session":           rom_rst_session();
     "rom_wrstn_session":         rom_wrstn_session();
     "rom_func_transparency":     rom_func_transparency();
