@@ -2857,11 +2857,10 @@ instruction RAM and ``companions`` hold.
 
 A ROM has no spare rows or columns and any depth, width, column mux and read
 latency of the geometry table. Its port is port 0 with the pins of
-``mem_req_o`` and ``mem_rdata_i``. ``we``, ``wdata``, ``wmask``,
-``spare_row`` and ``raw`` of its memory pins and every bit of its
-``mem_repair_o`` are driven 0 in every mode, and ``we``, ``wdata`` and
-``wmask`` of its system request are ignored. In functional mode the port is
-transparent as for any port that reads (section 4.3).
+``mem_req_o`` and ``mem_rdata_i``. The outputs that a ROM drives 0 in every
+mode are listed in section 3, and ``we``, ``wdata`` and ``wmask`` of its
+system request are ignored. In functional mode the port is transparent as
+for any port that reads (section 4.3).
 
 ROM sessions
 ------------
