@@ -2889,10 +2889,11 @@ session issues its 2n reads in 2n consecutive cycles. The reads of a ROM
 session take no diagnosis credit (section 11) and are never frozen. A ROM
 session has no background loop and no retention pause. In the cycle after
 its last read the session issues an end marker, which travels down the
-pipeline to the collars of its ROMs. The first read of a ROM session is issued exactly 6 cycles after the
-last operation of the session before it, as between other sessions, also
-while fails of that session are still pending. The first read of the
-session that follows is issued exactly 6 cycles after its last read.
+pipeline to the collars of its ROMs. The first read of a ROM session is
+issued exactly 6 cycles after the last operation of the session before it,
+as between other sessions, also while fails of that session are still
+pending. The first read of the session that follows is issued exactly 6
+cycles after its last read.
 
 Signatures
 ----------
@@ -2962,12 +2963,13 @@ makes it also when the run is stopped or aborted after the marker was
 issued. A ROM session that ends before it makes none, so the fail bits of
 its ROMs stay clear and their tested bits stay 0. An abort that arrives in
 the cycle in which the last read is issued therefore leaves no compare,
-although every read reached the pins. These ends are an abort, a stop on the nth fail of an earlier session that is seen
-after the ROM session has started, a WS_EXTEST or WS_INTEST_RING update and
-``rst_ni``. A run that ends before its ROM sessions, by any of these or by a
-program error, leaves the tested bits of its ROMs 0 and their fail bits
-clear as well. ``wrstn_i`` does not end a run (section 2), and a ROM session
-goes on through it and compares.
+although every read reached the pins. These ends are an abort, a stop on the
+nth fail of an earlier session that is seen after the ROM session has
+started, a WS_EXTEST or WS_INTEST_RING update and ``rst_ni``. A run that
+ends before its ROM sessions, by any of these or by a program error, leaves
+the tested bits of its ROMs 0 and their fail bits clear as well. ``wrstn_i``
+does not end a run (section 2), and a ROM session goes on through it and
+compares.
 
 A stop on the nth fail counts every cycle in which a ROM session issues
 reads as one operation of the bound of section 9.3, so at most 16 such
