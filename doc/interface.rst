@@ -58,7 +58,8 @@ Reset                      Effect
                            go inactive in the same instant and every memory
                            is locked. Counters, fail mask, record FIFO,
                            record sequence number, ownership, sticky
-                           errors and ROM tested bits are cleared. The WIR and the KZ_SETUP
+                           errors, ROM tested bits, ROM signatures and both
+                           signature selections are cleared. The WIR and the KZ_SETUP
                            update stage keep their contents, but every
                            crossing is reset on both sides, so a record
                            prefetched into the WRCK domain before the reset
@@ -559,8 +560,8 @@ Bits       Field            Meaning
 710        content_risk     Level of ``content_risk_o`` (section 21.8)
 726:711    content_lost     Memories whose content a transparent run left
                             undefined, sticky (section 21.6)
-742:727    rom_tested       ROMs whose last ROM session compared its
-                            signature (section 23.4)
+742:727    rom_tested       ROMs that made their compare in the last
+                            run with them in its mask (section 23.4)
 743        rom_session      ``session`` is a ROM session (section 23.2)
 =========  ===============  ==================================================
 
@@ -988,15 +989,9 @@ third rising edge after ``rst_ni`` rises          (section 2) that its register 
 ``wrstn_i`` during an APB transfer                No effect. The transfer ends as without the
                                                   reset, and a read shows the register value of
                                                   its first access cycle
-Stop on the nth fail of a RAM session seen after  The ROM session ends without a compare, and the
-a ROM session has started                         tested bits of its ROMs stay 0 (section 23.4)
-Abort, WS_EXTEST or WS_INTEST_RING update in a    The run ends at once without a compare, also in
-ROM session                                       a transparent run (section 23.6)
-``rst_ni`` in a ROM session                       The run stops at once. Tested bits, signatures
-                                                  and both signature selections clear
-``wrstn_i`` in a ROM session                      The session goes on and compares. The KZ_ROM_SIG
-                                                  selection is kept
-KZ_FUSE_PGM request during a ROM session          Refused with KZ_ERR_FUSE_REFUSED, no OTP access
+Stop, abort, WS_EXTEST or WS_INTEST_RING update,  As listed in sections 23.4 and 23.6
+``rst_ni``, ``wrstn_i`` or KZ_FUSE_PGM request
+in a ROM session
 KZ_ROM_SIG capture less than 8 WRCK cycles after  Can show the signature of the earlier run with
 a start with the selected ROM in its mask         ``valid`` 1. A later capture shows ``valid`` 0
 arrives                                           until the ROM's compare
@@ -2855,15 +2850,17 @@ integration computes from the ROM image with the script of section 23.7.
 A ROM is tested in ROM sessions of its own, which follow the RAM sessions of
 every run that has the ROM in its mask, whatever the algorithm. A run whose
 mask holds only ROMs has only ROM sessions. The ROM sessions need no setup
-field, and a ROM is not an algorithm that can be selected.
+field, and a ROM is not an algorithm that can be selected. They run a fixed
+program of their own and never the instruction RAM, so a run of ROMs only
+sets no program error (KZ_ERR_NO_END or KZ_ERR_PROGRAM), whatever the
+instruction RAM and ``companions`` hold.
 
 A ROM has no spare rows or columns and any depth, width, column mux and read
 latency of the geometry table. Its port is port 0 with the pins of
-``mem_req_o`` and ``mem_rdata_i``. ``we``, ``wdata``, ``wmask``,
-``spare_row`` and ``raw`` of its memory pins and every bit of its
-``mem_repair_o`` are driven 0 in every mode, and ``we``, ``wdata`` and
-``wmask`` of its system request are ignored. In functional mode the port is
-transparent as for any port that reads (section 4.3).
+``mem_req_o`` and ``mem_rdata_i``. The outputs that a ROM drives 0 in every
+mode are listed in section 3, and ``we``, ``wdata`` and ``wmask`` of its
+system request are ignored. In functional mode the port is transparent as
+for any port that reads (section 4.3).
 
 ROM sessions
 ------------
@@ -2890,12 +2887,13 @@ element.
 The down element follows the up element without a cycle between them, so a
 session issues its 2n reads in 2n consecutive cycles. The reads of a ROM
 session take no diagnosis credit (section 11) and are never frozen. A ROM
-session has no background loop and no retention pause. The last read of
-the session carries an end marker down the pipeline to the collars of its
-ROMs. The first read of a ROM session is issued exactly 6 cycles after the
-last operation of the session before it, as between other sessions, also
-while fails of that session are still pending. The first read of the
-session that follows is issued exactly 6 cycles after its last read.
+session has no background loop and no retention pause. In the cycle after
+its last read the session issues an end marker, which travels down the
+pipeline to the collars of its ROMs. The first read of a ROM session is
+issued exactly 6 cycles after the last operation of the session before it,
+as between other sessions, also while fails of that session are still
+pending. The first read of the session that follows is issued exactly 6
+cycles after its last read.
 
 Signatures
 ----------
@@ -2937,19 +2935,11 @@ Every ROM has a tested bit (``rom_tested`` in KZ_STATUS and FAIL_MASK). It is
 cleared by ``rst_ni`` and when a run with the ROM in its mask is accepted.
 When the end marker of a ROM session reaches a ROM's collar, every read of
 that ROM has been compacted. The collar then compares the MISR with the
-ROM's expected signature and sets the tested bit. When they differ, it also
-sets the ROM's ``fail_mask`` bit. Both bits are in FAIL_MASK and KZ_STATUS
-at most 12 cycles after the last read of the session is issued, and before
-the run ends.
-
-Only the end marker of a ROM session that issued all its reads makes a
-compare. A ROM session that ends in any other way makes none, so the ROM's
-fail bit stays clear and its tested bit stays 0. These ends are an abort, a
-stop on the nth fail of an earlier session that is seen after the ROM
-session has started, a WS_EXTEST or WS_INTEST_RING update and ``rst_ni``.
-A run that ends before its ROM sessions, by any of these or by a program
-error, leaves the tested bits of its ROMs 0 as well. ``wrstn_i`` does not end
-a run (section 2), and a ROM session goes on through it and compares.
+ROM's expected signature. When they differ, it sets the ROM's ``fail_mask``
+bit. The tested bit rises in the cycle in which the verdict reaches
+``fail_mask``, so the signature is final before ``valid`` of the readout
+rises. Both bits are in FAIL_MASK and KZ_STATUS at most 12 cycles after the
+last read of the session is issued, and before the run ends.
 
 A failing ROM makes the run fail (``go`` 0) and the cluster unrepairable
 (``repairable`` 0 in KZ_STATUS and STATUS) until the next run is accepted. A
@@ -2968,6 +2958,29 @@ clears the ROM's fail bit with the rest of ``fail_mask`` but keeps its tested
 bit and its signature, so the fail bit of a ROM gives the verdict of the last
 run only when that run had the ROM in its mask.
 
+Only a ROM session that has issued its end marker makes a compare, and it
+makes it also when the run is stopped or aborted after the marker was
+issued. A ROM session that ends before it makes none, so the fail bits of
+its ROMs stay clear and their tested bits stay 0. An abort that arrives in
+the cycle in which the last read is issued therefore leaves no compare,
+although every read reached the pins. These ends are an abort, a stop on the
+nth fail of an earlier session that is seen after the ROM session has
+started, a WS_EXTEST or WS_INTEST_RING update and ``rst_ni``. A run that
+ends before its ROM sessions, by any of these or by a program error, leaves
+the tested bits of its ROMs 0 and their fail bits clear as well. ``wrstn_i``
+does not end a run (section 2), and a ROM session goes on through it and
+compares.
+
+A stop on the nth fail counts every cycle in which a ROM session issues
+reads as one operation of the bound of section 9.3, so at most 16 such
+cycles follow the operation that contained the nth fail. The cycles between
+two sessions count nothing.
+
+A run that ends early keeps the verdicts of its RAM sessions as any run
+does (section 14.3). ``fail_count``, the RAM bits of ``fail_mask`` and the
+records cover the operations issued, ``stop_point`` is set only by a stop
+(section 9.3), ``go`` is 0, and ``stopped`` or ``aborted`` is set.
+
 Signature readout
 -----------------
 
@@ -2983,7 +2996,7 @@ Bits     Field      Meaning
 0        valid      The tested bit of the selected memory
 1        rom        The selected memory is a ROM
 5:2      index      Memory index of the selection
-77:6     signature  MISR of the selected ROM in bits M-1:0, 0 above
+77:6     signature  Signature of the selected ROM in bits M-1:0, 0 above
 =======  =========  ==========================================================
 
 An update of KZ_ROM_SIG sends the index in bits 5:2 of the shifted value to
@@ -2997,18 +3010,26 @@ the status snapshot, so a capture of KZ_ROM_SIG loads it as it was no more
 than 8 WRCK cycles before the CaptureWR edge. A capture taken at least 12
 WRCK cycles after the selecting update therefore shows the new index. The
 tester compares the index with its selection and captures again while they
-differ. The selection is memory 0 after ``rst_ni`` and is kept through
-``wrstn_i``. A capture after ``wrstn_i`` shows the current state of the
-selection.
+differ. The selection is held in the ``clk_i`` domain. It is memory 0 after
+``rst_ni`` and is kept through ``wrstn_i``, which clears only the shift
+stage of KZ_ROM_SIG. A capture after ``wrstn_i`` shows the current state of
+the selection.
 
-With ``valid`` 1 the signature is the final signature of the ROM's last
-complete ROM session. With ``valid`` 0 the signature field is not specified.
-A memory that is not a ROM reads ``rom`` 0, ``valid`` 0 and a signature of 0.
+The signature field shows the ROM's MISR (section 23.3), into which every
+read of the ROM that drives its pins is compacted, also one that reaches the
+pins after an abort or a stop. With ``valid`` 1 it is the final signature of
+the ROM's last complete ROM session. With ``valid`` 0 it is 0 after
+``rst_ni`` and from the acceptance of a run with the ROM in its mask, follows
+the reads during the ROM session and, after a session that ended early,
+holds the MISR of the reads made until the next run with the ROM is
+accepted. A memory that is not a ROM reads ``rom`` 0, ``valid`` 0 and a
+signature of 0.
 
 Firmware selects the memory in ROM_SIG_SEL (0x044) and reads its signature
 live from ROM_SIG[0] to ROM_SIG[2] (0x048 to 0x050). ROM_SIG[i] holds
 signature bits ``32*i + 31`` to ``32*i``, and ROM_SIG[2] holds bits 71:64 in
-its bits 7:0. The fields of ROM_SIG_SEL are listed below.
+its bits 7:0 and reads 0 in bits 31:8. The fields of ROM_SIG_SEL are listed
+below, and its other bits read 0.
 
 =====  ======  ======  =======================================================
 Bits   Field   Access  Meaning
@@ -3019,10 +3040,10 @@ Bits   Field   Access  Meaning
 =====  ======  ======  =======================================================
 
 A write of ROM_SIG_SEL changes only ``index``, and a read that follows it
-shows the new selection. The signature and ``valid`` of a ROM change only
-at the acceptance of a run with the ROM in its mask, where ``valid`` falls,
-and at the ROM's compare. Words read while ``valid`` stays 1 therefore
-belong together.
+shows the new selection. Once ``valid`` is 1, neither it nor the signature
+changes until ``rst_ni`` or the acceptance of a run with the ROM in its
+mask, so words read while ``valid`` stays 1 belong together. With ``valid``
+0 the signature can change between the reads of two words.
 
 Other runs and events
 ---------------------
@@ -3037,21 +3058,31 @@ Raw run                                ROM sessions run as in any other run. ``r
 Spare-region run                       ROM sessions are planned as usual, and every ROM idles as
                                        a memory without spare rows does (section 10.4). A ROM
                                        session then lasts 2n cycles, n being the largest mux of
-                                       its ROMs, issues no read and makes no compare.
+                                       its ROMs, issues no read and makes no compare. The run
+                                       leaves the tested bits, fail bits and signatures of its
+                                       ROMs 0.
 Transparent run                        ROM sessions run unchanged after the test pass of the last
                                        RAM session, with no prediction pass, no restore mark and
                                        no bubble. ``content_risk_o`` stays low in them.
 Run with companions                    Companions never apply to a ROM, which has one port.
 Start refused for its algorithm or     Refused whole, ROMs included, also for a mask of only
 mode (sections 7 and 21.2)             ROMs. The start checks do not depend on the ROMs.
-Abort from either port in a ROM        Issue stops at once, also in a transparent run, where
-session                                ``abort_pending`` is not set. The run ends within 40 cycles
-                                       with ``aborted`` set, and no later session starts.
-WS_EXTEST or WS_INTEST_RING update     The run ends at once with ``aborted`` and
-in a ROM session                       KZ_ERR_SERIAL_ABORT (section 16.2). ``content_lost`` is
-                                       not set for a ROM.
-``rst_ni`` in a ROM session            The run stops at once (section 2). Tested bits,
-                                       signatures and both signature selections clear.
+Abort from either port in a ROM        Issue stops from the cycle after the one in which the
+session                                abort arrives, also in a transparent run, where
+                                       ``abort_pending`` is not set. A read issued in that cycle
+                                       or earlier still reaches the pins, 5 cycles after its
+                                       issue, and no later one does. The run ends within 40
+                                       cycles of the arrival with ``aborted`` set, and no later
+                                       session starts.
+WS_EXTEST or WS_INTEST_RING update     As an abort that arrives one cycle after the new
+in a ROM session                       instruction reaches the ``clk_i`` domain, with
+                                       KZ_ERR_SERIAL_ABORT set (section 16.2). ``content_lost``
+                                       is not set for a ROM.
+``rst_ni`` in a ROM session            The run stops at once with the effects of section 2, which
+                                       include the tested bits, the signatures and both
+                                       signature selections.
+``wrstn_i`` in a ROM session           The session goes on and compares. The KZ_ROM_SIG
+                                       selection is kept (section 23.5).
 KZ_FUSE_PGM during a ROM session       Refused with KZ_ERR_FUSE_REFUSED and no OTP access,
                                        because a run is busy (section 19.4).
 =====================================  ==========================================================
@@ -3059,6 +3090,13 @@ KZ_FUSE_PGM during a ROM session       Refused with KZ_ERR_FUSE_REFUSED and no O
 In every case above that ends a ROM session, nothing needs to be restored.
 The ROMs of that session and of every later session keep their tested bits
 0 and their fail bits clear.
+
+``rom_session`` is 1 exactly when ``session`` names a ROM session of the
+plan, in every state of the block. After a run that ends early, ``session``
+names the session of section 14.2, so an abort or a stop that takes effect
+after the status has moved on to the first ROM session leaves ``session`` on
+that ROM session and ``rom_session`` 1, although the session may have issued
+no read. After ``rst_ni`` both read 0.
 
 In external test and ring test a ROM has the port 0 part of 4 + D + 3T cells
 of section 16.1, with T = W. Its ``we``, ``wdata``, ``wmask``, ``spare`` and

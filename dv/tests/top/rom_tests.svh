@@ -22,6 +22,11 @@ localparam int unsigned     RomRamMem      = 2;       // 256 x 8, one port pass
 localparam int unsigned     RomTwoPassMem  = 5;       // two-port SRAM, two port passes
 localparam int unsigned     RomQuietMem    = 0;       // RAM kept free of faults
 localparam int unsigned     RomSolvedMem   = 13;      // spare columns only
+localparam int unsigned     RomSpareMem    = 1;       // one spare row
+localparam int              RomGapFirst    = -5;      // abort arrival less the last RAM pin cycle
+localparam int              RomGapLast     = 1;
+localparam int              RomGapRomFrom  = -2;      // the status names the ROM session
+localparam int unsigned     RomGapQuiet    = 16;      // clk_i cycles watched after a run
 localparam int unsigned     RomStuckAddr   = 'h13;
 localparam int unsigned     RomStuckBit    = 3;
 localparam int unsigned     RomAbortReads  = 300;     // reads of the large ROM before an abort
@@ -411,6 +416,29 @@ function automatic void rom_check_few_reads(input string label, input int unsign
   end
 endfunction
 
+// A ROM session that ended early leaves the MISR of the reads that reached
+// each of its ROMs
+function automatic void rom_note_early_end();
+  for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+    if (rom_model.run_roms[mem] && !rom_model.compared[mem]) begin
+      rom_model.ended_after(mem, rom_pins[mem].size());
+    end
+  end
+endfunction
+
+// session and rom_session of a run that ended early
+function automatic void rom_check_session(input string label, input kz_status_t status,
+                                          input int unsigned session, input bit rom_session);
+  check(int'(status.session) == session && status.rom_session == rom_session, $sformatf(
+        "%s: session %0d rom_session %b, expected %0d and %b",
+        label,
+        status.session,
+        status.rom_session,
+        session,
+        rom_session
+        ));
+endfunction
+
 // -----------------------------------------------------------------------------
 // Signature readout
 // -----------------------------------------------------------------------------
@@ -460,10 +488,12 @@ task automatic rom_check_readout(input string label, input int unsigned mem);
   kz_rom_sig_dr_t dr;
   apb_word_t      sel;
   kz_rom_sig_t    signature;
+  kz_rom_sig_t    expected;
   bit             is_rom;
   bit             valid;
-  is_rom = rom_roms[mem];
-  valid  = is_rom && rom_model.tested[mem];
+  is_rom   = rom_roms[mem];
+  valid    = is_rom && rom_model.tested[mem];
+  expected = is_rom ? rom_model.signature[mem] : '0;
 
   rom_wsp_sig(label, mem, dr);
   check(dr.rom == is_rom && dr.valid == valid && int'(dr.index) == mem, $sformatf(
@@ -476,15 +506,13 @@ task automatic rom_check_readout(input string label, input int unsigned mem);
         is_rom,
         valid
         ));
-  if (!is_rom || valid) begin
-    check(dr.signature == (is_rom ? rom_model.signature[mem] : '0), $sformatf(
-          "%s: KZ_ROM_SIG of mem %0d holds 0x%018h, expected 0x%018h",
-          label,
-          mem,
-          dr.signature,
-          is_rom ? rom_model.signature[mem] : '0
-          ));
-  end
+  check(dr.signature == expected, $sformatf(
+        "%s: KZ_ROM_SIG of mem %0d holds 0x%018h, expected 0x%018h",
+        label,
+        mem,
+        dr.signature,
+        expected
+        ));
 
   rom_apb_sig(label, mem, sel, signature);
   check(
@@ -494,15 +522,8 @@ task automatic rom_check_readout(input string label, input int unsigned mem);
       $sformatf(
       "%s: ROM_SIG_SEL 0x%08h for mem %0d, expected rom=%b valid=%b", label, sel, mem, is_rom, valid
       ));
-  if (!is_rom || valid) begin
-    check(signature == (is_rom ? rom_model.signature[mem] : '0), $sformatf(
-          "%s: ROM_SIG of mem %0d holds 0x%018h, expected 0x%018h",
-          label,
-          mem,
-          signature,
-          is_rom ? rom_model.signature[mem] : '0
-          ));
-  end
+  check(signature == expected, $sformatf(
+        "%s: ROM_SIG of mem %0d holds 0x%018h, expected 0x%018h", label, mem, signature, expected));
 endtask
 
 // rom_tested in FAIL_MASK and KZ_STATUS agree
@@ -898,7 +919,7 @@ endtask
 // =============================================================================
 // The run holds a failing RAM and a failing ROM, so the RAM verdicts of the
 // earlier sessions must stay and the ROM must make no compare.
-task automatic rom_end_in_session(input bit extest);
+task automatic rom_end_in_session(input bit extest, input bit ring = 1'b0);
   /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_status_t      status;
@@ -907,7 +928,8 @@ task automatic rom_end_in_session(input bit extest);
   longint unsigned arrival;
   string           label;
 
-  label = extest ? "WS_EXTEST in the ROM session" : "abort in the ROM session";
+  label = !extest ? "abort in the ROM session" :
+      ring ? "WS_INTEST_RING in the ROM session" : "WS_EXTEST in the ROM session";
   march_add_fault(RomRamMem, kz_stuck_at(kz_cell(1'b0, RomStuckAddr, RomStuckBit), 1'b1));
   rom_add_fault(rom_large, kz_rom_bit('h10, 0));
   setup = rom_setup((KZ_NUM_MEMS'(1) << RomRamMem) | rom_roms);
@@ -916,7 +938,7 @@ task automatic rom_end_in_session(input bit extest);
 
   if (extest) begin
     kz_func_state.serial = 1'b1;
-    u_wsp.wir1(KZ_WIR_EXTEST);
+    u_wsp.wir1(ring ? KZ_WIR_INTEST_RING : KZ_WIR_EXTEST);
     arrival = clk_cycles + RomCrossing;
   end else begin
     apb_store(label, apb_reg("CTRL"), apb_ctrl('0, 0, "ABORT"));
@@ -934,6 +956,9 @@ task automatic rom_end_in_session(input bit extest);
   check(!apb_flag("STATUS_BUSY", word) && apb_flag("STATUS_ABORTED", word), $sformatf(
         "%s: STATUS 0x%08h 40 cycles after the end arrived", label, word));
 
+  // Ring test makes an access at every UpdateWR, also that of the next WIR
+  // load, which is no ROM session read
+  if (ring) rom_watching = 1'b0;
   if (extest) begin
     u_wsp.wir1(KZ_WIR_STATUS);
     u_wsp.idle(RomWbrSettle);
@@ -953,6 +978,8 @@ task automatic rom_end_in_session(input bit extest);
         status.content_lost
         ));
   check(status.fail_mask[RomRamMem], $sformatf("%s: the RAM verdict was lost", label));
+  rom_check_session(label, status, rom_model.rom_session_index[0], 1'b1);
+  rom_note_early_end();
   rom_check_readout(label, rom_large);
   rom_check_apb_tested(label);
 endtask
@@ -1041,6 +1068,7 @@ task automatic rom_rst_session();
   u_wsp.read_status(status);
   check(status.rom_tested == '0 && !status.busy && !status.done && status.owned == '0, $sformatf(
         "status after rst_ni: %s rom_tested=0x%04h", kz_status_str(status), status.rom_tested));
+  rom_check_session("after rst_ni", status, 0, 1'b0);
   rom_check_readout("after rst_ni", rom_small);
   rom_check_readout("after rst_ni", rom_large);
 
@@ -1255,6 +1283,7 @@ task automatic rom_transparent(input bit abort);
         ));
   check(rom_risk_reads == 0, $sformatf("content_risk_o high during %0d ROM reads", rom_risk_reads));
   if (!abort) rom_check_pins("transparent with ROMs");
+  else rom_note_early_end();
   tm_check_content(rams, "transparent with ROMs");
   rom_check_readout("transparent with ROMs", rom_small);
   rom_check_readout("transparent with ROMs", rom_large);
@@ -1330,7 +1359,11 @@ task automatic rom_review_stop_last_read();
   check(status.stopped && status.rom_tested == '0 && (status.fail_mask & rom_roms) == '0, $sformatf(
         "stop on the last RAM read: %s rom_tested=0x%04h", kz_status_str(status), status.rom_tested
         ));
+  $display("%t stop on the last RAM read: %0d and %0d ROM reads after the stop", $realtime,
+           rom_pins[rom_small].size(), rom_pins[rom_large].size());
   rom_check_few_reads("stop on the last RAM read", RomStopOps);
+  rom_check_session("stop on the last RAM read", status, rom_model.rom_session_index[0], 1'b1);
+  rom_note_early_end();
   rom_check_readout("stop on the last RAM read", rom_large);
 endtask
 
@@ -1349,6 +1382,16 @@ task automatic rom_review_stopped_before();
   check(status.stopped && status.rom_tested == '0 && (status.fail_mask & rom_roms) == '0, $sformatf(
         "stopped before the ROM sessions: %s", kz_status_str(status)));
   rom_check_few_reads("stopped before the ROM sessions", 0);
+  rom_note_early_end();
+  rom_check_session("stopped before the ROM sessions", status, march_model.stop_point.session,
+                    1'b0);
+  check(status.fail_mask == march_model.fail_mask && status.fail_mask[RomRamMem], $sformatf(
+        "stopped before the ROM sessions: RAM fail_mask 0x%04h, expected 0x%04h",
+        status.fail_mask,
+        march_model.fail_mask
+        ));
+  rom_check_readout("stopped before the ROM sessions", rom_small);
+  rom_check_readout("stopped before the ROM sessions", rom_large);
 endtask
 
 // KZ_FUSE_PGM in a ROM session is refused and the OTP sees nothing
@@ -1385,6 +1428,203 @@ task automatic rom_fuse_pgm_refused();
 endtask
 
 // =============================================================================
+// Readout during a ROM session
+// =============================================================================
+// Whether the MISR of the first k reads of a ROM session equals value for
+// some k up to count
+function automatic bit rom_some_prefix(input int unsigned mem, input kz_rom_sig_t value,
+                                       input int unsigned count);
+  kz_rom_sig_t state;
+  int unsigned width;
+  int unsigned words;
+  width = kz_rom_misr_width(MEM_CFG[mem]);
+  words = rom_model.depth(mem);
+  state = '0;
+  for (int unsigned i = 0; i <= count && i <= 2 * words; i++) begin
+    if (state == value) return 1'b1;
+    if (i < 2 * words) begin
+      state =
+          kz_rom_misr_step(state, width, rom_model.read(mem, i < words ? i : 2 * words - 1 - i));
+    end
+  end
+  return 1'b0;
+endfunction
+
+// A complete run leaves both ROMs valid. The next run clears valid at its
+// acceptance, and until the compare both readouts show the MISR of the
+// reads made so far.
+task automatic rom_readout_in_session();
+  /* verilator no_inline_task */
+  kz_setup_t      setup;
+  kz_status_t     status;
+  kz_record_t     records[$];
+  kz_rom_sig_dr_t dr;
+  apb_word_t      sel;
+  kz_rom_sig_t    signature;
+
+  setup = rom_setup(rom_roms);
+  rom_run("first run", setup, status);
+  rom_check_readout("first run", rom_small);
+  rom_check_readout("first run", rom_large);
+
+  rom_start(setup);
+  rom_wait_reads("in the session", rom_large, RomAbortReads);
+  rom_apb_sig("in the session", rom_large, sel, signature);
+  check(apb_flag("ROM_SIG_SEL_ROM", sel) && !apb_flag("ROM_SIG_SEL_VALID", sel) && rom_some_prefix(
+        rom_large, signature, rom_pins[rom_large].size()), $sformatf(
+        "ROM_SIG_SEL 0x%08h and ROM_SIG 0x%018h of mem %0d in its session after %0d reads",
+        sel,
+        signature,
+        rom_large,
+        rom_pins[rom_large].size()
+        ));
+  rom_wsp_sig("in the session", rom_small, dr);
+  check(dr.rom && !dr.valid && rom_some_prefix(rom_small, dr.signature, rom_pins[rom_small].size()),
+        $sformatf(
+        "KZ_ROM_SIG of mem %0d in its session: valid %b signature 0x%018h after %0d reads",
+        rom_small,
+        dr.valid,
+        dr.signature,
+        rom_pins[rom_small].size()
+        ));
+  check(rom_pins[rom_large].size() < 2 * rom_model.depth(rom_large),
+        "the ROM session ended before the readout in it");
+
+  rom_finish(setup, records, status);
+  rom_check("after the readout in the session", status, records);
+  rom_check_pins("after the readout in the session");
+  rom_check_readout("after the session", rom_small);
+  rom_check_readout("after the session", rom_large);
+endtask
+
+// =============================================================================
+// Spare-region run with ROMs
+// =============================================================================
+// Memory 1 visits its spare row. The ROMs issue no read and make no compare,
+// so the tested bits and signatures of the run before are cleared.
+task automatic rom_spare_region();
+  /* verilator no_inline_task */
+  kz_setup_t  setup;
+  kz_status_t status;
+
+  setup = rom_setup(rom_roms);
+  rom_run("before the spare-region run", setup, status);
+
+  setup              = rom_setup((KZ_NUM_MEMS'(1) << RomSpareMem) | rom_roms);
+  setup.spare_region = 1'b1;
+  rom_run("spare-region run", setup, status);
+  check(status.go && status.rom_tested == '0 && (status.fail_mask & rom_roms) == '0, $sformatf(
+        "spare-region run: %s rom_tested=0x%04h", kz_status_str(status), status.rom_tested));
+  rom_check_few_reads("spare-region run", 0);
+  rom_note_early_end();
+  rom_check_readout("spare-region run", rom_small);
+  rom_check_readout("spare-region run", rom_large);
+endtask
+
+// =============================================================================
+// Abort in the gap before the ROM session
+// =============================================================================
+// Memory 0 and both ROMs, the abort placed around P, the cycle in which the
+// last RAM op drives the pins. An arrival in P-5 to P lets every RAM op
+// through and no ROM read, and one in P+1, the issue cycle of the first ROM
+// read, lets exactly that read through. The status names the ROM session
+// from P-2 on.
+task automatic rom_abort_gap();
+  /* verilator no_inline_task */
+  kz_setup_t       setup;
+  kz_status_t      status;
+  kz_record_t      records[$];
+  longint unsigned ram_span;
+  longint unsigned planned;
+  longint unsigned arrival;
+  longint unsigned start;
+  int unsigned     reads;
+  int unsigned     ram_ops;
+  bit              named_rom;
+  string           label;
+
+  // The abort must reach the bus in the planned cycle, without random idle
+  // cycles before its setup phase
+  u_apb.set_gap(0, 0);
+  setup = rom_setup((KZ_NUM_MEMS'(1) << RomQuietMem) | rom_roms);
+  rom_run("gap measure", setup, status);
+  ram_ops  = rom_pins[RomQuietMem].size();
+  ram_span = rom_pins[RomQuietMem][$].cycle - rom_pins[RomQuietMem][0].cycle;
+
+  for (int delta = RomGapFirst; delta <= RomGapLast; delta++) begin
+    label = $sformatf("abort at P%s%0d", delta < 0 ? "" : "+", delta);
+    rom_start(setup);
+    start = clk_cycles;
+    while (rom_pins[RomQuietMem].size() == 0 && clk_cycles - start < RomPollLimit) begin
+      @(posedge clk_i);
+    end
+    if (rom_pins[RomQuietMem].size() == 0) begin
+      error($sformatf("%s: memory %0d made no access", label, RomQuietMem));
+      return;
+    end
+    planned = longint'(rom_pins[RomQuietMem][0].cycle + ram_span) + delta;
+    gap_wait_until(label, planned);
+    gap_apb_command(label, apb_ctrl('0, 0, "ABORT"), arrival);
+    check(arrival == planned, $sformatf(
+          "%s: abort in cycle %0d, planned for %0d", label, arrival, planned));
+    rom_model.end_in_session(rom_model.rom_session_index[0]);
+    rom_finish(setup, records, status);
+    wait_clk(RomGapQuiet);
+    rom_check(label, status, records);
+
+    // Every RAM op, and a ROM read only when issued in the arrival cycle
+    reads = (delta > 0) ? 1 : 0;
+    check(rom_pins[RomQuietMem].size() == ram_ops, $sformatf(
+          "%s: memory %0d made %0d accesses", label, RomQuietMem, rom_pins[RomQuietMem].size()));
+    check(rom_pins[rom_small].size() == reads && rom_pins[rom_large].size() == reads, $sformatf(
+          "%s: %0d and %0d ROM reads, expected %0d",
+          label,
+          rom_pins[rom_small].size(),
+          rom_pins[rom_large].size(),
+          reads
+          ));
+    named_rom = delta >= RomGapRomFrom;
+    rom_check_session(label, status, named_rom ? rom_model.rom_session_index[0] : 0, named_rom);
+    check(status.rom_tested == '0 && (status.fail_mask & rom_roms) == '0, $sformatf(
+          "%s: rom_tested 0x%04h fail_mask 0x%04h", label, status.rom_tested, status.fail_mask));
+    rom_note_early_end();
+    rom_check_readout(label, rom_small);
+    rom_check_readout(label, rom_large);
+  end
+  u_apb.set_gap(0, ApbGapMax);
+endtask
+
+// =============================================================================
+// ROMs only, with a broken instruction RAM program
+// =============================================================================
+// The ROM sessions never run the instruction RAM, so neither a program
+// without an end nor the companions bit raises a program error.
+task automatic rom_only_no_end();
+  /* verilator no_inline_task */
+  kz_setup_t   setup;
+  kz_status_t  status;
+  logic [31:0] image[$];
+
+  for (int unsigned i = 0; i < KZ_UCODE_DEPTH; i++) begin
+    image.push_back(kz_ref_elem((i % 2) ? KZ_DIR_DOWN : KZ_DIR_UP, KZ_UOP_W0, KZ_UOP_R0));
+  end
+  march_load(image);
+  setup            = rom_setup(rom_roms, 0);
+  setup.companions = 1'b1;
+  rom_run("ROMs only, program without end", setup, status);
+  check(status.go && status.rom_tested == rom_roms && status.errors == '0, $sformatf(
+        "ROMs only, program without end: %s rom_tested=0x%04h errors=0x%05h",
+        kz_status_str(
+            status
+        ),
+        status.rom_tested,
+        status.errors
+        ));
+  rom_check_readout("ROMs only, program without end", rom_small);
+  rom_check_readout("ROMs only, program without end", rom_large);
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 task automatic dispatch_rom(input string name, output bit known);
@@ -1406,6 +1646,7 @@ task automatic dispatch_rom(input string name, output bit known);
     "rom_budget_split":          rom_budget_split();
     "rom_abort_session":         rom_end_in_session(1'b0);
     "rom_extest_session":        rom_end_in_session(1'b1);
+    "rom_ring_session":          rom_end_in_session(1'b1, 1'b1);
     "rom_rst_session":           rom_rst_session();
     "rom_wrstn_session":         rom_wrstn_session();
     "rom_func_transparency":     rom_func_transparency();
@@ -1417,6 +1658,10 @@ task automatic dispatch_rom(input string name, output bit known);
     "rom_review_stop_last_read": rom_review_stop_last_read();
     "rom_review_stopped_before": rom_review_stopped_before();
     "rom_fuse_pgm_refused":      rom_fuse_pgm_refused();
+    "rom_readout_in_session":    rom_readout_in_session();
+    "rom_spare_region":          rom_spare_region();
+    "rom_abort_gap":             rom_abort_gap();
+    "rom_only_no_end":           rom_only_no_end();
     default:                     known = 1'b0;
   endcase
 endtask
