@@ -294,6 +294,44 @@ module kz_slot_rom_check
   endtask
 
   // ---------------------------------------------------------------------------
+  // Session without the rom flag
+  // ---------------------------------------------------------------------------
+  // The scheduler never puts a ROM into a RAM session. Its slot must still
+  // sign only while run_cfg.rom is high, so a full up and down sweep with the
+  // end marker leaves the tested bit, the signature and the verdict alone.
+  task automatic ram_session_sweep();
+    int unsigned earlier;
+    earlier           = verdicts;
+    run_cfg           = '0;
+    run_cfg.record_en = 1'b1;
+    for (int unsigned element = 0; element < 2; element++) begin
+      for (int unsigned k = 0; k < DEPTH; k++) begin
+        @(negedge clk_i);
+        testing  = 1'b1;
+        op       = '0;
+        op.valid = 1'b1;
+        op.down  = element[0];
+        op.step  = KZ_STEP_W'(k);
+        op.first = 1'b1;
+      end
+    end
+    @(negedge clk_i);
+    op          = '0;
+    op.pass_end = 1'b1;
+    @(negedge clk_i);
+    op      = '0;
+    testing = 1'b0;
+    repeat (FAIL_CYCLES + 12) @(negedge clk_i);
+    check(!rom_tested && rom_sig == '0 && verdicts == earlier, $sformatf(
+          "session without the rom flag: tested %b, signature %h, %0d verdicts",
+          rom_tested,
+          rom_sig,
+          verdicts - earlier
+          ));
+    run_cfg = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Functional and boundary register checks
   // ---------------------------------------------------------------------------
   task automatic functional(input int unsigned cycles);
@@ -471,6 +509,10 @@ module kz_slot_rom_check
     repeat (FAIL_CYCLES + 4) @(negedge clk_i);
     check(!rom_tested && accesses == start, "spare-region session compared or read");
     run_cfg = '0;
+
+    // A ROM in a session without the rom flag signs nothing
+    accept(1'b1);
+    ram_session_sweep();
 
     // Repaired word, fault-free again, then a reset clears the result
     content[FAULT_ADDR][FAULT_BIT] = !content[FAULT_ADDR][FAULT_BIT];
