@@ -12,10 +12,11 @@ before. From a power-up state in which the paired flops agree, the two
 versions are therefore equal from the first clock edge on, with or without
 a reset. The fault must lie in the file of the module, and the module must
 have one clock edge. A module without parameters is proved once. A module
-whose only parameter is a memory or cluster configuration is proved for
-every memory or cluster that the repository builds, so the proof holds for
-every instance in kz_top and kz_top_pnr. A fault that adds X bits to a
-source line or moves a flop to another clock is refused.
+whose parameters kz_top sets from its cluster or from one memory of it is
+proved with the values of every cluster or memory that the repository
+builds, so the proof holds for every instance in kz_top and kz_top_pnr.
+A fault that adds X bits to a source line or moves a flop to another clock
+is refused.
 """
 
 import argparse
@@ -34,9 +35,22 @@ ASSERT_OFF = Path("dv") / "formal" / "kz_rtl_assert_off.sv"
 TOOLS = ("yosys",)
 TIMEOUT = 1800
 
-# Clusters of the default kz_top and of kz_top_pnr
-CLUSTERS = ("KZ_DEFAULT_CFG", "KZ_PNR_CFG")
+# Clusters of the default kz_top and of kz_top_pnr, each with the signature
+# table that its top level passes as ROM_SIG
+CLUSTERS = {"KZ_DEFAULT_CFG": "kz_pkg::KZ_DEFAULT_ROM_SIG",
+            "KZ_PNR_CFG":     "kz_rom_pkg::KZ_PNR_ROM_SIG"}
 PACKAGE = Path("rtl") / "pkg" / "kz_pkg.sv"
+
+# Values that kz_top gives a parameter, by its type and name (None for any
+# name), from the cluster alone or from memory m of it
+CLUSTER_VALUES = {
+    ("kz_cluster_cfg_t", None):           "kz_pkg::{cluster}",
+    ("logic [KZ_NUM_MEMS-1:0]", "ROM_MASK"): "kz_pkg::kz_rom_mask(kz_pkg::{cluster})",
+}
+MEMORY_VALUES = {
+    ("kz_mem_cfg_t", None):                  "kz_pkg::{cluster}[{memory}]",
+    ("logic [KZ_ROM_SIG_W-1:0]", "SIGNATURE"): "{signatures}[{memory}]",
+}
 
 # Slang refuses a constant select outside its vector, which the language
 # reads as X. Such a fault is read, and the X check below refuses it.
@@ -95,32 +109,80 @@ def defines(path, top):
             re.search(r"^\s*package\b", text, re.MULTILINE) is None)
 
 
+def header_parameters(text, top):
+    """(type, name) of every parameter in the header of module top, or None.
+
+    Localparams of the header are left out, because no instance can set them.
+    None stands for a header that could not be read.
+    """
+    header = re.search(rf"^\s*module\s+{top}\b(\s*import\s[^;]*;)*\s*#\s*\(", text,
+                       re.MULTILINE)
+    if not header:
+        return []
+    depth = 1
+    position = header.end()
+    declarations = [""]
+    while depth and position < len(text):
+        character = text[position]
+        depth += character in "([{"
+        depth -= character in ")]}"
+        if character == "," and depth == 1:
+            declarations.append("")
+        elif depth:
+            declarations[-1] += character
+        position += 1
+    found = []
+    keyword = None
+    for declaration in declarations:
+        declaration = " ".join(re.sub(r"//[^\n]*", "", declaration).split())
+        match = re.match(r"^(?:(parameter|localparam)\s+)?(.*?)\s*\b(\w+)\s*=", declaration)
+        if not match:
+            return None
+        keyword = match.group(1) or keyword
+        if keyword is None:
+            return None
+        if keyword == "parameter":
+            found.append((re.sub(r"\s*\[", " [", match.group(2)).strip(), match.group(3)))
+    return found
+
+
+def parameter_value(table, kind, name):
+    """Value pattern of a parameter in one of the tables above, or None."""
+    return table.get((kind, name), table.get((kind, None)))
+
+
 def parameter_sets(tree, top):
     """Parameter overrides of every version of module top to prove, or None.
 
-    A module without parameters has one version. A module whose only
-    parameter is a kz_mem_cfg_t has one for each memory of each cluster, and
-    one whose only parameter is a kz_cluster_cfg_t one for each cluster.
+    A module without parameters has one version. A module whose parameters
+    are all set from the cluster has one version for each cluster, and one
+    with a parameter set from a memory one for each memory of each cluster.
     Any other parameter is refused, because only its default would be proved.
     """
-    header = re.compile(rf"^\s*module\s+{top}\b(\s*import\s[^;]*;)*\s*#", re.MULTILINE)
     texts = [path.read_text() for path in sources(tree)[1]
              if path.is_file() and defines(path, top)]
     if len(texts) != 1:
         return None
-    found = re.findall(r"\bparameter\s+(\w+)\s+(\w+)\s*=", texts[0])
-    if not found:
-        return None if (header.search(texts[0]) or "parameter" in texts[0]) else [[]]
-    if len(found) != 1 or len(re.findall(r"\bparameter\b", texts[0])) != 1:
+    found = header_parameters(texts[0], top)
+    if found is None or len(re.findall(r"\bparameter\b", texts[0])) != len(found):
         return None
-    kind, name = found[0]
-    if kind == "kz_cluster_cfg_t":
-        return [[f"{name}=kz_pkg::{cluster}"] for cluster in CLUSTERS]
-    if kind == "kz_mem_cfg_t":
-        count = re.search(r"\bKZ_NUM_MEMS\s*=\s*(\d+)", (tree / PACKAGE).read_text())
-        return [[f"{name}=kz_pkg::{cluster}[{mem}]"] for cluster in CLUSTERS
-                for mem in range(int(count.group(1)))]
-    return None
+    if not found:
+        return [[]]
+    values = {}
+    per_memory = False
+    for kind, name in found:
+        value = parameter_value(CLUSTER_VALUES, kind, name)
+        if value is None:
+            value = parameter_value(MEMORY_VALUES, kind, name)
+            per_memory = True
+        if value is None:
+            return None
+        values[name] = value
+    count = int(re.search(r"\bKZ_NUM_MEMS\s*=\s*(\d+)", (tree / PACKAGE).read_text()).group(1))
+    memories = range(count) if per_memory else [None]
+    return [[f"{name}={value.format(cluster=cluster, signatures=signatures, memory=memory)}"
+             for name, value in values.items()]
+            for cluster, signatures in CLUSTERS.items() for memory in memories]
 
 
 # -----------------------------------------------------------------------------
