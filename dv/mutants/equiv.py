@@ -42,13 +42,13 @@ CLUSTERS = {"KZ_DEFAULT_CFG": "kz_pkg::KZ_DEFAULT_ROM_SIG",
 PACKAGE = Path("rtl") / "pkg" / "kz_pkg.sv"
 
 # Values that kz_top gives a parameter, by its type and name (None for any
-# name), from the cluster alone or from memory m of it
+# name), from the cluster alone or from one memory of it
 CLUSTER_VALUES = {
-    ("kz_cluster_cfg_t", None):           "kz_pkg::{cluster}",
-    ("logic [KZ_NUM_MEMS-1:0]", "ROM_MASK"): "kz_pkg::kz_rom_mask(kz_pkg::{cluster})",
+    ("kz_cluster_cfg_t", None):                "kz_pkg::{cluster}",
+    ("logic [KZ_NUM_MEMS-1:0]", "ROM_MASK"):   "kz_pkg::kz_rom_mask(kz_pkg::{cluster})",
 }
 MEMORY_VALUES = {
-    ("kz_mem_cfg_t", None):                  "kz_pkg::{cluster}[{memory}]",
+    ("kz_mem_cfg_t", None):                    "kz_pkg::{cluster}[{memory}]",
     ("logic [KZ_ROM_SIG_W-1:0]", "SIGNATURE"): "{signatures}[{memory}]",
 }
 
