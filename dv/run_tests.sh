@@ -340,6 +340,13 @@ TB_MAKE=(OPT_FAST=-O1 OPT_GLOBAL=-O1)
 ((COVERAGE)) && TB_FLAGS+=(--coverage-line --coverage-user "$ROOT/dv/cov/kz_cov.vlt")
 ((COVERAGE && COVERAGE_TOGGLE)) && TB_FLAGS+=(--coverage-toggle)
 
+# The mutant rows on the top-level testbench build the layout cluster with
+# exactly these options and with coverage (dv/mutants/run.py), so that their
+# builds and the reference run take every file they do not change from the
+# cache that this build has filled. The DFG optimizer is left out for them,
+# because it numbers its temporaries across the whole model.
+PNR_OPTIONS=(+define+KZ_PNR_CLUSTER -fno-dfg)
+
 # Compiler cache, shared with the mutant copies under $BUILD/mutants
 if [[ -z ${OBJCACHE+set} ]] && command -v ccache >/dev/null; then
   export OBJCACHE=ccache
@@ -391,7 +398,7 @@ build_tb() (
   mkdir -p "$dir"
   local options=()
   [[ $top == tb_top ]] && options=("${TB_OPTIONS[@]}")
-  [[ $label == tb_top_pnr ]] && options+=(+define+KZ_PNR_CLUSTER)
+  [[ $label == tb_top_pnr ]] && options+=("${PNR_OPTIONS[@]}")
   verilator "${TB_FLAGS[@]}" "${options[@]}" -j "$jobs" -f "$filelist" --top-module "$top" \
     -Mdir "$dir" -o "V$top" >"$dir/build.log" 2>&1 &&
     slow_tasks "$dir/V${top}_classes.mk" >>"$dir/build.log" 2>&1 &&

@@ -34,6 +34,8 @@ DEFAULT_CLUSTER = re.compile(r"^#\s*(M\d+) runs on the default cluster\b")
 # The DFG optimizer numbers the temporaries it adds across the whole model,
 # so a fault shifts the names in the class header and every C++ file misses
 # the compiler cache. Without it most rows recompile a handful of files.
+# The options of the reduced cluster are those of its build in make test
+# (PNR_OPTIONS in dv/run_tests.sh), so the reference run compiles nothing.
 CLUSTER_OPTIONS = {"default": "-fno-dfg", "pnr": "+define+KZ_PNR_CLUSTER -fno-dfg"}
 
 # Results that make the run fail, because the row or its test must be fixed
@@ -466,12 +468,13 @@ def main():
     # Every copy compiles through the cache of make test, so a row recompiles
     # only the C++ files its fault changes. Each copy hashes its paths
     # relative to its own root, so the copies and the tree share entries.
-    # The unit benches are built with coverage as in make test, because that
-    # build is in the cache already. The coverage counters change no verdict.
+    # The unit benches and the top-level testbench are built with coverage as
+    # in make test, because that build is in the cache already. The coverage
+    # counters change no verdict.
     environment = dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(build / "ccache"),
                        CCACHE_NOHASHDIR="1", JOBS=str(JOBS_PER_ROW), TB_JOBS=str(JOBS_PER_ROW),
                        CHAIN_JOBS="1", UNIT_JOBS="1", BUILD="build", FIRST_FAIL="1",
-                       COVERAGE="0", UNIT_COVERAGE="1")
+                       COVERAGE="1", UNIT_COVERAGE="1")
     environment.pop("CCACHE_BASEDIR", None)
 
     # Longest rows first, as far as the times of make test tell
