@@ -22,8 +22,13 @@ SOURCES := $(CURDIR)/kz_sched_tb.vlt            \
            $(CURDIR)/kz_sched_run_check.sv       \
            $(CURDIR)/kz_sched_tb.sv
 
+# The model is compiled without optimization. The bench runs in seconds
+# either way, and the build, which every mutant row on the bench repeats in
+# part, takes a third to three fifths less CPU time. The runtime stays at -O1.
 VFLAGS := --binary --timing --assert -Wall --timescale 1ns/1ps -j 2 \
-          -I$(ROOT)/rtl/common --top-module kz_sched_tb -Mdir $(OBJ)
+          -I$(ROOT)/rtl/common --top-module kz_sched_tb \
+          -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
+          -Mdir $(OBJ)
 
 MAKEFLAGS += --no-print-directory
 
