@@ -3187,8 +3187,10 @@ under 100 minutes on 2 cores and should finish in 30 minutes on 8.
 
 ``make test`` builds the unit benches, the chain testbench and the top-level
 testbench side by side, and the tests of each testbench start as soon as it
-is built. The top-level tests start longest first, in the order of their CPU
-seconds in ``make test``. The analyzer bench runs as five entries,
+is built. After the tests of the default cluster, the top-level testbench is
+built a second time on ``KZ_PNR_CFG`` (``tb_top_pnr``) for the ROM tests of
+``dv/tests/top_pnr.list``. The top-level tests start longest first, in the
+order of their CPU seconds in ``make test``. The analyzer bench runs as five entries,
 ``unit/bira.rows0`` to ``unit/bira.rows4``, one for each number of spare rows
 (``ROWS`` in ``dv/unit/bira/Makefile``). Every build and run is logged with
 its wall and CPU seconds in ``$(BUILD)/results/cpu.tsv``.
@@ -3208,16 +3210,19 @@ default cluster, and no mutant row rebuilds them. ``--x-initial unique`` and
 ``--x-assign unique`` are kept, because the tests must start from a random
 state (``+verilator+rand+reset+2``).
 
-``make mutants`` builds the top-level testbench of its rows on ``KZ_PNR_CFG``,
-which takes a third of the CPU time of the default cluster. A reference
-run on an unmutated copy first builds it and runs every top-level test that
-a row names, and each of these tests must pass. The rows then rebuild from
-the compiler cache that the reference run has filled. Their builds leave out
-the DFG optimizer of Verilator (``-fno-dfg``), because it numbers the
-temporaries it adds across the whole model, so a fault renamed them in the
-class header and every C++ file missed the cache. Without it, M020 and M035
-recompile three and four files. A fault that changes the variables of the
-model still recompiles all of it, which is why M039 names ``unit/seq``.
+``make mutants`` builds the top-level testbench of its rows on ``KZ_PNR_CFG``.
+A reference run on an unmutated copy first builds it and runs every
+top-level test that a row names, and each of these tests must pass. The
+rows and the reference run build it exactly as ``make test`` builds
+``tb_top_pnr``, with coverage and the options ``PNR_OPTIONS`` of
+``dv/run_tests.sh``, so the reference run takes every C++ file from the
+compiler cache that ``make test`` has filled and a row recompiles only the
+files that its fault changes. These builds leave out the DFG optimizer of
+Verilator (``-fno-dfg``), because it numbers the temporaries it adds across
+the whole model, so a fault renamed them in the class header and every C++
+file missed the cache. Without it, M020 and M035 recompile three and four
+files. A fault that changes the variables of the model still recompiles all
+of it, which is why M039 names ``unit/seq``.
 
 A row on a unit bench builds it as ``make test`` does, with coverage and
 without the DFG optimizer (``dv/cov/unit.mk``), so it recompiles only the
@@ -3473,6 +3478,114 @@ top-level tests first. The whole run stays above the 10,000 s of CPU aimed
 at, about 104 minutes of two cores. The load of the shared machine raises
 the CPU count of each entry somewhat, and no run on a quiet machine or on
 two cores was made.
+
+ROM tree
+--------
+
+The ROM change adds a second build of the top-level testbench to ``make
+test``, on ``KZ_PNR_CFG``, for the 24 tests of ``dv/tests/top_pnr.list``,
+and the mutant phase builds the same cluster again for its reference run.
+Three changes were made to the build, each measured on the entries that it
+affects. The entries were run by ``dv/run_tests.sh`` and
+``dv/mutants/run.py`` held to 2 cores (``taskset -c 4,5``) from an empty
+compiler cache, on the 8-core machine while a layout and other builds kept
+its load average near 20, so the CPU seconds are somewhat inflated, as in
+the runs above. The mutant rows were run on a copy laid out as a CI clone
+(``BUILD=build``), because the cache matches a copy only at the same depth
+of the build folder. ``bash .ci/run`` was not run on this tree.
+
+- ``tb_top_pnr`` of ``make test`` is built with ``PNR_OPTIONS``
+  (``+define+KZ_PNR_CLUSTER -fno-dfg``), and the mutant runs build the
+  top-level testbench with coverage as ``make test`` does. The reference
+  run then takes all 279 C++ files from the cache, and M066 recompiled 2.
+- The models of ``unit/seq`` and ``unit/sched`` are compiled at ``-O0``.
+  Their benches run in seconds, and 16 mutant rows rebuild them in part.
+- M066 names ``mp_tm_pass1`` instead of ``tm_cminus_16``. The new test
+  killed it (memory 5 lost 128 words after an abort in port pass 1) and
+  passes on the layout cluster, where ``tm_cminus_16`` now fails without a
+  fault.
+
+The CPU seconds of the affected entries are listed below, before and after
+each change, from runs of the same kind.
+
+==========================================  ==============  ==============
+Entry                                       Before          After
+==========================================  ==============  ==============
+``tb_top_pnr`` build in ``make test``       585 s           572 s, 593 s
+Reference run, build of the testbench       667 s           62 s
+Reference run with ``mp_tm_pass1``                          69 s
+M066, rebuild and test                      516 s (CI)      70 s
+``unit/seq``, build and run                 78 s + 1 s      29 s + 4 s,
+                                                            44 s + 3 s
+``unit/sched``, build and run               86 s + 1 s      56 s + 8 s,
+                                                            53 s + 8 s
+==========================================  ==============  ==============
+
+The build of the reference run before the change compiled 691 files
+without coverage and with a split of 5,000 statements. The M066 figure
+before the change is that of the CI run of the released tree, in which the
+row rebuilt the whole testbench. The 32 top-level tests that the rows
+name (36 runs with their seeds) took 140 s of CPU on the layout cluster,
+and the two ROM tests that were run took 0 s and 2 s
+(``rom_model_selftest``, ``rom_target_4096``).
+
+The changes below were measured and not kept, because they cost more CPU
+than they saved.
+
+==============================  ====================  ========================
+Change                          Before                After
+==============================  ====================  ========================
+``tb_chain`` at ``-O0``         build 513 s,          build 341 s,
+                                tests 4 s and 82 s    tests 26 s and over 340 s
+                                                      (stopped)
+``unit/diag`` at ``-O0``        213 s + 7 s           160 s + 33 s, and 26 s
+                                                      more in each of its 9
+                                                      mutant rows
+``unit/wsp`` at ``-O0``         28 s + 8 s            24 s + 37 s
+``unit/agen`` at ``-O0``        45 s + 18 s           35 s + over 293 s
+                                                      (stopped)
+==============================  ====================  ========================
+
+The Verilator runtime (five files, 10.6 s of CPU at ``-O1``) is compiled
+with the same flags in every unit bench, so the compiler cache serves it
+after the first bench, and no shared runtime was built. ``unit/bira`` was
+not tried at ``-O0``, because its five parts run 8 s to 25 s each.
+
+Nine of the 32 top-level tests that the rows name fail on ``KZ_PNR_CFG``
+without a fault. Eight of them pass on the default cluster. Seven report
+their errors on memories 9 and 11, which are ROMs in the layout cluster:
+``diag_disjoint_16``, ``extest_capture_shift``, ``fuse_tester_flow``,
+``march_cminus_all``, ``mp_extest_ports``, ``tm_cminus_16`` and
+``tmctl_extest_test``. ``wsp_status_run`` (both seeds) finds that the
+snapshot counter does not move. ``mp_transparent``, which was tried for
+M066, fails there as well.
+``apb_pslverr`` (both seeds) fails on both clusters, because it expects
+``PSLVERR`` at 0x044, which is now ``ROM_SIG_SEL``. The reference run therefore fails, and ``make
+mutants`` fails on this tree until these tests pass on the layout cluster.
+The rows on the top-level testbench other than M066 were not run.
+
+The whole run is estimated below by phase. The test phase is taken from a
+run of ``make test`` on this tree on the shared 8-core machine before the
+changes (8,280 s of CPU in its first 226 entries, without ``tb_top_pnr``),
+with the ``tb_top_pnr`` build and the changes above added. The mutant phase
+is taken from the CI run of the released tree, with the reference run and
+M066 replaced by the figures above. The rows of the ROM change are not
+counted.
+
+========================  ==============  ==============
+Phase                     Released tree   Estimate
+========================  ==============  ==============
+``make test``             8,069 s         about 9,000 s
+``make mutants``          4,277 s         about 3,400 s
+Lint, elaboration,        135 s           about 135 s
+formal, coverage report
+Whole run                 12,484 s        about 12,500 s
+========================  ==============  ==============
+
+The estimate stays above the 10,000 s aimed at. Most of it is spent in the
+runs of the top-level tests on the default cluster (5,887 s in the first
+226 entries) and in the builds of ``tb_top`` (785 s), ``tb_chain`` (501 s,
+for two tests) and ``tb_top_pnr``.
 
 Source format
 =============
