@@ -3521,6 +3521,11 @@ M066, rebuild and test                      516 s (CI)      70 s
                                                             53 s + 8 s
 ==========================================  ==============  ==============
 
+A row on a unit bench recompiles only the files of its fault as well. M011
+rebuilt ``unit/slot`` from the cache of ``make test`` with 9 of 90 files
+compiled and was killed in 39 s of CPU, against 145 s and 11 s for the
+build and run of the bench in ``make test``.
+
 The build of the reference run before the change compiled 691 files
 without coverage and with a split of 5,000 statements. The M066 figure
 before the change is that of the CI run of the released tree, in which the

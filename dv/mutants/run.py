@@ -35,7 +35,8 @@ DEFAULT_CLUSTER = re.compile(r"^#\s*(M\d+) runs on the default cluster\b")
 # so a fault shifts the names in the class header and every C++ file misses
 # the compiler cache. Without it most rows recompile a handful of files.
 # The options of the reduced cluster are those of its build in make test
-# (PNR_OPTIONS in dv/run_tests.sh), so the reference run compiles nothing.
+# (PNR_OPTIONS in dv/run_tests.sh), so after make test the reference run
+# compiles nothing.
 CLUSTER_OPTIONS = {"default": "-fno-dfg", "pnr": "+define+KZ_PNR_CLUSTER -fno-dfg"}
 
 # Results that make the run fail, because the row or its test must be fixed
