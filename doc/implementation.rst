@@ -3570,27 +3570,35 @@ mutants`` fails on this tree until these tests pass on the layout cluster.
 The rows on the top-level testbench other than M066 were not run.
 
 The whole run is estimated below by phase. The test phase is taken from a
-run of ``make test`` on this tree on the shared 8-core machine before the
-changes (8,280 s of CPU in its first 226 entries, without ``tb_top_pnr``),
-with the ``tb_top_pnr`` build and the changes above added. The mutant phase
-is taken from the CI run of the released tree, with the reference run and
-M066 replaced by the figures above. The rows of the ROM change are not
-counted.
+run of ``make test`` on this tree before the changes, on the shared 8-core
+machine, which had spent 9,358 s of CPU (2,393 s in builds, 6,965 s in
+runs) in its 264 entries other than ``tb_top_pnr`` and the ROM tests. The
+``tb_top_pnr`` build measured above (593 s) and the changes of ``unit/seq``
+and ``unit/sched`` are added, and the 22 ROM tests that were not run are
+counted at 2 s each. The mutant phase is taken from the CI run of the
+released tree, with the reference run (62 s and 140 s) and M066 replaced by
+the figures above. The rows of the ROM change are not counted, and neither
+are the rows that failed their reference run.
 
 ========================  ==============  ==============
 Phase                     Released tree   Estimate
 ========================  ==============  ==============
-``make test``             8,069 s         about 9,000 s
+``make test``             8,069 s         about 9,950 s
 ``make mutants``          4,277 s         about 3,400 s
 Lint, elaboration,        135 s           about 135 s
 formal, coverage report
-Whole run                 12,484 s        about 12,500 s
+Whole run                 12,484 s        about 13,500 s
 ========================  ==============  ==============
 
-The estimate stays above the 10,000 s aimed at. Most of it is spent in the
-runs of the top-level tests on the default cluster (5,887 s in the first
-226 entries) and in the builds of ``tb_top`` (785 s), ``tb_chain`` (501 s,
-for two tests) and ``tb_top_pnr``.
+The estimate stays above the 10,000 s aimed at, and on 2 cores it comes to
+about 113 minutes, within CI's 120 but without margin. The test phase alone
+takes about as much as the aim. Most of it is spent in the runs of the
+top-level tests on the default cluster (6,965 s with the unit benches and
+chain tests) and in the builds of ``tb_top`` (785 s), ``tb_top_pnr``
+(593 s) and ``tb_chain`` (501 s, for two tests of 4 s and 82 s). The load
+of the machine raised the CPU counts of this tree by a part that was not
+measured. The released tree, with 248 entries, had spent 6,013 s in runs
+in its CI run.
 
 Source format
 =============
