@@ -3485,7 +3485,7 @@ ROM tree
 The ROM change adds a second build of the top-level testbench to ``make
 test``, on ``KZ_PNR_CFG``, for the 24 tests of ``dv/tests/top_pnr.list``,
 and the mutant phase builds the same cluster again for its reference run.
-Three changes were made to the build, each measured on the entries that it
+Four changes were made to the build, each measured on the entries that it
 affects. The entries were run by ``dv/run_tests.sh`` and
 ``dv/mutants/run.py`` held to 2 cores (``taskset -c 4,5``) from an empty
 compiler cache, on the 8-core machine while a layout and other builds kept
@@ -3500,6 +3500,9 @@ of the build folder. ``bash .ci/run`` was not run on this tree.
   run then takes all 279 C++ files from the cache, and M066 recompiled 2.
 - The models of ``unit/seq`` and ``unit/sched`` are compiled at ``-O0``.
   Their benches run in seconds, and 16 mutant rows rebuild them in part.
+- The model of ``tb_chain`` is compiled at ``-Og``. It is built for two
+  tests, and the build saves more than the tests lose. The gain is small
+  beside the spread of CPU counts on the loaded machine.
 - M066 names ``mp_tm_pass1`` instead of ``tm_cminus_16``. The new test
   killed it (memory 5 lost 128 words after an abort in port pass 1) and
   passes on the layout cluster, where ``tm_cminus_16`` now fails without a
@@ -3519,6 +3522,9 @@ M066, rebuild and test                      516 s (CI)      70 s
                                                             44 s + 3 s
 ``unit/sched``, build and run               86 s + 1 s      56 s + 8 s,
                                                             53 s + 8 s
+``tb_chain``, build                         513 s           369 s
+``wsp_chain_bypass``                        4 s             11 s
+``extest_chain``                            82 s            169 s
 ==========================================  ==============  ==============
 
 A row on a unit bench recompiles only the files of its fault as well. M011
@@ -3570,32 +3576,32 @@ mutants`` fails on this tree until these tests pass on the layout cluster.
 The rows on the top-level testbench other than M066 were not run.
 
 The whole run is estimated below by phase. The test phase is taken from a
-run of ``make test`` on this tree before the changes, on the shared 8-core
-machine, which had spent 9,358 s of CPU (2,393 s in builds, 6,965 s in
-runs) in its 264 entries other than ``tb_top_pnr`` and the ROM tests. The
-``tb_top_pnr`` build measured above (593 s) and the changes of ``unit/seq``
-and ``unit/sched`` are added, and the 22 ROM tests that were not run are
-counted at 2 s each. The mutant phase is taken from the CI run of the
-released tree, with the reference run (62 s and 140 s) and M066 replaced by
-the figures above. The rows of the ROM change are not counted, and neither
-are the rows that failed their reference run.
+whole run of ``make test`` on this tree before the changes, on the shared
+8-core machine. It spent 9,965 s of CPU in its 289 entries (2,926 s in
+builds, 7,039 s in runs), 533 s of them in the ``tb_top_pnr`` build and
+74 s in the 24 ROM tests, and the changes of ``unit/seq``, ``unit/sched``
+and ``tb_chain`` take about 110 s off. The mutant phase is taken from the
+CI run of the released tree, with the reference run (62 s and 140 s) and
+M066 replaced by the figures above and every other row counted at its
+CPU seconds there. The rows of the ROM change are not counted.
 
 ========================  ==============  ==============
 Phase                     Released tree   Estimate
 ========================  ==============  ==============
-``make test``             8,069 s         about 9,950 s
+``make test``             8,069 s         about 9,850 s
 ``make mutants``          4,277 s         about 3,400 s
 Lint, elaboration,        135 s           about 135 s
 formal, coverage report
-Whole run                 12,484 s        about 13,500 s
+Whole run                 12,484 s        about 13,400 s
 ========================  ==============  ==============
 
 The estimate stays above the 10,000 s aimed at, and on 2 cores it comes to
-about 113 minutes, within CI's 120 but without margin. The test phase alone
+about 112 minutes, within CI's 120 but without margin. The test phase alone
 takes about as much as the aim. Most of it is spent in the runs of the
-top-level tests on the default cluster (6,965 s with the unit benches and
-chain tests) and in the builds of ``tb_top`` (785 s), ``tb_top_pnr``
-(593 s) and ``tb_chain`` (501 s, for two tests of 4 s and 82 s). The load
+top-level tests on the default cluster (7,039 s with the unit benches, the
+chain tests and the ROM tests) and in the builds of ``tb_top`` (785 s),
+``tb_top_pnr`` (533 s) and ``tb_chain`` (about 370 s at ``-Og``, for two
+tests). The load
 of the machine raised the CPU counts of this tree by a part that was not
 measured. The released tree, with 248 entries, had spent 6,013 s in runs
 in its CI run.
