@@ -337,11 +337,6 @@ TB_SPLIT=5000
 TB_FLAGS=(--main --exe --timing --assert -Wno-fatal -Wno-IMPURE --x-assign unique --x-initial unique
   --output-groups 0 --output-split "$TB_SPLIT" --output-split-cfuncs 5000 -CFLAGS "-I$ROOT/sw")
 TB_MAKE=(OPT_FAST=-O1 OPT_GLOBAL=-O1)
-
-# The chain testbench builds two default clusters for two short tests, so
-# its model is compiled at -Og, which saves more build time than the tests
-# lose.
-CHAIN_MAKE=(OPT_FAST=-Og OPT_GLOBAL=-O1)
 ((COVERAGE)) && TB_FLAGS+=(--coverage-line --coverage-user "$ROOT/dv/cov/kz_cov.vlt")
 ((COVERAGE && COVERAGE_TOGGLE)) && TB_FLAGS+=(--coverage-toggle)
 
@@ -402,14 +397,12 @@ build_tb() (
   local cpu_start=$CPU_MS
   mkdir -p "$dir"
   local options=()
-  local settings=("${TB_MAKE[@]}")
   [[ $top == tb_top ]] && options=("${TB_OPTIONS[@]}")
-  [[ $top == tb_chain ]] && settings=("${CHAIN_MAKE[@]}")
   [[ $label == tb_top_pnr ]] && options+=("${PNR_OPTIONS[@]}")
   verilator "${TB_FLAGS[@]}" "${options[@]}" -j "$jobs" -f "$filelist" --top-module "$top" \
     -Mdir "$dir" -o "V$top" >"$dir/build.log" 2>&1 &&
     slow_tasks "$dir/V${top}_classes.mk" >>"$dir/build.log" 2>&1 &&
-    make -C "$dir" -f "V$top.mk" -j "$jobs" "${settings[@]}" "V$top" >>"$dir/build.log" 2>&1
+    make -C "$dir" -f "V$top.mk" -j "$jobs" "${TB_MAKE[@]}" "V$top" >>"$dir/build.log" 2>&1
   local status=$?
   cpu_now
   log_cpu "build $label" "$((SECONDS - start))" "$((CPU_MS - cpu_start))"
