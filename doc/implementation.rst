@@ -3485,7 +3485,7 @@ ROM tree
 The ROM change adds a second build of the top-level testbench to ``make
 test``, on ``KZ_PNR_CFG``, for the 24 tests of ``dv/tests/top_pnr.list``,
 and the mutant phase builds the same cluster again for its reference run.
-Four changes were made to the build, each measured on the entries that it
+Three changes were made to the build, each measured on the entries that it
 affects. The entries were run by ``dv/run_tests.sh`` and
 ``dv/mutants/run.py`` held to 2 cores (``taskset -c 4,5``) from an empty
 compiler cache, on the 8-core machine while a layout and other builds kept
@@ -3500,9 +3500,6 @@ of the build folder. ``bash .ci/run`` was not run on this tree.
   run then takes all 279 C++ files from the cache, and M066 recompiled 2.
 - The models of ``unit/seq`` and ``unit/sched`` are compiled at ``-O0``.
   Their benches run in seconds, and 16 mutant rows rebuild them in part.
-- The model of ``tb_chain`` is compiled at ``-Og``. It is built for two
-  tests, and the build saves more than the tests lose. The gain is small
-  beside the spread of CPU counts on the loaded machine.
 - M066 names ``mp_tm_pass1`` instead of ``tm_cminus_16``. The new test
   killed it (memory 5 lost 128 words after an abort in port pass 1) and
   passes on the layout cluster, where ``tm_cminus_16`` now fails without a
@@ -3522,9 +3519,6 @@ M066, rebuild and test                      516 s (CI)      70 s
                                                             44 s + 3 s
 ``unit/sched``, build and run               86 s + 1 s      56 s + 8 s,
                                                             53 s + 8 s
-``tb_chain``, build                         513 s           369 s
-``wsp_chain_bypass``                        4 s             11 s
-``extest_chain``                            82 s            169 s
 ==========================================  ==============  ==============
 
 A row on a unit bench recompiles only the files of its fault as well. M011
@@ -3541,7 +3535,9 @@ and the two ROM tests that were run took 0 s and 2 s
 (``rom_model_selftest``, ``rom_target_4096``).
 
 The changes below were measured and not kept, because they cost more CPU
-than they saved.
+than they saved, or at ``-Og`` saved 14 s and 50 s in two runs, less than
+the spread of the counts, while ``extest_chain`` took two to three times as
+long on one core.
 
 ==============================  ====================  ========================
 Change                          Before                After
@@ -3549,6 +3545,9 @@ Change                          Before                After
 ``tb_chain`` at ``-O0``         build 513 s,          build 341 s,
                                 tests 4 s and 82 s    tests 26 s and over 340 s
                                                       (stopped)
+``tb_chain`` at ``-Og``         build 513 s,          build 369 s and 375 s,
+                                tests 4 s and 82 s    tests 11 s and 169 s,
+                                                      10 s and 200 s
 ``unit/diag`` at ``-O0``        213 s + 7 s           160 s + 33 s, and 26 s
                                                       more in each of its 9
                                                       mutant rows
@@ -3579,8 +3578,8 @@ The whole run is estimated below by phase. The test phase is taken from a
 whole run of ``make test`` on this tree before the changes, on the shared
 8-core machine. It spent 9,965 s of CPU in its 289 entries (2,926 s in
 builds, 7,039 s in runs), 533 s of them in the ``tb_top_pnr`` build and
-74 s in the 24 ROM tests, and the changes of ``unit/seq``, ``unit/sched``
-and ``tb_chain`` take about 110 s off. The mutant phase is taken from the
+74 s in the 24 ROM tests, and the changes of ``unit/seq`` and ``unit/sched``
+take about 60 s off. The mutant phase is taken from the
 CI run of the released tree, with the reference run (62 s and 140 s) and
 M066 replaced by the figures above and every other row counted at its
 CPU seconds there. The rows of the ROM change are not counted.
@@ -3588,11 +3587,11 @@ CPU seconds there. The rows of the ROM change are not counted.
 ========================  ==============  ==============
 Phase                     Released tree   Estimate
 ========================  ==============  ==============
-``make test``             8,069 s         about 9,850 s
+``make test``             8,069 s         about 9,900 s
 ``make mutants``          4,277 s         about 3,400 s
 Lint, elaboration,        135 s           about 135 s
 formal, coverage report
-Whole run                 12,484 s        about 13,400 s
+Whole run                 12,484 s        about 13,450 s
 ========================  ==============  ==============
 
 The estimate stays above the 10,000 s aimed at, and on 2 cores it comes to
@@ -3600,8 +3599,7 @@ about 112 minutes, within CI's 120 but without margin. The test phase alone
 takes about as much as the aim. Most of it is spent in the runs of the
 top-level tests on the default cluster (7,039 s with the unit benches, the
 chain tests and the ROM tests) and in the builds of ``tb_top`` (785 s),
-``tb_top_pnr`` (533 s) and ``tb_chain`` (about 370 s at ``-Og``, for two
-tests). The load
+``tb_top_pnr`` (533 s) and ``tb_chain`` (501 s, for two tests). The load
 of the machine raised the CPU counts of this tree by a part that was not
 measured. The released tree, with 248 entries, had spent 6,013 s in runs
 in its CI run.
