@@ -3534,10 +3534,10 @@ name (36 runs with their seeds) took 140 s of CPU on the layout cluster,
 and the two ROM tests that were run took 0 s and 2 s
 (``rom_model_selftest``, ``rom_target_4096``).
 
-The changes below were measured and not kept, because they cost more CPU
-than they saved, or at ``-Og`` saved 14 s and 50 s in two runs, less than
-the spread of the counts, while ``extest_chain`` took two to three times as
-long on one core.
+The changes below were measured and not kept. Those at ``-O0`` cost more
+CPU than they saved. The chain testbench at ``-Og`` saved 14 s and 50 s in
+two runs, less than the spread of the counts, while ``extest_chain`` took
+two to three times as long on one core.
 
 ==============================  ====================  ========================
 Change                          Before                After
