@@ -117,11 +117,13 @@ def split_tests(tests):
 
 
 def test_exists(tree, tests):
-    top_list = tree / "dv" / "tests" / "top.list"
+    # A test of the reduced-cluster list is named pnr/<name>, as in dv/run_tests.sh
     names = []
-    if top_list.exists():
-        names = [line.split()[0] for line in top_list.read_text().splitlines()
-                 if line.strip() and not line.startswith("#")]
+    for listed, prefix in (("top.list", ""), ("top_pnr.list", "pnr/")):
+        top_list = tree / "dv" / "tests" / listed
+        if top_list.exists():
+            names += [prefix + line.split()[0] for line in top_list.read_text().splitlines()
+                      if line.strip() and not line.startswith("#")]
     simulations, proofs = split_tests(tests)
     if proofs and not set(proofs) <= rtl_modules(tree):
         return False
