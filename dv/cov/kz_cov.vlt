@@ -33,24 +33,25 @@ coverage_off -file "*rtl/fuse/kz_fuse_rec.sv" -lines 127
 
 // pass_ports, a constant function that sets localparams at elaboration, so
 // the simulation never runs it
-coverage_off -file "*rtl/slot/kz_agen.sv" -lines 94-108
+coverage_off -file "*rtl/slot/kz_agen.sv" -lines 99-113
 
 // comp_beside, a constant function that sets localparams at elaboration
-coverage_off -file "*rtl/slot/kz_agen.sv" -lines 117-124
+coverage_off -file "*rtl/slot/kz_agen.sv" -lines 122-129
 
 // Raising arm of the port clash flag, which only a_port_clash reads. A clash
 // in a test session is a design error, so the arm stays dead.
-coverage_off -file "*rtl/slot/kz_agen.sv" -lines 409-411
+coverage_off -file "*rtl/slot/kz_agen.sv" -lines 424-426
 
 // reading_ports, a constant function that sets a localparam at elaboration
-coverage_off -file "*rtl/slot/kz_collar.sv" -lines 91-95
+coverage_off -file "*rtl/slot/kz_collar.sv" -lines 104-108
 
 // in_cells, out_cells and port_offset, constant functions that size the
-// ring at elaboration (port_spare above them is also called at run time)
-coverage_off -file "*rtl/slot/kz_wbr.sv" -lines 71-86
+// ring at elaboration (write_cells and port_spare above them are also
+// called at run time)
+coverage_off -file "*rtl/slot/kz_wbr.sv" -lines 77-92
 
 // companion_mems, a constant function that sets a localparam at elaboration
-coverage_off -file "*rtl/diag/kz_diag_intake.sv" -lines 62-68
+coverage_off -file "*rtl/diag/kz_diag_intake.sv" -lines 64-70
 
 // port_table, a constant function that sets localparams at elaboration
 coverage_off -file "*rtl/diag/kz_diag_record.sv" -lines 51-59
@@ -66,4 +67,4 @@ coverage_off -file "*rtl/seq/kz_seq_rom.sv" -lines 205-281
 
 // Assertion bookkeeping of the companion words, whose flags rise only on a
 // word that the assertions below it forbid
-coverage_off -file "*rtl/seq/kz_seq_fetch.sv" -lines 188-199
+coverage_off -file "*rtl/seq/kz_seq_fetch.sv" -lines 218-229
