@@ -719,9 +719,9 @@ function automatic apb_access_e apb_class(input apb_addr_t addr);
   if (addr[1:0] != 2'b00) return APB_UNMAPPED;
   case (addr)
     12'h000, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h028, 12'h02C, 12'h030, 12'h034, 12'h03C,
-        12'h040:
+        12'h040, 12'h048, 12'h04C, 12'h050:
     return APB_READ_ONLY;
-    12'h004, 12'h008, 12'h00C, 12'h020, 12'h024, 12'h038: return APB_READ_WRITE;
+    12'h004, 12'h008, 12'h00C, 12'h020, 12'h024, 12'h038, 12'h044: return APB_READ_WRITE;
     default: ;
   endcase
   if (addr >= 12'h100 && addr < 12'h140) return APB_READ_ONLY;
@@ -734,7 +734,7 @@ endfunction
 function automatic apb_addr_t apb_random_mapped();
   // verilog_format: off  Verible splits a case expression in braces or parentheses
   case ($urandom_range(4))
-    0:       return apb_addr_t'(4 * $urandom_range(16));
+    0:       return apb_addr_t'(4 * $urandom_range(20));
     1:       return apb_addr_t'('h100 + 4 * $urandom_range(KZ_NUM_MEMS - 1));
     2:       return apb_addr_t'('h200 + 4 * $urandom_range(KZ_UCODE_DEPTH - 1));
     3:       return apb_addr_t'('h280 + 4 * $urandom_range(KZ_UCODE_DEPTH - 1));
@@ -757,6 +757,8 @@ task automatic apb_pslverr();
   fixed = '{
       12'h040,
       12'h044,
+      12'h050,
+      12'h054,
       12'h0FC,
       12'h140,
       12'h1FC,
