@@ -82,6 +82,30 @@ module kz_sched_status
   end
 
   // ---------------------------------------------------------------------------
+  // ROM tested bits
+  // ---------------------------------------------------------------------------
+  // A collar sets its tested bit in the cycle after its compare, but the
+  // verdict of the compare reaches fail_mask TESTED_DELAY cycles later. The
+  // bit is held back by as much, so a failing ROM never reads as tested with
+  // its fail bit still clear. A run start clears it at once.
+  localparam int unsigned TESTED_DELAY = KZ_FAIL_LAT + 1 - KZ_CMP_CYCLE;
+
+  `KZ_ASSERT_INIT(a_tested_delay, TESTED_DELAY >= 2)
+
+  logic [TESTED_DELAY-1:0][KZ_NUM_MEMS-1:0] tested_q;
+  logic [ KZ_NUM_MEMS-1:0]                  rom_tested;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tested_q <= '0;
+    end else begin
+      tested_q <= {tested_q[TESTED_DELAY-2:0], rom_tested_i & ROMS};
+    end
+  end
+
+  assign rom_tested = rom_tested_i & tested_q[TESTED_DELAY-1] & ROMS;
+
+  // ---------------------------------------------------------------------------
   // Snapshot
   // ---------------------------------------------------------------------------
   // Diagnosis fields are taken straight from the kz_diag registers to avoid
@@ -114,7 +138,7 @@ module kz_sched_status
     status_o.abort_pending   = abort_pending_i;
     status_o.content_risk    = content_risk_i;
     status_o.content_lost    = content_lost_q | lost_now;
-    status_o.rom_tested      = rom_tested_i & ROMS;
+    status_o.rom_tested      = rom_tested;
     status_o.rom_session     = rom_session_i;
     for (int m = 0; m < KZ_NUM_MEMS; m++) begin
       status_o.solution_valid[m]  = bira_sol_i[m].valid;

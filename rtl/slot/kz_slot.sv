@@ -50,8 +50,9 @@ module kz_slot
     /* verilator lint_on UNUSEDSIGNAL */
     output kz_bira_sol_t bira_sol_o,
 
-    // ROM tested bit and signature
+    // ROM tested and failed bits and signature
     output logic                    rom_tested_o,
+    output logic                    rom_failed_o,
     output logic [KZ_ROM_SIG_W-1:0] rom_sig_o,
 
     // Boundary register
@@ -243,7 +244,6 @@ module kz_slot
   // A ROM idles in a spare-region run, so its end marker makes no compare
   logic rom_session;
   logic run_start;
-  logic rom_failed;
 
   assign rom_session = run_cfg_i.rom && !run_cfg_i.spare_region;
   assign run_start   = bira_ctl_i.start && bira_ctl_i.mask[INDEX];
@@ -285,7 +285,7 @@ module kz_slot
       .verdict_o     (verdict_o),
       .base_o        (base),
       .rom_tested_o  (rom_tested_o),
-      .rom_failed_o  (rom_failed),
+      .rom_failed_o  (rom_failed_o),
       .rom_sig_o     (rom_sig_o)
   );
 
@@ -360,7 +360,7 @@ module kz_slot
   `KZ_ASSERT(a_ring_conflict_access, !ring_conflict_o || $past(access), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_rom_analyzer, ROM && bira_sol_o.valid, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_rom_fail, ROM && (fail_o || comp_fail_o), clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(a_rom_failed_untested, ROM && rom_failed && !rom_tested_o, clk_i, rst_ni)
+  `KZ_ASSERT_NEVER(a_rom_failed_untested, ROM && rom_failed_o && !rom_tested_o, clk_i, rst_ni)
 
   for (genvar p = 1; p < KZ_PORTS_MAX; p++) begin : g_port_check
     localparam logic PORT_READS = (p < PORTS) && kz_port_reads(CFG, p);

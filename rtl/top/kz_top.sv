@@ -90,6 +90,7 @@ module kz_top
   logic                       wir_intest_ring;
   kz_status_t                 status;
   logic [KZ_NUM_MEMS-1:0]     rom_tested;
+  logic [KZ_NUM_MEMS-1:0]     rom_failed;
   kz_rom_sig_table_t          rom_sig;
   logic                       rec_valid;
   kz_record_t                 rec;
@@ -477,6 +478,7 @@ module kz_top
         .segment_i        (segment[m]),
         .bira_sol_o       (bira_sol[m]),
         .rom_tested_o     (rom_tested[m]),
+        .rom_failed_o     (rom_failed[m]),
         .rom_sig_o        (rom_sig[m]),
         .wbr_clk_i        (wbr_clk),
         .wbr_serial_i     (wbr_serial),
@@ -537,5 +539,11 @@ module kz_top
                    clk_i, rst_clk_n)
   `KZ_ASSERT_NEVER(a_rom_failed_go, status.go && ((status.fail_mask & ROM_MASK) != '0), clk_i,
                    rst_clk_n)
+
+  // A ROM reads as tested only once its verdict is in fail_mask
+  `KZ_ASSERT_NEVER(a_rom_tested_early, (status.rom_tested & rom_failed & ~status.fail_mask) != '0,
+                   clk_i, rst_clk_n)
+  `KZ_ASSERT_NEVER(a_rom_fail_untested, (status.fail_mask & ROM_MASK & ~status.rom_tested) != '0,
+                   clk_i, rst_clk_n)
 
 endmodule

@@ -80,9 +80,42 @@ module kz_sched_run_check
 
   assign diag_idle = (in_flight_q == '0) && !op.valid && !op.pass_end;
 
+  // The collar of a ROM of a ROM session outside a spare-region run sets its
+  // tested bit KZ_CMP_CYCLE cycles after the end marker leaves the sequencer,
+  // and the verdict of a failing ROM is in fail_mask of kz_diag one cycle
+  // after it reaches the kz_diag inputs. Both clear when a run starts.
+  logic [        KZ_NUM_MEMS-1:0] failing_roms;
+  logic [KZ_FAIL_LAT-1:0][15:0]   marker_q;
+  logic [        KZ_NUM_MEMS-1:0] rom_tested_q;
+  logic [        KZ_NUM_MEMS-1:0] rom_fail_q;
+  logic                           busy_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      marker_q     <= '0;
+      rom_tested_q <= '0;
+      rom_fail_q   <= '0;
+      busy_q       <= 1'b0;
+    end else begin
+      busy_q   <= busy;
+      marker_q <= {
+        marker_q[KZ_FAIL_LAT-2:0],
+        (op.pass_end && run_cfg.rom && !run_cfg.spare_region) ? run_cfg.session_mask : 16'h0
+      };
+      if (busy && !busy_q) begin
+        rom_tested_q <= '0;
+        rom_fail_q   <= '0;
+      end else begin
+        rom_tested_q <= rom_tested_q | marker_q[KZ_CMP_CYCLE-2];
+        rom_fail_q   <= rom_fail_q | (marker_q[KZ_FAIL_LAT-1] & failing_roms);
+      end
+    end
+  end
+
   always_comb begin
-    diag_status         = '0;
-    diag_status.stopped = stop;
+    diag_status           = '0;
+    diag_status.stopped   = stop;
+    diag_status.fail_mask = rom_fail_q;
   end
 
   kz_sched #(
@@ -120,7 +153,7 @@ module kz_sched_run_check
       .fuse_busy_i         (1'b0),
       .fuse_err_set_i      ('0),
       .fuse_status_i       (fuse_status),
-      .rom_tested_i        ('0),
+      .rom_tested_i        (rom_tested_q),
       .seq_start_o         (seq_start),
       .seq_alg_o           (seq_alg),
       .seq_bg_set_o        (seq_bg_set),
@@ -231,8 +264,10 @@ module kz_sched_run_check
     logic [15:0] mask;
   } seen_t;
 
-  seen_t seen[$];
-  int    cycle;
+  seen_t                  seen[$];
+  int                     cycle;
+  int                     last_rom_read;
+  logic [KZ_NUM_MEMS-1:0] tested_seen;
 
   always @(posedge clk_i) begin
     cycle++;
@@ -264,6 +299,21 @@ module kz_sched_run_check
       seen[$].marker        = cycle;
       seen[$].rom_at_marker = run_cfg.rom;
     end
+
+    // A ROM reads as tested at most 12 cycles after the last read of its
+    // session, before the run ends, and never ahead of its fail bit
+    if (rst_n && op.valid && run_cfg.rom) last_rom_read = cycle;
+    if (rst_n && ((status.rom_tested & ~tested_seen) != '0)) begin
+      check(busy && cycle - last_rom_read <= 12, $sformatf(
+            "tested bits %h seen %0d cycles after the last ROM read, busy %b",
+            status.rom_tested & ~tested_seen,
+            cycle - last_rom_read,
+            busy
+            ));
+      check((status.rom_tested & failing_roms & ~status.fail_mask) == '0, $sformatf(
+            "tested bits %h ahead of fail_mask %h", status.rom_tested, status.fail_mask));
+    end
+    tested_seen = rst_n ? status.rom_tested : '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -342,6 +392,7 @@ module kz_sched_run_check
     bit       ended;
     bit       aborted;
     bit       stopped;
+    logic     [KZ_NUM_MEMS-1:0] tested_expected;
 
     run_name = name;
     plan(mask, spare, sessions);
@@ -497,10 +548,30 @@ module kz_sched_run_check
             "run_cycles %0d, bound %0d", status.run_cycles, bound));
     end
 
+    // The ROMs of every ROM session that issued all its reads are tested, and
+    // a failing one among them fails the run
+    tested_expected = '0;
+    for (int i = 0; i < groups.size(); i++) begin
+      if (groups[i].rom && !spare && (!ended || i < end_group)) begin
+        tested_expected |= groups[i].mask;
+      end
+    end
+    check(
+        status.rom_tested == tested_expected && status.fail_mask == (tested_expected & failing_roms),
+        $sformatf(
+        "rom_tested %h fail_mask %h, expected %h and %h",
+        status.rom_tested,
+        status.fail_mask,
+        tested_expected,
+        tested_expected & failing_roms
+        ));
+
     unique case (ending)
-      END_NONE: check(status.done && status.go && !aborted, "done and go");
+      END_NONE:
+      check(status.done && (status.go == ((tested_expected & failing_roms) == '0)) && !aborted,
+            "done and go");
       END_STOP: check(status.done && stopped && !status.go, "stopped");
-      default:  check(status.done && aborted && !status.go, "aborted");
+      default: check(status.done && aborted && !status.go, "aborted");
     endcase
     if (ending == END_EXTEST) begin
       check(status.errors[KZ_ERR_SERIAL_ABORT], "serial abort error");
@@ -528,6 +599,9 @@ module kz_sched_run_check
     wir_extest = 1'b0;
     credit     = 1'b1;
     stop       = 1'b0;
+    failing_roms  = '0;
+    last_rom_read = 0;
+    tested_seen   = '0;
     repeat (3) @(negedge clk_i);
     rst_n = 1'b1;
     repeat (2) @(negedge clk_i);
@@ -542,6 +616,15 @@ module kz_sched_run_check
     run("extest in a ROM session", 16'h0801, 1'b0, 1'b0, END_EXTEST, 1, 500);
     run("stop in a ROM session", 16'h0A01, 1'b0, 1'b0, END_STOP, 1, 7);
     run("RAMs after aborted ROMs", 16'h0021, 1'b0, 1'b0, END_NONE, 0, 0);
+
+    // ROM 9 fails its signature
+    failing_roms = 16'h0200;
+    run("failing ROM 9", 16'h0A00, 1'b0, 1'b0, END_NONE, 0, 0);
+    run("failing ROM 9 after RAMs", 16'h0221, 1'b0, 1'b0, END_NONE, 0, 0);
+    run("failing ROM 9, transparent", 16'h0A61, 1'b1, 1'b0, END_NONE, 0, 0);
+    run("failing ROM 9, spare region", 16'h0A21, 1'b0, 1'b1, END_NONE, 0, 0);
+    run("failing ROM 9, abort", 16'h0A01, 1'b0, 1'b0, END_ABORT, 1, 100);
+    failing_roms = '0;
     done_o = 1'b1;
   end
 

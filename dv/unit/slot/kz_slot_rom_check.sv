@@ -110,6 +110,7 @@ module kz_slot_rom_check
   logic             [  KZ_TDATA_W-1:0]                 mem_rdata;
   kz_bira_sol_t                                        bira_sol;
   logic                                                rom_tested;
+  logic                                                rom_failed;
   logic             [KZ_ROM_SIG_W-1:0]                 rom_sig;
   logic                                                wbr_so;
   logic                                                ring_conflict;
@@ -145,6 +146,7 @@ module kz_slot_rom_check
       .segment_i        ('1),
       .bira_sol_o       (bira_sol),
       .rom_tested_o     (rom_tested),
+      .rom_failed_o     (rom_failed),
       .rom_sig_o        (rom_sig),
       .wbr_clk_i        (clk_i),
       .wbr_serial_i     (wbr_serial),
@@ -220,7 +222,8 @@ module kz_slot_rom_check
     @(negedge clk_i);
     bira_ctl = '0;
     if (in_mask) begin
-      check(!rom_tested && rom_sig == '0, "tested bit or signature kept at acceptance");
+      check(!rom_tested && !rom_failed && rom_sig == '0,
+            "tested or failed bit or signature kept at acceptance");
     end
     repeat (4) @(negedge clk_i);
   endtask
@@ -283,6 +286,7 @@ module kz_slot_rom_check
       return;
     end
     check(rom_tested, "not tested after the end marker");
+    check(rom_failed == fails, $sformatf("failed bit %b, expected %b", rom_failed, fails));
     check(rom_sig == KZ_ROM_SIG_W'(wanted), $sformatf("signature %h, expected %h", rom_sig, wanted
           ));
     check(verdicts - earlier == (fails ? 1 : 0), $sformatf(

@@ -194,6 +194,7 @@ module kz_slot_tb;
       .segment_i        ('0),
       .bira_sol_o       (),
       .rom_tested_o     (),
+      .rom_failed_o     (),
       .rom_sig_o        (),
       .wbr_clk_i        (clk),
       .wbr_serial_i     (wbr_serial),
