@@ -87,4 +87,10 @@ module kz_wsp_view
   `KZ_ASSERT_NEVER(wsp_view_two_kinds_a, select_pgm_i && select_rom_i, wrck_i, wrck_rst_ni)
   `KZ_ASSERT_NEVER(wsp_rom_sel_kinds_a, valid && selection_rom && selection_pgm, clk_i, clk_rst_ni)
 
+  // The ROM selection moves only with a delivered ROM selection, so neither a
+  // wrapper reset nor a view selection changes it
+  `KZ_ASSERT(wsp_rom_sel_hold_a, (rom_sel_q == $past(rom_sel_q)) || $past(valid && selection_rom),
+             clk_i, sel_rst_ni)
+  `KZ_ASSERT_KNOWN(wsp_rom_sel_known_a, rom_sel_o, clk_i, sel_rst_ni)
+
 endmodule
