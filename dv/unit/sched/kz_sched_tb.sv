@@ -90,89 +90,46 @@ module kz_sched_tb;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  kz_sched_plan #(
-      .MEM_CFG     (KZ_DEFAULT_CFG),
-      .POWER_BUDGET(DEFAULT_BUDGET)
-  ) u_default (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .start_i       (start),
-      .mask_i        (mask),
-      .budget_i      (budget),
-      .companions_i  (companions),
-      .spare_region_i(spare_region),
-      .index_i       (index[0]),
-      .session_mask_o(session_mask[0]),
-      .session_pass_o(session_pass[0]),
-      .session_rom_o (session_rom[0]),
-      .session_log2_o(session_log2[0]),
-      .ready_o       (ready[0]),
-      .exists_o      (exists[0]),
-      .count_o       (count[0])
-  );
+  // One planner per cluster with its own lookup index
+  function automatic kz_cluster_cfg_t cluster_of(input int unsigned dut);
+    case (dut)
+      0:       return KZ_DEFAULT_CFG;
+      1:       return WIDE_CFG;
+      2:       return KZ_PNR_CFG;
+      default: return ROM_CFG;
+    endcase
+  endfunction
 
-  kz_sched_plan #(
-      .MEM_CFG     (WIDE_CFG),
-      .POWER_BUDGET(WIDE_BUDGET)
-  ) u_wide (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .start_i       (start),
-      .mask_i        (mask),
-      .budget_i      (budget),
-      .companions_i  (companions),
-      .spare_region_i(spare_region),
-      .index_i       (index[1]),
-      .session_mask_o(session_mask[1]),
-      .session_pass_o(session_pass[1]),
-      .session_rom_o (session_rom[1]),
-      .session_log2_o(session_log2[1]),
-      .ready_o       (ready[1]),
-      .exists_o      (exists[1]),
-      .count_o       (count[1])
-  );
+  function automatic int unsigned budget_of(input int unsigned dut);
+    case (dut)
+      1:       return WIDE_BUDGET;
+      3:       return ROM_BUDGET;
+      default: return DEFAULT_BUDGET;
+    endcase
+  endfunction
 
-  kz_sched_plan #(
-      .MEM_CFG     (KZ_PNR_CFG),
-      .POWER_BUDGET(DEFAULT_BUDGET)
-  ) u_pnr (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .start_i       (start),
-      .mask_i        (mask),
-      .budget_i      (budget),
-      .companions_i  (companions),
-      .spare_region_i(spare_region),
-      .index_i       (index[2]),
-      .session_mask_o(session_mask[2]),
-      .session_pass_o(session_pass[2]),
-      .session_rom_o (session_rom[2]),
-      .session_log2_o(session_log2[2]),
-      .ready_o       (ready[2]),
-      .exists_o      (exists[2]),
-      .count_o       (count[2])
-  );
-
-  kz_sched_plan #(
-      .MEM_CFG     (ROM_CFG),
-      .POWER_BUDGET(ROM_BUDGET)
-  ) u_rom (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .start_i       (start),
-      .mask_i        (mask),
-      .budget_i      (budget),
-      .companions_i  (companions),
-      .spare_region_i(spare_region),
-      .index_i       (index[3]),
-      .session_mask_o(session_mask[3]),
-      .session_pass_o(session_pass[3]),
-      .session_rom_o (session_rom[3]),
-      .session_log2_o(session_log2[3]),
-      .ready_o       (ready[3]),
-      .exists_o      (exists[3]),
-      .count_o       (count[3])
-  );
+  for (genvar d = 0; d < NUM_DUTS; d++) begin : g_dut
+    kz_sched_plan #(
+        .MEM_CFG     (cluster_of(d)),
+        .POWER_BUDGET(budget_of(d))
+    ) u_plan (
+        .clk_i         (clk),
+        .rst_ni        (rst_n),
+        .start_i       (start),
+        .mask_i        (mask),
+        .budget_i      (budget),
+        .companions_i  (companions),
+        .spare_region_i(spare_region),
+        .index_i       (index[d]),
+        .session_mask_o(session_mask[d]),
+        .session_pass_o(session_pass[d]),
+        .session_rom_o (session_rom[d]),
+        .session_log2_o(session_log2[d]),
+        .ready_o       (ready[d]),
+        .exists_o      (exists[d]),
+        .count_o       (count[d])
+    );
+  end
 
   // Scheduler and sequencer on the layout cluster, with its own stimulus
   int unsigned run_passed;
@@ -284,12 +241,10 @@ module kz_sched_tb;
     int unsigned cycles;
     bit done;
 
-    expected_plan(KZ_DEFAULT_CFG, DEFAULT_BUDGET, run_mask, int'(run_budget), doubled, spare,
-                  expected[0]);
-    expected_plan(WIDE_CFG, WIDE_BUDGET, run_mask, int'(run_budget), doubled, spare, expected[1]);
-    expected_plan(KZ_PNR_CFG, DEFAULT_BUDGET, run_mask, int'(run_budget), doubled, spare,
-                  expected[2]);
-    expected_plan(ROM_CFG, ROM_BUDGET, run_mask, int'(run_budget), doubled, spare, expected[3]);
+    for (int d = 0; d < NUM_DUTS; d++) begin
+      expected_plan(cluster_of(d), budget_of(d), run_mask, int'(run_budget), doubled, spare,
+                    expected[d]);
+    end
 
     @(negedge clk);
     start        = 1'b1;
