@@ -540,9 +540,10 @@ module kz_top
   `KZ_ASSERT_NEVER(a_rom_failed_go, status.go && ((status.fail_mask & ROM_MASK) != '0), clk_i,
                    rst_clk_n)
 
-  // A ROM reads as tested only once its verdict is in fail_mask
-  `KZ_ASSERT_NEVER(a_rom_tested_early, (status.rom_tested & rom_failed & ~status.fail_mask) != '0,
-                   clk_i, rst_clk_n)
+  // A ROM reads as tested only once its verdict is in fail_mask. A later run
+  // without the ROM clears the fail bit and keeps the tested bit.
+  `KZ_ASSERT_NEVER(a_rom_tested_early, (status.rom_tested & ~$past(status.rom_tested)
+                   & rom_failed & ~status.fail_mask) != '0, clk_i, rst_clk_n)
   `KZ_ASSERT_NEVER(a_rom_fail_untested, (status.fail_mask & ROM_MASK & ~status.rom_tested) != '0,
                    clk_i, rst_clk_n)
 
