@@ -286,11 +286,13 @@ module kz_apb
   assign repair_sol = bira_sol_i[repair_mem];
 
   // The signature of a memory that is not a ROM reads 0
-  logic                                                 rom_selected;
-  logic [KZ_ROM_SIG_WORDS*KZ_APB_DATA_W-1:0]            rom_words;
+  localparam int unsigned ROM_WORDS_W = KZ_ROM_SIG_WORDS * KZ_APB_DATA_W;
+
+  logic                   rom_selected;
+  logic [ROM_WORDS_W-1:0] rom_words;
 
   assign rom_selected = ROM_MASK[rom_sel_q];
-  assign rom_words    = rom_selected ? (KZ_ROM_SIG_WORDS * KZ_APB_DATA_W)'(rom_sig_i[rom_sel_q]) : '0;
+  assign rom_words    = rom_selected ? ROM_WORDS_W'(rom_sig_i[rom_sel_q]) : '0;
 
   always_comb begin
     read_value = '0;

@@ -509,10 +509,8 @@ module kz_sched_plan
   `KZ_ASSERT_NEVER(a_pass_over, 32'(pass_q) >= PASSES, clk_i, rst_ni)
   `KZ_ASSERT(a_take_in_run, !close || ((take & ~run_mask_q) == '0), clk_i, rst_ni)
   `KZ_ASSERT(a_take_in_pass, !close || ((take & ~pass_members) == '0), clk_i, rst_ni)
-  `KZ_ASSERT(
-      a_session_kind,
-      !ready_o || (session_rom_o ? ((session_mask_o & ~ROMS) == '0) : ((session_mask_o & ROMS) == '0)),
-      clk_i, rst_ni)
+  `KZ_ASSERT(a_session_kind, !ready_o || ((session_mask_o & (session_rom_o ? ~ROMS : ROMS)) == '0),
+             clk_i, rst_ni)
   `KZ_ASSERT_KNOWN(a_plan_known, {ready_o, exists_o, count_o, session_pass_o, session_rom_o},
                    clk_i, rst_ni)
 

@@ -405,9 +405,13 @@ module kz_wbr
   `KZ_ASSERT(a_functional_ce, !functional_i || (pin_ce == sys_ce), clk_i, rst_ni)
   `KZ_ASSERT(a_functional_we, !functional_i || (pin_we == sys_we), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_conflict_access, access_i && conflict_q && (pin_ce != '0), clk_i, rst_ni)
-  `KZ_ASSERT_NEVER(
-      a_rom_pins,
-      ROM && (mem_req_o.we || mem_req_o.wdata != '0 || mem_req_o.wmask != '0 || mem_req_o.spare_row || mem_req_o.raw),
-      clk_i, rst_ni)
+
+  // A ROM drives no pin but CE and the address
+  logic rom_other_pins;
+
+  assign rom_other_pins = mem_req_o.we || mem_req_o.spare_row || mem_req_o.raw ||
+                          (mem_req_o.wdata != '0) || (mem_req_o.wmask != '0);
+
+  `KZ_ASSERT_NEVER(a_rom_pins, ROM && rom_other_pins, clk_i, rst_ni)
 
 endmodule
