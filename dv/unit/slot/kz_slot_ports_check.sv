@@ -32,6 +32,7 @@ module kz_slot_ports_check
   localparam int unsigned Q           = KZ_PENDING_DEPTH;
   localparam int unsigned MAX_REPORT  = 12;
   localparam int unsigned MAX_SEG     = 4 * (4 + KZ_ADDR_W + 3 * KZ_TDATA_W);
+  localparam int unsigned SCAN_W      = MAX_SEG;
 
   // Fault sites: a stuck-at-1 cell seen by every port, and a data-out bit of
   // one port stuck at 1 at one word
@@ -255,20 +256,7 @@ module kz_slot_ports_check
   // ---------------------------------------------------------------------------
   // Scoreboard
   // ---------------------------------------------------------------------------
-  int unsigned passed;
-  int unsigned failed;
-
-  assign passed_o = passed;
-  assign failed_o = failed;
-
-  function automatic void check(input bit condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      if (failed < MAX_REPORT) $display("slot %s: %0t: %s", LABEL, $time, what);
-      failed++;
-    end
-  endfunction
+  `include "dv/unit/slot/kz_slot_check.svh"  // from the root, where the bench is built
 
   // Expected fail bits per issued op, aligned to the fail registers
   logic [FAIL_CYCLES-1:0] expect_fail;
@@ -640,26 +628,6 @@ module kz_slot_ports_check
     return data;
   endfunction
 
-  // Optional capture, then one full shift
-  task automatic wbr_scan(input segment_t data_in, output segment_t data_out,
-                          input bit capture_out);
-    data_out = '0;
-    if (capture_out) begin
-      @(negedge clk_i);
-      wbr_capture_out = 1'b1;
-      @(negedge clk_i);
-      wbr_capture_out = 1'b0;
-    end
-    for (int unsigned i = 0; i < segment_length(); i++) begin
-      data_out[i] = wbr_so;
-      wbr_si      = data_in[i];
-      wbr_shift   = 1'b1;
-      @(negedge clk_i);
-    end
-    wbr_shift = 1'b0;
-    wbr_si    = 1'b0;
-  endtask
-
   // One access pulse. With a conflict no port moves and the conflict output
   // is high for exactly one cycle.
   task automatic ring_access(input kz_mem_req_t req[PORTS_MAX], input bit conflict,
@@ -667,7 +635,7 @@ module kz_slot_ports_check
     int unsigned start[PORTS_MAX];
     int unsigned pulses;
     foreach (start[p]) start[p] = u_sram.accesses[p];
-    wbr_scan(request_bits(req), seen, 1'b0);
+    wbr_scan(request_bits(req), seen, segment_length(), 1'b0, 1'b0);
     @(negedge clk_i);
     wbr_access = 1'b1;
     pulses     = 0;
@@ -688,7 +656,7 @@ module kz_slot_ports_check
             wanted - start[p]
             ));
     end
-    wbr_scan('0, seen, 1'b1);
+    wbr_scan('0, seen, segment_length(), 1'b0, 1'b1);
   endtask
 
   function automatic kz_mem_req_t ring_write(input int unsigned addr,

@@ -37,6 +37,7 @@ module kz_slot_rom_check
   localparam int unsigned SEG_RAW     = SEG_SPARE + 1;
   localparam int unsigned SEG_RDATA   = SEG_RAW + 1;
   localparam int unsigned SEG_LENGTH  = 4 + ADDR_BITS + 3 * WIDTH;
+  localparam int unsigned SCAN_W      = SEG_LENGTH;
   // verilog_format: on
 
   typedef logic [MISR_W-1:0] misr_t;
@@ -180,18 +181,9 @@ module kz_slot_rom_check
   // ---------------------------------------------------------------------------
   // Scoreboard
   // ---------------------------------------------------------------------------
-  int unsigned passed;
-  int unsigned failed;
-  int unsigned verdicts;
+  `include "dv/unit/slot/kz_slot_check.svh"  // from the root, where the bench is built
 
-  function automatic void check(input bit condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      if (failed < MAX_REPORT) $display("slot %s: %0t: %s", LABEL, $time, what);
-      failed++;
-    end
-  endfunction
+  int unsigned verdicts;
 
   // Never a compare, a record, an analyzer solution or a write, spare, raw
   // or repair pin, and no port beyond port 0
@@ -312,26 +304,6 @@ module kz_slot_rom_check
     sys_req = '0;
   endtask
 
-  task automatic scan(input segment_t data_in, output segment_t data_out, input bit capture_in,
-                      input bit capture_out);
-    if (capture_in || capture_out) begin
-      @(negedge clk_i);
-      wbr_capture_in  = capture_in;
-      wbr_capture_out = capture_out;
-      @(negedge clk_i);
-      wbr_capture_in  = 1'b0;
-      wbr_capture_out = 1'b0;
-    end
-    for (int unsigned i = 0; i < SEG_LENGTH; i++) begin
-      data_out[i] = wbr_so;
-      wbr_si      = data_in[i];
-      wbr_shift   = 1'b1;
-      @(negedge clk_i);
-    end
-    wbr_shift = 1'b0;
-    wbr_si    = 1'b0;
-  endtask
-
   task automatic boundary();
     segment_t    shifted;
     segment_t    seen;
@@ -346,14 +318,14 @@ module kz_slot_rom_check
     shifted    = '1;
     addr       = 3;
     for (int unsigned i = 0; i < ADDR_BITS; i++) shifted[SEG_ADDR+i] = addr[i];
-    scan(shifted, seen, 1'b0, 1'b0);
+    wbr_scan(shifted, seen, SEG_LENGTH, 1'b0, 1'b0);
     #1;
     check(lock && !mem_req.ce && 32'(mem_req.addr) == addr, "EXTEST pins from the cells");
     check(sys_rdata == KZ_DATA_W'(shifted[SEG_RDATA+:WIDTH]), "EXTEST read data");
 
     // A segment of 4 + D + 3W cells: the ones shifted in come out after
     // exactly that many cycles
-    scan('0, seen, 1'b0, 1'b0);
+    wbr_scan('0, seen, SEG_LENGTH, 1'b0, 1'b0);
     check(seen == shifted, $sformatf("segment %h, expected %h", seen, shifted));
 
     // Capture of a writing system request loads 0 into the write cells
@@ -363,7 +335,7 @@ module kz_slot_rom_check
     sys_req.addr  = KZ_ADDR_W'(addr + 1);
     sys_req.wdata = '1;
     sys_req.wmask = '1;
-    scan('0, seen, 1'b1, 1'b0);
+    wbr_scan('0, seen, SEG_LENGTH, 1'b1, 1'b0);
     check(
         seen[0] && !seen[SEG_WE] && 32'(seen[SEG_ADDR+:ADDR_BITS]) == addr + 1
           && seen[SEG_RDATA-1:SEG_WDATA] == '0,
@@ -375,7 +347,7 @@ module kz_slot_rom_check
     wbr_ring = 1'b1;
     shifted  = '1;
     for (int unsigned i = 0; i < ADDR_BITS; i++) shifted[SEG_ADDR+i] = addr[i];
-    scan(shifted, seen, 1'b0, 1'b0);
+    wbr_scan(shifted, seen, SEG_LENGTH, 1'b0, 1'b0);
     start = accesses;
     @(negedge clk_i);
     wbr_access = 1'b1;
@@ -383,7 +355,7 @@ module kz_slot_rom_check
     wbr_access = 1'b0;
     repeat (3) @(negedge clk_i);
     check(accesses == start + 1, $sformatf("%0d ring accesses", accesses - start));
-    scan('0, seen, 1'b0, 1'b1);
+    wbr_scan('0, seen, SEG_LENGTH, 1'b0, 1'b1);
     word = image_word(addr);
     check(seen[SEG_RDATA+:WIDTH] == word[WIDTH-1:0], $sformatf(
           "ring read %h, expected %h", seen[SEG_RDATA+:WIDTH], word));
@@ -495,9 +467,7 @@ module kz_slot_rom_check
     functional(50);
 
     $display("slot %s: %0d passed, %0d failed", LABEL, passed, failed);
-    passed_o = passed;
-    failed_o = failed;
-    done_o   = 1'b1;
+    done_o = 1'b1;
   end
 
 endmodule
