@@ -2938,8 +2938,9 @@ that ROM has been compacted. The collar then compares the MISR with the
 ROM's expected signature. When they differ, it sets the ROM's ``fail_mask``
 bit. The tested bit rises in the cycle in which the verdict reaches
 ``fail_mask``, so the signature is final before ``valid`` of the readout
-rises. Both bits are in FAIL_MASK and KZ_STATUS at most 12 cycles after the
-last read of the session is issued, and before the run ends.
+rises. Both bits are in FAIL_MASK and KZ_STATUS at most 13 cycles after the
+last read of the session is issued (8 cycles after that read drives the
+memory pins), and before the run ends.
 
 A failing ROM makes the run fail (``go`` 0) and the cluster unrepairable
 (``repairable`` 0 in KZ_STATUS and STATUS) until the next run is accepted. A

@@ -68,6 +68,7 @@ module kz_slot_formal
       .segment_i        (segment_i),
       .bira_sol_o       (),
       .rom_tested_o     (),
+      .rom_failed_o     (),
       .rom_sig_o        (),
       .wbr_clk_i        (clk_i),
       .wbr_serial_i     (wbr_serial_i),
