@@ -5,23 +5,27 @@ for IHP SG13G2. One instance tests up to 16 external memories in parallel at
 one operation per memory per clock (80 MHz `clk_i`), driven from the tester
 through the wrapper serial port (20 MHz `wrck_i`, asynchronous) or from
 firmware through APB3. A memory can be a single-port SRAM, a two-port SRAM
-(2RW) or a register file with up to four ports (1R1W, 1R2W, 2R1W, 2R2W or
-3R1W). Every memory has its own redundancy analyzer, and the repair found is
+(2RW), a register file with up to four ports (1R1W, 1R2W, 2R1W, 2R2W or
+3R1W) or a ROM, which is read in full and checked by a signature of its
+content. Every RAM has its own redundancy analyzer, and the repair found is
 burned into an OTP array and loaded again at power-up.
 
-This is version 1.2 (ID register 0x4B5A_0102), which adds two-port SRAMs and
-multi-port register files to version 1.1. Version 1.1 added transparent,
-non-destructive marches for periodic in-field test to version 1.0. The
-release checks that are not complete are listed under known issues.
+This is version 1.3 (ID register 0x4B5A_0103), which adds ROM testing by
+MISR signature to version 1.2. Version 1.2 added two-port SRAMs and
+multi-port register files, and version 1.1 transparent, non-destructive
+marches for periodic in-field test. The release checks that are not
+complete are listed under known issues.
 
 ```
  WSP (WRCK) --> kz_wsp --+                                  +--> kz_diag --> record FIFO --> kz_wsp (KZ_DIAG)
  APB3 --------> kz_apb --+--> kz_sched -----> kz_seq -----> kz_bus (2 forward stages, 2 return stages)
  OTP array <--> kz_fuse -+   (sessions,      (ops with         |   (primary and companion fail bits)
-                  |           port passes)    companions)      |
+                  |           port passes,    companions,      |
+                  |           ROM sessions)   ROM program)     |
                   | repair chain      - - - - - - - - - - - - -v- - - - - - - - - - - - - - - - - -
                   +--> serial in -->  | kz_slot x16: kz_agen -> kz_wbr <-> memory i, ports 0 to 3 |
                        shift/update   |   kz_collar (compare, companion compare, MISR) -> kz_bira |
+                                      |   ROM: MISR against the expected signature, tested bit    |
  WRCK -- kz_clk_mux -- boundary chain | kz_wbr cells of every port, one chain through 16 slots    |
                                       - - - - - - - - - - - - - - - - - - - - - - - - - - - - - - -
 ```
@@ -31,10 +35,10 @@ release checks that are not complete are listed under known issues.
 - IEEE 1500 wrapper serial port with WS_BYPASS, WS_EXTEST and WS_INTEST_RING
   on one 2,572-bit boundary register (default cluster) that holds the cells
   of every memory port and is clocked through a glitch-free clock mux, and
-  the KZ_SETUP, KZ_RUN, KZ_STATUS, KZ_DIAG, KZ_UCODE, KZ_REPAIR, KZ_FUSE_PGM
-  and KZ_FUSE_READ instructions. Every crossing that holds a word (commands,
-  views, status and fail records) uses one toggle handshake module,
-  `kz_handshake`.
+  the KZ_SETUP, KZ_RUN, KZ_STATUS, KZ_DIAG, KZ_UCODE, KZ_REPAIR, KZ_FUSE_PGM,
+  KZ_FUSE_READ and KZ_ROM_SIG instructions. Every crossing that holds a
+  word (commands, views, status, fail records and ROM signatures) uses one
+  toggle handshake module, `kz_handshake`.
 - APB3 slave with one wait state and registered PREADY, PSLVERR and PRDATA,
   a level interrupt for done and errors, functional lockout of the memories
   under test, and a C register header in `sw/kz_regs.h`.
@@ -51,6 +55,17 @@ release checks that are not complete are listed under known issues.
   misplaced ends the run with KZ_ERR_PROGRAM. A ring access in which one
   port writes the word that another port accesses is not performed and sets
   KZ_ERR_RING_CONFLICT.
+- ROM testing by MISR signature. The ROMs of a run's mask are read in ROM
+  sessions after its RAM sessions, every word ascending and then descending
+  at one read per clock, with the plain word address at the pins. Each ROM's
+  collar compacts its reads into a MISR of at least 32 bits and its width
+  and compares it at the end of the session with the expected signature, a
+  constant of the instance that `rtl/pkg/kz_rom_signature.py` computes from
+  the ROM image (it also writes the generated table `rtl/pkg/kz_rom_pkg.sv`).
+  A tested bit per ROM is set only by a complete session, so a run ended
+  early never compares a partial signature. The signature is read through
+  KZ_ROM_SIG and the APB registers ROM_SIG_SEL and ROM_SIG. A ROM makes no
+  fail record, no counter increment and no analyzer activity.
 - Every memory pin passes through the block. Port 0 uses `sys_req_i`,
   `sys_rdata_o`, `mem_req_o` and `mem_rdata_i`, and ports 1 to 3 of every
   memory use `sys_port_req_i`, `sys_port_rdata_o`, `mem_port_req_o` and
