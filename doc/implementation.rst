@@ -1502,10 +1502,16 @@ that never reaches a port, such as a request field that a port bundle
 drops, can be proved. Every port and every flop on a path to a port stays
 paired.
 
-A module whose only parameter is a memory configuration (``kz_mem_cfg_t``)
-is proved once for each memory of ``KZ_DEFAULT_CFG`` and of ``KZ_PNR_CFG``,
-32 versions in all, and a module whose only parameter is a cluster
-configuration (``kz_cluster_cfg_t``) once for each of the two clusters.
+A module is proved at the parameter values that ``kz_top`` and
+``kz_top_pnr`` give it. A module with a memory configuration
+(``kz_mem_cfg_t``) is proved once for each memory of ``KZ_DEFAULT_CFG`` and
+of ``KZ_PNR_CFG``, 32 versions in all, and takes the other parameters of
+that memory from the same top, such as ``SIGNATURE`` of ``kz_collar`` from
+the top's expected signature table (0 on the default cluster). A module
+with a cluster configuration (``kz_cluster_cfg_t``) or a value derived from
+it, such as ``ROM_MASK`` of ``kz_apb`` and ``kz_wsp`` from
+``kz_rom_mask``, is proved once for each of the two clusters. A
+``localparam`` of the module header is not a parameter and is passed over.
 The row is proved only when every version is. The proof then holds for
 every instance in ``kz_top`` and ``kz_top_pnr``, but not for a cluster that
 the repository does not build.
@@ -1514,8 +1520,9 @@ The proof is refused in the cases below, and a refused proof fails the run.
 
 - The fault lies outside the file of the named module, so that the module
   might not be the only user of the changed code.
-- The module has any other parameter, so that only its default would be
-  proved.
+- The module has a parameter that the table of ``equiv.py`` does not give
+  per memory or per cluster (``INDEX`` of ``kz_slot``, for example), so
+  that only its default would be proved.
 - The module has more than one clock or clock edge, or the fault moves a
   flop to another clock.
 - The copy holds the same sources as the tree.
@@ -1637,6 +1644,21 @@ M075     ``kz_bus`` fail return stage     Left undecided because
                                           ``unit/diag``, naming
                                           ``diag_disjoint_16`` and
                                           ``equiv/kz_bus``
+M050     ``kz_collar`` transparent        Killed. Left when ROM testing made
+         verdict ``!=`` to ``==``         the verdict also take the ROM fail,
+                                          and M096 was drawn on the new line
+M051     ``kz_collar`` compare read       Killed. Left when ROM testing made
+         flag ``&&`` to ``||``            the read flag leave ROMs out
+M082     ``kz_wbr`` write cell count      Killed. Left when ROM testing made
+         condition negated                the count ask ``write_cells``,
+                                          which M086 negates at another use
+M091     ``kz_sched_plan`` pass mask      Never run. Does not build in
+         index ``- 1`` to ``+ 1``         ``unit/sched``, whose Verilator run
+                                          treats warnings as errors. M102
+                                          was drawn in its place
+M102     ``kz_sched_plan`` generate       Never run. Does not build for the
+         condition negated                same reason, and M103 was drawn in
+                                          its place
 =======  ===============================  ====================================
 
 When the rows on the top-level testbench moved to ``KZ_PNR_CFG``, six tests
