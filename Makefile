@@ -10,19 +10,24 @@ FILELIST := rtl/kz_top.f
 WAIVERS  := rtl/lint/kz_top.vlt
 BUILD    := build
 
-.PHONY: lint format format-check format-tool elab test coverage coverage-report coverage-toggle \
+.PHONY: lint rom-table-check format format-check format-tool elab test coverage coverage-report coverage-toggle \
         mutants formal synth pnr pnr-units gls bira-rates \
         filelist-check clean
 
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: filelist-check format-check
+lint: filelist-check format-check rom-table-check
 	verilator --lint-only -Wall --quiet $(WAIVERS) -f $(FILELIST) --top-module $(TOP)
 	slang -Werror --quiet -f $(FILELIST) --top $(TOP)
 	verilator --lint-only -Wall --quiet $(WAIVERS) -f $(FILELIST) --top-module kz_top_pnr
 	slang -Werror --quiet -f $(FILELIST) --top kz_top_pnr
 	@echo "lint: clean"
+
+# The generated table of expected ROM signatures must match its images.
+rom-table-check:
+	python3 rtl/pkg/kz_rom_signature.py --package | diff - rtl/pkg/kz_rom_pkg.sv || \
+	  { echo "lint: rtl/pkg/kz_rom_pkg.sv differs from kz_rom_signature.py --package"; exit 1; }
 
 # Every .sv under rtl/ must be listed, and every listed file must exist.
 filelist-check:
