@@ -366,10 +366,12 @@ package kz_ref_fuse_pkg;
     // gives the same answer: each new row takes the lowest free spare row,
     // and the lines already held keep their indices. Spare rows are never
     // faulty here, so a spare-region verdict repeats the last main-array one.
+    // A ROM gives its analyzer no read, and the analyzer never makes a
+    // solution of it valid.
     function void run(kz_setup_t setup, bit complete);
       if (!setup.raw) return;
       for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
-        if (!setup.mem_mask[mem]) continue;
+        if (!setup.mem_mask[mem] || kz_is_rom(cfg[mem])) continue;
         if (setup.spare_region) begin
           if (cfg[mem].spare_rows != 0) solution[mem].spares_tested = complete;
           if (!analyzed[mem]) begin

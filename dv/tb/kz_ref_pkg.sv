@@ -1201,11 +1201,13 @@ package kz_ref_pkg;
       foreach (sessions[i]) begin
         if ((stopped && tail_left == 0) || aborted) break;
 
-        // A ROM session issues 2n reads of its own and no RAM op
+        // A ROM session issues 2n reads of its own and no RAM op. A stop
+        // tail that is still running goes on into its reads.
         if (session_passes[i] == KZ_REF_ROM_PASS) begin
           int unsigned rom_depth;
-          if (stopped) break;
           rom_depth = kz_ref_rom_depth(cfg, sessions[i], setup.spare_region);
+          run_rom_session(sessions[i], rom_depth);
+          if (stopped) break;
           issue_cycles += 2 * longint'(rom_depth);
           now += 2 * longint'(rom_depth);
           session_cycles.push_back(2 * longint'(rom_depth));
@@ -1225,6 +1227,40 @@ package kz_ref_pkg;
       end
 
       go = !aborted && !stopped && fail_mask == '0;
+    endfunction
+
+    // Every ROM of the session reads word k at step k of the up element and
+    // word D-1-k at step k of the down element, through port 0 at the plain
+    // word address with raw and spare_row low, and idles past its own depth.
+    // A ROM compares no single read, so the reads carry no expected data. In
+    // a spare-region run the session reads nothing. After a stop each cycle
+    // with reads is one op of the tail.
+    protected function void run_rom_session(logic [KZ_NUM_MEMS-1:0] session_mask,
+                                            int unsigned depth);
+      for (int unsigned half = 0; half < 2; half++) begin
+        for (int unsigned step = 0; step < depth; step++) begin
+          if (stopped && tail_left == 0) return;
+          for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+            kz_ref_access_t access;
+            int unsigned    words;
+            words = 1 << cfg[mem].depth_log2;
+            if (!session_mask[mem] || setup.spare_region || step >= words) continue;
+            access.we        = 1'b0;
+            access.spare_row = 1'b0;
+            access.raw       = 1'b0;
+            access.addr      = KZ_ADDR_W'((half == 0) ? step : words - 1 - step);
+            access.wdata     = '0;
+            access.wmask     = '0;
+            access.port      = 0;
+            access.companion = 1'b0;
+            access.op        = ops_issued;
+            if (stopped) tail[mem].push_back(access);
+            else accesses[mem].push_back(access);
+          end
+          if (stopped) tail_left--;
+          else ops_issued++;
+        end
+      end
     endfunction
 
     // The sequencer refuses an instruction before any of its ops is issued
@@ -1656,7 +1692,8 @@ package kz_ref_pkg;
   // from its output cells
   bit kz_ref_external_test = 1'b0;
 
-  // What the input cells of a memory take from a system request in WS_EXTEST
+  // What the input cells of a memory take from a system request in WS_EXTEST.
+  // Port 0 of a ROM cannot write, so its we, wdata and wmask cells take 0.
   function automatic kz_mem_req_t kz_ref_wbr_capture(input kz_mem_cfg_t cfg,
                                                      input kz_sys_req_t sys);
     kz_mem_req_t  req;
@@ -1664,11 +1701,31 @@ package kz_ref_pkg;
     data_bits  = kz_ref_low_bits(kz_ref_test_width(cfg, 1'b0));
     req        = '0;
     req.ce     = sys.ce;
-    req.we     = sys.we;
     req.addr   = sys.addr & KZ_ADDR_W'((1 << cfg.depth_log2) - 1);
-    req.wdata  = kz_ref_word_t'(sys.wdata) & data_bits;
-    req.wmask  = kz_ref_word_t'(sys.wmask) & data_bits;
+    if (kz_port_writes(cfg, 0)) begin
+      req.we    = sys.we;
+      req.wdata = kz_ref_word_t'(sys.wdata) & data_bits;
+      req.wmask = kz_ref_word_t'(sys.wmask) & data_bits;
+    end
     return req;
+  endfunction
+
+  // Port 0 pins that follow the input cells in external and ring test. A ROM
+  // drives we, wdata, wmask, spare_row and raw 0 in every mode, whatever its
+  // cells hold.
+  function automatic kz_mem_req_t kz_ref_wbr_pins(input kz_mem_cfg_t cfg, input kz_mem_req_t cells);
+    kz_mem_req_t pins;
+    pins = cells;
+    if (!kz_port_writes(cfg, 0)) begin
+      pins.we    = 1'b0;
+      pins.wdata = '0;
+      pins.wmask = '0;
+    end
+    if (kz_is_rom(cfg)) begin
+      pins.spare_row = 1'b0;
+      pins.raw       = 1'b0;
+    end
+    return pins;
   endfunction
 
   // ---------------------------------------------------------------------------

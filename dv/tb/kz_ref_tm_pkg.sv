@@ -371,6 +371,9 @@ package kz_ref_tm_pkg;
         // ROM sessions read 2n words with no prediction pass
         if (session_passes[s] == KZ_REF_ROM_PASS) begin
           largest = kz_ref_rom_depth(cfg, sessions[s], 1'b0);
+          for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+            if (sessions[s][mem]) run_rom(mem, largest, start);
+          end
           session_depths.push_back(largest);
           predict_cycles.push_back(0);
           test_cycles.push_back(2 * longint'(largest));
@@ -487,6 +490,24 @@ package kz_ref_tm_pkg;
       end
       signature[mem] = state;
       if (signature[mem] != predicted[mem]) fail_mask[mem] = 1'b1;
+    endfunction
+
+    // A ROM reads word k at step k of the up element and word D-1-k at step k
+    // of the down element, n steps after it. Its words are compared as a
+    // signature by the ROM model, so the reads carry no data here.
+    protected function void run_rom(int unsigned mem, int unsigned largest, longint unsigned start);
+      kz_tm_access_t access;
+      int unsigned   words;
+      if (!keep_accesses) return;
+      words = depth(mem);
+      for (int unsigned half = 0; half < 2; half++) begin
+        for (int unsigned step = 0; step < words; step++) begin
+          access       = '0;
+          access.addr  = KZ_ADDR_W'((half == 0) ? step : words - 1 - step);
+          access.cycle = 32'(start + longint'(half) * longint'(largest) + longint'(step));
+          accesses[mem].push_back(access);
+        end
+      end
     endfunction
 
     protected function kz_ref_word_t read(int unsigned mem, int unsigned port, int unsigned addr,

@@ -594,14 +594,16 @@ module tb_top;
   endfunction
 
   // Spare-column cells are filled too. The system driver forgets what it
-  // wrote, because its read check would see the new words as corrupted.
+  // wrote, because its read check would see the new words as corrupted. A
+  // ROM keeps its image, which its expected signature is computed from, and
+  // only its snapshot is taken.
   task automatic tm_fill_random(input logic [KZ_NUM_MEMS-1:0] mask);
     /* verilator no_inline_task */
     for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
       if (!mask[mem]) continue;
       tm_snapshot[mem].delete();
       for (int unsigned index = 0; index < (1 << MEM_CFG[mem].depth_log2); index++) begin
-        mem_poke(mem, index, tm_random_word(mem));
+        if (!kz_is_rom(MEM_CFG[mem])) mem_poke(mem, index, tm_random_word(mem));
         tm_snapshot[mem].push_back(mem_peek(mem, index));
       end
       u_sys.forget(mem);

@@ -589,14 +589,17 @@ endtask
 // Sixteen memories failing on disjoint ops with a full FIFO
 // -----------------------------------------------------------------------------
 // Memory 0 fails at steps 0 to 39 of element 1 and fills the FIFO. Memory i
-// then fails alone at step 41 + i while the FIFO is still full.
+// then fails alone at step 41 + i while the FIFO is still full. A ROM has no
+// single reads to fail and only runs its ROM session after the RAMs.
 task automatic diag_disjoint_16();
   /* verilator no_inline_task */
   kz_setup_t       setup;
   kz_status_t      status;
 
   for (int unsigned addr = 0; addr < 40; addr++) diag_stuck(0, addr, 1, 1'b1);
-  for (int unsigned mem = 1; mem < KZ_NUM_MEMS; mem++) diag_stuck(mem, 41 + mem, 2, 1'b1);
+  for (int unsigned mem = 1; mem < KZ_NUM_MEMS; mem++) begin
+    if (!kz_is_rom(MEM_CFG[mem])) diag_stuck(mem, 41 + mem, 2, 1'b1);
+  end
   setup = diag_setup(16'hFFFF, 1, KZ_BG_SOLID, 1'b1);
   diag_start(setup);
 

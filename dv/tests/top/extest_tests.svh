@@ -132,14 +132,15 @@ endfunction
 
 // In external test the memory pins carry the input cells with CE and WE low,
 // and sys_rdata_o carries the output cells below W. Port 0 of a register
-// file cannot read, so its system read data stays 0.
+// file cannot read, so its system read data stays 0, and the cells of a ROM
+// that no pin has stay off the pins.
 function automatic void extest_check_pins(input string label,
                                           input kz_mem_req_t inputs[KZ_NUM_MEMS],
                                           input kz_ref_word_t outputs[KZ_NUM_MEMS]);
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     kz_mem_req_t          expected;
     logic [KZ_DATA_W-1:0] rdata;
-    expected    = inputs[mem];
+    expected    = kz_ref_wbr_pins(MEM_CFG[mem], inputs[mem]);
     expected.ce = 1'b0;
     expected.we = 1'b0;
     rdata       = kz_port_reads(MEM_CFG[mem], 0) ?

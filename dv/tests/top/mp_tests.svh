@@ -1459,12 +1459,29 @@ endtask
 // -----------------------------------------------------------------------------
 // Transparent runs
 // -----------------------------------------------------------------------------
+// A memory of the run whose pass 1 reads through a port that pass 0 does not
+// read, memory 6 and port 2 on the default cluster, or -1
+function automatic int mp_pass1_reader(output int unsigned port);
+  for (int unsigned i = 0; i <= KZ_NUM_MEMS; i++) begin
+    int unsigned mem;
+    mem = (i == 0) ? MpTwoRead : i - 1;
+    if (!MpKindsRunMask[mem] || kz_port_passes(MEM_CFG[mem]) < 2) continue;
+    if (kz_pass_read_port(MEM_CFG[mem], 1) == kz_pass_read_port(MEM_CFG[mem], 0)) continue;
+    port = int'(kz_pass_read_port(MEM_CFG[mem], 1));
+    return int'(mem);
+  end
+  port = 0;
+  return -1;
+endfunction
+
 // Each pass of a memory has its own prediction and test pass. A stuck
 // read-data bit of the read port of pass 1 fails the signature of that pass.
 task automatic mp_transparent();
   /* verilator no_inline_task */
-  kz_status_t status;
-  kz_setup_t  setup;
+  kz_status_t  status;
+  kz_setup_t   setup;
+  int          faulty;
+  int unsigned port;
   for (int unsigned alg = 1; alg <= 4; alg++) begin
     tm_fill('1);
     tm_run($sformatf("transparent alg %0d", alg), tm_setup(MpKindsRunMask, alg), status);
@@ -1478,14 +1495,19 @@ task automatic mp_transparent();
           ));
   end
 
-  tm_add_fault(MpTwoRead, kz_data_out(2, 4, 1'b1));
+  faulty = mp_pass1_reader(port);
+  if (faulty < 0) end_test("mp_transparent needs a memory whose pass 1 has a read port of its own");
+  tm_add_fault(faulty, kz_data_out(port, 4, 1'b1));
   tm_fill('1);
   tm_run("transparent port fault", tm_setup(MpKindsRunMask, 1), status);
-  check(
-      tm_model.fail_mask == KZ_NUM_MEMS'(1) << MpTwoRead && status.fail_mask == tm_model.fail_mask,
-      $sformatf(
-      "transparent port fault: fail_mask 0x%04h, model 0x%04h", status.fail_mask, tm_model.fail_mask
-      ));
+  check(tm_model.fail_mask == KZ_NUM_MEMS'(1) << faulty && status.fail_mask == tm_model.fail_mask,
+        $sformatf(
+        "transparent port fault on mem %0d port %0d: fail_mask 0x%04h, model 0x%04h",
+        faulty,
+        port,
+        status.fail_mask,
+        tm_model.fail_mask
+        ));
 
   // Algorithm 6 is refused
   setup = tm_setup(MpKindsRunMask, 6);
@@ -1600,16 +1622,19 @@ function automatic kz_scan_t mp_cell_bits();
 endfunction
 
 // The cells of port p as the port has them: we, data and mask only on a
-// port that writes, spare_row only on a memory with spare rows
+// port that writes, spare_row only on a memory with spare rows. Port 0 has
+// every cell, and those of a ROM other than ce and addr never reach a pin.
 function automatic kz_mem_port_req_t mp_port_cells(input int unsigned mem, input int unsigned port);
   kz_mem_port_req_t cells;
+  kz_mem_req_t      pins;
   if (port == 0) begin
-    cells.ce        = mp_cells0[mem].ce;
-    cells.we        = mp_cells0[mem].we;
-    cells.addr      = mp_cells0[mem].addr;
-    cells.wdata     = mp_cells0[mem].wdata;
-    cells.wmask     = mp_cells0[mem].wmask;
-    cells.spare_row = mp_cells0[mem].spare_row;
+    pins            = kz_ref_wbr_pins(MEM_CFG[mem], mp_cells0[mem]);
+    cells.ce        = pins.ce;
+    cells.we        = pins.we;
+    cells.addr      = pins.addr;
+    cells.wdata     = pins.wdata;
+    cells.wmask     = pins.wmask;
+    cells.spare_row = pins.spare_row;
     return cells;
   end
   cells = mp_cells[mem][port];

@@ -1088,7 +1088,7 @@ task automatic tmctl_ring_cells(input string label);
   wait_clk(2);
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     kz_mem_req_t expected;
-    expected    = inputs[mem];
+    expected    = kz_ref_wbr_pins(MEM_CFG[mem], inputs[mem]);
     expected.ce = 1'b0;
     expected.we = 1'b0;
     check(mem_req[mem] === expected && sys_rdata[mem] === '0, $sformatf(

@@ -20,6 +20,7 @@ localparam int unsigned WspMatsOps   = 5;
 localparam int unsigned WspMatsW     = 3;
 localparam int unsigned WspMatsR     = 2;
 localparam int unsigned WspRunSlack  = 40;
+localparam int unsigned WspSnapshotBits = 105;  // status up to the snapshot counter
 // verilog_format: on
 
 function automatic kz_setup_t wsp_run_setup(input logic [3:0] bg_set);
@@ -276,6 +277,8 @@ task automatic wsp_status_run();
   kz_setup_t   setup;
   kz_status_t  during;
   kz_status_t  after;
+  kz_status_t  first;
+  kz_status_t  second;
   kz_status_t  released;
   int unsigned writes_before;
   int unsigned reads_before;
@@ -300,7 +303,20 @@ task automatic wsp_status_run();
 
   wsp_wait_idle(after);
   wsp_check_clean_run(after, 1, writes_before, reads_before);
-  check(after.snapshot != during.snapshot, "snapshot counter did not move");
+
+  // The counter has 8 bits and a full status read takes about as long as 256
+  // refreshes, so the captures above can show the same value. Two short
+  // captures follow each other within 256 WRCK cycles, in which the counter
+  // moves at least once and cannot come round.
+  u_wsp.peek_status(WspSnapshotBits, first);
+  u_wsp.peek_status(WspSnapshotBits, second);
+  $display("%t snapshot %0d during the run, %0d after it, then %0d and %0d", $realtime,
+           during.snapshot, after.snapshot, first.snapshot, second.snapshot);
+  check(second.snapshot != first.snapshot, $sformatf(
+        "snapshot counter did not move over a shift of %0d bits (%0d)",
+        WspSnapshotBits,
+        first.snapshot
+        ));
 
   // Solid W0 is the last write
   for (int unsigned addr = 0; addr < depth; addr++) begin
