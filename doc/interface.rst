@@ -1872,7 +1872,8 @@ Bits     Field           Meaning
                          completes, cleared when one starts
 1        repairable      The last verdict found a fitting sub-analyzer
 2        spares_tested   A complete spare-region run since ``rst_ni`` and since
-                         the start of the last one. Always 1 for Rs = 0.
+                         the start of the last one. Always 1 for a RAM with
+                         Rs = 0, and always 0 for a ROM
 30:3     col_bit         Data bit of spare column j in bits 7j+9:7j+3
 34:31    col_en          Spare column j in use, bit 31 for j = 0
 90:35    row_addr        Row of spare row i in bits 14i+48:14i+35
@@ -2949,9 +2950,10 @@ no fail counter, gives the redundancy analyzers nothing and never reaches
 the stop-on-nth condition. The rule of section 9.2 that every failing read
 is recorded or counted applies to RAMs only. A ROM's ``fail_count`` stays 0.
 
-The analyzer of a ROM never sets ``valid``, so ``solution_valid`` and
-``repairable_mask`` of a ROM are always 0, and soft repair and KZ_FUSE_PGM
-never take a ROM. A ROM has no repair segment.
+A ROM has no analyzer, so its solution reads 0 in every field,
+``spares_tested`` included, and ``solution_valid`` and ``repairable_mask``
+of a ROM are always 0. Soft repair and KZ_FUSE_PGM never take a ROM. A ROM
+has no repair segment.
 
 ``go`` does not require that a ROM was tested. The tester and firmware read
 the tested bits beside the fail bits. A run without the ROM in its mask

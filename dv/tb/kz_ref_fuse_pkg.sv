@@ -192,7 +192,7 @@ package kz_ref_fuse_pkg;
       foreach (segment[m]) begin
         segment[m]                 = '0;
         solution[m]                = '0;
-        solution[m].spares_tested  = cfg[m].spare_rows == 0;
+        solution[m].spares_tested  = cfg[m].spare_rows == 0 && !kz_is_rom(cfg[m]);
         analyzed[m]                = 1'b0;
       end
       status = '0;
