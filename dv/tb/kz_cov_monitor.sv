@@ -74,7 +74,8 @@ module kz_cov_monitor
     KIND_1R2W,
     KIND_2R1W,
     KIND_2R2W,
-    KIND_3R1W
+    KIND_3R1W,
+    KIND_ROM
   } kind_e;
 
   // Companions as the pins show them
@@ -96,14 +97,31 @@ module kz_cov_monitor
     PROG_RESERVED
   } prog_error_e;
 
+  // Why a ROM of an ended run made no compare
+  typedef enum int unsigned {
+    ROM_ABORT,
+    ROM_SERIAL_LOAD,
+    ROM_STOP
+  } rom_cause_e;
+
+  // Signature readout, as the rom and valid bits show it
+  typedef enum int unsigned {
+    READOUT_NOT_ROM,
+    READOUT_NOT_VALID,
+    READOUT_VALID
+  } readout_e;
+
   // verilog_format: off  Verible does not align localparam values
   localparam int unsigned RegContentLost = 19;
   localparam int unsigned RegUnmapped    = 20;
   localparam int unsigned RegUcodeComp   = 21;
+  localparam int unsigned RegRomSigSel   = 22;
+  localparam int unsigned RegRomSig      = 23;
   localparam int unsigned SlotsFull      = KZ_OTP_SLOTS;
   localparam int unsigned RunCeWindow    = 16;
   localparam int unsigned TmPassGap      = 5;    // idle cycles after a test pass
   localparam int unsigned TmAbortReach   = 48;   // cycles an abort that is not deferred may run on
+  localparam logic [KZ_NUM_MEMS-1:0] RomMask = kz_rom_mask(MEM_CFG);
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -152,6 +170,7 @@ module kz_cov_monitor
       bins r2_w2    = {KIND_2R2W};
       bins r1_w2    = {KIND_1R2W};
       bins r3_w1    = {KIND_3R1W};
+      bins rom      = {KIND_ROM};
     }
     cp_depth: coverpoint cfg.depth_log2 {bins depth_log2[] = {[6 : 14]};}
     cp_width: coverpoint cfg.width {bins width[] = {8, 12, 16, 24, 32, 36, 40, 48, 64, 72};}
@@ -199,7 +218,8 @@ module kz_cov_monitor
       bins repair      = {KZ_WIR_REPAIR};
       bins fuse_pgm    = {KZ_WIR_FUSE_PGM};
       bins fuse_read   = {KZ_WIR_FUSE_READ};
-      bins unused      = {[11 : 15]};
+      bins rom_sig     = {KZ_WIR_ROM_SIG};
+      bins unused      = {[12 : 15]};
     }
     cp_running: coverpoint running {
       bins idle   = {0};
@@ -232,6 +252,8 @@ module kz_cov_monitor
       bins content_lost  = {RegContentLost};
       bins unmapped      = {RegUnmapped};
       bins ucode_comp    = {RegUcodeComp};
+      bins rom_sig_sel   = {RegRomSigSel};
+      bins rom_sig       = {RegRomSig};
     }
     cp_write: coverpoint write {
       bins read  = {0};
@@ -382,6 +404,43 @@ module kz_cov_monitor
     }
     x_transparent: cross cp_event, cp_pass;
   endgroup
+
+  // Compare of a ROM at the end marker of its session, by read latency
+  covergroup cg_rom_compare with function sample (bit mismatch, int unsigned latency);
+    cp_result: coverpoint mismatch {
+      bins match    = {0};
+      bins mismatch = {1};
+    }
+    cp_latency: coverpoint latency {bins latency[] = {1, 2};}
+    x_compare: cross cp_result, cp_latency;
+  endgroup
+
+  // A ROM of the mask left without a compare by the end of its run, and
+  // whether any of its reads reached the pins
+  covergroup cg_rom_early with function sample (int unsigned cause, bit reached);
+    cp_cause: coverpoint cause {
+      bins abort       = {ROM_ABORT};
+      bins serial_load = {ROM_SERIAL_LOAD};
+      bins stop        = {ROM_STOP};
+    }
+    cp_reached: coverpoint reached {
+      bins before_session = {0};
+      bins in_session     = {1};
+    }
+  endgroup
+
+  covergroup cg_rom_readout with function sample (bit firmware, int unsigned state);
+    cp_port: coverpoint firmware {
+      bins tester   = {0};
+      bins firmware = {1};
+    }
+    cp_state: coverpoint state {
+      bins not_rom   = {READOUT_NOT_ROM};
+      bins not_valid = {READOUT_NOT_VALID};
+      bins valid     = {READOUT_VALID};
+    }
+    x_readout: cross cp_port, cp_state;
+  endgroup
   // verilog_format: on
 
   cg_march       march_cov    = new();
@@ -400,6 +459,9 @@ module kz_cov_monitor
   cg_companion   comp_cov     = new();
   cg_program_error program_cov = new();
   cg_ring        ring_cov     = new();
+  cg_rom_compare rom_compare_cov = new();
+  cg_rom_early   rom_early_cov   = new();
+  cg_rom_readout rom_readout_cov = new();
 
   // ---------------------------------------------------------------------------
   // Tracked state
@@ -439,6 +501,16 @@ module kz_cov_monitor
   bit                         tm_abort_deferred;
   longint unsigned            tm_abort_cycle;
   bit                         tm_issue_went_on;
+
+  // ROMs of the run, their reads at the pins and the events that end the
+  // run, kept after it until a status or FAIL_MASK shows the tested bits
+  logic [KZ_NUM_MEMS-1:0]     rom_run_mask;
+  logic [KZ_NUM_MEMS-1:0]     rom_reached;
+  bit                         rom_abort_seen;
+  bit                         rom_serial_seen;
+  bit                         rom_stopped;
+  bit                         rom_pending;
+  bit                         last_access_rom;
 
   // Reset during a march
   bit                         reset_in_march;
@@ -496,7 +568,18 @@ module kz_cov_monitor
     start_pending = 1'b0;
     run_active    = 1'b0;
     tm_clear();
+    rom_clear();
     foreach (slot_read[i]) slot_read[i] = '0;
+  endfunction
+
+  function automatic void rom_clear();
+    rom_run_mask    = '0;
+    rom_reached     = '0;
+    rom_abort_seen  = 1'b0;
+    rom_serial_seen = 1'b0;
+    rom_stopped     = 1'b0;
+    rom_pending     = 1'b0;
+    last_access_rom = 1'b0;
   endfunction
 
   function automatic void tm_clear();
@@ -609,11 +692,12 @@ module kz_cov_monitor
   endfunction
 
   // A run is asked for: the cause of its program error, if it has one, is
-  // sampled once the error bit shows
+  // sampled once the error bit shows. A run of ROMs only runs no program.
   function automatic void start_asked(input kz_setup_t setup);
     start_pending = 1'b1;
     start_setup   = setup;
-    prog_pending  = program_error(setup);
+    prog_pending  = (setup.mem_mask & ~RomMask) != '0 ? program_error(setup) : PROG_NONE;
+    rom_pending   = 1'b0;
   endfunction
 
   // Elements of a started run, once per background it runs
@@ -693,9 +777,11 @@ module kz_cov_monitor
   // Transparent runs
   // ---------------------------------------------------------------------------
   // A transparent run counts as busy while its memories saw a test access
-  // in the last RunCeWindow cycles
+  // in the last RunCeWindow cycles. A ROM session has no test pass, so an
+  // event after a ROM read is not counted.
   function automatic bit tm_active();
-    return run_active && run_setup.transparent && since_test_access < RunCeWindow;
+    return run_active && run_setup.transparent && since_test_access < RunCeWindow &&
+        !last_access_rom;
   endfunction
 
   function automatic void tm_abort();
@@ -741,10 +827,50 @@ module kz_cov_monitor
     end
   endfunction
 
-  function automatic void status_seen(input bit busy, input bit done,
+  function automatic void status_seen(input bit busy, input bit done, input bit stopped,
                                       input int unsigned session_count);
-    if (!busy) run_active = 1'b0;
+    if (!busy) run_over(stopped);
     if (done && !busy) sessions_cov.sample(session_count);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ROM sessions
+  // ---------------------------------------------------------------------------
+  function automatic void run_abort();
+    if (run_active) rom_abort_seen = 1'b1;
+    tm_abort();
+  endfunction
+
+  function automatic void run_over(input bit stopped);
+    if (run_active && rom_run_mask != '0) rom_pending = 1'b1;
+    if (rom_pending) rom_stopped = stopped;
+    run_active = 1'b0;
+  endfunction
+
+  // Tested and fail bits of the ended run, from KZ_STATUS or FAIL_MASK. An
+  // EXTEST or INTEST_RING load also sets aborted, so it is tested first.
+  function automatic void rom_verdicts(input logic [KZ_NUM_MEMS-1:0] tested,
+                                       input logic [KZ_NUM_MEMS-1:0] failed);
+    if (!rom_pending) return;
+    rom_pending = 1'b0;
+    for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
+      if (!rom_run_mask[mem]) continue;
+      if (tested[mem] === 1'b1) begin
+        rom_compare_cov.sample(failed[mem] === 1'b1, int'(MEM_CFG[mem].read_latency));
+      end else if (rom_serial_seen) begin
+        rom_early_cov.sample(ROM_SERIAL_LOAD, rom_reached[mem]);
+      end else if (rom_abort_seen) begin
+        rom_early_cov.sample(ROM_ABORT, rom_reached[mem]);
+      end else if (rom_stopped) begin
+        rom_early_cov.sample(ROM_STOP, rom_reached[mem]);
+      end
+    end
+  endfunction
+
+  // rom above valid, in KZ_ROM_SIG as in ROM_SIG_SEL
+  function automatic readout_e readout_state(input logic [1:0] rom_valid);
+    if (rom_valid[1] !== 1'b1) return READOUT_NOT_ROM;
+    return (rom_valid[0] === 1'b1) ? READOUT_VALID : READOUT_NOT_VALID;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -778,8 +904,18 @@ module kz_cov_monitor
         if (count >= StatusErrorsLsb + KZ_ERR_W) sample_errors(bits[StatusErrorsLsb+:KZ_ERR_W]);
         if (count >= 8) tm_status(bits[0], bits[1], bits[2], bits[7]);
         if (count >= StatusCountLsb + StatusCountW) begin
-          status_seen(bits[0], bits[1], int'(bits[StatusCountLsb+:StatusCountW]));
-        end else if (count >= 1 && bits[0] === 1'b0) run_active = 1'b0;
+          status_seen(bits[0], bits[1], bits[6], int'(bits[StatusCountLsb+:StatusCountW]));
+        end else if (count >= 1 && bits[0] === 1'b0) begin
+          run_over(count >= 7 && bits[6] === 1'b1);
+        end
+        if (count >= KZ_STATUS_W) begin
+          kz_status_t status;
+          status = kz_status_t'(bits[KZ_STATUS_W-1:0]);
+          rom_verdicts(status.rom_tested, status.fail_mask);
+        end
+      end
+      KZ_WIR_ROM_SIG: begin
+        if (count >= KZ_ROM_SIG_DR_W) rom_readout_cov.sample(1'b0, readout_state(bits[1:0]));
       end
       KZ_WIR_DIAG: begin
         record_held = 1'b0;
@@ -822,7 +958,7 @@ module kz_cov_monitor
       KZ_WIR_SETUP:       wsp_setup = kz_setup_t'(bits[KZ_SETUP_W-1:0]);
       KZ_WIR_RUN: begin
         if (bits[KZ_RUN_DR_W-1:0] == KZ_CMD_RUN) start_asked(wsp_setup);
-        if (bits[KZ_RUN_DR_W-1:0] == KZ_CMD_ABORT) tm_abort();
+        if (bits[KZ_RUN_DR_W-1:0] == KZ_CMD_ABORT) run_abort();
       end
       KZ_WIR_UCODE: begin
         kz_ucode_dr_t word;
@@ -872,6 +1008,9 @@ module kz_cov_monitor
     if (event_bits.scan_end) wsp_scan_end();
     if (event_bits.wir_update) begin
       wir_cov.sample(int'(wsp.wir), run_active);
+      if (run_active && (wsp.wir == KZ_WIR_EXTEST || wsp.wir == KZ_WIR_INTEST_RING)) begin
+        rom_serial_seen = 1'b1;
+      end
       tm_serial_load(wsp.wir);
     end
     if (event_bits.dr_update) wsp_dr_update();
@@ -893,6 +1032,9 @@ module kz_cov_monitor
     if (addr[1:0] != 2'b00) return RegUnmapped;
     if (addr < 12'h040) return int'(addr[5:2]);
     if (addr == KZ_REG_CONTENT_LOST) return RegContentLost;
+    if (addr == KZ_REG_ROM_SIG_SEL) return RegRomSigSel;
+    if (addr >= KZ_REG_ROM_SIG && int'(addr) < int'(KZ_REG_ROM_SIG) + 4 * KZ_ROM_SIG_WORDS)
+      return RegRomSig;
     if (addr >= 12'h100 && addr < 12'h140) return 16;
     if (addr >= 12'h200 && addr < 12'h280) return 17;
     if (addr >= 12'h280 && addr < 12'h300) return RegUcodeComp;
@@ -916,7 +1058,7 @@ module kz_cov_monitor
             setup.record_en = 1'b0;
             start_asked(setup);
           end
-          if (pwdata_i[KZ_CTRL_ABORT]) tm_abort();
+          if (pwdata_i[KZ_CTRL_ABORT]) run_abort();
         end
         2: begin
           apb_setup.bg_set       = pwdata_i[3:0];
@@ -941,10 +1083,16 @@ module kz_cov_monitor
       case (reg_index)
         4: begin
           tm_status(prdata_i[0], prdata_i[1], prdata_i[2], prdata_i[7]);
-          status_seen(prdata_i[0], prdata_i[1],
+          status_seen(prdata_i[0], prdata_i[1], prdata_i[6],
                       int'(prdata_i[KZ_APB_STATUS_COUNT+:KZ_SESSION_W+1]));
         end
         5:       sample_errors(prdata_i[KZ_ERR_W-1:0]);
+        6: begin
+          rom_verdicts(prdata_i[KZ_APB_FAIL_MASK_TESTED+:KZ_NUM_MEMS], prdata_i[KZ_NUM_MEMS-1:0]);
+        end
+        RegRomSigSel: begin
+          rom_readout_cov.sample(1'b1, readout_state(prdata_i[KZ_APB_ROM_SEL_VALID+:2]));
+        end
         18: begin
           if (paddr_i[3:2] == 2'd0 && prdata_i[0]) begin
             verdict_cov.sample(spare_pair(int'(paddr_i[7:4])), prdata_i[1]);
@@ -1027,6 +1175,7 @@ module kz_cov_monitor
   // Memory kinds and ports
   // ---------------------------------------------------------------------------
   function automatic kind_e kind_of(input kz_mem_cfg_t cfg);
+    if (kz_is_rom(cfg)) return KIND_ROM;
     if (cfg.rw_ports == 2) return KIND_2RW;
     if (cfg.rw_ports != 0) return KIND_1RW;
     if (cfg.w_ports == 2) return (cfg.r_ports == 1) ? KIND_1R2W : KIND_2R2W;
@@ -1059,6 +1208,9 @@ module kz_cov_monitor
     int unsigned      hits;
     int unsigned      comp;
     cfg = MEM_CFG[mem];
+
+    // A ROM takes part in no port pass
+    if (RomMask[mem]) return;
     if (passes_seen[mem] == 4'((1 << kz_port_passes(
             cfg
         )) - 1) && (kz_port_count(
@@ -1167,8 +1319,10 @@ module kz_cov_monitor
   function automatic void memory_cycle();
     bit serial;
     bit test_access;
+    bit ram_access;
     serial      = (wsp.wir == KZ_WIR_EXTEST || wsp.wir == KZ_WIR_INTEST_RING);
     test_access = 1'b0;
+    ram_access  = 1'b0;
     for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
       bit ce;
       bit we;
@@ -1182,6 +1336,7 @@ module kz_cov_monitor
       if (reset_in_march && we) spurious_write = 1'b1;
       if (serial) continue;
       test_access = 1'b1;
+      if (!RomMask[mem]) ram_access = 1'b1;
       if (start_pending) begin
         start_pending = 1'b0;
         run_active    = 1'b1;
@@ -1191,8 +1346,11 @@ module kz_cov_monitor
         comps_seen    = '0;
         fill_known    = 1'b0;
         tm_clear();
-        sample_march(run_setup);
+        rom_clear();
+        rom_run_mask = run_setup.mem_mask & RomMask;
+        if ((run_setup.mem_mask & ~RomMask) != '0) sample_march(run_setup);
       end
+      if (run_active && RomMask[mem]) rom_reached[mem] = 1'b1;
       if (run_active && !run_tested[mem]) begin
         run_tested[mem] = 1'b1;
         memory_cov.sample(mem, MEM_CFG[mem], mem_req_i[mem].raw, kind_of(MEM_CFG[mem]));
@@ -1205,8 +1363,9 @@ module kz_cov_monitor
         corner_cov.sample(CORNER_FAULTY_SPARE_ROW);
       end
     end
-    tm_cycle(test_access);
+    tm_cycle(ram_access);
     if (test_access) begin
+      last_access_rom = !ram_access;
       test_accesses++;
       since_test_access = 0;
     end else if (since_test_access < RunCeWindow) begin
