@@ -78,9 +78,11 @@ export SYNTH_MEMORY_MAX_BITS = 4096
 
 # The units below stay modules of their own, so the netlist gives cells per
 # unit. slang names every instance module after its path from the top.
+# The analyzer sits in a generate block, because a ROM slot has none.
 KZ_SLOT_UNITS := $(foreach slot,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15, \
-                   $(foreach unit,agen wbr collar bira, \
-                     kz_$(unit)$$$(KZ_TOP_PATH).g_slot[$(slot)].u_slot.u_$(unit)))
+                   $(foreach unit,agen wbr collar, \
+                     kz_$(unit)$$$(KZ_TOP_PATH).g_slot[$(slot)].u_slot.u_$(unit)) \
+                   kz_bira$$$(KZ_TOP_PATH).g_slot[$(slot)].u_slot.g_bira.u_bira)
 KZ_TOP_UNITS  := $(foreach unit,wsp sched apb seq bus diag fuse,kz_$(unit)$$$(KZ_TOP_PATH).u_$(unit))
 
 # The layout netlist is synthesized flat. A kept module is optimized alone,

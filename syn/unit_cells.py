@@ -12,6 +12,9 @@ INSTANCE = re.compile(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*
 
 TOP_UNITS = ["wsp", "sched", "apb", "seq", "bus", "diag", "fuse"]
 SLOT_UNITS = ["agen", "wbr", "collar", "bira"]
+
+# The analyzer sits in a generate block, because a ROM slot has none
+SLOT_PATHS = {"agen": "u_agen", "wbr": "u_wbr", "collar": "u_collar", "bira": "g_bira.u_bira"}
 NUM_SLOTS = 16
 
 
@@ -78,7 +81,7 @@ def main():
     for slot in range(NUM_SLOTS):
         for unit in SLOT_UNITS:
             rows.append((f"g_slot[{slot}].u_{unit}", f"kz_{unit}",
-                         f"g_slot[{slot}].u_slot.u_{unit}"))
+                         f"g_slot[{slot}].u_slot.{SLOT_PATHS[unit]}"))
 
     missing = [instance for _, _, instance in rows if instance not in instances]
     if missing:
@@ -107,7 +110,7 @@ def main():
     for unit in SLOT_UNITS:
         count = Counter()
         for slot in range(NUM_SLOTS):
-            count.update(totals(modules, instances[f"g_slot[{slot}].u_slot.u_{unit}"], cache))
+            count.update(totals(modules, instances[f"g_slot[{slot}].u_slot.{SLOT_PATHS[unit]}"], cache))
         cells = count["logic"] + count["flops"]
         print(f"{'all slots':<24} {'kz_' + unit:<10} {cells:>8} {count['flops']:>7} "
               f"{count['buffers']:>8} {100.0 * cells / block_logic:>5.1f}%")
