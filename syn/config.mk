@@ -96,6 +96,11 @@ endif
 export CORNERS           = slow fast
 export HOLD_SLACK_MARGIN = 0.05
 
+# Timing repair stops at zero slack by default, and the routed parasitics
+# then pushed some of those endpoints below zero. The repair after clock
+# tree synthesis and after global routing aims at 0.1 ns instead.
+export SETUP_SLACK_MARGIN = 0.1
+
 # -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
