@@ -2808,8 +2808,79 @@ corner, found by a query of ``6_final.odb`` with its parasitics, are all
 feedthroughs of the same kind: 29 from ``mem_rdata_i`` or
 ``mem_port_rdata_i`` to ``sys_rdata_o`` or ``sys_port_rdata_o`` (worst
 -0.040 ns, then +0.011 and +0.057 ns) and 6 from ``sys_req_i`` to
-``mem_req_o`` (worst +0.224 ns). No flop-to-flop path is among them. A second
-layout run with a fix was not made.
+``mem_req_o`` (worst +0.224 ns). No flop-to-flop path is among them.
+
+The fix is in the floorplan, because the feedthrough is one AO22 gate in the
+RTL (``kz_wbr``) and its delay came from the wire between two pins that the
+pin placer had put far apart and from the hold delay cell on the shared
+input. ``syn/kz_io_pairs.tcl`` runs before the pin placement
+(``PRE_IO_PLACEMENT_TCL``) and groups every output bit of ``sys_rdata_o``,
+``sys_port_rdata_o``, ``mem_req_o`` and ``mem_port_req_o`` with the one
+input bit of the other side that reaches it, found from the timing graph, so
+the two pins are placed side by side. On the layout cluster it groups 619
+pairs.
+
+Run G took version 1.2 with the pin pairs and was stopped after clock tree
+synthesis. The feedthroughs from an input pin then had 0.42 ns or more of
+setup slack, but the repair after clock tree synthesis had brought a group
+of flop-to-output paths to between 0.00 and 0.05 ns, because it stops at
+zero slack. These paths start at the mode flops that select the
+feedthrough multiplexers (``ready_q`` of ``kz_fuse`` and ``wbr_serial_o`` of
+the boundary control), take 2.5 ns of clock insertion and fan out to every
+multiplexer of the memory pins. Run H therefore sets ``SETUP_SLACK_MARGIN``
+to 0.1 ns, so that the repair after clock tree synthesis and after global
+routing aims at 0.1 ns of slack. The clock, the port delays and the
+exceptions are unchanged. After global routing no endpoint had less than
+0.13 ns, and the routed result is listed below. Run H ran with every core
+while the other builds and tests of the session kept to two cores each.
+
+=======================  ====================  ====================
+Stage                    Run G                 Run H
+=======================  ====================  ====================
+Synthesis                194 s, 0.7 GB         226 s, 0.7 GB
+Floorplan                91 s, 0.8 GB          88 s, 0.7 GB
+Placement                940 s, 1.4 GB         1,081 s, 1.3 GB
+Clock tree synthesis     262 s, 1.1 GB         195 s, 1.1 GB
+Global routing           (stopped)             1,385 s, 2.4 GB
+Detailed routing                               3,426 s, 6.1 GB
+Fill                                           10 s, 0.7 GB
+Final report                                   796 s, 5.5 GB
+Whole run                                      2 h 1 min
+=======================  ====================  ====================
+
+Detailed routing left 34,536, 6,606, 5,162, 58, 1, 1 and 0 violations after
+its passes, the first antenna repair 519, 62, 43 and 0, and the second 47,
+2, 2 and 0. ``syn/pnr_report.tcl`` passes on run H.
+
+=========================================  ==============
+Figure                                     Run H
+=========================================  ==============
+Detailed routing violations                0
+Antenna violations, nets and pins          0, 0
+Setup WNS, slow corner, ``clk_i``          +0.164 ns
+Setup TNS, slow corner                     0
+Setup WNS, slow corner, ``wrck_i``         +1.920 ns
+Hold WNS, slow corner, ``clk_i``           +0.223 ns
+Hold WNS, slow corner, ``wrck_i``          +0.136 ns
+Setup WNS, fast corner, ``clk_i``          +1.201 ns
+Setup WNS, fast corner, ``wrck_i``         +3.469 ns
+Hold WNS, fast corner, ``clk_i``           +0.060 ns
+Hold WNS, fast corner, ``wrck_i``          +0.075 ns
+Clock skew, setup and hold                 0.68, 0.42 ns
+Cells (without fill, tap and decap)        94,301
+Buffers among them                         16,394
+Flops                                      19,568
+Core                                       2,358 x 2,355 um
+Utilization                                33.9 %
+=========================================  ==============
+
+A query of ``6_final.odb`` with its parasitics finds five endpoints under
+0.3 ns of setup slack at the slow corner, all of them bits of
+``req_index_q`` in ``kz_apb`` (+0.16, +0.18, +0.22, +0.25 and +0.26 ns). Their
+paths start at ``paddr_i`` with the 5 ns input delay of the port and pass
+eight hold delay cells, which the hold repair placed because the input's
+0.5 ns minimum delay arrives ahead of the 1.75 ns clock insertion of the
+decode registers. No feedthrough and no flop-to-output path is among them.
 
 The flat synthesis gave 124,132 cells, 68,027 of them ABC buffers that the
 floorplan removes, and 15,748 flops against 18,608 in run B, because the
