@@ -156,10 +156,10 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Sessions under a cap of 8 weights, all 16 memories, MATS+ | sum of the sessions' depths plus the stated gaps | 7 sessions (the sixth holds pass 1 of memories 0, 5, 6, 11 and 14, the seventh pass 2 of memory 14), 206,126 cycles, equal to the reference model's issue cycles plus gaps, 6 cycles between sessions | `make test`, `session_budget`, `march_session_gap` |
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | Version 1.2 with memories 11 and 14 as register files: +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, +4.128 ns on `wrck_i`, 0 failing endpoints, 0 crossings without an exception, 271,179 cells (73,631 buffers), 41,999 flops, `kz_apb` 1,842 cells, collars 856 to 5,349 cells per slot (the largest the 3R1W memory 14), before placement and without wire parasitics, 2,062 s. Version 1.2 with these two memories single-port had 264,435 cells and 40,675 flops, version 1.1 218,554 cells and 37,505 flops | `make synth` |
-| Formal proofs | full proofs, none undecided | 20 of 20 proved by k-induction (kz_apb, kz_bira_spares at 2 and 4 spares, three kz_bira_sub orders, kz_diag, kz_diag_queue, kz_fuse, kz_handshake both ways, kz_sched_control, kz_sched_passes, kz_sched_plan on two clusters, kz_seq, kz_slot on memories 0 and 3, and kz_slot_ports on a 2RW and a 2R2W memory), 58 s in the `make formal` phase of the CI run of the final tree. `kz_slot_ports` shows that no cycle that the slot drives writes a word through one port while another port of the memory accesses it | `make formal`, `.ci/run` |
-| Mutants | at least 36 rows, three on every unit, at most two waived; new rows of the multi-port change drawn with `draw.py --since`, half in control logic, each killed or proved | 70 rows, none waived. The 26 rows of the multi-port change (M057 to M083 with M075, 17 in control logic) were each killed or proved when last run (M059, M061, M075 and M083 proved by `dv/mutants/equiv.py`, M080 killed by a fixed probe of word 0x300 in `apb_pslverr`). A run of the whole table on the multi-port tree (`dv/mutants/run.py --parallel 2`, shared 8-core machine, with the unit coverage flags before their fix, 14,326 s) decided every row: 65 killed, 5 proved (M029, M059, M061, M075, M083), none survived. The CI run of the released tree decided all 70 rows in its `make mutants` phase: 65 killed, 5 proved, none survived. No line changed since then can be drawn (the changes are cluster tables of the package and one assertion), so no row was added. See Konstanz-MBIST Implementation, section Mutants | `make mutants`, `.ci/run` |
-| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.2 (run F, layout cluster with the two-port SRAM in slot 5 and the 1R1W register file in slot 6): 0 DRC and 0 antenna violations, setup -0.040 ns (slow, missed on one endpoint, the feedthrough from `mem_port_rdata_i[15]` to `sys_port_rdata_o[15]`) and +1.004 ns (fast), hold +0.029 ns (slow) and +0.047 ns (fast), 35 endpoints under 0.3 ns of slow-corner setup slack, all of them port-to-port feedthroughs, 94,205 cells, 19,568 flops, 33.9% of a 2,358 x 2,355 um core, 2 h 46 min on 8 cores beside other builds. Version 1.1 with the APB read multiplexer on the registered decode (run E): 0 DRC and 0 antenna violations, setup +0.438 ns (slow) and +1.187 ns (fast), hold +0.071 ns (slow) and +0.044 ns (fast), no endpoint under 0.3 ns of setup slack at the slow corner, 83,329 cells, 17,477 flops, 33.7% of a 2,214 x 2,211 um core, 2 h 41 min on 8 cores. Run D of the tree before that change missed slow-corner setup by 0.264 ns on the APB read path. See Konstanz-MBIST Implementation, section Layout runs | `make pnr` |
-| Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.2 (run F): reset check from X passes (memories released after 1,678 cycles) and 27 of 27 tests of `dv/gls/gls.list` pass, among them the port-pass March C- on the two-port memory 5 (`gap_cminus_2rw`), `mp_ring_conflict` and `apb_soft_repair`. Version 1.1 (run E) had passed the 24 tests of its list | `make gls` |
+| Formal proofs | full proofs, none undecided | 25 of 25 proved by k-induction (kz_apb, kz_bira_spares at 2 and 4 spares, three kz_bira_sub orders, kz_diag, kz_diag_queue, kz_fuse, kz_handshake both ways, kz_rom on the two ROMs of `KZ_PNR_CFG`, kz_sched_control, kz_sched_passes, kz_sched_rom_control, kz_sched_rom_passes, kz_sched_plan on the default, a wide and a ROM cluster, kz_seq, kz_slot on memories 0 and 3, and kz_slot_ports on a 2RW and a 2R2W memory), about 135 s of proof time on two cores. `kz_rom` shows that the tested and fail bits of a ROM change only at its end marker and at the start of a run with it, that the fail bit takes the compare of the MISR with the expected signature there, and that every read of a ROM session steps the MISR. `kz_slot_ports` shows that no cycle that the slot drives writes a word through one port while another port of the memory accesses it | `make formal` |
+| Mutants | at least 36 rows, three on every unit, at most two waived; new rows of each change drawn with `draw.py --since`, half in control logic, each killed or proved | 87 rows, none waived. The 20 rows of the ROM change (M084 to M105 without M091 and M102, which did not build, 11 in control logic) were each killed or proved when run: 16 killed, and M088, M092, M095 and M100 proved by `dv/mutants/equiv.py`. M029 and M061 were proved again after `equiv.py` learned the parameters that the ROM change added. M050, M051 and M082 left the table because ROM testing rewrote their lines. See Konstanz-MBIST Implementation, section Mutants | `make mutants`, `.ci/run` |
+| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.2 with the feedthrough pin pairs and a setup repair margin of 0.1 ns (run H): 0 DRC and 0 antenna violations, setup +0.164 ns (slow) and +1.201 ns (fast), hold +0.136 ns (slow) and +0.060 ns (fast), 5 endpoints under 0.3 ns of slow-corner setup slack (`req_index_q[4:0]` of `kz_apb`, from `paddr_i`, +0.16 to +0.26 ns), 94,301 cells, 19,568 flops, 33.9% of a 2,358 x 2,355 um core, 2 h 1 min on 8 cores beside two-core builds. Run F of the same RTL without the pin pairs had missed slow-corner setup by 0.040 ns on one feedthrough. The ROM tree (version 1.3) has not been laid out. See Konstanz-MBIST Implementation, section Layout runs | `make pnr` |
+| Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.2 (run H): reset check from X passes (memories released after 1,678 cycles) and 27 of 27 tests of `dv/gls/gls.list` pass, among them the port-pass March C- on the two-port memory 5 (`gap_cminus_2rw`), `mp_ring_conflict` and `apb_soft_repair`. The ROM tree has no routed netlist | `make gls` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit 100% of lines and every unit 100% of branches except `kz_seq` at 99.4% (167 of 168, a prediction pass without reads), block 100% (2,598 of 2,598 lines) and 99.9% (1,008 of 1,009 branch arms), 14 exclusions with reasons, 10 of them constant functions of the multi-port code that only set parameters at elaboration | `make coverage`, coverage phase of `.ci/run` |
 | Cover points and functional bins | every one hit or listed | 10 of 10 `KZ_COVER` points, 418 of 421 bins. Every memory kind, port pass (pass 2 of the 3R1W memory 14 included), companion kind, ring conflict kind and program error cause is hit. The 3 missed bins are listed: the fail counter saturation, and runs of 9 and of 16 sessions, which the session-count test steps over since memories 11 and 14 have more than one port pass | `make coverage`, coverage phase of `.ci/run` |
 | `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, at most 10,000 s of CPU (about 83 minutes on 2 cores) | Passed in 2,301 s with 12,484 s of CPU on 8 cores beside `make synth`, `make gls` and another build: test 1,430 s (248 passed, 0 failed, 8,069 s CPU), coverage met, lint and elaboration clean, formal 20 of 20 in 58 s, mutants 801 s (70 rows decided, 4,277 s CPU). `.ci/run` prints its twenty costliest entries. The CPU aim is missed, see known issues. See Konstanz-MBIST Implementation, section Regression run time | `.ci/run` |
@@ -180,7 +180,7 @@ that fail, each with its reason.
 | Transparent tests on the default cluster | The `tm_` and `tmctl_` tests run on `KZ_DEFAULT_CFG`. Only `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test` also run on `KZ_PNR_CFG`, in the reference run of the mutant phase and in `make gls`. |
 | Abort between the passes of a transparent session | The specification states that an abort arriving in the first or second cycle after the last prediction read is issued ends the run at once and a later one is deferred. This was seen in a scratch bench of the scheduler and sequencer, and no committed test lands an abort in those cycles. `gap_abort_transparent` covers the gap between two transparent sessions. |
 | Transparent model scope | The reference model of transparent runs leaves out retention faults (its fault timing uses issue cycles) and checks `run_cycles` against the bounds of the specification, not to the cycle. Aborts, external-test loads and resets in mid-run are checked by the control tests against the specification, not by the model. |
-| Layout of version 1.2 | Run F misses slow-corner setup by 0.040 ns on one functional feedthrough (port 1 of memory 5, `mem_port_rdata_i[15]` to `sys_port_rdata_o[15]`), because the hold repair put a 0.626 ns delay cell on the input net that the feedthrough shares with the collar's capture flops. This is the first layout of the multi-port tree. No fix was made and no second run was started, because a run takes about 2 h 46 min. Every other figure of the layout is met. See Konstanz-MBIST Implementation, section Layout runs. |
+| Layout of version 1.3 | The ROM tree has not been laid out and has no gate-level run. The layout and gate-level figures are those of version 1.2 (run H), whose layout cluster has no ROM. The layout cluster of version 1.3 holds the two ROMs in slots 9 and 11 in place of two RAMs. |
 | Unit-by-unit layout | The second layout attempt is set up (`make pnr KZ_UNIT=...`) but was not needed. Only `kz_apb` was routed with it (0 DRC, setup +0.477 ns, hold +0.127 ns at the fast corner), `kz_slot` was placed and `kz_wsp` passed clock tree synthesis. Each unit port may use 40% of its clock period, so two units on one path may together use more than a period, and an assembled block would have to be timed again. |
 | CI time | The CI run of the released tree took 12,484 s of CPU (8,069 s in `make test` with 248 entries, 4,277 s in `make mutants`) against the 10,000 s aimed at, about 104 minutes on 2 cores, within CI's 120 but without the margin aimed at. Running a mutant row's unit benches before its top-level tests cut the mutant phase from 5,663 s to 4,277 s, while the 15 new top-level tests of the register file kinds and the session gap and the larger default cluster raised the test phase. The run shared the machine with synthesis and gate-level simulation, which inflates CPU counts, and no quiet or 2-core run was made. The costliest entries left are the testbench builds (`tb_top` 722 s, `tb_chain` 411 s for two tests), the reference run of the layout cluster in the mutant phase (621 s) and M066 (516 s), which rebuilds that testbench. |
 | Fuse program tie in `meet_apb_fuse_pgm` | The test cannot see the cycle in which a KZ_FUSE_PGM request reaches the repair unit, so it sweeps the APB start across it, checks that the outcome switches once from start taken to burn taken within 0 to 4 cycles after the update edge, and accepts either outcome at the switch. The tie itself (start taken, burn refused) is checked only through that switch point. |
@@ -189,13 +189,16 @@ that fail, each with its reason.
 | BIRA rates of memory 3 outside CI | `make bira-rates` measures the rates on the geometry of memory 3 in a run of its own, because it took 1,213 s on the shared machine with its build (863 s of simulation, 696 s of processor time) and the CI run has no room for it on two cores. It is not part of `make test` or `.ci/run`. |
 | BIRA rate against a physical allocator | Against an allocator that may use a faulty spare row whose failing bits the chosen columns cover, six pairs with three or four spare rows reach 91.96% to 94.87% (`make test`, `dv/unit/bira`). The specification counts a faulty spare as unusable. |
 | Soft repair loads the chain in parallel | Power-up loads and burns shift the repair chain, but a soft repair captures the new values into the shift stages of the chain in one cycle and then updates the locked memories. A shift of the whole chain would hold the repair pins back by 554 cycles, while the specification lets them change in the second cycle after the request. |
-| Formal proof limits | Each harness applies reset only at the start, the handshake proofs treat synchronizer flops as ideal, two planner checks (`a_plan_late`, `a_session_empty`) and two record checks of `kz_diag_record` (`a_comp_kind`, `a_comp_step_range`, which check the context that the sequencer and the address generator send with an op) run in simulation only. The `rtl/wsp` wrappers around `kz_handshake`, `kz_bira` apart from `kz_bira_sub` and `kz_bira_spares`, and `kz_collar` and `kz_agen` are covered by simulation only, so the MISR, the base register and the verdict of the collar are checked by the slot bench and the top-level tests only. |
-| Status snapshot area | `kz_wsp` holds the 727-bit status of version 1.2 three times (the `clk_i` snapshot, the WRCK holding register and the shift stage), 3,376 of its flops in the `make synth` run of the multi-port tree. Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. |
+| Formal proof limits | Each harness applies reset only at the start, the handshake proofs treat synchronizer flops as ideal, two planner checks (`a_plan_late`, `a_session_empty`) and two record checks of `kz_diag_record` (`a_comp_kind`, `a_comp_step_range`, which check the context that the sequencer and the address generator send with an op) run in simulation only. The `rtl/wsp` wrappers around `kz_handshake`, `kz_bira` apart from `kz_bira_sub` and `kz_bira_spares`, and `kz_agen` are covered by simulation only, and so is `kz_collar` apart from its ROM signature, tested and fail bits (`kz_rom`). The MISR of a transparent pass, the base register and the transparent verdict are checked by the slot bench and the top-level tests only. The polynomial that `kz_rom` checks the MISR against comes from the same table as the RTL's. |
+| Status snapshot area | `kz_wsp` holds the status three times (the `clk_i` snapshot, the WRCK holding register and the shift stage), 744 bits in version 1.3 with the ROM tested mask and `rom_session`, and 3,376 flops of `kz_wsp` in the `make synth` run of the multi-port tree (727 bits). Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. |
 | Status age margin | At a `clk_i` to WRCK ratio of 2 the status capture age is bounded by 7.5 WRCK cycles against the 8 allowed, and a synchronizer that resolves late adds about 1.5 more. At 80 and 20 MHz the bound holds with margin. |
 | Counter saturation at top level | No top-level test saturates a 27-bit fail counter, because one run on the default cluster gives a memory at most about 12.2 million failing reads (memory 1), against 134,217,727. Saturation is checked in the diagnosis unit bench, and the bin is listed in `dv/cov/known_misses.txt`. |
 | External test cells of ports 1 to 3 in the older tests | The single-instance `extest_` tests and the ring check of the transparent control tests set and check the cells of port 0 only. Ports 1 to 3 are covered by `mp_extest_ports`, `mp_ring_conflict` and the chain test `extest_chain`. |
 | First-session figure | The block does not show the cycle at which a run starts, so `march_session_16` bounds the end of session 0 from above (the run total less the distance between the last operations of sessions 0 and 1) instead of measuring it. |
 | Mutant draw rules | `draw.py` never draws a line in a reset branch, so no row changes a reset value. Wrong reset values are caught only by the tests, the X checks of the assertions and the gate-level reset check. |
-| Mutant equivalence proofs | `equiv/<module>` proves a mutated module equal to the tree's by pairing flops and nets by name (Yosys `equiv_simple`), with X read as 0, from the first clock edge on. It takes only a module without parameters and with one clock edge, compares no RTL assertions and says nothing about the power-up state before the first edge. One row (M029) rests on it. |
+| Mutant equivalence proofs | `equiv/<module>` proves a mutated module equal to the tree's by pairing flops and nets by name (Yosys `equiv_simple`), with X read as 0, from the first clock edge on. It takes only a module with one clock edge whose parameters its table gives per memory or per cluster of the two tops, compares no RTL assertions and says nothing about the power-up state before the first edge or about a cluster the repository does not build. Six rows (M029, M061, M088, M092, M095, M100) rest on it. |
 | Test build optimization | The design and monitor C++ of the testbenches is built at -O1, and the files that hold only test tasks without optimization, because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). The construct has not been found. |
+| ROMs on the layout cluster only | The default cluster stays sixteen RAMs so that the session-of-16 target keeps sixteen memories, so the ROM tests, the ROM target and every ROM cover bin run on `KZ_PNR_CFG` (`dv/tests/top_pnr.list`, built in `make test`). A ROM of read latency 2 with a width above 32 bits and a ROM beside the 3R1W kind are not in any cluster. |
+| Spare-region runs plan idle ROM sessions | A spare-region run plans the ROM sessions of its mask as any run does, each 2n cycles long with no read and no compare, and leaves the ROMs' tested bits 0. Planning none would give a run of ROMs only no session, which the 1 to 48 range of `session_count` does not allow, so the idle sessions stay. |
+| Transparent corner bin and ROM verdicts | The coverage monitor samples `cg_corner.tm_failing_verdict` from the APB status, which cannot tell a failing ROM signature from a failing RAM signature, so a transparent run that fails only on a ROM would hit that bin. Whether `rom_transparent` hits it this way was not checked. |
 | Verible formatting | `make lint` checks the layout against `rtl/lint/verible.flags`, but Verible cannot align `localparam` values, typedefs or coverpoint bins and splits a case on a concatenation, so 87 regions stay in `verilog_format: off`. It also puts every argument of a long call in the testbench on a line of its own. The layout was made with the Verible build of this machine (version `head`), and another Verible version may format some lines differently and fail `make lint`. |
