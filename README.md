@@ -198,7 +198,7 @@ that fail, each with its reason.
 | Mutant draw rules | `draw.py` never draws a line in a reset branch, so no row changes a reset value. Wrong reset values are caught only by the tests, the X checks of the assertions and the gate-level reset check. |
 | Mutant equivalence proofs | `equiv/<module>` proves a mutated module equal to the tree's by pairing flops and nets by name (Yosys `equiv_simple`), with X read as 0, from the first clock edge on. It takes only a module with one clock edge whose parameters its table gives per memory or per cluster of the two tops, compares no RTL assertions and says nothing about the power-up state before the first edge or about a cluster the repository does not build. Six rows (M029, M061, M088, M092, M095, M100) rest on it. |
 | Test build optimization | The design and monitor C++ of the testbenches is built at -O1, and the files that hold only test tasks without optimization, because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). The construct has not been found. |
-| ROMs on the layout cluster only | The default cluster stays sixteen RAMs so that the session-of-16 target keeps sixteen memories, so the ROM tests, the ROM target and every ROM cover bin run on `KZ_PNR_CFG` (`dv/tests/top_pnr.list`, built in `make test`). A ROM of read latency 2 with a width above 32 bits and a ROM beside the 3R1W kind are not in any cluster. |
+| ROMs on the layout cluster only | The default cluster stays sixteen RAMs so that the session-of-16 target keeps sixteen memories, so the ROM tests, the ROM target and every ROM cover bin run on `KZ_PNR_CFG` (`dv/tests/top_pnr.list`, built in `make test`). Both ROMs are at most 16 bits wide, so no top-level test runs a ROM whose MISR is wider than 32 bits. |
 | Spare-region runs plan idle ROM sessions | A spare-region run plans the ROM sessions of its mask as any run does, each 2n cycles long with no read and no compare, and leaves the ROMs' tested bits 0. Planning none would give a run of ROMs only no session, which the 1 to 48 range of `session_count` does not allow, so the idle sessions stay. |
 | Transparent corner bin and ROM verdicts | The coverage monitor samples `cg_corner.tm_failing_verdict` from the APB status, which cannot tell a failing ROM signature from a failing RAM signature, so a transparent run that fails only on a ROM would hit that bin. Whether `rom_transparent` hits it this way was not checked. |
 | Verible formatting | `make lint` checks the layout against `rtl/lint/verible.flags`, but Verible cannot align `localparam` values, typedefs or coverpoint bins and splits a case on a concatenation, so 87 regions stay in `verilog_format: off`. It also puts every argument of a long call in the testbench on a line of its own. The layout was made with the Verible build of this machine (version `head`), and another Verible version may format some lines differently and fail `make lint`. |
