@@ -145,6 +145,7 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Raw March C- on memory 2 (repair bypassed, spare columns tested) | 10n + 40 = 41,000 cycles | 40,986 cycles | `make test`, `march_cminus_4096_raw` |
 | Transparent March C- on memory 2 (4,096 words), prediction and test pass | 30n + 100 = 122,980 cycles | 122,903 cycles, content unchanged | `make test`, `tm_cminus_4096_time` |
 | First session of a March C- run on all 16 memories (port pass 0 of every memory) | 1.02 x memory 1 alone (167,134 cycles) | within 163,857 cycles, equal to memory 1 alone (an upper bound: the run total less the distance between the last operations of session 0 and of the last session). The whole run, with pass 1 of memories 0, 5, 6, 11 and 14 in a second session and pass 2 of memory 14 in a third, takes 186,907 cycles | `make test`, `march_session_16` |
+| ROM signature test of the 4,096-word ROM alone (memory 11 of `KZ_PNR_CFG`, read latency 1) | 2n + 40 = 8,232 cycles | 8,210 cycles, signature equal to the expected constant | `make test`, `pnr/rom_target_4096` |
 | March C- on memory 5 (512 words, two read-write ports) through both port passes | 20n + 100 = 10,340 cycles | 10,262 cycles in two sessions | `make test`, `mp_cminus_2rw_time` |
 | March C- with companions (algorithm 6) on memory 5, budget that admits the doubled weight | no cycle more than March C- | 10,262 cycles, equal to March C- at the same budget | `make test`, `mp_comp_2rw_time` |
 | March C- with 1,992 fails on three memories, drained through KZ_DIAG at the WRCK rate | no record lost, pause and resume cycles reported | 1,992 records in order, none lost or duplicated, 1,105,551 frozen cycles | `make test`, `diag_2000_fails` |
