@@ -116,7 +116,7 @@ and the `unit/rst_sync` bench, and OpenROAD-flow-scripts with the IHP SG13G2
 platform for `make synth` and `make pnr`.
 
 ```
-make lint       # Verilator -Wall and slang on the shipped file list
+make lint       # Verilator -Wall and slang, the format and the ROM signature table
 make elab       # Yosys: no latch, loop, undriven or multiply driven net
 make test       # unit and top-level tests, fixed seeds, assertions on
 make formal     # SymbiYosys k-induction proofs
