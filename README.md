@@ -161,8 +161,8 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Mutants | at least 36 rows, three on every unit, at most two waived; new rows of each change drawn with `draw.py --since`, half in control logic, each killed or proved | 87 rows, none waived. The 20 rows of the ROM change (M084 to M105 without M091 and M102, which did not build, 11 in control logic) were each killed or proved when run: 16 killed, and M088, M092, M095 and M100 proved by `dv/mutants/equiv.py`. M029 and M061 were proved again after `equiv.py` learned the parameters that the ROM change added. M050, M051 and M082 left the table because ROM testing rewrote their lines. See Konstanz-MBIST Implementation, section Mutants | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.2 with the feedthrough pin pairs and a setup repair margin of 0.1 ns (run H): 0 DRC and 0 antenna violations, setup +0.164 ns (slow) and +1.201 ns (fast), hold +0.136 ns (slow) and +0.060 ns (fast), 5 endpoints under 0.3 ns of slow-corner setup slack (`req_index_q[4:0]` of `kz_apb`, from `paddr_i`, +0.16 to +0.26 ns), 94,301 cells, 19,568 flops, 33.9% of a 2,358 x 2,355 um core, 2 h 1 min on 8 cores beside two-core builds. Run F of the same RTL without the pin pairs had missed slow-corner setup by 0.040 ns on one feedthrough. The ROM tree (version 1.3) has not been laid out. See Konstanz-MBIST Implementation, section Layout runs | `make pnr` |
 | Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.2 (run H): reset check from X passes (memories released after 1,678 cycles) and 27 of 27 tests of `dv/gls/gls.list` pass, among them the port-pass March C- on the two-port memory 5 (`gap_cminus_2rw`), `mp_ring_conflict` and `apb_soft_repair`. The ROM tree has no routed netlist | `make gls` |
-| Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit 100% of lines and every unit 100% of branches except `kz_seq` at 99.4% (167 of 168, a prediction pass without reads), block 100% (2,598 of 2,598 lines) and 99.9% (1,008 of 1,009 branch arms), 14 exclusions with reasons, 10 of them constant functions of the multi-port code that only set parameters at elaboration | `make coverage`, coverage phase of `.ci/run` |
-| Cover points and functional bins | every one hit or listed | 10 of 10 `KZ_COVER` points, 418 of 421 bins. Every memory kind, port pass (pass 2 of the 3R1W memory 14 included), companion kind, ring conflict kind and program error cause is hit. The 3 missed bins are listed: the fail counter saturation, and runs of 9 and of 16 sessions, which the session-count test steps over since memories 11 and 14 have more than one port pass | `make coverage`, coverage phase of `.ci/run` |
+| Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit 100% of lines and every unit 100% of branches except `kz_seq` at 99.4% (179 of 180, a prediction pass without reads), block 100% (2,738 of 2,738 lines) and 99.9% (1,082 of 1,083 branch arms), 14 exclusions with reasons, 10 of them constant functions of the multi-port code that only set parameters at elaboration. Every line and branch arm that ROM testing added is hit | `make coverage`, coverage phase of `.ci/run` |
+| Cover points and functional bins | every one hit or listed | 11 of 11 `KZ_COVER` points, 452 of 455 bins. Every memory kind (the ROM included), port pass, companion kind, ring conflict kind, program error cause, ROM compare at both read latencies with and without a mismatch, early end of a ROM session and signature readout is hit. The 3 missed bins are listed: the fail counter saturation, and runs of 9 and of 16 sessions, which the session-count test steps over since memories 11 and 14 have more than one port pass | `make coverage`, coverage phase of `.ci/run` |
 | `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, at most 10,000 s of CPU (about 83 minutes on 2 cores) | Passed in 2,301 s with 12,484 s of CPU on 8 cores beside `make synth`, `make gls` and another build: test 1,430 s (248 passed, 0 failed, 8,069 s CPU), coverage met, lint and elaboration clean, formal 20 of 20 in 58 s, mutants 801 s (70 rows decided, 4,277 s CPU). `.ci/run` prints its twenty costliest entries. The CPU aim is missed, see known issues. See Konstanz-MBIST Implementation, section Regression run time | `.ci/run` |
 
 The repair rate counts a faulty spare as unusable, as the analyzer does.
