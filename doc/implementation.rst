@@ -92,6 +92,7 @@ Exception                 Paths                                           Value 
 Command word              WRCK registers of ``u_cmd.u_handshake``         12.5 ns     Held until acknowledged
 View selection            WRCK registers of ``u_view.u_handshake``        12.5 ns     Held until acknowledged
 Status mailbox            clk_i registers of ``u_mailbox.u_handshake``    12.5 ns     Held until acknowledged
+Snapshot number           ``u_mailbox.number_q`` to wrck_i                12.5 ns     Equal to the held number
 Record prefetch           clk_i registers of ``u_prefetch.u_handshake``   12.5 ns     Held until confirmed
 Synchronizer inputs       Into the first stage of ``kz_sync``             false       Metastability resolved by stage 2
 Reset inputs              From ``rst_ni`` and ``wrstn_i``                 false       Asynchronous assertion
@@ -103,7 +104,12 @@ WBR on WRCK               clk_i into a cell on wrck_i, and back           12.5 n
 WSP to WBR on clk_i       wrck_i into a cell on clk_i, and back           false       Gated by the mux state
 ========================  ==============================================  ==========  ==================================
 
-The four handshake exceptions cover every word that crosses (section 5). The
+The four handshake exceptions cover every word that crosses (section 5).
+The snapshot number of the held status word always equals ``number_q`` of
+the mailbox, because both load in the same cycle, and synthesis of the ROM
+tree kept ``number_q`` alone for both, so the number bits crossed from a
+register outside the handshake. The fifth exception covers them with the
+limit of the mailbox. The
 destination takes a word no earlier than two of its own periods after the
 request toggle, so the limit of one ``clk_i`` period leaves at least one
 destination cycle to spare.

@@ -361,6 +361,10 @@ if {[applies_to kz_wsp]} {
   crossing_max_delay "command word"    ${wsp}u_cmd?u_handshake?*      wrck_i clk_i
   crossing_max_delay "view selection"  ${wsp}u_view?u_handshake?*     wrck_i clk_i
   crossing_max_delay "status mailbox"  ${wsp}u_mailbox?u_handshake?*  clk_i  wrck_i
+
+  # The snapshot number in the held word always equals number_q, which loads
+  # in the same cycle, and synthesis may keep number_q alone for both.
+  crossing_max_delay "snapshot number"  ${wsp}u_mailbox?number_q*       clk_i  wrck_i
   crossing_max_delay "record prefetch" ${wsp}u_prefetch?u_handshake?* clk_i  wrck_i
 }
 
