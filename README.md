@@ -163,7 +163,7 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.2 (run H): reset check from X passes (memories released after 1,678 cycles) and 27 of 27 tests of `dv/gls/gls.list` pass, among them the port-pass March C- on the two-port memory 5 (`gap_cminus_2rw`), `mp_ring_conflict` and `apb_soft_repair`. The ROM tree has no routed netlist | `make gls` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit 100% of lines and every unit 100% of branches except `kz_seq` at 99.4% (179 of 180, a prediction pass without reads), block 100% (2,738 of 2,738 lines) and 99.9% (1,082 of 1,083 branch arms), 14 exclusions with reasons, 10 of them constant functions of the multi-port code that only set parameters at elaboration. Every line and branch arm that ROM testing added is hit | `make coverage`, coverage phase of `.ci/run` |
 | Cover points and functional bins | every one hit or listed | 11 of 11 `KZ_COVER` points, 452 of 455 bins. Every memory kind (the ROM included), port pass, companion kind, ring conflict kind, program error cause, ROM compare at both read latencies with and without a mismatch, early end of a ROM session and signature readout is hit. The 3 missed bins are listed: the fail counter saturation, and runs of 9 and of 16 sessions, which the session-count test steps over since memories 11 and 14 have more than one port pass | `make coverage`, coverage phase of `.ci/run` |
-| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, at most 10,000 s of CPU (about 83 minutes on 2 cores) | Passed in 2,301 s with 12,484 s of CPU on 8 cores beside `make synth`, `make gls` and another build: test 1,430 s (248 passed, 0 failed, 8,069 s CPU), coverage met, lint and elaboration clean, formal 20 of 20 in 58 s, mutants 801 s (70 rows decided, 4,277 s CPU). `.ci/run` prints its twenty costliest entries. The CPU aim is missed, see known issues. See Konstanz-MBIST Implementation, section Regression run time | `.ci/run` |
+| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, at most 10,000 s of CPU (about 83 minutes on 2 cores) | Passed in 2,925 s with 17,039 s of CPU on 8 cores beside the timing step of `make synth` and `make gls`: test 1,495 s (277 passed, 0 failed, 9,557 s CPU, the layout-cluster testbench and its 29 ROM tests included), coverage met, lint and elaboration clean, formal 25 of 25 in 91 s, mutants 1,325 s (87 rows decided, 78 killed and 9 proved, 7,290 s CPU). `.ci/run` prints its twenty costliest entries. The wall-time aim is missed and the CPU aim is missed by 7,039 s, see known issues. See Konstanz-MBIST Implementation, section Regression run time | `.ci/run` |
 
 The repair rate counts a faulty spare as unusable, as the analyzer does.
 Counted against an allocator that may also use a faulty spare row whose
@@ -183,7 +183,7 @@ that fail, each with its reason.
 | Transparent model scope | The reference model of transparent runs leaves out retention faults (its fault timing uses issue cycles) and checks `run_cycles` against the bounds of the specification, not to the cycle. Aborts, external-test loads and resets in mid-run are checked by the control tests against the specification, not by the model. |
 | Layout of version 1.3 | The ROM tree has not been laid out and has no gate-level run. The layout and gate-level figures are those of version 1.2 (run H), whose layout cluster has no ROM. The layout cluster of version 1.3 holds the two ROMs in slots 9 and 11 in place of two RAMs. |
 | Unit-by-unit layout | The second layout attempt is set up (`make pnr KZ_UNIT=...`) but was not needed. Only `kz_apb` was routed with it (0 DRC, setup +0.477 ns, hold +0.127 ns at the fast corner), `kz_slot` was placed and `kz_wsp` passed clock tree synthesis. Each unit port may use 40% of its clock period, so two units on one path may together use more than a period, and an assembled block would have to be timed again. |
-| CI time | The CI run of the released tree took 12,484 s of CPU (8,069 s in `make test` with 248 entries, 4,277 s in `make mutants`) against the 10,000 s aimed at, about 104 minutes on 2 cores, within CI's 120 but without the margin aimed at. Running a mutant row's unit benches before its top-level tests cut the mutant phase from 5,663 s to 4,277 s, while the 15 new top-level tests of the register file kinds and the session gap and the larger default cluster raised the test phase. The run shared the machine with synthesis and gate-level simulation, which inflates CPU counts, and no quiet or 2-core run was made. The costliest entries left are the testbench builds (`tb_top` 722 s, `tb_chain` 411 s for two tests), the reference run of the layout cluster in the mutant phase (621 s) and M066 (516 s), which rebuilds that testbench. |
+| CI time | The CI run of the ROM tree took 17,039 s of CPU and 2,925 s of wall time on 8 cores, against the aims of 10,000 s and 30 minutes. On a 2-core machine it would take about 140 minutes, more than CI's 120, so the block passes CI only on the 8-core machine it runs on today. This is the second attempt at the CPU aim after 12,484 s for version 1.2. The test phase took 9,557 s (277 entries, with the layout-cluster testbench build of 540 s and its ROM tests new), and the mutant phase 7,290 s for 87 rows: its reference run on the layout cluster took 850 s because it compiled the testbench again instead of taking it from the compiler cache as a single-row run had shown (62 s), and the cache answered 71% of the compiles. The shared build, the cheaper test of M066 and the unoptimized sequencer and scheduler benches are in, and no other allowed lever was found: `tb_chain` at -O0 or -Og cost more in `extest_chain` than it saved. The run shared the machine with the timing step of `make synth` and `make gls`, and no quiet or 2-core run was made. |
 | Fuse program tie in `meet_apb_fuse_pgm` | The test cannot see the cycle in which a KZ_FUSE_PGM request reaches the repair unit, so it sweeps the APB start across it, checks that the outcome switches once from start taken to burn taken within 0 to 4 cycles after the update edge, and accepts either outcome at the switch. The tie itself (start taken, burn refused) is checked only through that switch point. |
 | Analyzer cells at 4 and 4 spares | The last `make synth` run counts 13,020 cells for memory 3, 11,793 for memory 7 and 12,477 for memory 12 against the 12,000 budget, the first run of version 1.2 had 13,487, 11,824 and 12,307 and the run of version 1.1 13,565, 12,278 and 12,922 with the same analyzer RTL, so the count varies by about 5% between runs of the flow. A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
 | BIRA margin at 4 and 4 | The 4 and 4 pair repairs 96.1% of the maps on the unit bench geometry (256 words, 16 bits) and 96.0% on the geometry of memory 3 (1,024 words, 72 bits), close to the 95% target. The other memories of the default cluster are not measured. |
