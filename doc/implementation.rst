@@ -3660,18 +3660,12 @@ with the same flags in every unit bench, so the compiler cache serves it
 after the first bench, and no shared runtime was built. ``unit/bira`` was
 not tried at ``-O0``, because its five parts run 8 s to 25 s each.
 
-Nine of the 32 top-level tests that the rows name fail on ``KZ_PNR_CFG``
-without a fault. Eight of them pass on the default cluster. Seven report
-their errors on memories 9 and 11, which are ROMs in the layout cluster:
-``diag_disjoint_16``, ``extest_capture_shift``, ``fuse_tester_flow``,
-``march_cminus_all``, ``mp_extest_ports``, ``tm_cminus_16`` and
-``tmctl_extest_test``. ``wsp_status_run`` (both seeds) finds that the
-snapshot counter does not move. ``mp_transparent``, which was tried for
-M066, fails there as well.
-``apb_pslverr`` (both seeds) fails on both clusters, because it expects
-``PSLVERR`` at 0x044, which is now ``ROM_SIG_SEL``. The reference run therefore fails, and ``make
-mutants`` fails on this tree until these tests pass on the layout cluster.
-The rows on the top-level testbench other than M066 were not run.
+Nine of the 32 top-level tests that the rows name failed on ``KZ_PNR_CFG``
+without a fault while these changes were measured, because their models
+and checks did not yet know the ROMs of memories 9 and 11, and
+``apb_pslverr`` expected ``PSLVERR`` at 0x044, which is now
+``ROM_SIG_SEL``. The tests were brought to the specification before the
+run below, and the reference run passes on both clusters.
 
 The whole run is estimated below by phase. The test phase is taken from a
 whole run of ``make test`` on this tree before the changes, on the shared
@@ -3702,6 +3696,31 @@ chain tests and the ROM tests) and in the builds of ``tb_top`` (785 s),
 of the machine raised the CPU counts of this tree by a part that was not
 measured. The released tree, with 248 entries, had spent 6,013 s in runs
 in its CI run.
+
+``bash .ci/run`` was then run once on a clean clone of the ROM tree with
+an empty ``HOME``, on 8 cores beside the timing step of ``make synth`` and
+``make gls``. It passed in 2,925 s with 17,039 s of CPU, as listed below.
+
+========================  ==============  ==============
+Phase                     Wall            CPU
+========================  ==============  ==============
+``make test``             1,495 s         9,557 s
+Coverage report           14 s            14 s
+``make lint``             69 s            43 s
+``make elab``             40 s            26 s
+``make formal``           91 s            103 s
+``make mutants``          1,325 s         7,290 s
+Whole run                 2,925 s         17,039 s
+========================  ==============  ==============
+
+The mutant phase took twice its estimate. Its reference run on the layout
+cluster took 850 s of CPU, because it compiled the testbench again instead
+of taking it from the cache that ``make test`` had filled, as the
+single-row run above had done in 62 s. The compiler cache answered 8,033
+of 11,251 compiles over the whole run. The cause of the misses in the
+reference build was not found. The 20 rows of the ROM change added about
+1,000 s. The run misses the 10,000 s aimed at by 7,039 s, and on a 2-core
+machine it would take about 140 minutes, more than the 120 that CI allows.
 
 Source format
 =============
