@@ -8,18 +8,19 @@ OBJ   := $(BUILD)/obj
 LOG   := $(BUILD)/kz_sched_tb.log
 SIM   := $(OBJ)/Vkz_sched_tb
 
-SOURCES := $(CURDIR)/kz_sched_tb.vlt            \
-           $(ROOT)/rtl/pkg/kz_pkg.sv             \
-           $(ROOT)/rtl/common/kz_ram_1r1w.sv     \
-           $(ROOT)/rtl/sched/kz_sched_plan.sv    \
-           $(ROOT)/rtl/sched/kz_sched_status.sv  \
-           $(ROOT)/rtl/sched/kz_sched.sv         \
-           $(ROOT)/rtl/seq/kz_seq_rom.sv         \
-           $(ROOT)/rtl/seq/kz_seq_fetch.sv       \
-           $(ROOT)/rtl/seq/kz_seq.sv             \
-           $(ROOT)/dv/formal/kz_sched_props.sv   \
-           $(ROOT)/dv/formal/kz_seq_props.sv     \
-           $(CURDIR)/kz_sched_run_check.sv       \
+SOURCES := $(CURDIR)/kz_sched_tb.vlt                 \
+           $(ROOT)/rtl/pkg/kz_pkg.sv                 \
+           $(ROOT)/dv/formal/kz_plan_clusters_pkg.sv \
+           $(ROOT)/rtl/common/kz_ram_1r1w.sv         \
+           $(ROOT)/rtl/sched/kz_sched_plan.sv        \
+           $(ROOT)/rtl/sched/kz_sched_status.sv      \
+           $(ROOT)/rtl/sched/kz_sched.sv             \
+           $(ROOT)/rtl/seq/kz_seq_rom.sv             \
+           $(ROOT)/rtl/seq/kz_seq_fetch.sv           \
+           $(ROOT)/rtl/seq/kz_seq.sv                 \
+           $(ROOT)/dv/formal/kz_sched_props.sv       \
+           $(ROOT)/dv/formal/kz_seq_props.sv         \
+           $(CURDIR)/kz_sched_run_check.sv           \
            $(CURDIR)/kz_sched_tb.sv
 
 # The model is compiled without optimization. The bench runs in seconds

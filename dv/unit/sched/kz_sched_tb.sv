@@ -8,56 +8,13 @@ module kz_sched_tb;
   // ---------------------------------------------------------------------------
   // Clusters
   // ---------------------------------------------------------------------------
-  // The second cluster has a register file with three port passes, heavy
-  // weights and a budget above 255, so doubled sums need the ninth bit.
-  // verilog_format: off  Verible does not keep the columns of the cluster table
-  //                                     log2 width mux lat Rs Cs wt scramble
-  localparam kz_cluster_cfg_t WIDE_CFG = '{
-    15: kz_mem(9, 8, 1, 1, 0, 0, 15, KZ_SCRAMBLE_NONE),
-    14: kz_ports(kz_mem(7, 8, 1, 1, 2, 0, 14, KZ_SCRAMBLE_NONE), 2, 0, 0),
-    13: kz_mem(8, 8, 2, 1, 1, 1, 15, KZ_SCRAMBLE_NONE),
-    12: kz_ports(kz_mem(10, 8, 2, 1, 0, 0, 13, KZ_SCRAMBLE_NONE), 0, 2, 2),
-    11: kz_mem(11, 8, 3, 1, 4, 0, 12, KZ_SCRAMBLE_NONE),
-    10: kz_mem(6, 8, 0, 1, 0, 0, 15, KZ_SCRAMBLE_NONE),
-    9:  kz_ports(kz_mem(8, 8, 1, 1, 3, 0, 15, KZ_SCRAMBLE_NONE), 2, 0, 0),
-    8:  kz_mem(12, 8, 2, 1, 2, 2, 11, KZ_SCRAMBLE_NONE),
-    7:  kz_ports(kz_mem(9, 8, 1, 1, 0, 0, 15, KZ_SCRAMBLE_NONE), 0, 2, 1),
-    6:  kz_mem(7, 8, 1, 1, 1, 0, 9, KZ_SCRAMBLE_NONE),
-    5:  kz_ports(kz_mem(8, 8, 2, 1, 0, 0, 15, KZ_SCRAMBLE_NONE), 0, 1, 1),
-    4:  kz_mem(13, 8, 4, 1, 2, 2, 14, KZ_SCRAMBLE_NONE),
-    3:  kz_ports(kz_mem(11, 8, 2, 1, 4, 0, 15, KZ_SCRAMBLE_NONE), 0, 1, 3),
-    2:  kz_mem(6, 8, 1, 1, 0, 0, 1, KZ_SCRAMBLE_NONE),
-    1:  kz_ports(kz_mem(14, 8, 3, 1, 0, 0, 15, KZ_SCRAMBLE_NONE), 0, 1, 2),
-    0:  kz_mem(10, 8, 2, 1, 1, 1, 15, KZ_SCRAMBLE_NONE)
-  };
-
-  // The ROM cluster mixes six ROMs of all muxes and weights with register
-  // files of three port passes, so a cap of 1 gives 24 RAM sessions and 6 ROM
-  // sessions. Memory 13 is a ROM heavier than the default cap.
-  //                                    log2 width mux lat wt scramble
-  localparam kz_cluster_cfg_t ROM_CFG = '{
-    15: kz_rom(6, 8, 0, 1, 1, KZ_SCRAMBLE_NONE),
-    14: kz_ports(kz_mem(8, 16, 1, 1, 0, 0, 3, KZ_SCRAMBLE_NONE), 0, 1, 3),
-    13: kz_rom(14, 72, 4, 2, 15, KZ_SCRAMBLE_NONE),
-    12: kz_ports(kz_mem(7, 8, 1, 1, 0, 0, 2, KZ_SCRAMBLE_NONE), 0, 1, 3),
-    11: kz_mem(10, 8, 2, 1, 2, 2, 4, KZ_SCRAMBLE_SWAP),
-    10: kz_rom(12, 16, 2, 1, 2, KZ_SCRAMBLE_SWAP),
-    9:  kz_ports(kz_mem(9, 8, 1, 1, 0, 0, 5, KZ_SCRAMBLE_NONE), 0, 1, 3),
-    8:  kz_rom(9, 12, 1, 2, 4, KZ_SCRAMBLE_NONE),
-    7:  kz_ports(kz_mem(6, 8, 0, 1, 0, 0, 1, KZ_SCRAMBLE_NONE), 0, 2, 2),
-    6:  kz_ports(kz_mem(8, 32, 2, 1, 2, 2, 2, KZ_SCRAMBLE_FOLD), 2, 0, 0),
-    5:  kz_rom(13, 32, 3, 1, 7, KZ_SCRAMBLE_FOLD),
-    4:  kz_ports(kz_mem(11, 8, 3, 2, 0, 0, 6, KZ_SCRAMBLE_NONE), 0, 1, 3),
-    3:  kz_mem(12, 64, 3, 2, 4, 4, 3, KZ_SCRAMBLE_NONE),
-    2:  kz_ports(kz_mem(10, 8, 2, 1, 0, 0, 4, KZ_SCRAMBLE_NONE), 0, 1, 3),
-    1:  kz_rom(7, 8, 1, 1, 0, KZ_SCRAMBLE_NONE),
-    0:  kz_ports(kz_mem(8, 8, 1, 1, 0, 0, 2, KZ_SCRAMBLE_NONE), 0, 1, 3)
-  };
-  // verilog_format: on
+  // The wide and ROM clusters are those of the planner proof
+  localparam kz_cluster_cfg_t WIDE_CFG = kz_plan_clusters_pkg::KZ_WIDE_CFG;
+  localparam kz_cluster_cfg_t ROM_CFG = kz_plan_clusters_pkg::KZ_ROM_CFG;
 
   localparam int unsigned DEFAULT_BUDGET = KZ_DEFAULT_BUDGET;
-  localparam int unsigned WIDE_BUDGET = 300;
-  localparam int unsigned ROM_BUDGET = 12;
+  localparam int unsigned WIDE_BUDGET = kz_plan_clusters_pkg::KZ_WIDE_BUDGET;
+  localparam int unsigned ROM_BUDGET = kz_plan_clusters_pkg::KZ_ROM_BUDGET;
   localparam int unsigned NUM_DUTS = 4;
   localparam int unsigned RUNS = 400;
 
