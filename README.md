@@ -183,6 +183,7 @@ that fail, each with its reason.
 | Transparent model scope | The reference model of transparent runs leaves out retention faults (its fault timing uses issue cycles) and checks `run_cycles` against the bounds of the specification, not to the cycle. Aborts, external-test loads and resets in mid-run are checked by the control tests against the specification, not by the model. |
 | Layout of version 1.3 | The ROM tree has not been laid out and has no gate-level run. The layout and gate-level figures are those of version 1.2 (run H), whose layout cluster has no ROM. The layout cluster of version 1.3 holds the two ROMs in slots 9 and 11 in place of two RAMs. |
 | Unit-by-unit layout | The second layout attempt is set up (`make pnr KZ_UNIT=...`) but was not needed. Only `kz_apb` was routed with it (0 DRC, setup +0.477 ns, hold +0.127 ns at the fast corner), `kz_slot` was placed and `kz_wsp` passed clock tree synthesis. Each unit port may use 40% of its clock period, so two units on one path may together use more than a period, and an assembled block would have to be timed again. |
+| Pin multiplexer selects | The mode levels that select every multiplexer of the memory pins (`ready_q` of `kz_fuse`, the boundary control's `wbr_serial_o`, the owned bits of the scheduler) are decoded in each slot and reach the memory and system pins through a fan-out tree after about 2.5 ns of clock insertion. Run H meets these paths only because the layout flow repairs setup to 0.1 ns of slack; before that setting they came out at 0.00 to 0.05 ns after clock tree synthesis. A registered select in each slot, loaded from the next state of these levels, would give margin by design and has not been built. |
 | CI time | The CI run of the ROM tree took 17,039 s of CPU and 2,925 s of wall time on 8 cores, against the aims of 10,000 s and 30 minutes. On a 2-core machine it would take about 140 minutes, more than CI's 120, so the block passes CI only on the 8-core machine it runs on today. This is the second attempt at the CPU aim after 12,484 s for version 1.2. The test phase took 9,557 s (277 entries, with the layout-cluster testbench build of 540 s and its ROM tests new), and the mutant phase 7,290 s for 87 rows: its reference run on the layout cluster took 850 s because it compiled the testbench again instead of taking it from the compiler cache as a single-row run had shown (62 s), and the cache answered 71% of the compiles. The shared build, the cheaper test of M066 and the unoptimized sequencer and scheduler benches are in, and no other allowed lever was found: `tb_chain` at -O0 or -Og cost more in `extest_chain` than it saved. The run shared the machine with the timing step of `make synth` and `make gls`, and no quiet or 2-core run was made. |
 | Fuse program tie in `meet_apb_fuse_pgm` | The test cannot see the cycle in which a KZ_FUSE_PGM request reaches the repair unit, so it sweeps the APB start across it, checks that the outcome switches once from start taken to burn taken within 0 to 4 cycles after the update edge, and accepts either outcome at the switch. The tie itself (start taken, burn refused) is checked only through that switch point. |
 | Analyzer cells at 4 and 4 spares | The last `make synth` run counts 13,020 cells for memory 3, 11,793 for memory 7 and 12,477 for memory 12 against the 12,000 budget, the first run of version 1.2 had 13,487, 11,824 and 12,307 and the run of version 1.1 13,565, 12,278 and 12,922 with the same analyzer RTL, so the count varies by about 5% between runs of the flow. A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
