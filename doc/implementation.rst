@@ -259,6 +259,22 @@ Run time on a shared machine       3,109 s     6,527 s     2,382 s     2,215 s  
 Cores                              4           2           2           2           2           2
 =================================  ==========  ==========  ==========  ==========  ==========  ==========
 
+Version 1.3, the ROM tree on the default cluster (which holds no ROM), gave
+275,092 cells as synthesized, 75,334 of them buffers, 42,088 flops and no
+latch, in 2,156 s on four cores beside a CI run. Its worst setup slack is
++1.380 ns on the feedthrough budget, +5.300 ns on ``clk_i`` paths,
++4.050 ns on ``wrck_i`` paths and +6.347 ns on crossings, with no failing
+endpoint. Its first timing step found 7 crossings without an exception, the
+snapshot number bits of the status mailbox (section Timing exceptions).
+The timing step was run again on the same netlist with the corrected SDC
+and found 15,823 crossing endpoints and none without an exception. The
+analyzers of memories 3, 7 and 12 take 13,531, 11,599 and 13,008 cells, the
+largest with 2 and 2 spares is memory 9 with 3,835, and ``kz_wsp`` takes
+9,608 cells and 3,445 flops with the ROM signature in its mailbox. The
+synthesis stage of the layout flow on ``KZ_PNR_CFG`` of version 1.3, with
+its two ROMs, gave 142,202 cells (78,167 buffers, most of which the
+floorplan removes) and 18,871 flops in 407 s.
+
 The run of version 1.2 was made on the RTL of the multi-port tree as it is
 released, on a machine that also ran a regression, which explains its run
 time. Its summary (``$(BUILD)/synth/summary.txt``) gives 45,881 cells,
