@@ -13,6 +13,7 @@ rtl/pkg/kz_rom_pkg.sv
 rtl/fuse/kz_fuse_pkg.sv
 rtl/common/kz_sync.sv
 rtl/common/kz_rst_sync.sv
+rtl/common/kz_crossing_rst_sync.sv
 rtl/common/kz_clk_mux.sv
 rtl/common/kz_ram_1r1w.sv
 rtl/common/kz_handshake.sv

@@ -68,18 +68,24 @@ module kz_handshake_props #(
   // A word taken at the last edge may already be followed by a new send
   assign taken_word  = (outstanding == '0) ? sent_q : sent_prev_q;
 
+  // The ring is checked while both sides are out of reset. A side cleared
+  // later than the other may see the other's clear as a toggle.
+  logic both_rst_n;
+
+  assign both_rst_n = src_rst_ni && dst_rst_ni;
+
   // ---------------------------------------------------------------------------
   // Source side
   // ---------------------------------------------------------------------------
-  `KZ_ASSERT(a_ring_src, ring_ok, src_clk_i, src_rst_ni)
+  `KZ_ASSERT(a_ring_src, ring_ok, src_clk_i, both_rst_n)
   `KZ_ASSERT(a_held_sent, held_q == sent_q, src_clk_i, src_rst_ni)
 
   // ---------------------------------------------------------------------------
   // Destination side
   // ---------------------------------------------------------------------------
-  `KZ_ASSERT(a_ring_dst, ring_ok && (held_q == sent_q), dst_clk_i, dst_rst_ni)
-  `KZ_ASSERT(a_take_once, !arrived || (outstanding == 2'd1), dst_clk_i, dst_rst_ni)
-  `KZ_ASSERT(a_take_word, !dst_valid_o || (dst_data_o == taken_word), dst_clk_i, dst_rst_ni)
+  `KZ_ASSERT(a_ring_dst, ring_ok && (held_q == sent_q), dst_clk_i, both_rst_n)
+  `KZ_ASSERT(a_take_once, !arrived || (outstanding == 2'd1), dst_clk_i, both_rst_n)
+  `KZ_ASSERT(a_take_word, !dst_valid_o || (dst_data_o == taken_word), dst_clk_i, both_rst_n)
 
 endmodule
 

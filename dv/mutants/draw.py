@@ -32,7 +32,8 @@ TOP_TESTS = ("wsp_setup_readback,march_cminus_all,diag_disjoint_16,apb_firmware_
 
 # Source globs and default tests of each unit
 UNITS = {
-    "wsp":    (["rtl/wsp/*.sv", "rtl/common/kz_handshake.sv"],       "unit/wsp"),
+    "wsp":    (["rtl/wsp/*.sv", "rtl/common/kz_handshake.sv",
+                "rtl/common/kz_crossing_rst_sync.sv"],                "unit/wsp"),
     "wbr":    (["rtl/slot/kz_wbr*.sv", "rtl/common/kz_clk_mux.sv"],   "unit/slot,unit/clk_mux"),
     "apb":    (["rtl/apb/*.sv"],                                      APB_TESTS),
     "sched":  (["rtl/sched/*.sv"],                                    SCHED_TESTS),

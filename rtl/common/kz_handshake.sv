@@ -113,16 +113,23 @@ module kz_handshake #(
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // One side may be cleared a few cycles before the other, and the toggles
+  // that the clear makes are not transfers, so the checks that follow a
+  // toggle across wait until both sides are out of reset.
+  logic both_rst_n;
+
+  assign both_rst_n = src_rst_ni && dst_rst_ni;
+
   // Word held from the toggle until the acknowledge is back
   `KZ_ASSERT(handshake_held_a, !$past(busy) || held_q == $past(held_q), src_clk_i, src_rst_ni)
 
   // An acknowledge only ever ends the toggle in flight
   `KZ_ASSERT(handshake_ack_once_a, $past(busy) || acknowledge_sync == $past(acknowledge_sync),
-             src_clk_i, src_rst_ni)
+             src_clk_i, both_rst_n)
 
   // No new toggle reaches the destination before the last word was released
   `KZ_ASSERT_NEVER(handshake_take_once_a, arrived && taken_q != acknowledge_q, dst_clk_i,
-                   dst_rst_ni)
+                   both_rst_n)
 
   `KZ_ASSERT_KNOWN(handshake_busy_known_a, busy, src_clk_i, src_rst_ni)
   `KZ_ASSERT_KNOWN(handshake_valid_known_a, dst_valid_o, dst_clk_i, dst_rst_ni)

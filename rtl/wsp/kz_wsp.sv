@@ -99,10 +99,16 @@ module kz_wsp
       .rst_no(clk_rst_n)
   );
 
-  kz_rst_sync u_clk_crossing_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(both_rst_n),
-      .rst_no(clk_crossing_rst_n)
+  // The wrstn_i term of the clk_i crossing reset is asserted and released at
+  // a clk_i edge, because the clk_i halves drive registers that only rst_ni
+  // clears. A toggle that the WRCK halves make as they clear crosses in
+  // synchronizers of the same depth, so whatever it starts on clk_i is
+  // cleared before the next edge.
+  kz_crossing_rst_sync u_clk_crossing_rst_sync (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .late_rst_ni(wrstn_i),
+      .rst_no     (clk_crossing_rst_n)
   );
 
   // ---------------------------------------------------------------------------

@@ -43,8 +43,14 @@ module kz_wsp_wbr
   // ---------------------------------------------------------------------------
   // Instruction levels on clk
   // ---------------------------------------------------------------------------
-  logic serial_sync;
-  logic ring_sync;
+  // A WIR update can change both bits at once, and each synchronizer bit may
+  // resolve a cycle apart. A pair is taken only after two equal samples, so
+  // no mode of neither instruction is ever acted on.
+  logic [1:0] mode_sync;
+  logic [1:0] mode_last_q;
+  logic [1:0] mode_q;
+  logic       serial;
+  logic       ring;
 
   kz_sync #(
       .WIDTH      (2),
@@ -52,13 +58,27 @@ module kz_wsp_wbr
       .RESET_VALUE(2'b00)
   ) u_wir_sync (
       .clk_i (clk_i),
-      .rst_ni(clk_rst_ni),
+      .rst_ni(clk_crossing_rst_ni),
       .d_i   ({wir_ring_i, wir_serial_i}),
-      .q_o   ({ring_sync, serial_sync})
+      .q_o   (mode_sync)
   );
 
-  assign wir_extest_o      = serial_sync && !ring_sync;
-  assign wir_intest_ring_o = serial_sync && ring_sync;
+  always_ff @(posedge clk_i or negedge clk_crossing_rst_ni) begin
+    if (!clk_crossing_rst_ni) begin
+      mode_last_q <= 2'b00;
+      mode_q      <= 2'b00;
+    end else begin
+      mode_last_q <= mode_sync;
+      if (mode_sync == mode_last_q) begin
+        mode_q <= mode_sync;
+      end
+    end
+  end
+
+  assign {ring, serial} = mode_q;
+
+  assign wir_extest_o      = serial && !ring;
+  assign wir_intest_ring_o = serial && ring;
 
   // ---------------------------------------------------------------------------
   // Mux select
@@ -70,12 +90,20 @@ module kz_wsp_wbr
   always_ff @(posedge clk_i or negedge clk_rst_ni) begin
     if (!clk_rst_ni) begin
       busy_tail_q <= '0;
-      select_q    <= 1'b0;
-      ring_q      <= 1'b0;
     end else begin
       busy_tail_q <= {busy_tail_q[RUN_TAIL-2:0], run_busy_i};
-      select_q    <= serial_sync && !run_busy_i && busy_tail_q == '0;
-      ring_q      <= ring_sync;
+    end
+  end
+
+  // The modes follow the WIR reset through the crossing reset, which is
+  // asserted at a clk_i edge
+  always_ff @(posedge clk_i or negedge clk_crossing_rst_ni) begin
+    if (!clk_crossing_rst_ni) begin
+      select_q <= 1'b0;
+      ring_q   <= 1'b0;
+    end else begin
+      select_q <= serial && !run_busy_i && busy_tail_q == '0;
+      ring_q   <= ring;
     end
   end
 

@@ -10,6 +10,7 @@ SIM   := $(OBJ)/Vkz_wsp_tb
 SOURCES := $(ROOT)/rtl/pkg/kz_pkg.sv              \
            $(ROOT)/rtl/common/kz_sync.sv          \
            $(ROOT)/rtl/common/kz_rst_sync.sv      \
+           $(ROOT)/rtl/common/kz_crossing_rst_sync.sv \
            $(ROOT)/rtl/common/kz_clk_mux.sv       \
            $(ROOT)/rtl/common/kz_handshake.sv     \
            $(wildcard $(ROOT)/rtl/wsp/*.sv)       \
