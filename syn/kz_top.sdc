@@ -313,7 +313,9 @@ set_load 0.02 [all_outputs]
 # -----------------------------------------------------------------------------
 # Both resets are asserted asynchronously and released through kz_rst_sync,
 # and wrstn_i also clears the WRCK side of the crossings without a clock.
-# No path from the reset pins is synchronous to either clock.
+# No path from the reset pins is synchronous to either clock. The clk_i side
+# of the crossings takes wrstn_i through kz_crossing_rst_sync, whose output
+# is a clk_i register and is timed.
 # kz_wsp is the one unit that takes rst_ni from the block. Every other unit
 # takes it from kz_rst_sync in kz_top, a register on clk_i, so its reset port
 # is timed like its other ports.

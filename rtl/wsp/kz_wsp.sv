@@ -85,8 +85,9 @@ module kz_wsp
       .rst_no(wrck_crossing_rst_n)
   );
 
-  // The status mailbox only follows rst_ni, so a capture right after a wrapper
-  // reset still returns the last snapshot instead of zeros.
+  // The status mailbox and the ring access only follow rst_ni, so a capture
+  // right after a wrapper reset still returns the last snapshot instead of
+  // zeros, and the reset makes no access.
   kz_rst_sync u_wrck_status_rst_sync (
       .clk_i (wrck_i),
       .rst_ni(rst_ni),
@@ -101,9 +102,9 @@ module kz_wsp
 
   // The wrstn_i term of the clk_i crossing reset is asserted and released at
   // a clk_i edge, because the clk_i halves drive registers that only rst_ni
-  // clears. A toggle that the WRCK halves make as they clear crosses in
-  // synchronizers of the same depth, so whatever it starts on clk_i is
-  // cleared before the next edge.
+  // clears. The WRCK halves still clear at once, so the clk_i halves act on a
+  // word or an acknowledge only after it has stood long enough for this
+  // reset to cancel one that the clear itself made.
   kz_crossing_rst_sync u_clk_crossing_rst_sync (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -272,6 +273,7 @@ module kz_wsp
   kz_wsp_wbr u_wbr (
       .wrck_i             (wrck_i),
       .wrck_rst_ni        (wrck_crossing_rst_n),
+      .wrck_access_rst_ni (wrck_status_rst_n),
       .wir_serial_i       (wir_serial),
       .wir_extest_i       (wir_extest),
       .wir_ring_i         (wir_ring),

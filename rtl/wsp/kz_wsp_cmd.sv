@@ -64,8 +64,22 @@ module kz_wsp_cmd
   // ---------------------------------------------------------------------------
   // Delivery on clk
   // ---------------------------------------------------------------------------
-  assign cmd_valid_o  = valid && !message_ucode.write;
-  assign ucode_we_o   = valid && message_ucode.write;
+  // wrstn_i clears the WRCK half at once, held word included, and this half
+  // up to three edges later. A word taken in that window may be a cleared
+  // one, so delivery waits two cycles, by which time the crossing reset has
+  // cancelled it. The word stays in the handshake until the next take.
+  logic [1:0] deliver_q;
+
+  always_ff @(posedge clk_i or negedge clk_rst_ni) begin
+    if (!clk_rst_ni) begin
+      deliver_q <= '0;
+    end else begin
+      deliver_q <= {deliver_q[0], valid};
+    end
+  end
+
+  assign cmd_valid_o  = deliver_q[1] && !message_ucode.write;
+  assign ucode_we_o   = deliver_q[1] && message_ucode.write;
   assign ucode_comp_o = message_ucode.companion;
   assign cmd_o        = message_cmd;
   assign ucode_addr_o = message_ucode.addr;

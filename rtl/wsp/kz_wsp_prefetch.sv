@@ -31,21 +31,31 @@ module kz_wsp_prefetch
   logic                popped_q;
   logic [KZ_SEQ_W-1:0] offer_seq_q;
   logic                offer;
+  logic                acknowledged;
+  logic                acknowledged_q;
   logic                confirmed;
 
   // The FIFO shows its next head in the cycle after the pop, so no offer is
   // made while pop_q is high
-  assign offer     = rec_valid_i && !pending_q && !pop_q;
-  assign confirmed = pending_q && !busy;
+  assign offer        = rec_valid_i && !pending_q && !pop_q;
+  assign acknowledged = pending_q && !busy;
+
+  // wrstn_i clears the WRCK half at once and this half up to three edges
+  // later, and the cleared acknowledge can end the busy state on its way. A
+  // confirm must therefore be seen at two edges, so the crossing reset
+  // cancels such an acknowledge before it pops.
+  assign confirmed    = acknowledged && acknowledged_q;
 
   always_ff @(posedge clk_i or negedge clk_rst_ni) begin
     if (!clk_rst_ni) begin
-      pending_q   <= 1'b0;
-      pop_q       <= 1'b0;
-      popped_q    <= 1'b0;
-      offer_seq_q <= '0;
+      acknowledged_q <= 1'b0;
+      pending_q      <= 1'b0;
+      pop_q          <= 1'b0;
+      popped_q       <= 1'b0;
+      offer_seq_q    <= '0;
     end else begin
-      pop_q <= confirmed;
+      acknowledged_q <= acknowledged && !confirmed;
+      pop_q          <= confirmed;
       if (offer) begin
         pending_q   <= 1'b1;
         offer_seq_q <= rec_i.seq;

@@ -59,8 +59,22 @@ module kz_wsp_view
   // ---------------------------------------------------------------------------
   // Delivery on clk
   // ---------------------------------------------------------------------------
-  assign fuse_pgm_o       = valid && selection_pgm;
-  assign view_sel_valid_o = valid && !selection_pgm && !selection_rom;
+  // Delivery waits two cycles for the crossing reset, as in kz_wsp_cmd, so a
+  // word taken while wrstn_i clears the WRCK half is never acted on
+  logic [1:0] deliver_q;
+  logic       deliver;
+
+  always_ff @(posedge clk_i or negedge clk_rst_ni) begin
+    if (!clk_rst_ni) begin
+      deliver_q <= '0;
+    end else begin
+      deliver_q <= {deliver_q[0], valid};
+    end
+  end
+
+  assign deliver          = deliver_q[1];
+  assign fuse_pgm_o       = deliver && selection_pgm;
+  assign view_sel_valid_o = deliver && !selection_pgm && !selection_rom;
   assign view_sel_o       = selection_view;
 
   // The crossing is reset by either domain, but the ROM selection only by
@@ -70,7 +84,7 @@ module kz_wsp_view
   always_ff @(posedge clk_i or negedge sel_rst_ni) begin
     if (!sel_rst_ni) begin
       rom_sel_q <= '0;
-    end else if (valid && selection_rom) begin
+    end else if (deliver && selection_rom) begin
       rom_sel_q <= selection_view.index[KZ_MEM_IDX_W-1:0];
     end
   end
@@ -85,12 +99,13 @@ module kz_wsp_view
   `KZ_ASSERT_KNOWN(wsp_fuse_pgm_known_a, fuse_pgm_o, clk_i, clk_rst_ni)
   `KZ_ASSERT_KNOWN(wsp_view_valid_known_a, view_sel_valid_o, clk_i, clk_rst_ni)
   `KZ_ASSERT_NEVER(wsp_view_two_kinds_a, select_pgm_i && select_rom_i, wrck_i, wrck_rst_ni)
-  `KZ_ASSERT_NEVER(wsp_rom_sel_kinds_a, valid && selection_rom && selection_pgm, clk_i, clk_rst_ni)
+  `KZ_ASSERT_NEVER(wsp_rom_sel_kinds_a, deliver && selection_rom && selection_pgm, clk_i,
+                   clk_rst_ni)
 
   // The ROM selection moves only with a delivered ROM selection, so neither a
   // wrapper reset nor a view selection changes it
-  `KZ_ASSERT(wsp_rom_sel_hold_a, (rom_sel_q == $past(rom_sel_q)) || $past(valid && selection_rom),
-             clk_i, sel_rst_ni)
+  `KZ_ASSERT(wsp_rom_sel_hold_a, (rom_sel_q == $past(rom_sel_q)) || $past
+             (deliver && selection_rom), clk_i, sel_rst_ni)
   `KZ_ASSERT_KNOWN(wsp_rom_sel_known_a, rom_sel_o, clk_i, sel_rst_ni)
 
 endmodule

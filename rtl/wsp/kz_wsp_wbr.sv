@@ -8,6 +8,7 @@ module kz_wsp_wbr
     // WRCK side
     input  logic wrck_i,
     input  logic wrck_rst_ni,
+    input  logic wrck_access_rst_ni,
     input  logic wir_serial_i,
     input  logic wir_extest_i,
     input  logic wir_ring_i,
@@ -142,10 +143,14 @@ module kz_wsp_wbr
   // ---------------------------------------------------------------------------
   // Ring access
   // ---------------------------------------------------------------------------
+  // Both halves are reset by rst_ni alone. A toggle made by wrstn_i would
+  // reach the slots' CE and WE pins as an access, and the access carries no
+  // word that a wrapper reset could cut, so an update made before the reset
+  // is still performed.
   logic access_toggle_q;
 
-  always_ff @(posedge wrck_i or negedge wrck_rst_ni) begin
-    if (!wrck_rst_ni) begin
+  always_ff @(posedge wrck_i or negedge wrck_access_rst_ni) begin
+    if (!wrck_access_rst_ni) begin
       access_toggle_q <= 1'b0;
     end else if (update_i && on_wrck && wir_ring_i) begin
       access_toggle_q <= !access_toggle_q;
@@ -162,13 +167,13 @@ module kz_wsp_wbr
       .RESET_VALUE(1'b0)
   ) u_access_sync (
       .clk_i (clk_i),
-      .rst_ni(clk_crossing_rst_ni),
+      .rst_ni(clk_rst_ni),
       .d_i   (access_toggle_q),
       .q_o   (access_sync)
   );
 
-  always_ff @(posedge clk_i or negedge clk_crossing_rst_ni) begin
-    if (!clk_crossing_rst_ni) begin
+  always_ff @(posedge clk_i or negedge clk_rst_ni) begin
+    if (!clk_rst_ni) begin
       access_seen_q <= 1'b0;
       access_q      <= 1'b0;
     end else begin
@@ -188,8 +193,10 @@ module kz_wsp_wbr
 
   assign access_pending = access_toggle_q != access_seen_q;
 
-  `KZ_ASSERT_NEVER(wsp_ring_update_a, update_i && wir_ring_i && access_pending, wrck_i, wrck_rst_ni)
-  `KZ_ASSERT_NEVER(wsp_ring_shift_a, shift_i && wir_ring_i && access_pending, wrck_i, wrck_rst_ni)
+  `KZ_ASSERT_NEVER(wsp_ring_update_a, update_i && wir_ring_i && access_pending, wrck_i,
+                   wrck_access_rst_ni)
+  `KZ_ASSERT_NEVER(wsp_ring_shift_a, shift_i && wir_ring_i && access_pending, wrck_i,
+                   wrck_access_rst_ni)
   `KZ_ASSERT_NEVER(wsp_wbr_select_busy_a, select_q && run_busy_i, clk_i, clk_rst_ni)
   `KZ_ASSERT_KNOWN(wsp_wbr_on_clk_known_a, wbr_on_clk_o, clk_i, clk_rst_ni)
 
