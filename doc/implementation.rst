@@ -147,9 +147,32 @@ toggle has come back through a two-stage ``kz_sync``, and a send while
 ``src_busy_o`` is high is dropped. The destination takes the word into a
 second register when its synchronized request differs from the last one
 taken, raises ``dst_valid_o`` for one cycle and returns the acknowledge at the
-first edge with ``dst_release_i`` high. Both halves of a handshake must be
-reset together, because a toggle left on one side would otherwise deliver a
-word or an acknowledge that was never sent.
+first edge with ``dst_release_i`` high. Both halves of a handshake are
+cleared by either reset, because a toggle left on one side would otherwise
+deliver a word or an acknowledge that was never sent.
+
+The WRCK halves are cleared at once by ``rst_ni`` or ``wrstn_i``, so they
+clear also while WRCK is stopped. The ``clk_i`` halves are cleared at once by
+``rst_ni``, which also clears every register they feed. Their ``wrstn_i`` term
+comes through ``kz_crossing_rst_sync``, which holds a pulse of any width for
+two edges and samples it in a two-stage synchronizer, so the clear is asserted
+and released at a ``clk_i`` edge, 2 or 3 edges after ``wrstn_i`` falls, and
+its path is timed. The outputs of the ``clk_i`` halves (pop, command, setup,
+microcode write, view selection, programming request and ring access) feed
+registers that only ``rst_ni`` clears, and they therefore change only at
+``clk_i`` edges. A toggle that a WRCK half makes as it clears crosses a
+synchronizer of the same depth, so anything it starts on ``clk_i`` is
+registered no earlier than the edge at which the clear is asserted and is
+cleared before the next edge. The handshake checks that follow a toggle
+across are made while both sides are out of reset.
+
+The WIR bits that select the boundary register mode (serial and ring) cross
+in one two-bit ``kz_sync``. A WIR update between WS_BYPASS and
+WS_INTEST_RING changes both bits, and each may resolve a cycle apart, so
+``kz_wsp_wbr`` takes a new pair only after two equal synchronized samples.
+This adds two ``clk_i`` cycles to a mode change. The mode registers take the
+crossing reset, so a wrapper reset returns them to WS_BYPASS at a ``clk_i``
+edge.
 
 The instances in ``kz_wsp`` are listed below.
 

@@ -73,7 +73,10 @@ Reset                      Effect
                            results stay readable. The status snapshot keeps
                            refreshing through the reset, so the first
                            capture after it shows the current state. No
-                           command is produced by the reset. A record that was prefetched but not
+                           command is produced by the reset. A command,
+                           microcode write or selection whose update came
+                           before the reset is delivered whole or not at
+                           all. A record that was prefetched but not
                            confirmed is offered again, with the same
                            sequence number.
 =========================  ==================================================
@@ -385,7 +388,7 @@ Updates that send a command
 An update of KZ_RUN with a non-zero code, an update of KZ_UCODE with the
 write bit set and a WIR update that makes WS_BYPASS current each send one
 command to the ``clk_i`` domain. Commands are delivered in order, and each
-arrives in the ``clk_i`` domain within 5 ``clk_i`` cycles of its UpdateWR
+arrives in the ``clk_i`` domain within 7 ``clk_i`` cycles of its UpdateWR
 edge. Two such updates must be at least 4 WRCK cycles apart. If they come
 closer, the later command can be lost. A command carries the KZ_SETUP update
 stage as it was at its own UpdateWR edge, so a KZ_SETUP update followed by
@@ -438,7 +441,7 @@ are described with the repair unit.
 An update of KZ_REPAIR or KZ_FUSE_READ selects what the view shows. The
 index is taken from bits 9:2 of the shifted value and the kind from the
 instruction, whatever bits 0 and 1 hold. The selection reaches the
-``clk_i`` domain within 5 ``clk_i`` cycles of the UpdateWR edge, and the
+``clk_i`` domain within 7 ``clk_i`` cycles of the UpdateWR edge, and the
 repair unit presents the new kind and index within 4 further cycles. A
 capture taken at least 12 WRCK cycles after the selecting update therefore
 shows the new kind and index. The tester compares kind and index with its
@@ -448,7 +451,7 @@ follows no selecting update shows the last selection made by either
 register.
 
 An update of KZ_FUSE_PGM with bit 0 set sends one programming request to
-the repair unit, which arrives within 5 ``clk_i`` cycles of the UpdateWR
+the repair unit, which arrives within 7 ``clk_i`` cycles of the UpdateWR
 edge. An update with bit 0 clear sends nothing. Selecting updates and
 programming requests use their own crossing, separate from the commands, and
 two of them must be at least 4 WRCK cycles apart. If they come closer, the
@@ -3007,7 +3010,7 @@ the ``clk_i`` domain as the new selection, whatever the other bits hold. It
 uses the crossing of the view selections (section 5.6), so the 4 WRCK cycle
 spacing of that section applies among selecting updates of KZ_REPAIR,
 KZ_FUSE_READ and KZ_ROM_SIG and programming requests. The selection
-reaches the ``clk_i`` domain within 5 ``clk_i`` cycles of the UpdateWR edge
+reaches the ``clk_i`` domain within 7 ``clk_i`` cycles of the UpdateWR edge
 and is presented within 4 further cycles. The presented value travels in
 the status snapshot, so a capture of KZ_ROM_SIG loads it as it was no more
 than 8 WRCK cycles before the CaptureWR edge. A capture taken at least 12
