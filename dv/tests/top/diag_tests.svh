@@ -514,23 +514,26 @@ endtask
 // -----------------------------------------------------------------------------
 // Stuck-at-1 cells fail the three R0 reads of March C- on a solid
 // background, so each cell is worth three records, and three in each port
-// pass of memories 0 and 6.
+// pass of memories 0 and 6. The map gives 3 x 403 + 6 x 100 + 6 x 32 = 2,001.
 task automatic diag_2000_fails();
   /* verilator no_inline_task */
+  localparam int unsigned TargetFails = 2000;
   kz_setup_t       setup;
   kz_status_t      status;
   kz_record_t      records[$];
   int unsigned     total;
 
-  for (int unsigned addr = 0; addr < 400; addr++) diag_stuck(15, addr * 2, addr % 12, 1'b1);
+  for (int unsigned addr = 0; addr < 403; addr++) diag_stuck(15, addr * 2, addr % 12, 1'b1);
   for (int unsigned addr = 0; addr < 100; addr++) diag_stuck(6, 2 * addr, 0, 1'b1);
   for (int unsigned addr = 0; addr < 32; addr++) diag_stuck(0, 2 * addr, 7, 1'b1);
 
   setup = diag_setup(16'h8041, 1, KZ_BG_SOLID, 1'b1);
   diag_start(setup);
   total = diag_check.model_total();
-  if (total < 1950 || total > 2100) begin
-    error($sformatf("model predicts %0d fails, outside 1950 to 2100", total));
+  $display("TARGET diag_2000_fail_count %0d %0d %s", total, TargetFails,
+           total >= TargetFails ? "PASS" : "MISS");
+  if (total < TargetFails) begin
+    error($sformatf("model predicts %0d fails, fewer than %0d", total, TargetFails));
   end
 
   diag_drain(records);
@@ -544,7 +547,8 @@ task automatic diag_2000_fails();
       break;
     end
   end
-  $display("TARGET diag_2000_fail_count %0d - INFO", total);
+  $display("TARGET diag_2000_records_drained %0d - INFO", records.size());
+  $display("TARGET diag_2000_run_cycles %0d - INFO", status.run_cycles);
   $display("TARGET diag_2000_frozen_cycles %0d - INFO", status.frozen_cycles);
   $display("TARGET diag_2000_pause_cycles %0d - INFO", status.pause_cycles);
 endtask
