@@ -158,13 +158,22 @@ comes through ``kz_crossing_rst_sync``, which holds a pulse of any width for
 two edges and samples it in a two-stage synchronizer, so the clear is asserted
 and released at a ``clk_i`` edge, 2 or 3 edges after ``wrstn_i`` falls, and
 its path is timed. The outputs of the ``clk_i`` halves (pop, command, setup,
-microcode write, view selection, programming request and ring access) feed
-registers that only ``rst_ni`` clears, and they therefore change only at
-``clk_i`` edges. A toggle that a WRCK half makes as it clears crosses a
-synchronizer of the same depth, so anything it starts on ``clk_i`` is
-registered no earlier than the edge at which the clear is asserted and is
-cleared before the next edge. The handshake checks that follow a toggle
-across are made while both sides are out of reset.
+microcode write, view selection and programming request) feed registers that
+only ``rst_ni`` clears, and they therefore change only at ``clk_i`` edges.
+
+Between the two clears a ``clk_i`` half can take a held word that the WRCK
+clear has zeroed, or see the clear of a toggle as a transfer. Both reach it
+through synchronizers of the same depth as its own reset, so the
+``clk_i`` halves wait until the crossing reset would have cancelled them.
+``kz_wsp_cmd`` and ``kz_wsp_view`` deliver a word two cycles after the take,
+and ``kz_wsp_prefetch`` pops a record only when the acknowledge has been
+seen at two edges. The handshake checks that follow a toggle across are made
+while both sides are out of reset.
+
+The ring access crossing of ``kz_wsp_wbr`` carries no word, and its output
+reaches the CE and WE pins of the slots without a register. Both of its
+halves are reset by ``rst_ni`` alone, so a wrapper reset makes no access,
+and an access whose update came before the reset is performed.
 
 The WIR bits that select the boundary register mode (serial and ring) cross
 in one two-bit ``kz_sync``. A WIR update between WS_BYPASS and

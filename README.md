@@ -148,7 +148,7 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | ROM signature test of the 4,096-word ROM alone (memory 11 of `KZ_PNR_CFG`, read latency 1) | 2n + 40 = 8,232 cycles | 8,210 cycles, signature equal to the expected constant | `make test`, `pnr/rom_target_4096` |
 | March C- on memory 5 (512 words, two read-write ports) through both port passes | 20n + 100 = 10,340 cycles | 10,262 cycles in two sessions | `make test`, `mp_cminus_2rw_time` |
 | March C- with companions (algorithm 6) on memory 5, budget that admits the doubled weight | no cycle more than March C- | 10,262 cycles, equal to March C- at the same budget | `make test`, `mp_comp_2rw_time` |
-| March C- with 1,992 fails on three memories, drained through KZ_DIAG at the WRCK rate | no record lost, pause and resume cycles reported | 1,992 records in order, none lost or duplicated, 1,105,551 frozen cycles | `make test`, `diag_2000_fails` |
+| March C- with fails on three memories, drained through KZ_DIAG at the WRCK rate | 2,000 fails, none lost, pause and resume cycles reported | 2,001 fails predicted by the reference model and 2,001 records drained in order, none lost or duplicated, 1,110,717 frozen cycles | `make test`, `diag_2000_fails` |
 | Fail records accepted on consecutive cycles | one per cycle | one per cycle, 32 in a row | `make test`, `dv/unit/diag` and `diag_back_to_back` |
 | BIRA repair rate on random fault maps that the exhaustive allocator repairs with the usable spares | at least 95% for every spare pair | 96.1% or more for all 25 pairs from 0 and 0 to 4 and 4 (lowest 96.1% at 4 and 4, then 97.4% at 3 and 3 and at 3 and 4), 1,000 repairable maps each | `make test`, `dv/unit/bira` |
 | BIRA repair rate as above, on the geometry of memory 3 (1,024 words of 72 bits, mux 4) | at least 95% for every spare pair | 96.0% or more for all 25 pairs (lowest 96.0% at 4 and 4, then 98.0% at 3 and 4), 1,000 repairable maps each, no pair missed | `make bira-rates` (not in CI) |
