@@ -145,6 +145,11 @@ module kz_wsp_tb;
 
   int errors = 0;
 
+  task automatic report(input string name, input int errors_before);
+    $display("%s: %s (%0d errors)", name, errors == errors_before ? "passed" : "failed",
+             errors - errors_before);
+  endtask
+
   task automatic check(input bit cond, input string what);
     if (!cond) begin
       errors++;
@@ -181,10 +186,22 @@ module kz_wsp_tb;
   assign rec_valid = fifo.size() > 0;
   assign rec       = rec_valid ? fifo[0] : '0;
 
+  // With the audit on, records leave in sequence order, each exactly once
+  bit         pop_audit = 0;
+  int         pop_next;
+
   always @(posedge clk) begin
     if (rec_pop) begin
-      if (fifo.size() == 0) check(0, "pop from empty FIFO");
-      else void'(fifo.pop_front());
+      if (fifo.size() == 0) begin
+        check(0, "pop from empty FIFO");
+      end else begin
+        if (pop_audit) begin
+          check(int'(fifo[0].seq) == pop_next, $sformatf(
+                "popped record %0d, expected %0d", fifo[0].seq, pop_next));
+          pop_next = int'(fifo[0].seq) + 1;
+        end
+        void'(fifo.pop_front());
+      end
       pops++;
     end
   end
@@ -211,8 +228,11 @@ module kz_wsp_tb;
     bit                         companion;
   } message_t;
 
+  // A message in optional may be delivered once, or not at all
   message_t expected[$];
+  message_t optional[$];
   int       received = 0;
+  int       optional_taken = 0;
 
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
@@ -221,11 +241,16 @@ module kz_wsp_tb;
     end
     if (cmd_valid === 1'b1 || ucode_we === 1'b1) begin
       received++;
-      if (expected.size() == 0) begin
+      if (expected.size() == 0 && optional.size() == 0) begin
         check(0, $sformatf("unexpected message cmd=%0d ucode_we=%0b", cmd, ucode_we));
       end else begin
         message_t m;
-        m = expected.pop_front();
+        if (expected.size() > 0) begin
+          m = expected.pop_front();
+        end else begin
+          m = optional.pop_front();
+          optional_taken++;
+        end
         check(m.ucode == ucode_we, "message kind");
         if (m.ucode) begin
           check(ucode_addr == m.addr && ucode_data == m.data, "microcode address and data");
@@ -342,6 +367,101 @@ module kz_wsp_tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Crossing outputs on clk_i edges
+  // ---------------------------------------------------------------------------
+  // Every clk_i output of a crossing feeds registers that only rst_ni clears,
+  // so it may change at a rising clk_i edge and at no other time, whatever
+  // wrstn_i does.
+  string   section = "";
+  realtime clk_rise = -1.0;
+  int      off_edge[string];
+
+  always @(posedge clk) clk_rise = $realtime;
+
+  task automatic edge_check(input string name);
+    if (rst_n === 1'b1 && $realtime != clk_rise) begin
+      string key;
+      key = $sformatf("%s changed between clk_i edges (%s)", name, section);
+      errors++;
+      if (off_edge.exists(key)) off_edge[key]++;
+      else off_edge[key] = 1;
+      if (off_edge[key] <= 2) $display("%t FAIL %s", $time, key);
+    end
+  endtask
+
+  always @(rec_pop) edge_check("rec_pop_o");
+  always @(cmd_valid) edge_check("cmd_valid_o");
+  always @(cmd) edge_check("cmd_o");
+  always @(setup) edge_check("setup_o");
+  always @(ucode_we) edge_check("ucode_we_o");
+  always @(ucode_comp) edge_check("ucode_comp_o");
+  always @(ucode_addr) edge_check("ucode_addr_o");
+  always @(ucode_data) edge_check("ucode_data_o");
+  always @(view_sel_valid) edge_check("view_sel_valid_o");
+  always @(view_sel) edge_check("view_sel_o");
+  always @(fuse_pgm) edge_check("fuse_pgm_o");
+  always @(wbr_access) edge_check("wbr_access_o");
+  always @(wbr_serial) edge_check("wbr_serial_o");
+  always @(wbr_ring) edge_check("wbr_ring_o");
+  always @(wir_extest) edge_check("wir_extest_o");
+  always @(wir_intest_ring) edge_check("wir_intest_ring_o");
+
+  // ---------------------------------------------------------------------------
+  // WIR mode monitor
+  // ---------------------------------------------------------------------------
+  // Modes as {ring, serial}. Across one WIR update the WBR pair and the
+  // instruction levels each show the old or the new mode, and every one of
+  // the four outputs changes at most once.
+  logic [1:0] mode_old;
+  logic [1:0] mode_new;
+  logic [1:0] mode_skewed;
+  bit         mode_watch = 0;
+  bit         skew_seen;
+  logic [3:0] mode_outputs_q;
+  int         mode_changes[4];
+  string      mode_names[4] = '{"wir_extest_o", "wir_intest_ring_o", "wbr_serial_o", "wbr_ring_o"};
+
+  function automatic logic [1:0] mode_of(input logic [KZ_WIR_W-1:0] code);
+    case (code)
+      KZ_WIR_EXTEST:      return 2'b01;
+      KZ_WIR_INTEST_RING: return 2'b11;
+      default:            return 2'b00;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] levels_of(input logic [1:0] mode);
+    return {mode[1] && mode[0], !mode[1] && mode[0]};
+  endfunction
+
+  logic [1:0] wbr_mode;
+  logic [1:0] wir_levels;
+  logic [3:0] mode_outputs;
+
+  assign wbr_mode     = {wbr_ring, wbr_serial};
+  assign wir_levels   = {wir_intest_ring, wir_extest};
+  assign mode_outputs = {wbr_mode, wir_levels};
+
+  always @(posedge clk) begin
+    if (mode_watch) begin
+      check(wbr_mode == mode_old || wbr_mode == mode_new, $sformatf(
+            "WBR ring and serial %b between modes %b and %b", wbr_mode, mode_old, mode_new));
+      check(wir_levels == levels_of(mode_old) || wir_levels == levels_of(mode_new), $sformatf(
+            "WIR levels %b between modes %b and %b", wir_levels, mode_old, mode_new));
+      for (int i = 0; i < 4; i++) begin
+        if (mode_outputs[i] != mode_outputs_q[i]) begin
+          mode_changes[i]++;
+          check(mode_changes[i] == 1, $sformatf(
+                "%s pulses between modes %b and %b", mode_names[i], mode_old, mode_new));
+        end
+      end
+      if (dut.u_wbr.u_wir_sync.q_o == mode_skewed) skew_seen = 1;
+    end else begin
+      mode_changes = '{default: 0};
+    end
+    mode_outputs_q = mode_outputs;
+  end
+
+  // ---------------------------------------------------------------------------
   // Serial driver
   // ---------------------------------------------------------------------------
   // Controls change after the falling edge, WSO is read before the rising edge.
@@ -414,6 +534,56 @@ module kz_wsp_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Wrapper reset and synchronizer skew
+  // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
+  localparam int unsigned ResetEdges  = 6;
+  localparam int unsigned ResetPhases = 12;
+  // verilog_format: on
+
+  realtime    update_time;
+  realtime    drop_time;
+  logic [2:0] at_drop;
+
+  // Drops wrstn_i a number of clk_i edges and a fraction of a clk_i period
+  // after the next data register update. The phases stay clear of the edges.
+  task automatic drop_wrstn(input int edges, input int phase);
+    do @(posedge wrck); while (!updatewr || selectwir);
+    update_time = $realtime;
+    repeat (edges) @(posedge clk);
+    #((phase + 0.5) * 2.0 * clk_half / ResetPhases);
+    at_drop   = {rec_pop, cmd_valid, ucode_we};
+    wrstn     = 0;
+    drop_time = $realtime;
+  endtask
+
+  task automatic release_wrstn();
+    idle(3);
+    wrstn = 1;
+    idle(4);
+    setup_model = '0;
+  endtask
+
+  // Holds one bit of the first mode synchronizer stage at its old value for
+  // one more clk_i edge. The whole stage vector is forced for part of the
+  // cycle and keeps the forced value after the release until the next edge.
+  logic [1:0][1:0] skew_stages;
+
+  task automatic skew_mode(input int lag);
+    wait ({dut.u_wbr.wir_ring_i, dut.u_wbr.wir_serial_i} == mode_new);
+    do begin
+      @(posedge clk);
+      #(clk_half / 2);
+    end while (dut.u_wbr.u_wir_sync.stage_q[0] != mode_new);
+    skew_stages         = dut.u_wbr.u_wir_sync.stage_q;
+    skew_stages[0]      = mode_new;
+    skew_stages[0][lag] = mode_old[lag];
+    force dut.u_wbr.u_wir_sync.stage_q = skew_stages;
+    #(clk_half / 4);
+    release dut.u_wbr.u_wir_sync.stage_q;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
   logic [1023:0] out;
@@ -423,6 +593,7 @@ module kz_wsp_tb;
   int            age;
   int            max_age = 0;
   int            last_snapshot;
+  int            errors_before;
 
   initial begin
     #200;
@@ -639,6 +810,7 @@ module kz_wsp_tb;
     end
 
     // WRCK reset between capture and update offers the record again
+    section = "wrstn between capture and update";
     begin
       kz_record_t first;
       int pops_before;
@@ -664,6 +836,7 @@ module kz_wsp_tb;
       check(pops == pops_before + 1, "one pop after wrstn and confirm");
       next_seq = int'(r.seq) + 1;
     end
+    section = "";
 
     // rst_ni between capture and update cannot remove the next record
     begin
@@ -898,6 +1071,7 @@ module kz_wsp_tb;
     check(!wbr_on_clk && wbr_serial, "WBR not on WRCK after the run");
 
     // WRSTN with WRCK stopped returns the mux to clk_i
+    section = "wrstn with WRCK stopped";
     @(negedge wrck);
     wrck_run = 0;
     @(posedge clk);
@@ -920,6 +1094,7 @@ module kz_wsp_tb;
     $display("shortest WBR clock phase %0.2f ns", wbr_short);
 
     // The ROM selection is kept through the wrapper reset
+    section = "ROM selection through wrstn";
     begin
       kz_rom_sig_dr_t shifted;
       kz_rom_sig_dr_t seen;
@@ -937,19 +1112,250 @@ module kz_wsp_tb;
       seen = kz_rom_sig_dr_t'(out[KZ_ROM_SIG_DR_W-1:0]);
       check(seen == rom_view_of(11), "KZ_ROM_SIG selection lost through WRSTN");
     end
+    section = "";
     check(wbr_short >= clk_half - 0.01, "WBR clock phase shorter than a source phase");
 
+    report("earlier tests", 0);
+
+    // Wrapper reset in the cycles around a record pop
+    section = "wrstn around a record pop";
+    errors_before = errors;
+    begin
+      kz_record_t           records[int];
+      bit [ResetPhases-1:0] hit;
+      int                   first_seq;
+      int                   pushed;
+      int                   last_seq;
+      int                   repeats;
+      int                   in_pop;
+      realtime              confirm_time;
+      realtime              reset_time;
+      check(fifo.size() == 0, "FIFO empty before the pop sweep");
+      first_seq = 200;
+      pushed    = first_seq;
+      last_seq  = first_seq - 1;
+      repeats   = 0;
+      in_pop    = 0;
+      hit       = '0;
+      pop_next  = first_seq;
+      pop_audit = 1;
+      for (int edges = 1; edges <= ResetEdges; edges++) begin
+        for (int phase = 0; phase < ResetPhases; phase++) begin
+          while (fifo.size() < 2) begin
+            records[pushed] = make_record(pushed);
+            fifo.push_back(records[pushed]);
+            pushed++;
+          end
+          load_wir(KZ_WIR_DIAG);
+          idle(8);
+          fork
+            drop_wrstn(edges, phase);
+            diag_drain(r, valid);
+          join
+          check(valid, $sformatf("no record offered (edge %0d phase %0d)", edges, phase));
+          if (valid && int'(r.seq) == last_seq) begin
+            repeats++;
+            check(reset_time - confirm_time < 16.0 * wrck_half, $sformatf(
+                  "record %0d offered again %0.1f ns after its confirm",
+                  r.seq,
+                  reset_time - confirm_time
+                  ));
+          end else if (valid) begin
+            check(int'(r.seq) == last_seq + 1, $sformatf(
+                  "record %0d after record %0d", r.seq, last_seq));
+          end
+          check(!valid || (records.exists(int'(r.seq)) && r == records[int'(r.seq)]), $sformatf(
+                "record %0d not offered whole", r.seq));
+          if (valid) last_seq = int'(r.seq);
+          confirm_time = update_time;
+          reset_time   = drop_time;
+          if (at_drop[2]) begin
+            in_pop++;
+            hit[phase] = 1'b1;
+          end
+          release_wrstn();
+        end
+      end
+
+      // Drain as usual
+      load_wir(KZ_WIR_DIAG);
+      idle(8);
+      for (int tries = 0; last_seq < pushed - 1 && tries < 40; tries++) begin
+        diag_drain(r, valid);
+        if (!valid) continue;
+        check(int'(r.seq) == last_seq + 1 && r == records[int'(r.seq)], $sformatf(
+              "drained record %0d after record %0d", r.seq, last_seq));
+        last_seq = int'(r.seq);
+      end
+      idle(8);
+      diag_drain(r, valid);
+      check(!valid, "record left after the drain");
+      check(fifo.size() == 0 && pop_next == pushed, $sformatf(
+            "%0d records popped of %0d", pop_next - first_seq, pushed - first_seq));
+      check(&hit, $sformatf("phases with a reset in the pop cycle %b", hit));
+      pop_audit = 0;
+      $display("wrstn around a record pop: %0d resets, %0d in the pop cycle, %0d records again",
+               ResetEdges * ResetPhases, in_pop, repeats);
+    end
+
+    report(section, errors_before);
+
+    // Wrapper reset in the cycles around a KZ_RUN delivery
+    section = "wrstn around a KZ_RUN delivery";
+    errors_before = errors;
+    begin
+      bit        [ResetPhases-1:0] hit;
+      int                          delivered;
+      int                          in_valid;
+      kz_setup_t                   kept;
+      delivered = 0;
+      in_valid  = 0;
+      hit       = '0;
+      kept      = setup;
+      for (int edges = 1; edges <= ResetEdges; edges++) begin
+        for (int phase = 0; phase < ResetPhases; phase++) begin
+          kz_setup_t value;
+          int        taken;
+          value = kz_setup_t'({$urandom, $urandom, $urandom});
+          write_setup(value);
+          load_wir(KZ_WIR_RUN);
+          optional.push_back('{0, KZ_CMD_RUN, value, 0, 0, 0});
+          taken = optional_taken;
+          fork
+            drop_wrstn(edges, phase);
+            scan(0, KZ_RUN_DR_W, 1024'(KZ_CMD_RUN), out);
+          join
+          release_wrstn();
+          if (optional_taken > taken) begin
+            delivered++;
+            kept = value;
+          end
+          optional.delete();
+          check(setup == kept, $sformatf("setup after wrstn (edge %0d phase %0d)", edges, phase));
+          if (at_drop[1]) begin
+            in_valid++;
+            hit[phase] = 1'b1;
+          end
+        end
+      end
+      check(&hit, $sformatf("phases with a reset in the command cycle %b", hit));
+      $display("wrstn around a KZ_RUN delivery: %0d resets, %0d in the delivery cycle, %0d taken",
+               ResetEdges * ResetPhases, in_valid, delivered);
+    end
+
+    report(section, errors_before);
+
+    // Wrapper reset in the cycles around a microcode write
+    section = "wrstn around a KZ_UCODE write";
+    errors_before = errors;
+    begin
+      bit [ResetPhases-1:0] hit;
+      int                   delivered;
+      int                   in_write;
+      delivered = 0;
+      in_write  = 0;
+      hit       = '0;
+      for (int edges = 1; edges <= ResetEdges; edges++) begin
+        for (int phase = 0; phase < ResetPhases; phase++) begin
+          kz_ucode_dr_t word;
+          int           taken;
+          word       = kz_ucode_dr_t'({$urandom, $urandom});
+          word.write = 1'b1;
+          load_wir(KZ_WIR_UCODE);
+          optional.push_back('{1, KZ_CMD_NONE, setup_model, word.addr, word.data, word.companion});
+          taken = optional_taken;
+          fork
+            drop_wrstn(edges, phase);
+            scan(0, KZ_UCODE_DR_W, 1024'(word), out);
+          join
+          release_wrstn();
+          if (optional_taken > taken) delivered++;
+          optional.delete();
+          if (at_drop[0]) begin
+            in_write++;
+            hit[phase] = 1'b1;
+          end
+        end
+      end
+      check(&hit, $sformatf("phases with a reset in the write cycle %b", hit));
+      $display("wrstn around a KZ_UCODE write: %0d resets, %0d in the write cycle, %0d taken",
+               ResetEdges * ResetPhases, in_write, delivered);
+    end
+
+    report(section, errors_before);
+
+    // A run and a microcode write as usual after the resets
+    section = "after the wrapper resets";
+    errors_before = errors;
+    write_setup('{companions: 1'b0, transparent: 1'b0, budget: 6'h11, pause_cycles: 24'h000400,
+                stop_count: 27'h000001, stop_mode: KZ_STOP_FIRST, spare_region: 1'b0, raw: 1'b0,
+                record_en: 1'b1, order: KZ_ORDER_FAST_ROW, bg_set: 4'b0011, alg: 4'd3,
+                mem_mask: 16'h8001});
+    send_run(3'd1);
+    wait_quiet();
+    load_wir(KZ_WIR_UCODE);
+    scan(0, KZ_UCODE_DR_W, 1024'({32'h0BAD_F00D, 5'd30, 1'b0, 1'b1}), out);
+    expected.push_back('{1, KZ_CMD_NONE, setup_model, 5'd30, 32'h0BAD_F00D, 0});
+    wait_quiet();
+
+    report(section, errors_before);
+
+    // WIR mode skew: each bit of the mode synchronizer resolving a cycle late
+    section = "WIR mode skew";
+    errors_before = errors;
+    begin
+      logic [KZ_WIR_W-1:0] codes[3];
+      int                  skews;
+      codes = '{KZ_WIR_BYPASS, KZ_WIR_EXTEST, KZ_WIR_INTEST_RING};
+      skews = 0;
+      for (int old_index = 0; old_index < 3; old_index++) begin
+        for (int new_index = 0; new_index < 3; new_index++) begin
+          for (int lag = 0; lag < 2; lag++) begin
+            if (old_index == new_index) continue;
+            load_wir(codes[old_index]);
+            idle(4);
+            mode_old         = mode_of(codes[old_index]);
+            mode_new         = mode_of(codes[new_index]);
+            mode_skewed      = mode_new;
+            mode_skewed[lag] = mode_old[lag];
+            skew_seen        = 0;
+            mode_watch       = 1;
+            fork
+              load_wir(codes[new_index]);
+              skew_mode(lag);
+            join
+            idle(4);
+            mode_watch = 0;
+            check(wbr_mode == mode_new && wir_levels == levels_of(mode_new), $sformatf(
+                  "modes after WIR %0h to %0h", codes[old_index], codes[new_index]));
+            if (mode_skewed != mode_old && mode_skewed != mode_new) begin
+              skews++;
+              check(skew_seen, $sformatf("skew %b not injected", mode_skewed));
+            end
+          end
+        end
+      end
+      load_wir(KZ_WIR_BYPASS);
+      wait_quiet();
+      check(skews == 4, $sformatf("%0d updates with both mode bits apart", skews));
+      $display("WIR mode skew: 12 updates, %0d with both mode bits apart", skews);
+    end
+
+    report(section, errors_before);
+
     // No message from either reset
+    section = "";
     wait_quiet();
     check(received > 0, "messages seen");
     idle(10);
+    foreach (off_edge[key]) $display("%s: %0d times", key, off_edge[key]);
     if (errors == 0) $display("wsp: 1 passed, 0 failed (%0d messages, %0d pops)", received, pops);
     else $fatal(1, "wsp: 0 passed, 1 failed (%0d errors)", errors);
     $finish;
   end
 
   initial begin
-    #5ms;
+    #10ms;
     $fatal(1, "wsp: 0 passed, 1 failed (time-out)");
   end
 
