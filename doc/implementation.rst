@@ -2423,28 +2423,28 @@ The default cluster is too large to route on the build machines, so
 ``make pnr`` lays out ``kz_top`` with ``KZ_PNR_CFG`` from ``kz_pkg``. It is
 still one instance with 16 slots. Its memories are shallower and narrower
 and have at most 2 spare rows and 2 spare columns. Both read latencies and
-all three scrambles remain. The memories are listed below.
+all three scrambles remain. The memories and their weights are listed below.
 
-======  =====  =====  ===  =======  ==========  =============  ========
-Memory  Words  Width  Mux  Latency  Spare rows  Spare columns  Scramble
-======  =====  =====  ===  =======  ==========  =============  ========
-0       64     8      1    1        0           0              none
-1       256    8      4    2        1           1              fold
-2       256    8      4    1        0           0              swap
-3       128    8      4    2        1           1              swap
-4       256    8      4    2        0           0              none
-5       128    16     4    1        1           1              swap
-6       64     8      2    1        0           0              none
-7       256    8      4    2        0           1              fold
-8       64     8      2    1        0           0              fold
-9       512    12     2    2        0           0              none
-10      128    8      2    1        1           0              fold
-11      4,096  16     4    1        0           0              swap
-12      128    8      4    2        2           2              swap
-13      256    8      4    1        0           1              none
-14      64     8      2    2        1           0              fold
-15      128    8      2    1        1           1              none
-======  =====  =====  ===  =======  ==========  =============  ========
+======  =====  =====  ===  =======  ==========  =============  ========  ======
+Memory  Words  Width  Mux  Latency  Spare rows  Spare columns  Scramble  Weight
+======  =====  =====  ===  =======  ==========  =============  ========  ======
+0       64     8      1    1        0           0              none      1
+1       256    8      4    2        1           1              fold      4
+2       256    8      4    1        0           0              swap      2
+3       128    8      4    2        1           1              swap      3
+4       256    8      4    2        0           0              none      3
+5       128    16     4    1        1           1              swap      2
+6       64     8      2    1        0           0              none      1
+7       256    8      4    2        0           1              fold      3
+8       64     8      2    1        0           0              fold      1
+9       512    12     2    2        0           0              none      4
+10      128    8      2    1        1           0              fold      1
+11      4,096  16     4    1        0           0              swap      2
+12      128    8      4    2        2           2              swap      3
+13      256    8      4    1        0           1              none      2
+14      64     8      2    2        1           0              fold      2
+15      128    8      2    1        1           1              none      1
+======  =====  =====  ===  =======  ==========  =============  ========  ======
 
 Memory 5 is a two-port SRAM with two read-write ports, memory 6 a 1R1W
 register file, and memories 9 and 11 are ROMs. Every other memory has one
@@ -2475,7 +2475,7 @@ of the full ones. Their widths are listed below.
 =========================================================  =======  =====================  =======
 Ports and fields                                           Default  Rule                   Reduced
 =========================================================  =======  =====================  =======
-``sys_req_i.addr``, ``mem_req_o.addr``                     14       Largest depth_log2     8
+``sys_req_i.addr``, ``mem_req_o.addr``                     14       Largest depth_log2     12
 ``sys_req_i.wdata``, ``sys_req_i.wmask``, ``sys_rdata_o``  72       Largest W              16
 ``mem_req_o.wdata``, ``mem_req_o.wmask``, ``mem_rdata_i``  76       Largest W + Cs         17
 ``mem_repair_o.row_en``                                    4        Largest Rs             2
@@ -2488,7 +2488,7 @@ R is the row address width ``depth_log2 - mux_log2`` of a memory. The same
 rules give 10 row address bits for the default cluster, where
 ``kz_repair_t`` has 14. A repair segment holds all 7 bits of a column index
 whatever the width of its memory, so ``col_bit`` keeps its width. The layout
-top has 2,599 pins where ``kz_top`` has 9,303.
+top has 2,984 pins where ``kz_top`` has 32,200.
 
 The reduced cluster is larger than planned. Its synthesis in ``make pnr``
 on the current tree gave 64,744 cells without buffers, 18,608 of them flops,

@@ -383,13 +383,13 @@ Updates that send a command
 ---------------------------
 
 An update of KZ_RUN with a non-zero code, an update of KZ_UCODE with the
-write bit set and a WIR update that makes WS_BYPASS current each send one
-command to the ``clk_i`` domain. Commands are delivered in order, and each
-arrives in the ``clk_i`` domain within 5 ``clk_i`` cycles of its UpdateWR
-edge. Two such updates must be at least 4 WRCK cycles apart. If they come
-closer, the later command can be lost. A command carries the KZ_SETUP update
-stage as it was at its own UpdateWR edge, so a KZ_SETUP update followed by
-KZ_RUN needs no extra wait.
+write bit set and every WIR update with code 0x0, also while WS_BYPASS is
+current, each send one command to the ``clk_i`` domain. Commands are
+delivered in order, and each arrives in the ``clk_i`` domain within 5
+``clk_i`` cycles of its UpdateWR edge. Two such updates must be at least 4
+WRCK cycles apart. If they come closer, the later command can be lost. A
+command carries the KZ_SETUP update stage as it was at its own UpdateWR
+edge, so a KZ_SETUP update followed by KZ_RUN needs no extra wait.
 
 Status capture
 --------------
@@ -590,7 +590,8 @@ Bits     Field      Meaning
 27:26    bg         Background index: 0 solid, 1 checkerboard, 2 row, 3 column
 32:28    elem       Program address of the element
 35:33    op_idx     Position of the operation in the element, from 0
-39:36    uop        Operation nibble (section 10.2)
+39:36    uop        Operation nibble as programmed (section 10.2), 0000 also
+                    where it acts as R0
 53:40    addr       Logical word address read (sections 10.4 and 22.6)
 55:54    port       Port that made the failing read, 0 for a single-port
                     memory (section 22.6)
@@ -735,9 +736,10 @@ Operation order and addressing
 Within an element the step k runs from 0 to n-1, and all operations of the
 element are applied at step k before step k+1 begins. A memory's visited
 depth D_i is its word count in a main-array run. In a spare-region run it is
-``2^ceil(log2(Rs)) * mux``, and a memory with no spare rows is idle. A memory
-takes part at step k only when k < D_i. In a spare-region run it also needs a
-spare index below Rs. Otherwise CE stays low at that step.
+``2^ceil(log2(Rs)) * mux``, and a memory with no spare rows is idle and
+counts as one word toward n, a ROM as its column mux. A memory takes part at
+step k only when k < D_i. In a spare-region run it also needs a spare index
+below Rs. Otherwise CE stays low at that step.
 
 The logical word address at step k is formed as follows, with
 ``m = log2(D_i)``, ``c = mux_log2`` and ``r = m - c``:
@@ -1749,41 +1751,92 @@ the reference model finds repairable, with the usable spares defined in
 `Spare usability`_, that the analyzer repairs. A pair meets its target when
 at least 95% of 1,000 repairable maps are repaired. The analyzer unit
 testbench (``dv/run_tests.sh unit/bira``, part of ``make test``) measures it
-on a memory of 256 words, 16 data bits and a mux of 4 and lists every miss.
-Its maps hold up to 1 + 3(Rs+Cs)/2 faults drawn from single cells (40%),
-dead rows (20%), columns (20%) and clusters of up to 3 x 3 cells (20%), and a
-quarter of them add a faulty spare. The counts measured by that run are
-listed below.
+on a memory of 256 words, 16 data bits and a mux of 4 without scramble, and
+lists every miss. Its fault maps are built as described below.
 
-=====  =====  ==========  ========  =======
-Rs     Cs     Repairable  Repaired  Rate
-=====  =====  ==========  ========  =======
-0      0      1,000       1,000     100.0%
-0      1      1,000       1,000     100.0%
-0      2      1,000       1,000     100.0%
-0      3      1,000       1,000     100.0%
-0      4      1,000       1,000     100.0%
-1      0      1,000       1,000     100.0%
-1      1      1,000       994       99.4%
-1      2      1,000       988       98.8%
-1      3      1,000       990       99.0%
-1      4      1,000       995       99.5%
-2      0      1,000       1,000     100.0%
-2      1      1,000       999       99.9%
-2      2      1,000       993       99.3%
-2      3      1,000       977       97.7%
-2      4      1,000       976       97.6%
-3      0      1,000       1,000     100.0%
-3      1      1,000       1,000     100.0%
-3      2      1,000       981       98.1%
-3      3      1,000       974       97.4%
-3      4      1,000       974       97.4%
-4      0      1,000       1,000     100.0%
-4      1      1,000       999       99.9%
-4      2      1,000       984       98.4%
-4      3      1,000       985       98.5%
-4      4      1,000       961       96.1%
-=====  =====  ==========  ========  =======
+A map holds stuck-at cells only. A main-array cell is named by its row (0 to
+63), its column select (0 to 3) and its test bit b below T = W + Cs, so bits
+W and above lie on the spare columns. Every row, column select, bit, stuck
+value, size and choice below is drawn uniformly and independently unless a
+share is given. The number of faults is drawn from 0 to
+``1 + floor(3(Rs+Cs)/2)``, both included, and each fault is of a kind drawn
+with the shares listed below.
+
+========  =====  ==============================================================
+Kind      Share  Stuck cells
+========  =====  ==============================================================
+Cell      40%    One cell, with its own value
+Dead row  20%    All T bits of the 4 words of one row, with one value
+Column    20%    One bit b in every row, at one column select (85%) or at every
+                 column select (15%), with one value
+Cluster   20%    h rows by s adjacent bits at one column select, h and s each
+                 from 1 to 3, placed wholly inside the 64 rows and the T bits,
+                 every cell with its own value
+========  =====  ==============================================================
+
+The bits of a cluster are adjacent test bits, so their physical columns are
+4 apart (section 10.5). Faults may overlap, and a cell held by two faults
+takes the value of the later one.
+
+A quarter of the maps then receive one spare fault. It lies on the spare
+columns when Rs = 0, and otherwise on the spare columns or the spare rows
+with equal shares. A map without a spare of the chosen kind receives none. A
+spare-column fault takes one spare column j and sticks bit W + j to one
+value either in every main-array word (dead) or in one word, with equal
+shares. A spare-row fault takes one spare row i below Rs and either sticks
+all T bits of its 4 words to one value (dead) or one cell at any column
+select and bit b, with equal shares. The spare rows are read only by the
+spare-region run, as rows 0 to Rs-1, and a cell of a spare row on bit W + j
+is a spare-column bit of that row. The spare columns are read with every
+main-array word, so a spare fault on them, and every main fault on bits W
+and above, shows as failing spare-column bits of main-array reads.
+
+Each map is marched with one algorithm, MATS+ (50%), March RAW (10%) or
+March C- (40%), on the solid background and in fast-column or fast-row
+order. The analyzer is reset and then takes a spare-region run and a
+main-array run with that algorithm and order, both complete and with no held
+lines. A read fails on the bits of its word that are stuck at the complement
+of its expected value. The failing reads reach the analyzer in issue order
+(section 10.4), which is element by element, word by word in the direction
+of the element and, at each word, in the order of the element's reads.
+Passing reads leave the analyzer unchanged and are not sent.
+
+Maps are drawn until 1,000 are repairable, and at most 40,000 are drawn. A
+map that the exhaustive allocator cannot repair is left out of the rate, and
+the testbench only checks that the analyzer does not repair it. A repairable
+map counts as repaired when ``valid`` and ``repairable`` are set after the
+main-array run. The counts measured by that run are listed below, with the
+number of maps drawn.
+
+=====  =====  =====  ==========  ========  =======
+Rs     Cs     Drawn  Repairable  Repaired  Rate
+=====  =====  =====  ==========  ========  =======
+0      0      1,903  1,000       1,000     100.0%
+0      1      1,874  1,000       1,000     100.0%
+0      2      2,300  1,000       1,000     100.0%
+0      3      2,391  1,000       1,000     100.0%
+0      4      2,598  1,000       1,000     100.0%
+1      0      1,901  1,000       1,000     100.0%
+1      1      2,041  1,000       994       99.4%
+1      2      1,812  1,000       988       98.8%
+1      3      1,867  1,000       990       99.0%
+1      4      1,823  1,000       995       99.5%
+2      0      2,407  1,000       1,000     100.0%
+2      1      1,875  1,000       999       99.9%
+2      2      1,820  1,000       993       99.3%
+2      3      1,693  1,000       977       97.7%
+2      4      1,701  1,000       976       97.6%
+3      0      2,347  1,000       1,000     100.0%
+3      1      2,099  1,000       1,000     100.0%
+3      2      1,731  1,000       981       98.1%
+3      3      1,724  1,000       974       97.4%
+3      4      1,591  1,000       974       97.4%
+4      0      2,777  1,000       1,000     100.0%
+4      1      1,939  1,000       999       99.9%
+4      2      1,797  1,000       984       98.4%
+4      3      1,620  1,000       985       98.5%
+4      4      1,633  1,000       961       96.1%
+=====  =====  =====  ==========  ========  =======
 
 Analyzer size
 -------------
@@ -2264,13 +2317,13 @@ words, slot 3 first and slot 0 last, each slot from word 0 to word 63. The
 first slot in this order that is committed and good is decoded into the
 staging register, and older slots are read only to learn whether they are
 blank. A committed slot is good when its header has format 0x01, reserved
-bits 0, a length of ``3*n + 2`` with n at most 16, and a CRC word that
-matches. After the last read the staging register is shifted into the chain,
-and in the next cycle every segment updates and ``ready`` (``ready_o`` of
-the repair unit and the ``fuse.ready`` status field) rises. When no slot was
-loaded the chain is shifted all the same, but the segments keep their
-cleared values. The repair unit
-reports busy during the load, so a run until then is refused with both
+bits 0, a length of ``3*n + 2`` with n at most 16, and a CRC word whose bits
+15:0 hold the CRC and whose bits 31:16 are 0. After the last read the
+staging register is shifted into the chain, and in the next cycle every
+segment updates and ``ready`` (``ready_o`` of the repair unit and the
+``fuse.ready`` status field) rises. When no slot was loaded the chain is
+shifted all the same, but the segments keep their cleared values. The repair
+unit reports busy during the load, so a run until then is refused with both
 KZ_ERR_START_NOT_READY and KZ_ERR_START_BUSY.
 
 The cases below decide the result of a load.
