@@ -399,3 +399,43 @@ way as the earlier parts. The findings are listed below.
      - KZ_FUSE_PGM during a ROM session is refused with
        KZ_ERR_FUSE_REFUSED and no OTP access, as during any run.
      - ``rom_fuse_pgm_refused``
+
+Wrapper crossings
+=================
+
+A review of the RTL of the wrapper serial port found the two faults below in
+its clock domain crossings. Both occur at legal inputs, and simulation with
+ideal synchronizers does not show them. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 33
+     - ``wrstn_i`` cleared the ``clk_i`` halves of the command, view,
+       prefetch and ring-access crossings at any instant, while their
+       outputs fed registers that only ``rst_ni`` clears. A wrapper reset
+       in the cycle of a record pop could leave the FIFO read pointer and
+       count apart, and one in the cycle of a command or microcode write
+       could load part of it.
+     - high
+     - The ``wrstn_i`` term of the ``clk_i`` crossing reset passes
+       ``kz_crossing_rst_sync`` (pulse hold and two-stage synchronizer), so
+       it is asserted and released at a ``clk_i`` edge and timed.
+       ``rst_ni`` still clears at once.
+     - TESTS33
+   * - 34
+     - The serial and ring bits of the WIR crossed as two independent
+       synchronizer bits. On a WIR update between WS_BYPASS and
+       WS_INTEST_RING one bit could resolve a cycle before the other, and
+       every slot showed external test for one cycle.
+     - medium
+     - ``kz_wsp_wbr`` takes the synchronized pair only after two equal
+       samples, so only the modes of the old and the new instruction are
+       acted on.
+     - TESTS34

@@ -385,7 +385,7 @@ and follows from the memory geometry as given in section External test.
 Updates that send a command
 ---------------------------
 
-An update of KZ_RUN with a non-zero code, an update of KZ_UCODE with the
+An update of KZ_RUN with a code from 1 to 6, an update of KZ_UCODE with the
 write bit set and every WIR update with code 0x0, also while WS_BYPASS is
 current, each send one command to the ``clk_i`` domain. Commands are
 delivered in order, and each arrives in the ``clk_i`` domain within 7
