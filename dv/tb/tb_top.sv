@@ -663,6 +663,7 @@ module tb_top;
   `include "gap_tests.svh"
   `include "mp_kinds_tests.svh"
   `include "rom_tests.svh"
+  `include "reset_tests.svh"
 
   // One out-of-line function per group, so that no group is compiled into
   // the dispatch process
@@ -810,6 +811,7 @@ module tb_top;
     if (!known) dispatch_tmctl(test_name, known);
     if (!known) dispatch_gap(test_name, known);
     if (!known) dispatch_rom(test_name, known);
+    if (!known) dispatch_reset(test_name, known);
     if (!known) end_test($sformatf("unknown test %s", test_name));
     end_test();
   end
