@@ -1519,9 +1519,10 @@ of section 2.
 ==============================================  ===============================================
 Event                                           Cells clocked by the new source
 ==============================================  ===============================================
-WIR update to WS_EXTEST or WS_INTEST_RING,      WRCK from the 8th rising WRCK edge after the
-no run busy                                     UpdateWR edge
-The same update while a run is busy             WRCK from the 32nd rising WRCK edge
+WIR update to WS_EXTEST or WS_INTEST_RING,      WRCK at the latest from the 8th rising WRCK
+no run busy                                     edge after the UpdateWR edge
+The same update while a run is busy             WRCK at the latest from the 32nd rising WRCK
+                                                edge
 WIR update to any other instruction             ``clk_i`` within 8 WRCK cycles
 ``wrstn_i`` asserted                            ``clk_i`` within 8 ``clk_i`` cycles, also with
                                                 WRCK stopped
@@ -1529,9 +1530,10 @@ WIR update to any other instruction             ``clk_i`` within 8 WRCK cycles
                                                 WIR update if the instruction is still current
 ==============================================  ===============================================
 
-CaptureWR, ShiftWR and UpdateWR that come before the cells are clocked by
-WRCK have no effect, and WSO is 0 while the chain is selected but not on
-WRCK. A run is
+The times are upper bounds, and the switch can come earlier. CaptureWR,
+ShiftWR and UpdateWR that come before the cells are clocked by WRCK have no
+effect, and WSO is 0 while the chain is selected but not on WRCK, so the
+tester starts to scan from the edges given above. A run is
 refused with KZ_ERR_START_NOT_READY until the mux reports ``clk_i`` again, so
 a RUN update should follow the WIR update that leaves the mode by at least 8
 WRCK cycles. If WRCK stops before the mux has returned, a run is refused
