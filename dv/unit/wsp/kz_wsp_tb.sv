@@ -206,6 +206,11 @@ module kz_wsp_tb;
     end
   end
 
+  // Rises of any width, also one that the crossing reset clears at its edge
+  int pop_rises = 0;
+
+  always @(posedge rec_pop) pop_rises++;
+
   function automatic kz_record_t make_record(input int seq);
     kz_record_t r;
     r          = '0;
@@ -562,6 +567,26 @@ module kz_wsp_tb;
     wrstn = 1;
     idle(4);
     setup_model = '0;
+  endtask
+
+  // Holds the first stage of the clk_i crossing reset high for one more clk_i
+  // edge after wrstn_i falls, as when that stage resolves late, so the reset
+  // is asserted at the third edge instead of the second. Forced as in
+  // skew_mode below.
+  int late_edges;
+
+  task automatic late_crossing_reset();
+    @(posedge clk);
+    #(clk_half / 2);
+    force dut.u_clk_crossing_rst_sync.stage_q = 2'b11;
+    #(clk_half / 4);
+    release dut.u_clk_crossing_rst_sync.stage_q;
+    late_edges = 1;
+    while (dut.u_clk_crossing_rst_sync.rst_no === 1'b1 && late_edges < 8) begin
+      @(posedge clk);
+      late_edges++;
+      #(clk_half / 2);
+    end
   endtask
 
   // Holds one bit of the first mode synchronizer stage at its old value for
@@ -1196,6 +1221,81 @@ module kz_wsp_tb;
       pop_audit = 0;
       $display("wrstn around a record pop: %0d resets, %0d in the pop cycle, %0d records again",
                ResetEdges * ResetPhases, in_pop, repeats);
+    end
+
+    report(section, errors_before);
+
+    // Wrapper reset between capture and update with the clk_i crossing reset
+    // a cycle late. The cleared acknowledge of the WRCK half ends the busy
+    // state of a second offer a cycle before that reset, and the record must
+    // not pop, not even for a pulse that the reset cuts at its edge.
+    section = "wrstn before a confirm, crossing reset late";
+    errors_before = errors;
+    begin
+      kz_record_t held;
+      int         early;
+      int         pops_before;
+      int         rises_before;
+      check(fifo.size() == 0, "FIFO empty before the late reset cases");
+      early = 0;
+      for (int first = 0; first < 2; first++) begin
+        for (int phase = 0; phase < 4; phase++) begin
+          int seq;
+          seq = 300 + 8 * first + 2 * phase;
+
+          // Both halves from reset, then one or two offers
+          wrstn = 0;
+          release_wrstn();
+          fifo.push_back(make_record(seq));
+          if (first) fifo.push_back(make_record(seq + 1));
+          load_wir(KZ_WIR_DIAG);
+          idle(8);
+          if (first) begin
+            diag_drain(r, valid);
+            check(valid && r.seq == KZ_SEQ_W'(seq), $sformatf(
+                  "record %0d before the late reset", seq));
+            idle(8);
+          end
+          diag_drain(held, valid, 0);
+          check(valid && held.seq == KZ_SEQ_W'(seq + first), $sformatf(
+                "record %0d captured before the late reset", seq + first));
+          pops_before  = pops;
+          rises_before = pop_rises;
+
+          @(posedge clk);
+          #((phase + 0.5) * 2.0 * clk_half / 4);
+          wrstn = 0;
+          fork
+            late_crossing_reset();
+            begin
+              wait (dut.u_prefetch.busy === 1'b0 || dut.u_clk_crossing_rst_sync.rst_no !== 1'b1);
+              if (dut.u_clk_crossing_rst_sync.rst_no === 1'b1) early++;
+            end
+          join
+          check(late_edges == 3, $sformatf(
+                "crossing reset after %0d clk_i edges, expected 3", late_edges));
+          release_wrstn();
+          idle(8);
+          check(pop_rises == rises_before && pops == pops_before, $sformatf(
+                "record %0d popped without a confirm (%0d rises, %0d pops)",
+                held.seq,
+                pop_rises - rises_before,
+                pops - pops_before
+                ));
+
+          // The same record again, confirmed as usual
+          load_wir(KZ_WIR_DIAG);
+          idle(8);
+          diag_drain(r, valid);
+          check(valid && r == held, $sformatf("record %0d not offered again", held.seq));
+          idle(8);
+          check(pops == pops_before + 1 && fifo.size() == 0, $sformatf(
+                "record %0d popped %0d times after its confirm", held.seq, pops - pops_before));
+        end
+      end
+      check(early == 4, $sformatf("%0d of 8 offers ended busy before the crossing reset", early));
+      $display("wrstn before a confirm, crossing reset late: 8 resets, %0d acknowledged early",
+               early);
     end
 
     report(section, errors_before);
