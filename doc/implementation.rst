@@ -1732,6 +1732,13 @@ was drawn on the ``if (active)`` that loaded the request fields of
 under ``if (primary[p])``, and the row now lands on the ``if (active)`` that
 still loads ``raw`` on port 0, where ``unit/agen`` kills it.
 
+M081 was drawn on the second of two whole lines of its text in
+``kz_wsp_prefetch``, the clear of ``captured_q`` on an update or abandon.
+The ``acknowledged_q`` register of the crossing reset change moved both
+lines down, so that the nearest whole line became the reset branch. The row
+now names the line above its own and is killed by ``unit/wsp`` on its own
+line again.
+
 Multi-port rows
 ---------------
 
@@ -1817,6 +1824,52 @@ section Regression run time, took 14,326 s (33,020 s CPU) and decided every
 row: 65 killed and 5 proved (M029, M059, M061, M075 and M083), none
 survived. Its reference run on ``KZ_PNR_CFG`` passed in 1,165 s.
 
+Crossing reset rows
+-------------------
+
+Rows M106 to M111 were drawn with ``--since`` on the lines that the wrapper
+serial port changed so that ``wrstn_i`` can fall at any instant (section
+Clock domain crossings). The ``wsp`` unit then held 17 such lines, 7 of
+them in control logic, and six rows were drawn, three of them in control
+logic. No row fell on ``kz_wsp_wbr`` or on ``kz_handshake``, whose only
+changed logic line gates two assertions. The rows already on the unit
+(M003, M042, M043, M081, M084 and M085) were run again on the changed RTL.
+Each row of the unit is listed below with its result. The times are wall and
+CPU seconds of one row at a time on 2 cores, with the build cache filled by
+one run of the unmutated bench.
+
+=======  =======  ===================================  ==================================  ===========
+Row      Logic    Fault                                Result                              Time (CPU)
+=======  =======  ===================================  ==================================  ===========
+M106     control  Microcode write whenever the held    Killed by ``unit/wsp``, message     26 s (27 s)
+                  word is one, delivered or not        kind and command with a write
+M107     control  View selection whenever the held     Killed by ``unit/wsp``, unexpected  25 s (26 s)
+                  word is not a ROM selection          view selections
+M108     control  Acknowledge taken at one edge        Killed by ``unit/wsp`` after a new  22 s (23 s)
+                                                       case, see Survivors
+M109     data     Programming request whenever the     Killed by ``unit/wsp``, fuse        19 s (21 s)
+                  held word is one, delivered or not   request count
+M110     data     Acknowledge whenever the handshake   Killed by ``wsp_pop_empty_a``       6 s (8 s)
+                  is idle, with no record offered
+M111     data     Crossing reset hold cleared only by  Killed by ``a_ring_src`` of         24 s (37 s)
+                  both resets together                 ``kz_handshake_props``
+M003     data     Command send of bypass and run       Killed by ``unit/wsp``, missing     34 s (51 s)
+                  ``||`` to ``&&``                     and wrong commands
+M042     control  Destination take negated             Killed by ``wsp_snapshot_step_a``   8 s (10 s)
+                                                       in ``unit/wsp``
+M043     data     Source accept ``&&`` to ``||``       Killed by ``unit/handshake``        1 s (1 s)
+M081     control  Record confirm flag set on an        Killed by ``unit/wsp``, record      18 s (20 s)
+                  update or abandon                    order
+M084     control  ROM view valid ``&&`` to ``||``      Killed by ``unit/wsp``, KZ_ROM_SIG  23 s (25 s)
+                                                       valid bit
+M085     data     Repair and OTP view select ``||``    Killed by ``unit/wsp``, selection   21 s (24 s)
+                  to ``&&``                            from KZ_FUSE_PGM
+=======  =======  ===================================  ==================================  ===========
+
+The twelve rows took 230 s of wall time and 273 s of CPU in all. M108
+survived its first run and is killed by the case added for it. The other
+five new rows were killed in their first run.
+
 Survivors
 ---------
 
@@ -1843,12 +1896,15 @@ M059     ``raw`` of ``kz_agen`` set on    Proved, ``equiv/kz_agen``
 M061     Widened ``comp_entry`` select    Proved, ``equiv/kz_collar``
 M066     Transparent write data of ports  Killed by ``tm_cminus_16``
          1 to 3 in ``kz_slot``
-M080     UCODE_COMP window of ``kz_apb``  Survives, see below
+M080     UCODE_COMP window of ``kz_apb``  Killed by ``apb_pslverr``
          one word longer
 M081     Record confirm flag of           Killed by ``unit/wsp``
          ``kz_wsp_prefetch``
 M083     Companion fail return stage of   Proved, ``equiv/kz_bus``
          ``kz_bus`` past the shift
+M108     Acknowledge of                   Killed by ``unit/wsp``
+         ``kz_wsp_prefetch`` taken at
+         one edge
 =======  ===============================  ====================================
 
 M041 reads a bit outside the two-flop vector. Verilator folds a constant
@@ -1882,8 +1938,8 @@ test that passes on ``KZ_PNR_CFG`` without a fault touches that word.
 ``apb_pslverr`` probes it only by chance, and ``apb_soft_repair``, which
 reads every REPAIR word, fails there. A fixed probe of 0x300 in
 ``apb_pslverr`` passes without the fault and kills the row, because the
-write to the read-only word then gets no ``PSLVERR``. Until that probe is
-part of the test, the row survives and ``make mutants`` fails.
+write to the read-only word then gets no ``PSLVERR``. That probe is now part
+of the fixed list of ``apb_pslverr``.
 
 M081 sets the record confirm flag of ``kz_wsp_prefetch`` on an update or an
 abandoned capture instead of clearing it. The flag is loaded again by every
@@ -1892,10 +1948,25 @@ KZ_DIAG capture, and every update of the drawn bench followed one. A case of
 once after a KZ_DIAG capture abandoned by a WIR scan, and checks that no
 record is popped in either.
 
+M108 keeps ``acknowledged_q`` of ``kz_wsp_prefetch`` high, so a record pops
+when the acknowledge has been seen at one edge. The clear of the WRCK half
+ends the busy state of every second offer, and the drawn bench asserts the
+``clk_i`` crossing reset at the same edge as the cleared acknowledge arrives,
+so the row survived. A case of ``unit/wsp`` now holds the first stage of
+that reset for one more edge, the 3-edge case of section Clock domain
+crossings, and resets the wrapper between capture and update. With the
+fault, ``rec_pop_o`` rises at the edge where the crossing reset clears it,
+a pulse of no width in simulation that no FIFO edge samples. The case counts
+every rise of ``rec_pop_o`` and fails on one without a confirm, in 4 of its
+8 resets at each clock ratio. Without the fault it passes.
+
 No row is waived.
 
-The table holds 69 rows. Of the 25 rows from M057 on, 21 are killed, 3 are
-proved (M059, M061 and M083) and M080 survives.
+The table holds 93 rows, all run at least once. The last run of the whole
+table, on the tree before the crossing reset change, decided its 87 rows
+(78 killed, 9 proved), and the six rows drawn since are killed. That gives
+84 killed, 9 proved and none waived. The whole table was not run again on
+the changed tree, only the 12 rows of the ``wsp`` unit.
 
 Coverage
 ========
