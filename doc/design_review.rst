@@ -427,8 +427,14 @@ ideal synchronizers does not show them. The findings are listed below.
      - The ``wrstn_i`` term of the ``clk_i`` crossing reset passes
        ``kz_crossing_rst_sync`` (pulse hold and two-stage synchronizer), so
        it is asserted and released at a ``clk_i`` edge and timed.
-       ``rst_ni`` still clears at once.
-     - TESTS33
+       ``rst_ni`` still clears at once. Commands and selections are
+       delivered two cycles after the take and a pop needs the acknowledge
+       at two edges, so a word zeroed or a toggle made by the WRCK clear is
+       cancelled first. The ring access is reset by ``rst_ni`` alone.
+     - ``dv/unit/wsp`` (``wrstn_i`` swept over 12 phases and 6 cycles
+       around a pop, a KZ_RUN and a KZ_UCODE delivery, with a check that
+       every listed output changes only at rising ``clk_i`` edges),
+       ``reset_wrstn_pop``, ``reset_wrstn_command``TESTS33
    * - 34
      - The serial and ring bits of the WIR crossed as two independent
        synchronizer bits. On a WIR update between WS_BYPASS and
@@ -438,4 +444,6 @@ ideal synchronizers does not show them. The findings are listed below.
      - ``kz_wsp_wbr`` takes the synchronized pair only after two equal
        samples, so only the modes of the old and the new instruction are
        acted on.
-     - TESTS34
+     - ``dv/unit/wsp`` (each synchronizer bit held back one cycle, every
+       direction between WS_BYPASS, WS_EXTEST and WS_INTEST_RING),
+       ``reset_wir_modes``TESTS34
