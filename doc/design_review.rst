@@ -434,7 +434,7 @@ ideal synchronizers does not show them. The findings are listed below.
      - ``dv/unit/wsp`` (``wrstn_i`` swept over 12 phases and 6 cycles
        around a pop, a KZ_RUN and a KZ_UCODE delivery, with a check that
        every listed output changes only at rising ``clk_i`` edges),
-       ``reset_wrstn_pop``, ``reset_wrstn_command``TESTS33
+       ``reset_wrstn_pop``, ``reset_wrstn_command``
    * - 34
      - The serial and ring bits of the WIR crossed as two independent
        synchronizer bits. On a WIR update between WS_BYPASS and
@@ -446,4 +446,4 @@ ideal synchronizers does not show them. The findings are listed below.
        acted on.
      - ``dv/unit/wsp`` (each synchronizer bit held back one cycle, every
        direction between WS_BYPASS, WS_EXTEST and WS_INTEST_RING),
-       ``reset_wir_modes``TESTS34
+       ``reset_wir_modes``
