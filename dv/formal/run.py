@@ -47,11 +47,13 @@ def proofs(files):
             problems.append(f"{sby.name}: mode is not prove")
         if not engines or not all(line.startswith(PROOF_ENGINES) for line in engines):
             problems.append(f"{sby.name}: engine is not smtbmc or abc pdr")
-        engine = "k-induction" if engines and engines[0].startswith("smtbmc") else "pdr"
-        depth = options.get("depth", "20")
+        if engines and engines[0].startswith("smtbmc"):
+            engine = f"k-induction, depth {options.get('depth', '20')}"
+        else:
+            engine = "pdr"
         for task in parts.get("tasks", []) or [None]:
             name = sby.stem if task is None else f"{sby.stem}_{task}"
-            found.append((name, sby, task, engine, depth))
+            found.append((name, sby, task, engine))
     return found, problems
 
 
@@ -74,7 +76,8 @@ def run_proof(name, sby, task, workdir):
     seconds = time.monotonic() - start
     (workdir / f"{name}.log").write_text(output)
 
-    # Only an explicit full proof counts, anything else is a failure
+    # Only an explicit full proof counts, anything else is a failure. SBY
+    # reports the pdr result in capitals.
     if code is None:
         return "TIMEOUT", seconds
     done = re.search(r"DONE \((\w+), rc=(\d+)\)", output)
@@ -82,7 +85,7 @@ def run_proof(name, sby, task, workdir):
         return "ERROR", seconds
     status = done.group(1)
     proved = ("successful proof by k-induction" in output or
-              re.search(r"engine_\d+ \(abc pdr\) returned pass", output))
+              re.search(r"engine_\d+ \(abc pdr\) returned PASS", output))
     if status == "PASS" and code == 0 and proved:
         return "PASS", seconds
     if status == "PASS":
@@ -125,10 +128,9 @@ def main():
 
     passed = 0
     failed = len(problems)
-    for name, sby, task, engine, depth in found:
+    for name, sby, task, engine in found:
         status, seconds = run_proof(name, sby, task, workdir)
-        print(f"formal: {name:<26} {status:<8} {seconds:6.0f} s  {engine}, depth {depth}",
-              flush=True)
+        print(f"formal: {name:<26} {status:<8} {seconds:6.0f} s  {engine}", flush=True)
         if status == "PASS":
             passed += 1
         else:
