@@ -22,6 +22,16 @@ proc figure {name value} {
   lappend ::figures $name $value
 }
 
+# A slack is judged before rounding, so that -0.0004 ns is not read as 0
+set negative {}
+
+proc slack_figure {name value} {
+  figure $name [format "%.3f" $value]
+  if {$value < 0} {
+    lappend ::negative "$name ([format %.4f $value])"
+  }
+}
+
 proc read_text {path} {
   if {![file readable $path]} {
     lappend ::missing $path
@@ -106,9 +116,9 @@ if {[llength $missing] == 0} {
 
   # Timing per corner
   foreach corner {slow fast} {
-    figure setup_wns_${corner}_ns [format "%.3f" [worst_slack -corner $corner -max]]
+    slack_figure setup_wns_${corner}_ns [worst_slack -corner $corner -max]
     figure setup_tns_${corner}_ns [format "%.3f" [total_negative_slack -corner $corner -max]]
-    figure hold_wns_${corner}_ns  [format "%.3f" [worst_slack -corner $corner -min]]
+    slack_figure hold_wns_${corner}_ns [worst_slack -corner $corner -min]
     figure hold_tns_${corner}_ns  [format "%.3f" [total_negative_slack -corner $corner -min]]
   }
   # Worst slack per clock, named after the capture clock of the path group. A
@@ -126,8 +136,8 @@ if {[llength $missing] == 0} {
         set paths [find_timing_paths -corner $corner -path_delay $delay \
                        -path_group $clock -group_path_count 1]
         if {[llength $paths] > 0} {
-          figure ${kind}_wns_${corner}_${clock}_ns \
-              [format "%.3f" [get_property [lindex $paths 0] slack]]
+          slack_figure ${kind}_wns_${corner}_${clock}_ns \
+              [get_property [lindex $paths 0] slack]
         }
       }
     }
@@ -212,11 +222,12 @@ foreach name $required {
   }
 }
 
+foreach item $negative {
+  puts "pnr: $item is negative"
+  set status 1
+}
+
 foreach {name value} $figures {
-  if {[string match {*_wns_*} $name] && $value < 0} {
-    puts "pnr: $name is negative ($value)"
-    set status 1
-  }
   if {[string match {*violations} $name] && $value != 0} {
     puts "pnr: $name is $value"
     set status 1

@@ -229,7 +229,11 @@ module kz_apb
   logic                                     command_write;
   logic                                     refused;
 
-  assign strobe = psel_i && penable_i && req_valid_q;
+  // APB3 always follows a setup phase with an access phase, so the first
+  // access cycle is known from the registered setup alone. PSEL and PENABLE
+  // are left out of the strobe to keep the input pins off the long paths
+  // into the scheduler.
+  assign strobe = req_valid_q;
   assign write = strobe && req_write_q;
 
   assign read_only = !(req_reg_q inside {REG_CTRL, REG_SETUP, REG_PAUSE, REG_IRQ_STATUS,
@@ -493,6 +497,7 @@ module kz_apb
   // Assertions
   // ---------------------------------------------------------------------------
   `KZ_ASSERT(a_access_after_setup, !(psel_i && penable_i) || $past(psel_i), clk_i, rst_ni)
+  `KZ_ASSUME(a_setup_then_access, !req_valid_q || (psel_i && penable_i), clk_i, rst_ni)
   `KZ_ASSERT(a_wait_state, !strobe || !pready_o, clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_error_data, pslverr_o && (prdata_o != '0), clk_i, rst_ni)
   `KZ_ASSERT_NEVER(a_cmd_and_ucode, cmd_valid_o && ucode_we_o, clk_i, rst_ni)
