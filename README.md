@@ -38,7 +38,10 @@ complete are listed under known issues.
   the KZ_SETUP, KZ_RUN, KZ_STATUS, KZ_DIAG, KZ_UCODE, KZ_REPAIR, KZ_FUSE_PGM,
   KZ_FUSE_READ and KZ_ROM_SIG instructions. Every crossing that holds a
   word (commands, views, status, fail records and ROM signatures) uses one
-  toggle handshake module, `kz_handshake`.
+  toggle handshake module, `kz_handshake`. A wrapper reset clears the
+  `clk_i` side of the crossings at a `clk_i` edge, and the WIR mode bits
+  cross as one pair, so neither shows an intermediate state to the logic
+  that only `rst_ni` resets.
 - APB3 slave with one wait state and registered PREADY, PSLVERR and PRDATA,
   a level interrupt for done and errors, functional lockout of the memories
   under test, and a C register header in `sw/kz_regs.h`.
@@ -191,12 +194,14 @@ that fail, each with its reason.
 | BIRA rates of memory 3 outside CI | `make bira-rates` measures the rates on the geometry of memory 3 in a run of its own, because it took 1,213 s on the shared machine with its build (863 s of simulation, 696 s of processor time) and the CI run has no room for it on two cores. It is not part of `make test` or `.ci/run`. |
 | BIRA rate against a physical allocator | Against an allocator that may use a faulty spare row whose failing bits the chosen columns cover, six pairs with three or four spare rows reach 91.96% to 94.87% (`make test`, `dv/unit/bira`). The specification counts a faulty spare as unusable. |
 | Soft repair loads the chain in parallel | Power-up loads and burns shift the repair chain, but a soft repair captures the new values into the shift stages of the chain in one cycle and then updates the locked memories. A shift of the whole chain would hold the repair pins back by 554 cycles, while the specification lets them change in the second cycle after the request. |
-| Formal proof limits | Each harness applies reset only at the start, the handshake proofs treat synchronizer flops as ideal, two planner checks (`a_plan_late`, `a_session_empty`) and two record checks of `kz_diag_record` (`a_comp_kind`, `a_comp_step_range`, which check the context that the sequencer and the address generator send with an op) run in simulation only. The `rtl/wsp` wrappers around `kz_handshake`, `kz_bira` apart from `kz_bira_sub` and `kz_bira_spares`, and `kz_agen` are covered by simulation only, and so is `kz_collar` apart from its ROM signature, tested and fail bits (`kz_rom`). The MISR of a transparent pass, the base register and the transparent verdict are checked by the slot bench and the top-level tests only. The polynomial that `kz_rom` checks the MISR against comes from the same table as the RTL's. |
+| Formal proof limits | Each harness applies reset only at the start, except `kz_wsp_reset`, whose wrapper reset falls at any step. The handshake proofs treat synchronizer flops as ideal. `kz_wsp_reset` lets a synchronizer bit resolve one edge late, but not the first stage of `kz_crossing_rst_sync`, and it covers WRCK at 4 to 6 `clk_i` periods, not the 2:1 ratio that the specification allows. Further, two planner checks (`a_plan_late`, `a_session_empty`) and two record checks of `kz_diag_record` (`a_comp_kind`, `a_comp_step_range`, which check the context that the sequencer and the address generator send with an op) run in simulation only. The `rtl/wsp` wrappers around `kz_handshake`, `kz_bira` apart from `kz_bira_sub` and `kz_bira_spares`, and `kz_agen` are covered by simulation only, and so is `kz_collar` apart from its ROM signature, tested and fail bits (`kz_rom`). The MISR of a transparent pass, the base register and the transparent verdict are checked by the slot bench and the top-level tests only. The polynomial that `kz_rom` checks the MISR against comes from the same table as the RTL's. |
 | Status snapshot area | `kz_wsp` holds the status three times (the `clk_i` snapshot, the WRCK holding register and the shift stage), 744 bits in version 1.3 with the ROM tested mask and `rom_session`, and 3,376 flops of `kz_wsp` in the `make synth` run of the multi-port tree (727 bits). Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. |
 | Status age margin | At a `clk_i` to WRCK ratio of 2 the status capture age is bounded by 7.5 WRCK cycles against the 8 allowed, and a synchronizer that resolves late adds about 1.5 more. At 80 and 20 MHz the bound holds with margin. |
 | Counter saturation at top level | No top-level test saturates a 27-bit fail counter, because one run on the default cluster gives a memory at most about 12.2 million failing reads (memory 1), against 134,217,727. Saturation is checked in the diagnosis unit bench, and the bin is listed in `dv/cov/known_misses.txt`. |
 | External test cells of ports 1 to 3 in the older tests | The single-instance `extest_` tests and the ring check of the transparent control tests set and check the cells of port 0 only. Ports 1 to 3 are covered by `mp_extest_ports`, `mp_ring_conflict` and the chain test `extest_chain`. |
 | First-session figure | The block does not show the cycle at which a run starts, so `march_session_16` bounds the end of session 0 from above (the run total less the distance between the last operations of sessions 0 and 1) instead of measuring it. |
+| Reference model, spare-region depth | The reference model treats a RAM without spare rows as idle in a spare-region run and gives such a session a depth of 0, while the specification and the RTL count that RAM as one word toward n. A spare-region session that holds only such RAMs would be predicted with no issue cycle. This was found by reading the model, and no test runs such a session. |
+| Runt pulses under a wrapper reset | When a synchronizer resolves late, a command, selection or pop that the WRCK clear started can be registered on `clk_i` at the edge at which the crossing reset asserts and is then cleared a fraction of a cycle later. The delayed deliveries and the two-edge confirm keep such a pulse inside the crossing, and no register outside it samples one. This rests on reasoning and on the unit bench's forced late synchronizer case, not on a gate-level run with timing. |
 | Mutant draw rules | `draw.py` never draws a line in a reset branch, so no row changes a reset value. Wrong reset values are caught only by the tests, the X checks of the assertions and the gate-level reset check. |
 | Mutant equivalence proofs | `equiv/<module>` proves a mutated module equal to the tree's by pairing flops and nets by name (Yosys `equiv_simple`), with X read as 0, from the first clock edge on. It takes only a module with one clock edge whose parameters its table gives per memory or per cluster of the two tops, compares no RTL assertions and says nothing about the power-up state before the first edge or about a cluster the repository does not build. Six rows (M029, M061, M088, M092, M095, M100) rest on it. |
 | Test build optimization | The design and monitor C++ of the testbenches is built at -O1, and the files that hold only test tasks without optimization, because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). The construct has not been found. |
