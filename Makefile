@@ -11,7 +11,7 @@ WAIVERS  := rtl/lint/kz_top.vlt
 BUILD    := build
 
 .PHONY: lint rom-table-check format format-check format-tool elab test coverage coverage-report coverage-toggle \
-        mutants formal synth pnr pnr-units gls bira-rates \
+        mutants formal formal-words synth pnr pnr-units gls bira-rates \
         filelist-check clean
 
 # -----------------------------------------------------------------------------
@@ -128,6 +128,10 @@ mutants:
 # -----------------------------------------------------------------------------
 formal:
 	python3 dv/formal/run.py --build $(BUILD)
+
+# The word checks of the wrapper reset proof, outside CI for their run time
+formal-words:
+	python3 dv/formal/run.py --build $(BUILD) --slow
 
 # -----------------------------------------------------------------------------
 # Synthesis and slow-corner timing

@@ -16,6 +16,10 @@ HERE = Path(__file__).resolve().parent
 TOOLS = ("sby", "yosys", "yosys-smtbmc", "yices-smt2")
 TIMEOUT = 1800
 
+# Proofs that take too long for every CI run. make formal names them as not
+# run, with the reason, and make formal-words runs them.
+SLOW = {"kz_wsp_reset_words": "three pdr tasks of 11 to 15 minutes each"}
+
 # Engines that give a full proof, never a bounded check alone
 PROOF_ENGINES = ("smtbmc", "abc pdr")
 
@@ -99,7 +103,8 @@ def run_proof(name, sby, task, workdir):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build", help="work folder")
-    parser.add_argument("names", nargs="*", help="proofs to run, all by default")
+    parser.add_argument("--slow", action="store_true", help="run the slow proofs alone")
+    parser.add_argument("names", nargs="*", help="proofs to run, all but the slow ones by default")
     args = parser.parse_args()
 
     missing = [tool for tool in TOOLS if shutil.which(tool) is None]
@@ -118,6 +123,13 @@ def main():
         unknown = set(args.names) - {name for name, *_ in found}
         problems += [f"{name}: no such proof" for name in sorted(unknown)]
         found = [entry for entry in found if entry[0] in args.names]
+    elif args.slow:
+        found = [entry for entry in found if entry[1].stem in SLOW]
+    else:
+        for name, sby, *_ in found:
+            if sby.stem in SLOW:
+                print(f"formal: {name:<26} not run, {SLOW[sby.stem]} (make formal-words)")
+        found = [entry for entry in found if entry[1].stem not in SLOW]
     for problem in problems:
         print(f"formal: {problem}")
     if not found:
