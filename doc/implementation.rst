@@ -1185,11 +1185,13 @@ Proof runs
 
 ``make formal`` runs every ``.sby`` file of ``dv/formal`` one after the other
 through ``dv/formal/run.py``. It prints one line per proof with its result,
-run time, engine and depth, and closes with ``formal: N passed, N failed``.
-Every proof uses ``mode prove``, which is k-induction with the smtbmc engine
-and Yices here, so a bounded check alone never passes. The runner refuses a
-file with another mode or engine. The target fails in each of the
-cases below.
+run time and engine, with the depth for k-induction, and closes with
+``formal: N passed, N failed``. Every proof uses ``mode prove``, so a bounded
+check alone never passes. The engine is k-induction with smtbmc and Yices,
+except for ``kz_wsp_reset``, which uses the PDR engine of ABC (``abc pdr``).
+The runner refuses a file with another mode or engine, and counts a proof only
+when SBY reports a successful k-induction or a PASS returned by ``abc pdr``.
+The target fails in each of the cases below.
 
 - A proof fails, stays undecided or runs longer than 30 minutes.
 - The result line of a proof is missing or cannot be read.
@@ -1198,14 +1200,46 @@ cases below.
 
 The work folders are placed in ``$(BUILD)/formal``. Every harness applies
 reset in the first cycle only and leaves all other inputs free, except where
-an assumption is listed. A reset during operation is therefore not covered.
+an assumption is listed. A reset during operation is therefore not covered,
+apart from the wrapper reset in ``kz_wsp_reset``.
 
-The handshake proofs use ``multiclock on``. The model in
+The handshake proofs and ``kz_wsp_reset`` use ``multiclock on``. The model in
 ``dv/formal/kz_formal_clocks.v`` toggles ``clk_i`` on every global step and
 holds each WRCK phase for four to six steps, which is WRCK at 20 MHz against
 ``clk_i`` at 80 MHz in any phase. Reset ends after the first rising edge of
-both clocks. Synchronizer flops are ideal in
-this model, so a capture that resolves one cycle late is not covered.
+both clocks. Synchronizer flops are ideal in the handshake proofs, so a
+capture that resolves one cycle late is covered by ``kz_wsp_reset`` alone.
+
+Wrapper reset proof
+-------------------
+
+The proof ``kz_wsp_reset`` (``dv/formal/kz_wsp_reset.sby``) checks the
+crossings of ``kz_wsp`` while ``wrstn_i`` is asserted and released at any
+time. The harness ``kz_wsp_reset_formal`` holds ``kz_wsp_cmd``,
+``kz_wsp_view`` and ``kz_wsp_prefetch``, and ``kz_wsp_reset_wbr_formal``
+holds ``kz_wsp_wbr``. Both build the resets as ``kz_wsp`` does, the ring
+access of ``kz_wsp_wbr`` included, which is reset by a ``kz_rst_sync`` of
+``rst_ni`` on WRCK and by the ``rst_ni`` reset of ``clk_i``. ``rst_ni`` ends
+once after the start and stays high, and ``wrstn_i`` is free in every global
+step. The record FIFO is a model whose head moves only at a pop and carries
+the next sequence number. The status mailbox and the WIR are not part of the
+proof, and the WIR mode is a register of the harness.
+
+``dv/formal/kz_sync_meta.sv`` is read in place of ``kz_sync``. Each bit
+enters the first stage through ``kz_sync_meta_step``, which may pass the
+value of the global step before an edge instead of the new one when the input
+changed in that step. The bits of one word can therefore resolve a cycle
+apart. A change one step (half a ``clk_i`` period) older always resolves.
+The model has the limits below.
+
+- The first stage of ``kz_rst_sync`` and ``kz_crossing_rst_sync`` is ideal.
+  A reset that a late first stage asserts or releases one edge later than
+  the model does is not covered, such as a ``clk_i`` crossing reset that
+  asserts at the third edge after a ``wrstn_i`` fall.
+- The WRCK period is 4 to 6 ``clk_i`` periods. Other clock ratios are not
+  covered.
+- The tester keeps the rules listed for ``kz_wsp_reset`` in section
+  Assumptions and limits.
 
 Proof results
 -------------
@@ -1409,6 +1443,48 @@ in clock cycles, or in global steps for the handshake.
      - k-induction
      - 8
      - 9 and 8
+   * - ``kz_wsp_reset`` (edges)
+     - ``kz_wsp_cmd``, ``kz_wsp_view`` and ``kz_wsp_prefetch``, late
+       synchronizer bits, ``wrstn_i`` free
+     - The pop, command, setup, microcode and view outputs change only at
+       rising ``clk_i`` edges.
+     - PDR
+     - n/a
+     - 3
+   * - ``kz_wsp_reset`` (sent)
+     - As above
+     - No command, microcode write or selection is delivered without a send,
+       and at most one of each is outstanding. The RTL assertions of
+       ``kz_wsp_cmd`` and ``kz_wsp_view`` hold.
+     - PDR
+     - n/a
+     - 97
+   * - ``kz_wsp_reset`` (drain)
+     - As above
+     - Pops never exceed confirms, where a wrapper reset may drop a confirm
+       that has not popped, and each pop removes the record whose sequence
+       number was confirmed. The RTL assertions of ``kz_wsp_prefetch`` hold.
+     - PDR
+     - n/a
+     - 165
+   * - ``kz_wsp_reset`` (words)
+     - As above, one task each for commands, microcode writes and
+       selections
+     - Each delivered command with its setup, microcode write, programming
+       request and view selection equals the last word sent. The ROM
+       selection register is not compared.
+     - PDR
+     - n/a
+     - 679, 318 and 22
+   * - ``kz_wsp_reset`` (modes)
+     - ``kz_wsp_wbr``, late synchronizer bits, ``wrstn_i`` free
+     - The WIR mode outputs show only a mode that the WIR held within the
+       last 8 ``clk_i`` edges, and change only at rising ``clk_i`` edges.
+       The RTL assertions of ``kz_wsp_wbr`` and ``kz_clk_mux`` hold, except
+       ``clk_mux_both_a``.
+     - PDR
+     - n/a
+     - 6
 
 The multi-port rows were measured by one ``make formal`` run of the
 multi-port tree on the shared machine, where all 20 proofs took 281 s of
@@ -1424,6 +1500,13 @@ merged ROM tree, ``dv/formal/run.py`` proved ``kz_diag``,
 tasks again. The analyzer, fuse, handshake and ``kz_slot_ports`` proofs were
 not run there.
 ``make formal`` was not run on any of these trees as a whole.
+
+The ``kz_wsp_reset`` rows come from one ``python3 dv/formal/run.py`` run of
+all 32 proofs on the tree with the two-cycle delivery of ``kz_wsp_cmd`` and
+``kz_wsp_view``, one proof at a time on the shared machine. Every proof
+passed, in 1,398 s of proof time, of which ``kz_wsp_reset`` took 1,290 s.
+The three word tasks were one task before, and that task did not finish
+within the 30 minutes of the runner.
 
 Order strings are written from position 0, as in the Sub-analyzers section
 of the Konstanz-MBIST Interface Specification.
@@ -1468,6 +1551,17 @@ simulation wherever the unit runs.
    * - ``kz_fuse``
      - The OTP raises busy in the cycle after a request and never without
        one. Busy may still be high when a reset ends.
+   * - ``kz_wsp_reset``
+     - Updates that send a command or microcode write are at least 4 WRCK
+       cycles apart, and so are updates that send a selection. A selection
+       is never both a programming request and a ROM selection. Capture,
+       update and abandon of KZ_DIAG come one at a time.
+   * - ``kz_wsp_reset`` (modes)
+     - The WIR holds WS_BYPASS, WS_EXTEST, WS_INTEST_RING or an instruction
+       decoded as WS_BYPASS. Instruction and data register updates are at
+       least 4 WRCK cycles apart, and a capture or shift waits as long after
+       either. Capture, shift and update come one at a time. No run starts
+       while the boundary cells are on WRCK.
 
 The slot proof treats ``kz_agen``, ``kz_collar`` and ``kz_bira`` as black
 boxes, so the test request is free. ``kz_sched_plan`` is part of the
@@ -1478,9 +1572,20 @@ guarantee. They stay checked in simulation. The fuse proof reads the
 ``rtl/fuse`` files with their own assertions left out, since several of them
 use sequence operators, so only the properties above are proved there.
 
+The rules of ``kz_wsp_reset`` are tester rules and are kept in its harnesses
+only. Simulation checks a send into a busy crossing
+(``wsp_cmd_overrun_a``), a selection of two kinds (``wsp_view_two_kinds_a``)
+and a capture together with a shift (``wsp_capture_shift_a``), but not the
+update spacing itself. ``clk_mux_both_a`` is left out of ``kz_wsp_reset``. A
+WIR update 4 WRCK cycles after the one that raised the boundary register
+select, or a run that held the select back, can drop the select before the
+clock switch has finished, and both clocks are then enabled.
+
 The crossings are proved on ``kz_handshake``, which carries the command,
-microcode, status, view and record words of the serial port. The wrappers
-around it in ``rtl/wsp`` are covered by simulation only.
+microcode, status, view and record words of the serial port.
+``kz_wsp_cmd``, ``kz_wsp_view``, ``kz_wsp_prefetch`` and ``kz_wsp_wbr`` are
+also proved in ``kz_wsp_reset``. ``kz_wsp_mailbox`` and the other units of
+``rtl/wsp`` are covered by simulation only.
 
 Mutants
 =======

@@ -2,7 +2,9 @@
 edges
 sent
 drain
-words
+words_cmd
+words_ucode
+words_select
 modes
 
 [options]
@@ -25,7 +27,11 @@ modes: prep -top kz_wsp_reset_wbr_formal
 edges: chformal -assert -remove c:* c:a_edge_* %d
 sent: chformal -assert -remove c:* c:a_cmd_outstanding c:a_cmd_sent c:a_select_outstanding c:a_select_sent c:u_cmd.* c:u_view.* %u %u %u %u %u %d
 drain: chformal -assert -remove c:* c:a_pop_* c:u_prefetch.* %u %d
-words: chformal -assert -remove c:* c:a_cmd_word c:a_ucode_word c:a_select_word %u %u %d
+# The three word checks take over 30 minutes of pdr as one task and about
+# 17 minutes as three
+words_cmd: chformal -assert -remove c:* c:a_cmd_word %d
+words_ucode: chformal -assert -remove c:* c:a_ucode_word %d
+words_select: chformal -assert -remove c:* c:a_select_word %d
 
 # clk_mux_both_a is not checked here. A WIR update 4 WRCK cycles after the
 # one that raised the select, or a run that held the select back, can drop

@@ -304,9 +304,9 @@ module kz_wsp_reset_formal
   } selection_t;
 
   logic       [1:0] selects_q;
-  logic       [1:0] takes_q;
+  logic       [1:0] select_deliveries_q;
   logic       [1:0] select_outstanding;
-  logic             taken;
+  logic             select_delivered;
   selection_t       selected_q;
 
   always_ff @(posedge wrck_i or negedge rst_n) begin
@@ -319,29 +319,31 @@ module kz_wsp_reset_formal
     end
   end
 
-  // A ROM selection shows only in rom_sel_o, one edge after the take
-  assign taken = u_view.valid;
+  // A ROM selection shows only in rom_sel_o, one edge after the delivery, so
+  // the delivery is taken from the view unit itself
+  assign select_delivered = u_view.deliver;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      takes_q <= '0;
+      select_deliveries_q <= '0;
     end else if (cleared) begin
-      takes_q <= selects_q;
-    end else if (taken) begin
-      takes_q <= takes_q + 1'b1;
+      select_deliveries_q <= selects_q;
+    end else if (select_delivered) begin
+      select_deliveries_q <= select_deliveries_q + 1'b1;
     end
   end
 
-  assign select_outstanding = selects_q - takes_q;
+  assign select_outstanding = selects_q - select_deliveries_q;
 
   `KZ_ASSERT(a_select_outstanding, select_outstanding <= 2'd1, clk_i, rst_n)
-  `KZ_ASSERT(a_select_sent, !taken || select_outstanding == 2'd1, clk_i, rst_n)
+  `KZ_ASSERT(a_select_sent, !select_delivered || select_outstanding == 2'd1, clk_i, rst_n)
+
   logic selection_match;
 
   assign selection_match = fuse_pgm == selected_q.pgm && view_sel == selected_q.view &&
       view_sel_valid == (!selected_q.pgm && !selected_q.rom);
 
-  `KZ_ASSERT(a_select_word, !taken || selection_match, clk_i, rst_n)
+  `KZ_ASSERT(a_select_word, !select_delivered || selection_match, clk_i, rst_n)
 
   // ---------------------------------------------------------------------------
   // Pops only after a confirm

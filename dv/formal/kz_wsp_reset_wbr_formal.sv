@@ -28,6 +28,7 @@ module kz_wsp_reset_wbr_formal
   logic both_rst_n;
   logic wrck_rst_n;
   logic wrck_crossing_rst_n;
+  logic wrck_access_rst_n;
   logic clk_rst_n;
   logic clk_crossing_rst_n;
 
@@ -51,6 +52,12 @@ module kz_wsp_reset_wbr_formal
       .clk_i (wrck_i),
       .rst_ni(both_rst_n),
       .rst_no(wrck_crossing_rst_n)
+  );
+
+  kz_rst_sync u_wrck_access_rst_sync (
+      .clk_i (wrck_i),
+      .rst_ni(rst_n),
+      .rst_no(wrck_access_rst_n)
   );
 
   kz_rst_sync u_clk_rst_sync (
@@ -118,6 +125,7 @@ module kz_wsp_reset_wbr_formal
   kz_wsp_wbr u_wbr (
       .wrck_i             (wrck_i),
       .wrck_rst_ni        (wrck_crossing_rst_n),
+      .wrck_access_rst_ni (wrck_access_rst_n),
       .wir_serial_i       (mode_q[0]),
       .wir_extest_i       (mode_q == MODE_EXTEST),
       .wir_ring_i         (mode_q[1]),
