@@ -3114,6 +3114,70 @@ eight hold delay cells, which the hold repair placed because the input's
 0.5 ns minimum delay arrives ahead of the 1.75 ns clock insertion of the
 decode registers. No feedthrough and no flop-to-output path is among them.
 
+Runs I and J took version 1.3, whose layout cluster holds the ROMs in slots
+9 and 11, with the reset of the ``clk_i`` crossing halves taken through
+``kz_crossing_rst_sync``, the delayed deliveries and the WIR mode pair of
+section Clock domain crossings. A run of an earlier form of that change,
+without the delayed deliveries, was stopped in placement when the unit bench
+of the serial port showed that a wrapper reset could deliver a cleared
+command. Both runs kept the settings of run H and ran with every core while
+the other builds and tests kept to two cores each.
+
+=======================  ====================  ====================
+Stage                    Run I                 Run J
+=======================  ====================  ====================
+Synthesis                191 s, 0.6 GB         256 s, 0.6 GB
+Floorplan                68 s, 0.7 GB          96 s, 0.7 GB
+Placement                708 s, 1.3 GB         752 s, 1.3 GB
+Clock tree synthesis     151 s, 1.1 GB         195 s, 1.1 GB
+Global routing           372 s, 2.3 GB         600 s, 2.3 GB
+Detailed routing         2,339 s, 5.7 GB       2,652 s, 5.6 GB
+Fill                     10 s, 0.7 GB          14 s, 0.7 GB
+Final report             786 s, 5.2 GB         1,312 s, 5.2 GB
+Whole run                1 h 18 min            1 h 39 min
+=======================  ====================  ====================
+
+Detailed routing of run J left 32,279, 6,220, 4,801, 120 and 0 violations
+after its passes, the first antenna repair 368, 36, 25 and 0, and the second
+112, 1 and 0. The figures of both runs are listed below.
+
+=========================================  ==============  ==============
+Figure                                     Run I           Run J
+=========================================  ==============  ==============
+Detailed routing violations                0               0
+Antenna violations, nets and pins          0, 0            0, 0
+Setup WNS, slow corner, ``clk_i``          -0.0004 ns      +0.285 ns
+Setup WNS, slow corner, ``wrck_i``         +1.813 ns       +1.861 ns
+Hold WNS, slow corner, ``clk_i``           +0.231 ns       +0.235 ns
+Hold WNS, slow corner, ``wrck_i``          +0.251 ns       +0.083 ns
+Setup WNS, fast corner, ``clk_i``          +1.192 ns       +1.201 ns
+Setup WNS, fast corner, ``wrck_i``         +3.449 ns       +3.429 ns
+Hold WNS, fast corner, ``clk_i``           +0.053 ns       +0.066 ns
+Hold WNS, fast corner, ``wrck_i``          +0.076 ns       +0.050 ns
+Clock skew, setup and hold                 0.76, 0.48 ns   0.65, 0.45 ns
+Cells (without fill, tap and decap)        90,740          90,158
+Buffers among them                         15,455          15,386
+Flops                                      18,888          18,886
+Core                                       2,312 x 2,310   2,320 x 2,317
+                                           um              um
+Utilization                                33.8 %          33.6 %
+=========================================  ==============  ==============
+
+Run I missed slow-corner setup by 0.0004 ns, from ``penable_i`` to
+``prefix_q`` of the session planner, and nine more endpoints of
+``prefix_q`` had less than 0.3 ns. The path passed 2.6 ns of hold delay
+cells on the input and then the APB strobe, which gated the first access
+cycle with PSEL and PENABLE, into the start of the scheduler and the
+planner. APB3 always follows a setup phase with an access phase, so
+``kz_apb`` now takes the strobe from the registered setup phase alone, and
+the protocol rule is an assumption of the unit (``a_setup_then_access``).
+``syn/pnr_report.tcl`` had passed run I, because it judged the slack after
+rounding it to -0.000. It now judges the slack before rounding, and run to
+the results of run I again it fails them. It passes run J, in which one
+endpoint has less than 0.3 ns of setup slack at the slow corner:
+``req_reg_q[16]`` of ``kz_apb`` from ``paddr_i[8]`` at +0.285 ns, through
+the hold delay cells of the input.
+
 The flat synthesis gave 124,132 cells, 68,027 of them ABC buffers that the
 floorplan removes, and 15,748 flops against 18,608 in run B, because the
 register bits that only the default cluster uses are now removed. Run C

@@ -41,7 +41,7 @@ echo "gls: netlist modelled in $((SECONDS - start)) s"
 # and its kz_top shell. KZ_PNR_CLUSTER gives the testbench the cluster the
 # netlist was built from. The property modules are left out, because they
 # bind into units that the flat netlist no longer has.
-sed -e "s#^-f rtl/kz_top.f#+incdir+rtl/common\nrtl/pkg/kz_misr_pkg.sv\nrtl/pkg/kz_pkg.sv\n$GLS_BUILD/kz_top_netlist.v\ndv/gls/kz_top_gls.sv#" \
+sed -e "s#^-f rtl/kz_top.f#+incdir+rtl/common\nrtl/pkg/kz_misr_pkg.sv\nrtl/pkg/kz_pkg.sv\nrtl/pkg/kz_rom_pkg.sv\n$GLS_BUILD/kz_top_netlist.v\ndv/gls/kz_top_gls.sv#" \
   -e '\#^dv/formal/#d' dv/tb/tb.f >"$GLS_BUILD/gls.f"
 grep -q kz_top_netlist "$GLS_BUILD/gls.f" || { echo "gls: tb.f has no rtl/kz_top.f line"; exit 1; }
 

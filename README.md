@@ -151,7 +151,7 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | ROM signature test of the 4,096-word ROM alone (memory 11 of `KZ_PNR_CFG`, read latency 1) | 2n + 40 = 8,232 cycles | 8,210 cycles, signature equal to the expected constant | `make test`, `pnr/rom_target_4096` |
 | March C- on memory 5 (512 words, two read-write ports) through both port passes | 20n + 100 = 10,340 cycles | 10,262 cycles in two sessions | `make test`, `mp_cminus_2rw_time` |
 | March C- with companions (algorithm 6) on memory 5, budget that admits the doubled weight | no cycle more than March C- | 10,262 cycles, equal to March C- at the same budget | `make test`, `mp_comp_2rw_time` |
-| March C- with fails on three memories, drained through KZ_DIAG at the WRCK rate | 2,000 fails, none lost, pause and resume cycles reported | 2,001 fails predicted by the reference model and 2,001 records drained in order, none lost or duplicated, 1,110,717 frozen cycles | `make test`, `diag_2000_fails` |
+| March C- with fails on three memories, drained through KZ_DIAG at the WRCK rate | 2,000 fails, none lost, pause and resume cycles reported | 2,001 fails predicted by the reference model and 2,001 records drained in order, none lost or duplicated, 1,110,716 frozen cycles | `make test`, `diag_2000_fails` |
 | Fail records accepted on consecutive cycles | one per cycle | one per cycle, 32 in a row | `make test`, `dv/unit/diag` and `diag_back_to_back` |
 | BIRA repair rate on random fault maps that the exhaustive allocator repairs with the usable spares | at least 95% for every spare pair | 96.1% or more for all 25 pairs from 0 and 0 to 4 and 4 (lowest 96.1% at 4 and 4, then 97.4% at 3 and 3 and at 3 and 4), 1,000 repairable maps each | `make test`, `dv/unit/bira` |
 | BIRA repair rate as above, on the geometry of memory 3 (1,024 words of 72 bits, mux 4) | at least 95% for every spare pair | 96.0% or more for all 25 pairs (lowest 96.0% at 4 and 4, then 98.0% at 3 and 4), 1,000 repairable maps each, no pair missed | `make bira-rates` (not in CI) |
@@ -160,9 +160,9 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Sessions under a cap of 8 weights, all 16 memories, MATS+ | sum of the sessions' depths plus the stated gaps | 7 sessions (the sixth holds pass 1 of memories 0, 5, 6, 11 and 14, the seventh pass 2 of memory 14), 206,126 cycles, equal to the reference model's issue cycles plus gaps, 6 cycles between sessions | `make test`, `session_budget`, `march_session_gap` |
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | Version 1.3: +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, +4.050 ns on `wrck_i`, 0 failing endpoints, 275,092 cells (75,334 buffers), 42,088 flops, 2,156 s on four cores. The first timing step found 7 crossings without an exception (the snapshot number of the status mailbox, which synthesis kept in the mailbox counter); the SDC now covers them, and the timing step run again on the same netlist found none. Version 1.2 had 271,179 cells and 41,999 flops. The layout cluster of version 1.3 with its two ROMs synthesizes to 142,202 cells and 18,871 flops (synthesis stage of the layout flow) | `make synth` |
-| Formal proofs | full proofs, none undecided | 25 of 25 proved by k-induction (kz_apb, kz_bira_spares at 2 and 4 spares, three kz_bira_sub orders, kz_diag, kz_diag_queue, kz_fuse, kz_handshake both ways, kz_rom on the two ROMs of `KZ_PNR_CFG`, kz_sched_control, kz_sched_passes, kz_sched_rom_control, kz_sched_rom_passes, kz_sched_plan on the default, a wide and a ROM cluster, kz_seq, kz_slot on memories 0 and 3, and kz_slot_ports on a 2RW and a 2R2W memory), about 135 s of proof time on two cores. `kz_rom` shows that the tested and fail bits of a ROM change only at its end marker and at the start of a run with it, that the fail bit takes the compare of the MISR with the expected signature there, and that every read of a ROM session steps the MISR. `kz_slot_ports` shows that no cycle that the slot drives writes a word through one port while another port of the memory accesses it | `make formal` |
-| Mutants | at least 36 rows, three on every unit, at most two waived; new rows of each change drawn with `draw.py --since`, half in control logic, each killed or proved | 87 rows, none waived. The 20 rows of the ROM change (M084 to M105 without M091 and M102, which did not build, 11 in control logic) were each killed or proved when run: 16 killed, and M088, M092, M095 and M100 proved by `dv/mutants/equiv.py`. M029 and M061 were proved again after `equiv.py` learned the parameters that the ROM change added. M050, M051 and M082 left the table because ROM testing rewrote their lines. See Konstanz-MBIST Implementation, section Mutants | `make mutants`, `.ci/run` |
-| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.2 with the feedthrough pin pairs and a setup repair margin of 0.1 ns (run H): 0 DRC and 0 antenna violations, setup +0.164 ns (slow) and +1.201 ns (fast), hold +0.136 ns (slow) and +0.060 ns (fast), 5 endpoints under 0.3 ns of slow-corner setup slack (`req_index_q[4:0]` of `kz_apb`, from `paddr_i`, +0.16 to +0.26 ns), 94,301 cells, 19,568 flops, 33.9% of a 2,358 x 2,355 um core, 2 h 1 min on 8 cores beside two-core builds. Run F of the same RTL without the pin pairs had missed slow-corner setup by 0.040 ns on one feedthrough. The ROM tree (version 1.3) has not been laid out. See Konstanz-MBIST Implementation, section Layout runs | `make pnr` |
+| Formal proofs | full proofs, none undecided | 29 of 29 proved by `make formal`: 25 by k-induction (kz_apb, kz_bira_spares at 2 and 4 spares, three kz_bira_sub orders, kz_diag, kz_diag_queue, kz_fuse, kz_handshake both ways, kz_rom on the two ROMs of `KZ_PNR_CFG`, kz_sched_control, kz_sched_passes, kz_sched_rom_control, kz_sched_rom_passes, kz_sched_plan on the default, a wide and a ROM cluster, kz_seq, kz_slot on memories 0 and 3, and kz_slot_ports on a 2RW and a 2R2W memory) and the four tasks of `kz_wsp_reset` by PDR. `kz_wsp_reset` drops `wrstn_i` at any step while a synchronizer bit may resolve one edge late, and shows that the pop, command, microcode and view outputs change only at `clk_i` edges, that nothing is delivered or popped that was not sent or confirmed, and that the WIR mode outputs show only the old or the new instruction. The three word checks of the same harness (every delivered word equals the word sent) are proved by `make formal-words` in 1,292, 188 and 22 s and are not run in CI for their time. `kz_rom` shows that the tested and fail bits of a ROM change only at its end marker and at the start of a run with it, that the fail bit takes the compare of the MISR with the expected signature there, and that every read of a ROM session steps the MISR. `kz_slot_ports` shows that no cycle that the slot drives writes a word through one port while another port of the memory accesses it | `make formal`, `make formal-words` |
+| Mutants | at least 36 rows, three on every unit, at most two waived; new rows of each change drawn with `draw.py --since`, half in control logic, each killed or proved | 93 rows of deliberate test bugs, none waived. The six rows of the crossing reset change (M106 to M111, three in control logic) were each killed when run, M108 by a check added for it (a crossing reset that asserts at the third edge). The six older rows on the changed files were run again and killed. The whole table was run by the CI run below. See Konstanz-MBIST Implementation, section Mutants | `make mutants`, `.ci/run` |
+| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.3 with the ROMs in slots 9 and 11 and the crossing reset of the serial port (run J): 0 DRC and 0 antenna violations, setup +0.285 ns (slow) and +1.201 ns (fast), hold +0.083 ns (slow) and +0.050 ns (fast), 1 endpoint under 0.3 ns of slow-corner setup slack (`req_reg_q[16]` of `kz_apb`, from `paddr_i[8]`, +0.285 ns), 90,158 cells, 18,886 flops, 33.6% of a 2,320 x 2,317 um core, 1 h 39 min on 8 cores beside two-core builds. Run I of the same tree before the APB strobe change had missed slow-corner setup by 0.0004 ns from `penable_i` into the session planner. See Konstanz-MBIST Implementation, section Layout runs | `make pnr` |
 | Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.2 (run H): reset check from X passes (memories released after 1,678 cycles) and 27 of 27 tests of `dv/gls/gls.list` pass, among them the port-pass March C- on the two-port memory 5 (`gap_cminus_2rw`), `mp_ring_conflict` and `apb_soft_repair`. The ROM tree has no routed netlist | `make gls` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit 100% of lines and every unit 100% of branches except `kz_seq` at 99.4% (179 of 180, a prediction pass without reads), block 100% (2,738 of 2,738 lines) and 99.9% (1,082 of 1,083 branch arms), 14 exclusions with reasons, 10 of them constant functions of the multi-port code that only set parameters at elaboration. Every line and branch arm that ROM testing added is hit | `make coverage`, coverage phase of `.ci/run` |
 | Cover points and functional bins | every one hit or listed | 11 of 11 `KZ_COVER` points, 452 of 455 bins. Every memory kind (the ROM included), port pass, companion kind, ring conflict kind, program error cause, ROM compare at both read latencies with and without a mismatch, early end of a ROM session and signature readout is hit. The 3 missed bins are listed: the fail counter saturation, and runs of 9 and of 16 sessions, which the session-count test steps over since memories 11 and 14 have more than one port pass | `make coverage`, coverage phase of `.ci/run` |
@@ -184,7 +184,6 @@ that fail, each with its reason.
 | Transparent tests on the default cluster | The `tm_` and `tmctl_` tests run on `KZ_DEFAULT_CFG`. Only `tmctl_refusals`, `tmctl_abort_test` and `tmctl_extest_test` also run on `KZ_PNR_CFG`, in the reference run of the mutant phase and in `make gls`. |
 | Abort between the passes of a transparent session | The specification states that an abort arriving in the first or second cycle after the last prediction read is issued ends the run at once and a later one is deferred. This was seen in a scratch bench of the scheduler and sequencer, and no committed test lands an abort in those cycles. `gap_abort_transparent` covers the gap between two transparent sessions. |
 | Transparent model scope | The reference model of transparent runs leaves out retention faults (its fault timing uses issue cycles) and checks `run_cycles` against the bounds of the specification, not to the cycle. Aborts, external-test loads and resets in mid-run are checked by the control tests against the specification, not by the model. |
-| Layout of version 1.3 | The ROM tree has not been laid out and has no gate-level run. The layout and gate-level figures are those of version 1.2 (run H), whose layout cluster has no ROM. The layout cluster of version 1.3 holds the two ROMs in slots 9 and 11 in place of two RAMs. |
 | Unit-by-unit layout | The second layout attempt is set up (`make pnr KZ_UNIT=...`) but was not needed. Only `kz_apb` was routed with it (0 DRC, setup +0.477 ns, hold +0.127 ns at the fast corner), `kz_slot` was placed and `kz_wsp` passed clock tree synthesis. Each unit port may use 40% of its clock period, so two units on one path may together use more than a period, and an assembled block would have to be timed again. |
 | Pin multiplexer selects | The mode levels that select every multiplexer of the memory pins (`ready_q` of `kz_fuse`, the boundary control's `wbr_serial_o`, the owned bits of the scheduler) are decoded in each slot and reach the memory and system pins through a fan-out tree after about 2.5 ns of clock insertion. Run H meets these paths only because the layout flow repairs setup to 0.1 ns of slack; before that setting they came out at 0.00 to 0.05 ns after clock tree synthesis. A registered select in each slot, loaded from the next state of these levels, would give margin by design and has not been built. |
 | CI time | The CI run of the ROM tree took 17,039 s of CPU and 2,925 s of wall time on 8 cores, against the aims of 10,000 s and 30 minutes. On a 2-core machine it would take about 140 minutes, more than CI's 120, so the block passes CI only on the 8-core machine it runs on today. This is the second attempt at the CPU aim after 12,484 s for version 1.2. The test phase took 9,557 s (277 entries, with the layout-cluster testbench build of 540 s and its ROM tests new), and the mutant phase 7,290 s for 87 rows: its reference run on the layout cluster took 850 s because it compiled the testbench again instead of taking it from the compiler cache as a single-row run had shown (62 s), and the cache answered 71% of the compiles. The shared build, the cheaper test of M066 and the unoptimized sequencer and scheduler benches are in, and no other allowed lever was found: `tb_chain` at -O0 or -Og cost more in `extest_chain` than it saved. The run shared the machine with the timing step of `make synth` and `make gls`, and no quiet or 2-core run was made. |
@@ -200,6 +199,7 @@ that fail, each with its reason.
 | Counter saturation at top level | No top-level test saturates a 27-bit fail counter, because one run on the default cluster gives a memory at most about 12.2 million failing reads (memory 1), against 134,217,727. Saturation is checked in the diagnosis unit bench, and the bin is listed in `dv/cov/known_misses.txt`. |
 | External test cells of ports 1 to 3 in the older tests | The single-instance `extest_` tests and the ring check of the transparent control tests set and check the cells of port 0 only. Ports 1 to 3 are covered by `mp_extest_ports`, `mp_ring_conflict` and the chain test `extest_chain`. |
 | First-session figure | The block does not show the cycle at which a run starts, so `march_session_16` bounds the end of session 0 from above (the run total less the distance between the last operations of sessions 0 and 1) instead of measuring it. |
+| Clock mux select held too briefly | `kz_clk_mux` needs its select to hold until a switch has finished. A WIR update to WS_BYPASS 4 WRCK cycles after one to WS_EXTEST, or a run that held the select back, can drop the select earlier and enable both clocks at once (`clk_mux_both_a`). This was found by the `kz_wsp_reset` proof, which leaves the assertion out, and it has not been mended. |
 | Reference model, spare-region depth | The reference model treats a RAM without spare rows as idle in a spare-region run and gives such a session a depth of 0, while the specification and the RTL count that RAM as one word toward n. A spare-region session that holds only such RAMs would be predicted with no issue cycle. This was found by reading the model, and no test runs such a session. |
 | Runt pulses under a wrapper reset | When a synchronizer resolves late, a command, selection or pop that the WRCK clear started can be registered on `clk_i` at the edge at which the crossing reset asserts and is then cleared a fraction of a cycle later. The delayed deliveries and the two-edge confirm keep such a pulse inside the crossing, and no register outside it samples one. This rests on reasoning and on the unit bench's forced late synchronizer case, not on a gate-level run with timing. |
 | Mutant draw rules | `draw.py` never draws a line in a reset branch, so no row changes a reset value. Wrong reset values are caught only by the tests, the X checks of the assertions and the gate-level reset check. |
