@@ -3534,6 +3534,19 @@ and the 24 tests of ``dv/gls/gls.list`` passed, 24 of 24. The netlist was
 modelled in 37 s and the testbench was built in 631 s with two jobs, beside
 other builds.
 
+The routed netlist of run J, version 1.3 with the crossing fix, was
+simulated by ``make gls`` with the testbench of its tree. The gate-level
+file list first left out the package of the ROM signatures, which the ROM
+tests of the testbench use, and the testbench did not build. With that
+package read, the reset check passed (memories released 1,663 cycles after
+time 0), and 28 of the 30 tests of ``dv/gls/gls.list`` passed. The netlist
+was modelled in 24 s. ``apb_soft_repair`` failed because it expected an
+analyzer solution for the ROMs in slots 9 and 11. The test now expects the
+all-zero solution that the specification gives a ROM, and it passed on the
+same netlist in a run of its own. ``reset_wrstn_pop`` failed because its
+runs expect thirty records from memory 8 of the default cluster, where the
+layout cluster gives twelve.
+
 The results below were measured by ``make gls`` on netlists of the reduced
 cluster. The first two columns are synthesized netlists from ``make pnr``,
 of the tree before the repair chain, the handshake crossings and the

@@ -1861,7 +1861,8 @@ task automatic apb_check_solutions(input string label);
   all_repairable  = 1'b1;
   for (int unsigned mem = 0; mem < KZ_NUM_MEMS; mem++) begin
     kz_bira_sol_t expected;
-    expected = apb_bira[mem].sol;
+    // A ROM has no analyzer, and its solution reads 0 in every field
+    expected = kz_is_rom(MEM_CFG[mem]) ? '0 : apb_bira[mem].sol;
     check(apb_bira[mem].exact, $sformatf("%s: analyzer model of mem %0d is not exact", label, mem));
     for (int unsigned index = 0; index < apb_const("REPAIR_WORDS"); index++) begin
       apb_load(label, apb_array("REPAIR", mem, index), word);

@@ -163,10 +163,10 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Formal proofs | full proofs, none undecided | 29 of 29 proved by `make formal`: 25 by k-induction (kz_apb, kz_bira_spares at 2 and 4 spares, three kz_bira_sub orders, kz_diag, kz_diag_queue, kz_fuse, kz_handshake both ways, kz_rom on the two ROMs of `KZ_PNR_CFG`, kz_sched_control, kz_sched_passes, kz_sched_rom_control, kz_sched_rom_passes, kz_sched_plan on the default, a wide and a ROM cluster, kz_seq, kz_slot on memories 0 and 3, and kz_slot_ports on a 2RW and a 2R2W memory) and the four tasks of `kz_wsp_reset` by PDR. `kz_wsp_reset` drops `wrstn_i` at any step while a synchronizer bit may resolve one edge late, and shows that the pop, command, microcode and view outputs change only at `clk_i` edges, that nothing is delivered or popped that was not sent or confirmed, and that the WIR mode outputs show only the old or the new instruction. The three word checks of the same harness (every delivered word equals the word sent) are proved by `make formal-words` in 1,292, 188 and 22 s and are not run in CI for their time. `kz_rom` shows that the tested and fail bits of a ROM change only at its end marker and at the start of a run with it, that the fail bit takes the compare of the MISR with the expected signature there, and that every read of a ROM session steps the MISR. `kz_slot_ports` shows that no cycle that the slot drives writes a word through one port while another port of the memory accesses it | `make formal`, `make formal-words` |
 | Mutants | at least 36 rows, three on every unit, at most two waived; new rows of each change drawn with `draw.py --since`, half in control logic, each killed or proved | 93 rows of deliberate test bugs, none waived. The six rows of the crossing reset change (M106 to M111, three in control logic) were each killed when run, M108 by a check added for it (a crossing reset that asserts at the third edge). The six older rows on the changed files were run again and killed. The whole table was run by the CI run below. See Konstanz-MBIST Implementation, section Mutants | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.3 with the ROMs in slots 9 and 11 and the crossing reset of the serial port (run J): 0 DRC and 0 antenna violations, setup +0.285 ns (slow) and +1.201 ns (fast), hold +0.083 ns (slow) and +0.050 ns (fast), 1 endpoint under 0.3 ns of slow-corner setup slack (`req_reg_q[16]` of `kz_apb`, from `paddr_i[8]`, +0.285 ns), 90,158 cells, 18,886 flops, 33.6% of a 2,320 x 2,317 um core, 1 h 39 min on 8 cores beside two-core builds. Run I of the same tree before the APB strobe change had missed slow-corner setup by 0.0004 ns from `penable_i` into the session planner. See Konstanz-MBIST Implementation, section Layout runs | `make pnr` |
-| Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.2 (run H): reset check from X passes (memories released after 1,678 cycles) and 27 of 27 tests of `dv/gls/gls.list` pass, among them the port-pass March C- on the two-port memory 5 (`gap_cminus_2rw`), `mp_ring_conflict` and `apb_soft_repair`. The ROM tree has no routed netlist | `make gls` |
+| Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.3 with the crossing fix (run J): reset check from X passes (memories released after 1,663 cycles), and 28 of the 30 tests of `dv/gls/gls.list` passed in one run, among them `diag_wrstn_mid_drain` and `reset_wir_modes`. `apb_soft_repair` failed there because the test expected an analyzer solution for the two ROMs; with the test expecting the all-zero solution of the specification it passed on the same netlist in a run of its own. `reset_wrstn_pop` fails at gate level, see known issues | `make gls` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit 100% of lines and every unit 100% of branches except `kz_seq` at 99.4% (179 of 180, a prediction pass without reads), block 100% (2,738 of 2,738 lines) and 99.9% (1,082 of 1,083 branch arms), 14 exclusions with reasons, 10 of them constant functions of the multi-port code that only set parameters at elaboration. Every line and branch arm that ROM testing added is hit | `make coverage`, coverage phase of `.ci/run` |
 | Cover points and functional bins | every one hit or listed | 11 of 11 `KZ_COVER` points, 452 of 455 bins. Every memory kind (the ROM included), port pass, companion kind, ring conflict kind, program error cause, ROM compare at both read latencies with and without a mismatch, early end of a ROM session and signature readout is hit. The 3 missed bins are listed: the fail counter saturation, and runs of 9 and of 16 sessions, which the session-count test steps over since memories 11 and 14 have more than one port pass | `make coverage`, coverage phase of `.ci/run` |
-| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, at most 10,000 s of CPU (about 83 minutes on 2 cores) | Passed in 2,925 s with 17,039 s of CPU on 8 cores beside the timing step of `make synth` and `make gls`: test 1,495 s (277 passed, 0 failed, 9,557 s CPU, the layout-cluster testbench and its 29 ROM tests included), coverage met, lint and elaboration clean, formal 25 of 25 in 91 s, mutants 1,325 s (87 rows decided, 78 killed and 9 proved, 7,290 s CPU). `.ci/run` prints its twenty costliest entries. The wall-time aim is missed and the CPU aim is missed by 7,039 s, see known issues. See Konstanz-MBIST Implementation, section Regression run time | `.ci/run` |
+| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, at most 10,000 s of CPU (about 83 minutes on 2 cores) | Passed in 3,257 s with 17,328 s of CPU on 8 cores, started while the final report of layout run J and then `make gls` shared the machine: test 1,631 s (280 passed, 0 failed, 10,418 s CPU), coverage met, lint and elaboration clean, formal 29 of 29 in 438 s with the three word checks named as not run, mutants 1,174 s (93 rows decided, 84 killed and 9 proved, 6,359 s CPU). The commits after the run change documents, the gate-level scripts and the expected solution of a ROM in `apb_soft_repair`, which only the gate-level run on `KZ_PNR_CFG` reaches. The wall-time aim is missed and the CPU aim is missed by 7,328 s, see known issues | `.ci/run` |
 
 The repair rate counts a faulty spare as unusable, as the analyzer does.
 Counted against an allocator that may also use a faulty spare row whose
@@ -186,7 +186,7 @@ that fail, each with its reason.
 | Transparent model scope | The reference model of transparent runs leaves out retention faults (its fault timing uses issue cycles) and checks `run_cycles` against the bounds of the specification, not to the cycle. Aborts, external-test loads and resets in mid-run are checked by the control tests against the specification, not by the model. |
 | Unit-by-unit layout | The second layout attempt is set up (`make pnr KZ_UNIT=...`) but was not needed. Only `kz_apb` was routed with it (0 DRC, setup +0.477 ns, hold +0.127 ns at the fast corner), `kz_slot` was placed and `kz_wsp` passed clock tree synthesis. Each unit port may use 40% of its clock period, so two units on one path may together use more than a period, and an assembled block would have to be timed again. |
 | Pin multiplexer selects | The mode levels that select every multiplexer of the memory pins (`ready_q` of `kz_fuse`, the boundary control's `wbr_serial_o`, the owned bits of the scheduler) are decoded in each slot and reach the memory and system pins through a fan-out tree after about 2.5 ns of clock insertion. Run H meets these paths only because the layout flow repairs setup to 0.1 ns of slack; before that setting they came out at 0.00 to 0.05 ns after clock tree synthesis. A registered select in each slot, loaded from the next state of these levels, would give margin by design and has not been built. |
-| CI time | The CI run of the ROM tree took 17,039 s of CPU and 2,925 s of wall time on 8 cores, against the aims of 10,000 s and 30 minutes. On a 2-core machine it would take about 140 minutes, more than CI's 120, so the block passes CI only on the 8-core machine it runs on today. This is the second attempt at the CPU aim after 12,484 s for version 1.2. The test phase took 9,557 s (277 entries, with the layout-cluster testbench build of 540 s and its ROM tests new), and the mutant phase 7,290 s for 87 rows: its reference run on the layout cluster took 850 s because it compiled the testbench again instead of taking it from the compiler cache as a single-row run had shown (62 s), and the cache answered 71% of the compiles. The shared build, the cheaper test of M066 and the unoptimized sequencer and scheduler benches are in, and no other allowed lever was found: `tb_chain` at -O0 or -Og cost more in `extest_chain` than it saved. The run shared the machine with the timing step of `make synth` and `make gls`, and no quiet or 2-core run was made. |
+| CI time | The CI run of the crossing fix took 17,328 s of CPU and 3,257 s of wall time on 8 cores, against the aims of 10,000 s and 30 minutes. On a 2-core machine it would take about 145 minutes, more than CI's 120, so the block passes CI only on the 8-core machine it runs on today. The two earlier attempts at the CPU aim reached 12,484 s (version 1.2) and 17,039 s (version 1.3), and no further attempt was made here. The test phase took 10,418 s (280 entries, the three new reset tests 182 s of them), and the mutant phase 6,359 s for 93 rows. The run shared the machine with the layout report and `make gls`, and no quiet or 2-core run was made. |
 | Fuse program tie in `meet_apb_fuse_pgm` | The test cannot see the cycle in which a KZ_FUSE_PGM request reaches the repair unit, so it sweeps the APB start across it, checks that the outcome switches once from start taken to burn taken within 0 to 4 cycles after the update edge, and accepts either outcome at the switch. The tie itself (start taken, burn refused) is checked only through that switch point. |
 | Analyzer cells at 4 and 4 spares | The `make synth` run of version 1.3 counts 13,531 cells for memory 3, 11,599 for memory 7 and 13,008 for memory 12 against the 12,000 budget. The runs of version 1.2 had 13,020, 11,793 and 12,477 and 13,487, 11,824 and 12,307, and the run of version 1.1 13,565, 12,278 and 12,922 with the same analyzer RTL, so the count varies by about 5% between runs of the flow. A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
 | BIRA margin at 4 and 4 | The 4 and 4 pair repairs 96.1% of the maps on the unit bench geometry (256 words, 16 bits) and 96.0% on the geometry of memory 3 (1,024 words, 72 bits), close to the 95% target. The other memories of the default cluster are not measured. |
@@ -199,6 +199,7 @@ that fail, each with its reason.
 | Counter saturation at top level | No top-level test saturates a 27-bit fail counter, because one run on the default cluster gives a memory at most about 12.2 million failing reads (memory 1), against 134,217,727. Saturation is checked in the diagnosis unit bench, and the bin is listed in `dv/cov/known_misses.txt`. |
 | External test cells of ports 1 to 3 in the older tests | The single-instance `extest_` tests and the ring check of the transparent control tests set and check the cells of port 0 only. Ports 1 to 3 are covered by `mp_extest_ports`, `mp_ring_conflict` and the chain test `extest_chain`. |
 | First-session figure | The block does not show the cycle at which a run starts, so `march_session_16` bounds the end of session 0 from above (the run total less the distance between the last operations of sessions 0 and 1) instead of measuring it. |
+| `reset_wrstn_pop` at gate level | The test places its stuck cells for memory 8 of the default cluster and requires the reference model to predict thirty records per run. On `KZ_PNR_CFG`, which `make gls` uses, the model predicts twelve, so the test fails there in all three runs before the resets start. It passes in `make test`. |
 | Clock mux select held too briefly | `kz_clk_mux` needs its select to hold until a switch has finished. A WIR update to WS_BYPASS 4 WRCK cycles after one to WS_EXTEST, or a run that held the select back, can drop the select earlier and enable both clocks at once (`clk_mux_both_a`). This was found by the `kz_wsp_reset` proof, which leaves the assertion out, and it has not been mended. |
 | Reference model, spare-region depth | The reference model treats a RAM without spare rows as idle in a spare-region run and gives such a session a depth of 0, while the specification and the RTL count that RAM as one word toward n. A spare-region session that holds only such RAMs would be predicted with no issue cycle. This was found by reading the model, and no test runs such a session. |
 | Runt pulses under a wrapper reset | When a synchronizer resolves late, a command, selection or pop that the WRCK clear started can be registered on `clk_i` at the edge at which the crossing reset asserts and is then cleared a fraction of a cycle later. The delayed deliveries and the two-edge confirm keep such a pulse inside the crossing, and no register outside it samples one. This rests on reasoning and on the unit bench's forced late synchronizer case, not on a gate-level run with timing. |
