@@ -122,7 +122,8 @@ platform for `make synth` and `make pnr`.
 make lint       # Verilator -Wall and slang, the format and the ROM signature table
 make elab       # Yosys: no latch, loop, undriven or multiply driven net
 make test       # unit and top-level tests, fixed seeds, assertions on
-make formal     # SymbiYosys k-induction proofs
+make formal     # SymbiYosys proofs (k-induction and PDR)
+make formal-words                    # the word checks of the wrapper reset proof, outside CI
 make mutants    # deliberate one-line faults, each run against its tests or proof
 make format     # Verible layout of every .sv and .svh file (make lint checks it)
 make coverage   # make test, then the per-unit line, branch and functional coverage
