@@ -194,7 +194,7 @@ that fail, each with its reason.
 | BIRA rates of memory 3 outside CI | `make bira-rates` measures the rates on the geometry of memory 3 in a run of its own, because it took 1,213 s on the shared machine with its build (863 s of simulation, 696 s of processor time) and the CI run has no room for it on two cores. It is not part of `make test` or `.ci/run`. |
 | BIRA rate against a physical allocator | Against an allocator that may use a faulty spare row whose failing bits the chosen columns cover, six pairs with three or four spare rows reach 91.96% to 94.87% (`make test`, `dv/unit/bira`). The specification counts a faulty spare as unusable. |
 | Soft repair loads the chain in parallel | Power-up loads and burns shift the repair chain, but a soft repair captures the new values into the shift stages of the chain in one cycle and then updates the locked memories. A shift of the whole chain would hold the repair pins back by 554 cycles, while the specification lets them change in the second cycle after the request. |
-| Formal proof limits | Each harness applies reset only at the start, except `kz_wsp_reset`, whose wrapper reset falls at any step. The handshake proofs treat synchronizer flops as ideal. `kz_wsp_reset` lets a synchronizer bit resolve one edge late, but not the first stage of `kz_crossing_rst_sync`, and it covers WRCK at 4 to 6 `clk_i` periods, not the 2:1 ratio that the specification allows. Further, two planner checks (`a_plan_late`, `a_session_empty`) and two record checks of `kz_diag_record` (`a_comp_kind`, `a_comp_step_range`, which check the context that the sequencer and the address generator send with an op) run in simulation only. The `rtl/wsp` wrappers around `kz_handshake`, `kz_bira` apart from `kz_bira_sub` and `kz_bira_spares`, and `kz_agen` are covered by simulation only, and so is `kz_collar` apart from its ROM signature, tested and fail bits (`kz_rom`). The MISR of a transparent pass, the base register and the transparent verdict are checked by the slot bench and the top-level tests only. The polynomial that `kz_rom` checks the MISR against comes from the same table as the RTL's. |
+| Formal proof limits | Each harness applies reset only at the start, except `kz_wsp_reset`, whose wrapper reset falls at any step. The handshake proofs treat synchronizer flops as ideal. `kz_wsp_reset` lets a synchronizer bit resolve one edge late, but not the first stage of `kz_crossing_rst_sync`, and it covers WRCK at 4 to 6 `clk_i` periods, not the 2:1 ratio that the specification allows. Further, two planner checks (`a_plan_late`, `a_session_empty`) and two record checks of `kz_diag_record` (`a_comp_kind`, `a_comp_step_range`, which check the context that the sequencer and the address generator send with an op) run in simulation only. `kz_wsp_mailbox` and `kz_wsp_regs`, `kz_bira` apart from `kz_bira_sub` and `kz_bira_spares`, and `kz_agen` are covered by simulation only, and so is `kz_collar` apart from its ROM signature, tested and fail bits (`kz_rom`). The MISR of a transparent pass, the base register and the transparent verdict are checked by the slot bench and the top-level tests only. The polynomial that `kz_rom` checks the MISR against comes from the same table as the RTL's. |
 | Status snapshot area | `kz_wsp` holds the status three times (the `clk_i` snapshot, the WRCK holding register and the shift stage), 744 bits in version 1.3 with the ROM tested mask and `rom_session`, and 3,376 flops of `kz_wsp` in the `make synth` run of the multi-port tree (727 bits). Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. |
 | Status age margin | At a `clk_i` to WRCK ratio of 2 the status capture age is bounded by 7.5 WRCK cycles against the 8 allowed, and a synchronizer that resolves late adds about 1.5 more. At 80 and 20 MHz the bound holds with margin. |
 | Counter saturation at top level | No top-level test saturates a 27-bit fail counter, because one run on the default cluster gives a memory at most about 12.2 million failing reads (memory 1), against 134,217,727. Saturation is checked in the diagnosis unit bench, and the bin is listed in `dv/cov/known_misses.txt`. |
