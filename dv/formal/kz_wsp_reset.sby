@@ -25,10 +25,6 @@ edges: chformal -assert -remove c:* c:a_edge_* %d
 sent: chformal -assert -remove c:* c:a_cmd_outstanding c:a_cmd_sent c:a_select_outstanding c:a_select_sent c:u_cmd.* c:u_view.* %u %u %u %u %u %d
 drain: chformal -assert -remove c:* c:a_pop_* c:u_prefetch.* %u %d
 
-# clk_mux_both_a is not checked here. A WIR update 4 WRCK cycles after the
-# one that raised the select, or a run that held the select back, can drop
-# the select before the switch has finished, and both clocks are enabled.
-modes: chformal -assert -remove c:u_wbr.u_clk_mux.clk_mux_both_a
 
 [files]
 ../../rtl/pkg/kz_pkg.sv

@@ -150,6 +150,17 @@ module kz_wsp_reset_wbr_formal
       .wbr_access_o       (wbr_access)
   );
 
+  // The switch state of the clock mux is cleared only while its WRCK side is
+  // held in reset (rule of kz_clk_mux)
+  logic switch_rst_n_q;
+
+  always_ff @(posedge clk_i) begin
+    switch_rst_n_q <= clk_crossing_rst_n;
+  end
+
+  `KZ_ASSERT(a_switch_rst_in_wrck_rst,
+             clk_crossing_rst_n || !switch_rst_n_q || !wrck_crossing_rst_n, clk_i, 1'b1)
+
   // No run starts while the cells are on WRCK
   `KZ_ASSUME(m_run_refused, !(wbr_serial && run_busy_i), clk_i, 1'b1)
 

@@ -5,6 +5,7 @@
 module kz_clk_mux (
     input  logic clk0_i,
     input  logic rst0_ni,
+    input  logic switch_rst_ni,
     input  logic clk1_i,
     input  logic rst1_ni,
     input  logic sel_i,
@@ -15,64 +16,79 @@ module kz_clk_mux (
 
   `include "kz_assert.svh"
 
-  // sel_i must hold each value until the switch it asks for has finished. A
-  // shorter pulse can leave a request in both synchronizers and enable both
-  // clocks at once.
-  logic want0;
-  logic want1;
-  logic want0_sync;
-  logic want1_sync;
+  // The clk0 side runs the switch. It asks the clk1 side for its clock with
+  // a four-phase handshake: the request rises only once enable0_q has
+  // fallen and the clk1 side is seen idle, and falls only once that side is
+  // seen enabled, so a request is never withdrawn while it is on its way.
+  // enable0_q rises only with neither the request nor the acknowledge high.
+  // sel_i is a clk0 level and may change at any clk0 edge; a change during a
+  // switch takes effect once the switch has finished.
+  //
+  // rst0_ni clears enable0_q, so the output has no clock in that reset.
+  // rst1_ni clears the clk1 side without any clk1 edge. switch_rst_ni clears
+  // the request and the acknowledge, so the clk0 side takes its clock back
+  // even when clk1 has stopped. Each assertion of switch_rst_ni must begin
+  // while rst1_ni is asserted: the clk1 side is then clear, and it stays
+  // clear after rst1_ni because no request is made in that reset.
+  logic req1_q;
+  logic req1_sync;
+  logic ack1;
   logic enable0_q;
   logic enable1_q;
 
   // ---------------------------------------------------------------------------
   // clk0 side
   // ---------------------------------------------------------------------------
-  assign want0 = !sel_i && !enable1_q;
-
   kz_sync #(
       .WIDTH      (1),
       .STAGES     (2),
       .RESET_VALUE(1'b0)
-  ) u_sync0 (
+  ) u_ack1_sync (
       .clk_i (clk0_i),
-      .rst_ni(rst0_ni),
-      .d_i   (want0),
-      .q_o   (want0_sync)
+      .rst_ni(switch_rst_ni),
+      .d_i   (enable1_q),
+      .q_o   (ack1)
   );
+
+  always_ff @(posedge clk0_i or negedge switch_rst_ni) begin
+    if (!switch_rst_ni) begin
+      req1_q <= 1'b0;
+    end else if (!req1_q) begin
+      req1_q <= sel_i && !enable0_q && !ack1;
+    end else begin
+      req1_q <= sel_i || !ack1;
+    end
+  end
 
   // Enables change on the falling edge, while the clock they gate is low
   always_ff @(negedge clk0_i or negedge rst0_ni) begin
     if (!rst0_ni) begin
       enable0_q <= 1'b0;
     end else begin
-      enable0_q <= want0_sync;
+      enable0_q <= !sel_i && !req1_q && !ack1;
     end
   end
 
   // ---------------------------------------------------------------------------
   // clk1 side
   // ---------------------------------------------------------------------------
-  assign want1 = sel_i && !enable0_q;
-
-  // rst1_ni clears this side without any clk1 edge, so the mux falls back
-  // to clk0 even when clk1 has stopped
+  // rst1_ni clears this side without any clk1 edge
   kz_sync #(
       .WIDTH      (1),
       .STAGES     (2),
       .RESET_VALUE(1'b0)
-  ) u_sync1 (
+  ) u_req1_sync (
       .clk_i (clk1_i),
       .rst_ni(rst1_ni),
-      .d_i   (want1),
-      .q_o   (want1_sync)
+      .d_i   (req1_q),
+      .q_o   (req1_sync)
   );
 
   always_ff @(negedge clk1_i or negedge rst1_ni) begin
     if (!rst1_ni) begin
       enable1_q <= 1'b0;
     end else begin
-      enable1_q <= want1_sync;
+      enable1_q <= req1_sync;
     end
   end
 
@@ -87,5 +103,6 @@ module kz_clk_mux (
   // Assertions
   // ---------------------------------------------------------------------------
   `KZ_ASSERT_NEVER(clk_mux_both_a, enable0_q && enable1_q, clk0_i, rst0_ni)
+  `KZ_ASSERT_NEVER(clk_mux_req_enable0_a, req1_q && enable0_q, clk0_i, rst0_ni)
 
 endmodule

@@ -114,20 +114,23 @@ module kz_wsp_wbr
   // ---------------------------------------------------------------------------
   // Clock mux
   // ---------------------------------------------------------------------------
-  // The WRCK side is cleared by either reset without a WRCK edge, so the
-  // cells fall back to clk_i even when WRCK has stopped.
+  // The WRCK side is cleared by either reset without a WRCK edge, and the
+  // switch state by the crossing reset, which either reset asserts a few
+  // clk_i edges later, while the WRCK side is still held. So the cells fall
+  // back to clk_i even when WRCK has stopped.
   logic on_clk;
   logic on_wrck;
 
   kz_clk_mux u_clk_mux (
-      .clk0_i   (clk_i),
-      .rst0_ni  (clk_rst_ni),
-      .clk1_i   (wrck_i),
-      .rst1_ni  (wrck_rst_ni),
-      .sel_i    (select_q),
-      .clk_o    (wbr_clk_o),
-      .on_clk0_o(on_clk),
-      .on_clk1_o(on_wrck)
+      .clk0_i       (clk_i),
+      .rst0_ni      (clk_rst_ni),
+      .switch_rst_ni(clk_crossing_rst_ni),
+      .clk1_i       (wrck_i),
+      .rst1_ni      (wrck_rst_ni),
+      .sel_i        (select_q),
+      .clk_o        (wbr_clk_o),
+      .on_clk0_o    (on_clk),
+      .on_clk1_o    (on_wrck)
   );
 
   assign wbr_on_clk_o      = on_clk && !select_q;

@@ -50,14 +50,15 @@ module kz_clk_mux_tb;
   int   errors = 0;
 
   kz_clk_mux dut (
-      .clk0_i   (clk0),
-      .rst0_ni  (rst0_n),
-      .clk1_i   (clk1),
-      .rst1_ni  (rst1_n),
-      .sel_i    (sel),
-      .clk_o    (clk_out),
-      .on_clk0_o(on_clk0),
-      .on_clk1_o(on_clk1)
+      .clk0_i       (clk0),
+      .rst0_ni      (rst0_n),
+      .switch_rst_ni(rst0_n),
+      .clk1_i       (clk1),
+      .rst1_ni      (rst1_n),
+      .sel_i        (sel),
+      .clk_o        (clk_out),
+      .on_clk0_o    (on_clk0),
+      .on_clk1_o    (on_clk1)
   );
 
   function automatic void fail(input string message);
