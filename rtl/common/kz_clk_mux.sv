@@ -24,8 +24,8 @@ module kz_clk_mux (
   // sel_i is a clk0 level and may change at any clk0 edge; a change during a
   // switch takes effect once the switch has finished.
   //
-  // rst0_ni clears enable0_q, so the output has no clock in that reset.
-  // rst1_ni clears the clk1 side without any clk1 edge. switch_rst_ni clears
+  // rst0_ni clears enable0_q and must be asserted only with the two other
+  // resets, so the output then has no clock. rst1_ni clears the clk1 side without any clk1 edge. switch_rst_ni clears
   // the request and the acknowledge, so the clk0 side takes its clock back
   // even when clk1 has stopped. Each assertion of switch_rst_ni must begin
   // while rst1_ni is asserted: the clk1 side is then clear, and it stays

@@ -97,13 +97,16 @@ module kz_wsp_wbr
   end
 
   // The modes follow the WIR reset through the crossing reset, which is
-  // asserted at a clk_i edge
+  // asserted at a clk_i edge. The select falls with the synchronized serial
+  // bit, two cycles ahead of the mode pair, so that a return to clk_i that
+  // must first finish a switch to WRCK still ends within 8 WRCK cycles at a
+  // clock ratio of 2. A single falling bit needs no pair check.
   always_ff @(posedge clk_i or negedge clk_crossing_rst_ni) begin
     if (!clk_crossing_rst_ni) begin
       select_q <= 1'b0;
       ring_q   <= 1'b0;
     end else begin
-      select_q <= serial && !run_busy_i && busy_tail_q == '0;
+      select_q <= serial && mode_sync[0] && !run_busy_i && busy_tail_q == '0;
       ring_q   <= ring;
     end
   end
