@@ -609,6 +609,123 @@ module kz_wsp_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // WIR sweep
+  // ---------------------------------------------------------------------------
+  // verilog_format: off  Verible does not align localparam values
+  localparam int unsigned SweepReturn = 8;
+  localparam int unsigned SweepEnter  = 8;
+  localparam int unsigned SweepWait   = 24;
+  // verilog_format: on
+
+  int      both_enables = 0;
+  int      sweep_late = 0;
+  int      sweep_both[2] = '{0, 0};
+  string   sweep_case = "";
+  realtime wir_update_time = 0;
+  event    wir_updated;
+
+  // Checked at every change of either enable, which covers every clk_i edge
+  always @(dut.u_wbr.u_clk_mux.enable0_q or dut.u_wbr.u_clk_mux.enable1_q) begin
+    if (dut.u_wbr.u_clk_mux.enable0_q === 1'b1 && dut.u_wbr.u_clk_mux.enable1_q === 1'b1) begin
+      both_enables++;
+      errors++;
+      if (both_enables <= 3) begin
+        $display("%t FAIL both WBR mux enables high (%s%s)", $time, section, sweep_case);
+      end
+    end
+  end
+
+  realtime on_clk_rise = 0;
+
+  always @(posedge wbr_on_clk) on_clk_rise = $realtime;
+
+  always @(posedge wrck) begin
+    if (selectwir && updatewr) begin
+      wir_update_time = $realtime;
+      ->wir_updated;
+    end
+  end
+
+  // Stretches one low phase of WRCK, so the next case meets clk_i at
+  // another phase
+  task automatic stretch_wrck(input real extra);
+    real half;
+    half = wrck_half;
+    @(posedge wrck);
+    #1;
+    wrck_half = half + extra;
+    @(negedge wrck);
+    #1;
+    wrck_half = half;
+  endtask
+
+  // A scan to WS_BYPASS whose update comes gap WRCK cycles after the one
+  // just made. A gap of 4 leaves room for three shift cycles only, which
+  // still clear the WIR shift stage of either mode code.
+  task automatic bypass_after(input int gap);
+    int bits;
+    bits = gap - 1 < KZ_WIR_W ? gap - 1 : KZ_WIR_W;
+    for (int k = 1; k <= gap; k++) begin
+      if (k > 1) @(negedge wrck);
+      selectwir = 1;
+      capturewr = k == gap - bits - 1;
+      shiftwr   = k >= gap - bits && k < gap;
+      wsi       = 0;
+      updatewr  = k == gap;
+    end
+    expected.push_back('{0, KZ_CMD_BYPASS, setup_model, 0, 0, 0});
+    @(negedge wrck);
+    {selectwir, capturewr, shiftwr, updatewr} = '0;
+  endtask
+
+  // One update into a WBR mode, run_busy_i falling fall clk_i edges after it
+  // (none with fall 0), then the scan back to WS_BYPASS. Returns the time
+  // from the second update to wbr_on_clk_o high for good, in WRCK cycles.
+  task automatic wir_case(input logic [KZ_WIR_W-1:0] code, input int gap, input int fall,
+                          input real extra, output real cycles);
+    realtime period;
+    realtime update;
+    realtime settled;
+    int both_before;
+    period = 2.0 * wrck_half;
+    stretch_wrck(extra);
+    sweep_case  = $sformatf(", WIR %0h gap %0d busy fall %0d", code, gap, fall);
+    both_before = both_enables;
+    run_busy = fall > 0;
+    fork
+      begin
+        load_wir(code);
+        bypass_after(gap);
+      end
+      begin
+        @(wir_updated);
+        if (fall > 0) begin
+          repeat (fall) @(posedge clk);
+          run_busy <= 0;
+        end else if (gap > SweepEnter) begin
+          repeat (SweepEnter) @(posedge wrck);
+          check(dut.u_wbr.on_wrck, $sformatf(
+                "WIR %0h: WBR not on WRCK at the %0dth WRCK edge", code, SweepEnter));
+        end
+      end
+    join
+    check(dut.u_regs.wir_q == KZ_WIR_BYPASS, "WIR sweep ends in WS_BYPASS");
+    update = wir_update_time;
+    while ($realtime - update < SweepWait * period) @(posedge clk);
+    settled = on_clk_rise > update ? on_clk_rise : update;
+    cycles  = wbr_on_clk ? (settled - update) / period : SweepWait;
+    if (both_enables != both_before) sweep_both[fall>0]++;
+    if (cycles > SweepReturn) begin
+      sweep_late++;
+      errors++;
+      if (sweep_late <= 5) begin
+        $display("%t FAIL WIR %0h gap %0d busy fall %0d: WBR back on clk_i %0.2f WRCK cycles %s",
+                 $time, code, gap, fall, cycles, "after the update");
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
   logic [1023:0] out;
@@ -1439,6 +1556,48 @@ module kz_wsp_tb;
       wait_quiet();
       check(skews == 4, $sformatf("%0d updates with both mode bits apart", skews));
       $display("WIR mode skew: 12 updates, %0d with both mode bits apart", skews);
+    end
+
+    report(section, errors_before);
+
+    // WIR sweep: a mode update, then WS_BYPASS 4 to 10 WRCK cycles later,
+    // with run_busy_i falling at every clk_i edge around the two updates
+    section = "WIR sweep";
+    errors_before = errors;
+    begin
+      logic [KZ_WIR_W-1:0] codes[2];
+      int                  cases;
+      int                  falls;
+      real                 cycles;
+      real                 worst_busy;
+      real                 worst_idle;
+      codes      = '{KZ_WIR_EXTEST, KZ_WIR_INTEST_RING};
+      cases      = 0;
+      worst_busy = 0;
+      worst_idle = 0;
+      for (int gap = 4; gap <= 10; gap++) begin
+        falls = int'($ceil(gap * wrck_half / clk_half)) + 14;
+        foreach (codes[c]) begin
+          for (int fall = 1; fall <= falls; fall++) begin
+            wir_case(codes[c], gap, fall, 3.1 * (cases % 8), cycles);
+            if (cycles > worst_busy) worst_busy = cycles;
+            cases++;
+          end
+          for (int phase = 0; phase < 8; phase++) begin
+            wir_case(codes[c], gap, 0, 3.1 * phase, cycles);
+            if (cycles > worst_idle) worst_idle = cycles;
+            cases++;
+          end
+        end
+      end
+      wait_quiet();
+      check(wbr_short >= clk_half - 0.01, "WBR clock phase shorter than a source phase");
+      $display(
+          "WIR sweep: %0d cases, back on clk_i after at most %0.2f WRCK cycles with %s %0.2f %s",
+          cases, worst_busy, "run_busy_i and", worst_idle, "without");
+      $display("WIR sweep: %0d cases late, %0d cases with both mux enables high (%0d %s)",
+               sweep_late, sweep_both[0] + sweep_both[1], sweep_both[1], "with run_busy_i");
+      sweep_case = "";
     end
 
     report(section, errors_before);
