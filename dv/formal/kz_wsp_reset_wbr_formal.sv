@@ -205,16 +205,14 @@ module kz_wsp_reset_wbr_formal
   // ---------------------------------------------------------------------------
   // Only modes of the old or the new instruction
   // ---------------------------------------------------------------------------
-  // A busy run holds the select on clk_i, so wbr_serial_o may then be low in
-  // either serial mode. The select also falls ahead of the ring mode when the
-  // WIR leaves WS_INTEST_RING.
+  // A busy run holds the select on clk_i in either serial mode, and the ring
+  // mode is shown only with the select
   `KZ_ASSERT(a_mode_decode, wir_extest ? extest_ok : (wir_intest_ring ? ring_ok : bypass_ok),
              clk_i, rst_n)
   `KZ_ASSERT(a_mode_serial, !wbr_serial || (wbr_ring ? ring_ok : extest_ok), clk_i, rst_n)
-  `KZ_ASSERT(
-      a_mode_clk,
-      wbr_serial || (wbr_ring ? ring_ok && (busy_recent || bypass_ok) : bypass_ok || (extest_ok && busy_recent)),
-      clk_i, rst_n)
+  `KZ_ASSERT(a_mode_ring, wbr_serial || !wbr_ring, clk_i, rst_n)
+  `KZ_ASSERT(a_mode_clk, wbr_serial || bypass_ok || ((extest_ok || ring_ok) && busy_recent), clk_i,
+             rst_n)
 
   // ---------------------------------------------------------------------------
   // Changes at clk_i edges only

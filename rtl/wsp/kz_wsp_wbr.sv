@@ -85,6 +85,7 @@ module kz_wsp_wbr
   // Mux select
   // ---------------------------------------------------------------------------
   logic [RUN_TAIL-1:0] busy_tail_q;
+  logic                select;
   logic                select_q;
   logic                ring_q;
 
@@ -96,18 +97,22 @@ module kz_wsp_wbr
     end
   end
 
+  // The select falls with the synchronized serial bit, two cycles ahead of
+  // the mode pair, so that a return to clk_i that must first finish a switch
+  // to WRCK still ends within 8 WRCK cycles at a clock ratio of 2. A single
+  // falling bit needs no pair check. The ring mode is shown only with the
+  // select, so the pair never reads as neither instruction.
+  assign select = serial && mode_sync[0] && !run_busy_i && busy_tail_q == '0;
+
   // The modes follow the WIR reset through the crossing reset, which is
-  // asserted at a clk_i edge. The select falls with the synchronized serial
-  // bit, two cycles ahead of the mode pair, so that a return to clk_i that
-  // must first finish a switch to WRCK still ends within 8 WRCK cycles at a
-  // clock ratio of 2. A single falling bit needs no pair check.
+  // asserted at a clk_i edge
   always_ff @(posedge clk_i or negedge clk_crossing_rst_ni) begin
     if (!clk_crossing_rst_ni) begin
       select_q <= 1'b0;
       ring_q   <= 1'b0;
     end else begin
-      select_q <= serial && mode_sync[0] && !run_busy_i && busy_tail_q == '0;
-      ring_q   <= ring;
+      select_q <= select;
+      ring_q   <= ring && select;
     end
   end
 

@@ -436,14 +436,13 @@ module kz_clk_mux_tb;
     quiet_then_switch(what);
   endtask
 
-  // rst0_ni in the state given, alone or with the other two resets as rst_ni
-  // asserts them in the design, held for 20 clk0 and 4 clk1 cycles. Both
-  // resets of the clk0 side are released at a clk0 edge, rst1_ni at a clk1
-  // edge.
-  task automatic reset_clk0(input int state, input realtime offset, input bit together);
+  // rst0_ni in the state given, with the two other resets as rst_ni asserts
+  // them in the design, held for 20 clk0 and 4 clk1 cycles. The mux needs
+  // rst0_ni asserted only with the others. Both resets of the clk0 side are
+  // released at a clk0 edge, rst1_ni at a clk1 edge.
+  task automatic reset_clk0(input int state, input realtime offset);
     int edges;
-    if (together) trial = $sformatf("rst0_ni with the others, state %0d", state);
-    else trial = $sformatf("rst0_ni alone, state %0d", state);
+    trial = $sformatf("rst0_ni with the others, state %0d", state);
     case (state)
       0: ;
       1: raise_request(1);
@@ -458,13 +457,11 @@ module kz_clk_mux_tb;
     checking = 0;
     @(posedge clk0);
     #(offset);
-    rst0_n     = 0;
-    rst0_edges = 0;
-    if (together) begin
-      rst1_n       = 0;
-      switch_rst_n = 0;
-      sel          = 0;
-    end
+    rst0_n       = 0;
+    rst0_edges   = 0;
+    rst1_n       = 0;
+    switch_rst_n = 0;
+    sel          = 0;
     repeat (QuietCycles) @(posedge clk0);
     #(8 * half1);
     edges = rst0_edges;
@@ -582,9 +579,7 @@ module kz_clk_mux_tb;
         end
         for (int state = 0; state < 4; state++) begin
           start(half1_list[r], 2.0 * half1_list[r] * (p * 4 + state) / 12);
-          reset_clk0(state, 0.05 + (p * 4 + state) * Period0 / 13.0, 1'b0);
-          start(half1_list[r], 2.0 * half1_list[r] * (p * 4 + state) / 12);
-          reset_clk0(state, 0.05 + (p * 4 + state) * Period0 / 13.0, 1'b1);
+          reset_clk0(state, 0.05 + (p * 4 + state) * Period0 / 13.0);
         end
       end
     end
