@@ -126,9 +126,14 @@ def faults(code):
             result.append(("if-negate", code[:match.end()] + "!(" + condition + ")" +
                            code[close:]))
 
-    match = re.match(r"^(\w+)_q(\s*<=\s*)\1_d\s*;", code)
+    match = re.match(r"^(\w+_q)(\s*<=\s*)(\w+)\s*;", code)
+    if match and match.group(3) != match.group(1):
+        result.append(("hold", f"{match.group(1)}{match.group(2)}{match.group(1)};"))
+
+    # An active-low reset tied off at a port connection
+    match = re.match(r"^\.\w*rst\w*_ni\s*\(\s*(\w+)\s*\)", code)
     if match:
-        result.append(("hold", f"{match.group(1)}_q{match.group(2)}{match.group(1)}_q;"))
+        result.append(("reset-off", code[:match.start(1)] + "1'b1" + code[match.end(1):]))
     return result
 
 
