@@ -403,9 +403,11 @@ way as the earlier parts. The findings are listed below.
 Wrapper crossings
 =================
 
-A review of the RTL of the wrapper serial port found the two faults below in
-its clock domain crossings. Both occur at legal inputs, and simulation with
-ideal synchronizers does not show them. The findings are listed below.
+A review of the RTL of the wrapper serial port found faults 33 and 34 in its
+clock domain crossings. Both occur at legal inputs, and simulation with ideal
+synchronizers does not show them. The wrapper reset proof later found fault
+35 in the WBR clock mux, at a select change that no testbench made. The
+findings are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -447,3 +449,26 @@ ideal synchronizers does not show them. The findings are listed below.
      - ``dv/unit/wsp`` (each synchronizer bit held back one cycle, every
        direction between WS_BYPASS, WS_EXTEST and WS_INTEST_RING),
        ``reset_wir_modes``
+   * - 35
+     - ``kz_clk_mux`` formed the request of each side from the enable of the
+       other and passed it through a synchronizer. When the select fell
+       before a switch to WRCK had finished, after a WIR update 4 WRCK cycles
+       behind the one that entered WS_EXTEST or WS_INTEST_RING or after a run
+       that had held the select back, a request already in the WRCK
+       synchronizer was not withdrawn, and ``clk_i`` and WRCK were enabled
+       together (``clk_mux_both_a``).
+     - high
+     - The ``clk_i`` side runs the switch as a four-phase handshake. Its
+       registered request rises only once ``clk_i`` is disabled and the WRCK
+       side is seen idle, and falls only once the WRCK enable is seen.
+       ``clk_i`` is enabled only with request and acknowledge low, so a
+       select change during a switch takes effect once the switch has
+       finished. The ``clk_i`` crossing reset clears the request and the
+       acknowledge (``switch_rst_ni``) and asserts only within the WRCK
+       reset, so the cells still return to ``clk_i`` with WRCK stopped.
+     - ``kz_wsp_reset`` task modes with ``clk_mux_both_a`` kept, which fails
+       on the old mux, and with ``a_switch_rst_in_wrck_rst`` for the reset
+       rule. ``kz_clk_mux`` proof. ``dv/unit/clk_mux`` (switch-over at 51
+       clock phases, return with WRCK stopped), ``dv/unit/wsp`` (switch
+       times, WRSTN with WRCK stopped). ``wbr_switch_run_gap``,
+       ``wbr_switch_no_run``

@@ -45,8 +45,9 @@ wrck_i      50.0         ``wrck_i``    0.30 ns              0.05 ns
 
 The boundary cells run on the output of ``kz_clk_mux``, which is ``clk_i``
 during a march and while idle and ``wrck_i`` in WS_EXTEST and
-WS_INTEST_RING. The mux enables one clock only after the other has stopped,
-so the cells never see both. No generated clock is defined on the mux,
+WS_INTEST_RING. The mux enables one clock only after the other side has
+been seen disabled (section Clock domain crossings, WBR clock mux), so the
+cells never see both. No generated clock is defined on the mux,
 because clock tree synthesis in this OpenROAD stops with a segmentation fault
 on a generated clock at an internal combinational pin. Both clocks propagate
 through the mux gates instead, every cell is timed against both, and the
@@ -242,6 +243,95 @@ the take edge, the turnaround against the bound above, that every accepted
 word arrives once and in order, that a dropped send leaves the held word
 alone, that a held release keeps the source busy, and that a reset with words
 in flight delivers nothing.
+
+WBR clock mux
+-------------
+
+The boundary cells are clocked by ``kz_clk_mux`` in ``kz_wsp_wbr``, which
+gates ``clk_i`` and ``wrck_i`` with one enable each and ORs the two. Its
+select is ``select_q`` of ``kz_wsp_wbr``, a ``clk_i`` level that is high in
+WS_EXTEST and WS_INTEST_RING once no run has been busy for ``RUN_TAIL``
+cycles. The ``clk_i`` side runs every switch as a four-phase handshake with
+the WRCK side. Each enable changes on the falling edge of the clock it gates,
+while that clock is low.
+
+The registers of the mux are listed below.
+
+===============  ======  =======  =================  ============================================
+Register         Clock   Edge     Reset              Next value
+===============  ======  =======  =================  ============================================
+``enable0_q``    clk_i   Falling  ``rst0_ni``        High with the select, the request and the
+                                                     acknowledge all low
+``req1_q``       clk_i   Rising   ``switch_rst_ni``  Rises with the select high and both
+                                                     ``enable0_q`` and the acknowledge low, falls
+                                                     with the select low and the acknowledge high
+``u_ack1_sync``  clk_i   Rising   ``switch_rst_ni``  ``enable1_q`` through two stages, whose output
+                                                     is the acknowledge (``ack1``)
+``u_req1_sync``  wrck_i  Rising   ``rst1_ni``        ``req1_q`` through two stages
+``enable1_q``    wrck_i  Falling  ``rst1_ni``        The synchronized request
+===============  ======  =======  =================  ============================================
+
+For a switch to WRCK the select rises, ``enable0_q`` falls at the next
+falling ``clk_i`` edge, and the request rises at the rising edge after it.
+The request passes ``u_req1_sync``, and ``enable1_q`` rises at the following
+falling WRCK edge. For the return the request falls once the select is low
+and the acknowledge is high. ``enable1_q`` follows it through the same
+synchronizer, and ``enable0_q`` rises at the first falling ``clk_i`` edge
+with the acknowledge low again. A request is therefore never withdrawn before
+it has been acknowledged, and neither enable rises before the other side has
+been seen low.
+
+The select may change at any ``clk_i`` edge, and a change during a switch
+takes effect once that switch has finished. A select that falls while the
+request is on its way keeps the request high until ``enable1_q`` has risen
+and has been acknowledged, and the mux then returns to ``clk_i``. A select
+that rises again during a return raises a new request as soon as the
+acknowledge has fallen, and ``clk_i`` is not enabled in between. The longest
+return to ``clk_i`` therefore follows a select that falls just after the
+request has risen, because the handshake then runs in both directions.
+
+The resets of the mux are listed below.
+
+=================  =============================  =============================================
+Port               Reset in ``kz_wsp``            Clears
+=================  =============================  =============================================
+``rst0_ni``        ``rst_ni`` on ``clk_i``        ``enable0_q``, so the output has no clock
+``rst1_ni``        ``rst_ni`` or ``wrstn_i`` on   ``u_req1_sync`` and ``enable1_q``, without a
+                   WRCK, asserted at once         WRCK edge
+``switch_rst_ni``  ``clk_i`` crossing reset       ``req1_q`` and ``u_ack1_sync``
+=================  =============================  =============================================
+
+Every assertion of ``switch_rst_ni`` must begin while ``rst1_ni`` is
+asserted, so that the request and the acknowledge are cleared only with the
+WRCK side clear. A switch reset with ``enable1_q`` high would let
+``enable0_q`` rise while WRCK is still enabled. ``rst_ni`` asserts both
+resets at once. ``wrstn_i`` asserts ``rst1_ni`` at once and the crossing
+reset at the second or third rising ``clk_i`` edge, at most 37.5 ns later.
+``rst1_ni`` is held until the second rising WRCK edge after ``wrstn_i``
+rises, which is at least one WRCK period (50 ns) after the rise. With WRCK
+stopped, ``wrstn_i`` thus clears ``enable1_q`` at once, the crossing reset
+clears the select, the request and the acknowledge, and ``enable0_q`` rises
+at the next falling ``clk_i`` edge.
+
+The assertions of the mux are listed below. Both are checked at rising
+``clk_i`` edges outside the ``rst0_ni`` reset.
+
+=========================  ==================================================
+Assertion                  Property
+=========================  ==================================================
+``clk_mux_both_a``         ``enable0_q`` and ``enable1_q`` are never high
+                           together
+``clk_mux_req_enable0_a``  ``req1_q`` and ``enable0_q`` are never high
+                           together
+=========================  ==================================================
+
+The unit testbench (``unit/clk_mux``) ties ``switch_rst_ni`` to ``rst0_ni``
+and switches four times in each direction in each of 51 trials, at three WRCK
+half periods and 17 phases. It checks the width of every output phase, that
+every rising output edge is a rising edge of the enabled source, and that the
+enables are never high together. The select changes only after each switch
+has finished. A last case stops WRCK high, then drops the select and
+asserts ``rst1_ni`` alone, and checks the return to ``clk_i``.
 
 Timing run
 ==========
@@ -1480,11 +1570,12 @@ in clock cycles, or in global steps for the handshake.
      - ``kz_wsp_wbr``, late synchronizer bits, ``wrstn_i`` free
      - The WIR mode outputs show only a mode that the WIR held within the
        last 8 ``clk_i`` edges, and change only at rising ``clk_i`` edges.
-       The RTL assertions of ``kz_wsp_wbr`` and ``kz_clk_mux`` hold, except
-       ``clk_mux_both_a``.
+       The RTL assertions of ``kz_wsp_wbr`` and ``kz_clk_mux`` hold,
+       ``clk_mux_both_a`` included, and each assertion of the ``clk_i``
+       crossing reset begins while the WRCK crossing reset is asserted.
      - PDR
      - n/a
-     - 6
+     - 11
 
 The multi-port rows were measured by one ``make formal`` run of the
 multi-port tree on the shared machine, where all 20 proofs took 281 s of
@@ -1508,7 +1599,10 @@ passed, in 1,398 s of proof time, of which ``kz_wsp_reset`` took 1,290 s.
 The three word checks did not finish within the 30 minutes of the runner
 as one task, and they take 17 minutes as three. They are therefore kept in
 ``kz_wsp_reset_words.sby``, which ``make formal`` names as not run and
-``make formal-words`` runs, so they are not part of CI.
+``make formal-words`` runs, so they are not part of CI. The modes row was
+measured again on the tree with the handshake of the WBR clock mux, by a
+run of ``python3 dv/formal/run.py kz_wsp_reset_modes`` alone, which passed
+in 11 s.
 
 Order strings are written from position 0, as in the Sub-analyzers section
 of the Konstanz-MBIST Interface Specification.
@@ -1578,10 +1672,7 @@ The rules of ``kz_wsp_reset`` are tester rules and are kept in its harnesses
 only. Simulation checks a send into a busy crossing
 (``wsp_cmd_overrun_a``), a selection of two kinds (``wsp_view_two_kinds_a``)
 and a capture together with a shift (``wsp_capture_shift_a``), but not the
-update spacing itself. ``clk_mux_both_a`` is left out of ``kz_wsp_reset``. A
-WIR update 4 WRCK cycles after the one that raised the boundary register
-select, or a run that held the select back, can drop the select before the
-clock switch has finished, and both clocks are then enabled.
+update spacing itself.
 
 The crossings are proved on ``kz_handshake``, which carries the command,
 microcode, status, view and record words of the serial port.
