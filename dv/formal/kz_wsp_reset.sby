@@ -15,6 +15,7 @@ abc pdr
 # kz_sync_meta.sv replaces kz_sync.sv, so a synchronizer bit may resolve a
 # clk_i or WRCK edge late
 read_verilog -formal kz_formal_clocks.v kz_sync_meta_step.v
+modes: read_verilog -formal kz_formal_clock_stop.v kz_formal_past.v
 ~modes: read_slang -D FORMAL --top kz_wsp_reset_formal kz_pkg.sv kz_sync_meta.sv kz_rst_sync.sv kz_crossing_rst_sync.sv kz_handshake.sv kz_wsp_cmd.sv kz_wsp_view.sv kz_wsp_prefetch.sv kz_wsp_reset_formal.sv
 ~modes: prep -top kz_wsp_reset_formal
 modes: read_slang -D FORMAL --top kz_wsp_reset_wbr_formal kz_pkg.sv kz_sync_meta.sv kz_rst_sync.sv kz_crossing_rst_sync.sv kz_clk_mux.sv kz_wsp_wbr.sv kz_wsp_reset_wbr_formal.sv
@@ -42,3 +43,5 @@ kz_sync_meta_step.v
 kz_wsp_reset_formal.sv
 kz_wsp_reset_wbr_formal.sv
 kz_formal_clocks.v
+kz_formal_clock_stop.v
+kz_formal_past.v

@@ -16,7 +16,8 @@ module kz_wsp_reset_wbr_formal
     input logic       shift_i,
     input logic       update_i,
     input logic       wbr_so_i,
-    input logic       run_busy_i
+    input logic       run_busy_i,
+    input logic       wrck_stop_i
 );
 
   // ---------------------------------------------------------------------------
@@ -38,8 +39,15 @@ module kz_wsp_reset_wbr_formal
       .rst_no    (rst_n)
   );
 
+  // The tester may stop WRCK at any time, high or low
+  kz_formal_clock_stop u_wrck_stop (
+      .clk_i    (slow_clk_i),
+      .stop_i   (wrck_stop_i),
+      .clk_o    (wrck_i),
+      .stopped_o()
+  );
+
   assign clk_i      = fast_clk_i;
-  assign wrck_i     = slow_clk_i;
   assign both_rst_n = rst_n && wrstn_i;
 
   kz_rst_sync u_wrck_rst_sync (
@@ -118,6 +126,8 @@ module kz_wsp_reset_wbr_formal
   // ---------------------------------------------------------------------------
   logic wir_extest;
   logic wir_intest_ring;
+  logic wbr_clk;
+  logic wbr_on_clk;
   logic wbr_serial;
   logic wbr_ring;
   logic wbr_access;
@@ -143,8 +153,8 @@ module kz_wsp_reset_wbr_formal
       .run_busy_i         (run_busy_i),
       .wir_extest_o       (wir_extest),
       .wir_intest_ring_o  (wir_intest_ring),
-      .wbr_clk_o          (),
-      .wbr_on_clk_o       (),
+      .wbr_clk_o          (wbr_clk),
+      .wbr_on_clk_o       (wbr_on_clk),
       .wbr_serial_o       (wbr_serial),
       .wbr_ring_o         (wbr_ring),
       .wbr_access_o       (wbr_access)
@@ -160,6 +170,33 @@ module kz_wsp_reset_wbr_formal
 
   `KZ_ASSERT(a_switch_rst_in_wrck_rst,
              clk_crossing_rst_n || !switch_rst_n_q || !wrck_crossing_rst_n, clk_i, 1'b1)
+
+  // Each WRCK-side reset also holds until the switch reset has begun, and
+  // the clk_i reset holds both. The kz_clk_mux proof assumes these rules.
+  logic wrck_rst_before;
+  logic joining;
+  logic joining_next;
+
+  kz_formal_past u_wrck_rst_before (
+      .d_i(wrck_crossing_rst_n),
+      .q_o(wrck_rst_before)
+  );
+
+  assign joining_next = clk_crossing_rst_n && (joining || (!wrck_crossing_rst_n && wrck_rst_before));
+
+  kz_formal_past u_joining (
+      .d_i(joining_next),
+      .q_o(joining)
+  );
+
+  always_comb begin
+    if (joining) begin
+      a_wrck_rst_held : assert (!wrck_crossing_rst_n);
+    end
+    if (!clk_rst_n) begin
+      a_clk_rst_holds : assert (!clk_crossing_rst_n && !wrck_crossing_rst_n);
+    end
+  end
 
   // No run starts while the cells are on WRCK
   `KZ_ASSUME(m_run_refused, !(wbr_serial && run_busy_i), clk_i, 1'b1)
@@ -228,5 +265,90 @@ module kz_wsp_reset_wbr_formal
   end
 
   `KZ_ASSERT(a_edge_modes, watch == watch_after_q, clk_i, clk_rst_n)
+
+  // ---------------------------------------------------------------------------
+  // WBR clock times
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SWITCH_EDGES = 8;
+
+  // Rising WRCK edges after the last UpdateWR edge of the WIR out of rst_n.
+  // An update made while the WIR is held in reset does not count, as mode_q
+  // ignores it.
+  logic       update_rst_n;
+  logic       update_seen_q;
+  logic [1:0] update_mode_q;
+  logic [3:0] update_edges_q;
+  logic       update_toggle_q;
+
+  assign update_rst_n = rst_n && wrck_rst_n;
+
+  always_ff @(posedge wrck_i or negedge update_rst_n) begin
+    if (!update_rst_n) begin
+      update_seen_q   <= 1'b0;
+      update_mode_q   <= MODE_BYPASS;
+      update_edges_q  <= '0;
+      update_toggle_q <= 1'b0;
+    end else if (wir_update_i) begin
+      update_seen_q   <= 1'b1;
+      update_mode_q   <= wir_mode_i;
+      update_edges_q  <= '0;
+      update_toggle_q <= !update_toggle_q;
+    end else if (update_edges_q != 4'(SWITCH_EDGES)) begin
+      update_edges_q <= update_edges_q + 1'b1;
+    end
+  end
+
+  // A run at a clk_i edge after the update
+  logic toggle_seen_q;
+  logic busy_after_q;
+
+  always_ff @(posedge clk_i) begin
+    toggle_seen_q <= update_toggle_q;
+    busy_after_q  <= run_busy_i || (busy_after_q && toggle_seen_q == update_toggle_q);
+  end
+
+  // clk_i edges after the last assertion of wrstn_i out of rst_n, watched
+  // while the WIR holds a non-serial instruction
+  logic       wrstn_before;
+  logic       wrstn_fell;
+  logic       wrstn_watch;
+  logic       wrstn_watch_next;
+  logic [3:0] wrstn_edges_q;
+
+  kz_formal_past u_wrstn_before (
+      .d_i(wrstn_i),
+      .q_o(wrstn_before)
+  );
+
+  assign wrstn_fell       = wrstn_before && !wrstn_i && rst_n;
+  assign wrstn_watch_next = wrstn_fell || (wrstn_watch && !mode_q[0]);
+
+  kz_formal_past u_wrstn_watch (
+      .d_i(wrstn_watch_next),
+      .q_o(wrstn_watch)
+  );
+
+  always_ff @(posedge clk_i or posedge wrstn_fell) begin
+    if (wrstn_fell) begin
+      wrstn_edges_q <= '0;
+    end else if (wrstn_edges_q != 4'(SWITCH_EDGES)) begin
+      wrstn_edges_q <= wrstn_edges_q + 1'b1;
+    end
+  end
+
+  // Each time holds in every step from the given edge on, until the next
+  // event of its kind
+  always_comb begin
+    if (update_seen_q && !update_mode_q[0] && update_edges_q == 4'(SWITCH_EDGES)) begin
+      a_time_leave : assert (wbr_on_clk);
+    end
+    if (update_seen_q && update_mode_q[0] && !busy_after_q &&
+        update_edges_q == 4'(SWITCH_EDGES)) begin
+      a_time_enter : assert (wbr_clk == wrck_i);
+    end
+    if (wrstn_watch && !mode_q[0] && wrstn_edges_q == 4'(SWITCH_EDGES)) begin
+      a_time_wrstn : assert (wbr_on_clk);
+    end
+  end
 
 endmodule
