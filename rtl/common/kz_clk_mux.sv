@@ -27,9 +27,12 @@ module kz_clk_mux (
   // rst0_ni clears enable0_q and must be asserted only with the two other
   // resets, so the output then has no clock. rst1_ni clears the clk1 side without any clk1 edge. switch_rst_ni clears
   // the request and the acknowledge, so the clk0 side takes its clock back
-  // even when clk1 has stopped. Each assertion of switch_rst_ni must begin
-  // while rst1_ni is asserted: the clk1 side is then clear, and it stays
-  // clear after rst1_ni because no request is made in that reset.
+  // even when clk1 has stopped. The two are asserted as a pair: each
+  // assertion of switch_rst_ni must begin while rst1_ni is asserted, and
+  // rst1_ni must hold until switch_rst_ni has begun. The clk1 side is then
+  // clear, and it stays clear after rst1_ni because no request is made in
+  // the switch reset. A lone rst1_ni pulse would drop the acknowledge while
+  // the request is still high.
   logic req1_q;
   logic req1_sync;
   logic ack1;
