@@ -372,6 +372,38 @@ module kz_wsp_tb;
   end
 
   // ---------------------------------------------------------------------------
+  // WBR clock in rst_ni
+  // ---------------------------------------------------------------------------
+  // No rising edge while rst_n is low. The bench drops rst_n just after a
+  // rising clk_i edge, so the WBR clock edge of that clk_i edge can come in
+  // the same time step once rst_n has fallen. Edges at the fall are counted
+  // apart and allowed, because they belong to the clk_i edge at which rst_n
+  // is asserted.
+  realtime rst_fall = 0;
+  realtime rst_low_edges[$];
+
+  always @(negedge rst_n) rst_fall = $realtime;
+
+  always @(posedge wbr_clk) begin
+    if (rst_n === 1'b0) rst_low_edges.push_back($realtime);
+  end
+
+  // Called in the time step of the rst_n rise
+  task automatic rst_clock_check(input string name);
+    int in_reset;
+    int at_fall;
+    in_reset = 0;
+    at_fall = 0;
+    foreach (rst_low_edges[i]) begin
+      if (rst_low_edges[i] == rst_fall) at_fall++;
+      else if (rst_low_edges[i] > rst_fall && rst_low_edges[i] < $realtime) in_reset++;
+    end
+    rst_low_edges.delete();
+    $display("WBR clock in %s: %0d rising edges, %0d at the fall", name, in_reset, at_fall);
+    check(in_reset == 0, $sformatf("%0d WBR clock edges in %s", in_reset, name));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Crossing outputs on clk_i edges
   // ---------------------------------------------------------------------------
   // Every clk_i output of a crossing feeds registers that only rst_ni clears,
@@ -741,6 +773,7 @@ module kz_wsp_tb;
     #200;
     rst_n = 1;
     wrstn = 1;
+    rst_clock_check("the first rst_ni");
     idle(10);
 
     // Bypass and WIR capture
@@ -994,6 +1027,7 @@ module kz_wsp_tb;
       #100;
       @(negedge clk);
       rst_n = 1;
+      rst_clock_check("rst_ni after a capture");
       fresh = make_record(0);
       fresh.addr = 14'h3A7;
       fifo.push_back(fresh);
