@@ -201,9 +201,10 @@ that fail, each with its reason.
 | External test cells of ports 1 to 3 in the older tests | The single-instance `extest_` tests and the ring check of the transparent control tests set and check the cells of port 0 only. Ports 1 to 3 are covered by `mp_extest_ports`, `mp_ring_conflict` and the chain test `extest_chain`. |
 | First-session figure | The block does not show the cycle at which a run starts, so `march_session_16` bounds the end of session 0 from above (the run total less the distance between the last operations of sessions 0 and 1) instead of measuring it. |
 | `reset_wrstn_pop` at gate level | The test places its stuck cells for memory 8 of the default cluster and requires the reference model to predict thirty records per run. On `KZ_PNR_CFG`, which `make gls` uses, the model predicts twelve, so the test fails there in all three runs before the resets start. It passes in `make test`. |
-| Clock mux select held too briefly | `kz_clk_mux` needs its select to hold until a switch has finished. A WIR update to WS_BYPASS 4 WRCK cycles after one to WS_EXTEST, or a run that held the select back, can drop the select earlier and enable both clocks at once (`clk_mux_both_a`). This was found by the `kz_wsp_reset` proof, which leaves the assertion out, and it has not been mended. |
 | Reference model, spare-region depth | The reference model treats a RAM without spare rows as idle in a spare-region run and gives such a session a depth of 0, while the specification and the RTL count that RAM as one word toward n. A spare-region session that holds only such RAMs would be predicted with no issue cycle. This was found by reading the model, and no test runs such a session. |
 | Runt pulses under a wrapper reset | When a synchronizer resolves late, a command, selection or pop that the WRCK clear started can be registered on `clk_i` at the edge at which the crossing reset asserts and is then cleared a fraction of a cycle later. The delayed deliveries and the two-edge confirm keep such a pulse inside the crossing, and no register outside it samples one. This rests on reasoning and on the unit bench's forced late synchronizer case, not on a gate-level run with timing. |
+| WBR clock under reset assertion | `rst_ni` and `wrstn_i` clear the enables of `kz_clk_mux` asynchronously, so a reset that falls while the selected clock is high cuts that clock pulse short at the cells (seen in the `kz_clk_mux` proof harness and in a scratch simulation of the mux with `kz_wsp_wbr`, as it was with the earlier mux). In the same scratch simulation, a `clk_i` switch reset that reaches the mux 0.5 ns before its WRCK reset left both enables high for up to 0.48 ns just after a falling `clk_i` edge, with no output pulse. Neither `clk_mux_both_a` nor the proofs model reset skew, and no gate-level run with timing has checked either case. |
+| Switch reset margin at a clock ratio of 2 | The mux needs every switch reset to begin while its WRCK reset is asserted. After a short `wrstn_i` pulse the `clk_i` crossing reset asserts at the second or third `clk_i` edge, and the WRCK reset holds until the second WRCK edge after the release. At 80 and 20 MHz the margin is about 25 ns; at the ratio of 2 that the specification allows, a scratch simulation measured 2.8 ns. A late switch reset enabled both clocks only when it was delayed by a further WRCK period (75 ns at the ratio of 2), but the margin of the stated rule is small there. |
 | Mutant draw rules | `draw.py` never draws a line in a reset branch, so no row changes a reset value. Wrong reset values are caught only by the tests, the X checks of the assertions and the gate-level reset check. |
 | Mutant equivalence proofs | `equiv/<module>` proves a mutated module equal to the tree's by pairing flops and nets by name (Yosys `equiv_simple`), with X read as 0, from the first clock edge on. It takes only a module with one clock edge whose parameters its table gives per memory or per cluster of the two tops, compares no RTL assertions and says nothing about the power-up state before the first edge or about a cluster the repository does not build. Six rows (M029, M061, M088, M092, M095, M100) rest on it. |
 | Test build optimization | The design and monitor C++ of the testbenches is built at -O1, and the files that hold only test tasks without optimization, because gcc 12 at -O2 miscompiled one test coroutine (`wsp_setup_readback` read back stale words). The construct has not been found. |
