@@ -16,23 +16,23 @@ module kz_clk_mux (
 
   `include "kz_assert.svh"
 
-  // The clk0 side runs the switch. It asks the clk1 side for its clock with
-  // a four-phase handshake: the request rises only once enable0_q has
-  // fallen and the clk1 side is seen idle, and falls only once that side is
-  // seen enabled, so a request is never withdrawn while it is on its way.
-  // enable0_q rises only with neither the request nor the acknowledge high.
-  // sel_i is a clk0 level and may change at any clk0 edge; a change during a
-  // switch takes effect once the switch has finished.
+  // The clk0 side runs the switch as a four-phase handshake with the clk1
+  // side. The request rises only once enable0_q has fallen and the clk1 side
+  // is seen idle, and it falls only once that side is seen enabled, so a
+  // request is never withdrawn while it is on its way. enable0_q rises only
+  // with the request and the acknowledge both low. sel_i is a clk0 level that
+  // may change at any clk0 edge, and a change during a switch takes effect
+  // once the switch has finished.
   //
   // rst0_ni clears enable0_q and must be asserted only with the two other
-  // resets, so the output then has no clock. rst1_ni clears the clk1 side without any clk1 edge. switch_rst_ni clears
-  // the request and the acknowledge, so the clk0 side takes its clock back
-  // even when clk1 has stopped. The two are asserted as a pair: each
-  // assertion of switch_rst_ni must begin while rst1_ni is asserted, and
-  // rst1_ni must hold until switch_rst_ni has begun. The clk1 side is then
-  // clear, and it stays clear after rst1_ni because no request is made in
-  // the switch reset. A lone rst1_ni pulse would drop the acknowledge while
-  // the request is still high.
+  // resets, so the output then has no clock. rst1_ni clears the clk1 side
+  // without any clk1 edge. switch_rst_ni clears the request and the
+  // acknowledge, so the clk0 side takes its clock back even when clk1 has
+  // stopped. These two are asserted as a pair. Each assertion of
+  // switch_rst_ni must begin while rst1_ni is asserted, and rst1_ni must hold
+  // until switch_rst_ni has begun. The clk1 side is then clear and stays
+  // clear, because no request is made in the switch reset. A lone rst1_ni
+  // pulse would drop the acknowledge while the request is still high.
   logic req1_q;
   logic req1_sync;
   logic ack1;
