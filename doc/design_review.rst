@@ -61,7 +61,7 @@ The findings are listed below.
        run that passes), ``extest_mid_run`` and ``wsp_extest_mid_run`` (abort,
        then external test), ``cmd_serial_abort``. ``dv/unit/wsp`` (select held
        while busy, WRSTN with WRCK stopped). ``dv/unit/clk_mux`` (switch-over
-       at 51 clock phases)
+       at 17 clock phases and five WRCK half periods)
    * - 5
      - A burn interrupted by reset or a verify mismatch leaves a non-blank
        region with a bad CRC, every retry is refused and the die stays
@@ -464,11 +464,23 @@ findings are listed below.
        ``clk_i`` is enabled only with request and acknowledge low, so a
        select change during a switch takes effect once the switch has
        finished. The ``clk_i`` crossing reset clears the request and the
-       acknowledge (``switch_rst_ni``) and asserts only within the WRCK
-       reset, so the cells still return to ``clk_i`` with WRCK stopped.
+       acknowledge (``switch_rst_ni``). It begins only while the WRCK reset
+       is asserted, which holds until then, so the cells still return to
+       ``clk_i`` with WRCK stopped. The select falls with the synchronized
+       serial bit, two cycles ahead of the mode pair, so that a return that
+       must first finish a switch to WRCK stays within 8 WRCK cycles at a
+       clock ratio of 2, and the ring mode is shown only with the select.
      - ``kz_wsp_reset`` task modes with ``clk_mux_both_a`` kept, which fails
-       on the old mux, and with ``a_switch_rst_in_wrck_rst`` for the reset
-       rule. ``kz_clk_mux`` proof. ``dv/unit/clk_mux`` (switch-over at 51
-       clock phases, return with WRCK stopped), ``dv/unit/wsp`` (switch
-       times, WRSTN with WRCK stopped). ``wbr_switch_run_gap``,
-       ``wbr_switch_no_run``
+       on the old mux, the WBR clock times (``a_time_leave``,
+       ``a_time_enter``, ``a_time_wrstn``), ``a_mode_ring`` and the reset
+       rule (``a_switch_rst_in_wrck_rst``, ``a_wrck_rst_held``).
+       ``kz_clk_mux`` proof (one enable, enables change only while their
+       clock is low, settle within 37 ``clk_i`` edges, resets in any step,
+       WRCK may stop). ``dv/unit/clk_mux`` (select pulses of 1 to 40
+       ``clk_i`` cycles both ways at 17 phases and five WRCK half periods,
+       seeded random select, settle bound, resets with a request in flight
+       and WRCK stopped or running). ``dv/unit/wsp`` (WIR sweep of a mode
+       update and WS_BYPASS 4 to 10 WRCK cycles later with ``run_busy_i``
+       falling at every ``clk_i`` edge at three clock ratios, WBR clock
+       edges in ``rst_ni``, WRSTN with WRCK stopped).
+       ``wbr_switch_run_gap``, ``wbr_switch_no_run``

@@ -180,7 +180,8 @@ The WIR bits that select the boundary register mode (serial and ring) cross
 in one two-bit ``kz_sync``. A WIR update between WS_BYPASS and
 WS_INTEST_RING changes both bits, and each may resolve a cycle apart, so
 ``kz_wsp_wbr`` takes a new pair only after two equal synchronized samples.
-This adds two ``clk_i`` cycles to a mode change. The mode registers take the
+This adds two ``clk_i`` cycles to a mode change, except to the fall of the
+boundary register select (section WBR clock mux). The mode registers take the
 crossing reset, so a wrapper reset returns them to WS_BYPASS at a ``clk_i``
 edge.
 
@@ -248,12 +249,29 @@ WBR clock mux
 -------------
 
 The boundary cells are clocked by ``kz_clk_mux`` in ``kz_wsp_wbr``, which
-gates ``clk_i`` and ``wrck_i`` with one enable each and ORs the two. Its
-select is ``select_q`` of ``kz_wsp_wbr``, a ``clk_i`` level that is high in
-WS_EXTEST and WS_INTEST_RING once no run has been busy for ``RUN_TAIL``
-cycles. The ``clk_i`` side runs every switch as a four-phase handshake with
-the WRCK side. Each enable changes on the falling edge of the clock it gates,
-while that clock is low.
+gates ``clk_i`` and ``wrck_i`` with one enable each and ORs the two. The
+``clk_i`` side runs every switch as a four-phase handshake with the WRCK
+side. Each enable changes on the falling edge of the clock it gates, while
+that clock is low.
+
+The select of the mux is ``select_q`` of ``kz_wsp_wbr``, a ``clk_i``
+register. It is high in the cycle after one in which all of the terms below
+hold.
+
+- The WIR mode pair shows WS_EXTEST or WS_INTEST_RING (``serial``).
+- The synchronized serial bit (``mode_sync[0]``) is high.
+- ``run_busy_i`` is low and has been low for the last ``RUN_TAIL`` cycles.
+
+The select therefore rises with the mode pair and falls with the
+synchronized serial bit, two cycles ahead of the pair. A single falling bit
+needs no pair check, because only the instructions decoded as WS_BYPASS have
+the serial bit low. A WIR update that leaves WS_EXTEST or WS_INTEST_RING
+while a switch to WRCK is still under way makes the mux finish that switch
+before it returns, and the early fall keeps this return within 8 WRCK
+cycles at a clock ratio of 2. The ring mode (``ring_q``) is registered from
+the ring bit of the pair and the same select terms, so ``wbr_ring_o`` is
+high only together with ``wbr_serial_o``. ``wbr_on_clk_o`` is the ``clk_i``
+enable of the mux with the select low.
 
 The registers of the mux are listed below.
 
@@ -301,20 +319,33 @@ Port               Reset in ``kz_wsp``            Clears
 ``switch_rst_ni``  ``clk_i`` crossing reset       ``req1_q`` and ``u_ack1_sync``
 =================  =============================  =============================================
 
-Every assertion of ``switch_rst_ni`` must begin while ``rst1_ni`` is
-asserted, so that the request and the acknowledge are cleared only with the
-WRCK side clear. A switch reset with ``enable1_q`` high would let
-``enable0_q`` rise while WRCK is still enabled. ``rst_ni`` asserts both
-resets at once. ``wrstn_i`` asserts ``rst1_ni`` at once and the crossing
-reset at the second or third rising ``clk_i`` edge, at most 37.5 ns later.
-``rst1_ni`` is held until the second rising WRCK edge after ``wrstn_i``
-rises, which is at least one WRCK period (50 ns) after the rise. With WRCK
-stopped, ``wrstn_i`` thus clears ``enable1_q`` at once, the crossing reset
-clears the select, the request and the acknowledge, and ``enable0_q`` rises
-at the next falling ``clk_i`` edge.
+``switch_rst_ni`` and ``rst1_ni`` must be asserted as a pair. Every
+assertion of ``switch_rst_ni`` must begin while ``rst1_ni`` is asserted, and
+``rst1_ni`` must hold until ``switch_rst_ni`` has begun. The request and the
+acknowledge are then cleared only with the WRCK side clear, and the WRCK
+side stays clear after ``rst1_ni`` because no request is made in the switch
+reset. A switch reset with ``enable1_q`` high would let ``enable0_q`` rise
+while WRCK is still enabled. A lone ``rst1_ni`` pulse would drop the
+acknowledge while the request is still high, so the ``clk_i`` side would take
+the switch as finished while the WRCK side takes the request again.
+``rst0_ni`` must be asserted only together with the two other resets.
+
+In ``kz_wsp``, ``rst_ni`` asserts all three resets at once. ``wrstn_i``
+asserts ``rst1_ni`` at once and the crossing reset at the second or third
+rising ``clk_i`` edge, at most 37.5 ns later at 80 MHz. ``rst1_ni`` is held
+until the second rising WRCK edge after ``wrstn_i`` rises, which is at least
+one WRCK period (50 ns at 20 MHz) after the rise, so both halves of the rule
+hold at 80 and 20 MHz. At a clock ratio of 2 the margin between the two is
+small, and the modes proof (section Formal proofs), which runs WRCK at 4 to 6
+``clk_i`` periods, does not cover that ratio. With WRCK stopped, ``wrstn_i``
+clears ``enable1_q`` at once and ``rst1_ni`` stays asserted. The crossing
+reset then clears the select, the request and the acknowledge, and
+``enable0_q`` rises at the next falling ``clk_i`` edge.
 
 The assertions of the mux are listed below. Both are checked at rising
-``clk_i`` edges outside the ``rst0_ni`` reset.
+``clk_i`` edges outside the ``rst0_ni`` reset. The ``kz_clk_mux`` proof
+checks the same two properties in every global step, together with the
+phase and settle properties of its row in section Proof results.
 
 =========================  ==================================================
 Assertion                  Property
@@ -325,13 +356,76 @@ Assertion                  Property
                            together
 =========================  ==================================================
 
-The unit testbench (``unit/clk_mux``) ties ``switch_rst_ni`` to ``rst0_ni``
-and switches four times in each direction in each of 51 trials, at three WRCK
-half periods and 17 phases. It checks the width of every output phase, that
-every rising output edge is a rising edge of the enabled source, and that the
-enables are never high together. The select changes only after each switch
-has finished. A last case stops WRCK high, then drops the select and
-asserts ``rst1_ni`` alone, and checks the return to ``clk_i``.
+The unit testbench of the mux (``unit/clk_mux``) runs ``clk_i`` at 80 MHz
+and WRCK at half periods of 25.3, 12.5, 13.1, 25.0 and 27.5 ns. WRCK is
+restarted at a new phase for every trial. The select changes just after a
+rising ``clk_i`` edge, as the register in ``kz_wsp_wbr`` does. The cases
+are listed below.
+
+- Four switches in each direction at 17 phases for each half period.
+- A select pulse of each length from 1 to 40 ``clk_i`` cycles, from
+  ``clk_i`` and from WRCK, at 17 phases for each half period.
+- A random select over 40,000 ``clk_i`` cycles for each half period, mostly
+  in short levels. The seed is taken from ``+seed`` and is 1 by default.
+- ``rst1_ni``, then ``switch_rst_ni`` 1 to 4 ``clk_i`` edges later, with
+  a request stopped on its way to ``enable1_q`` or with the mux settled on
+  WRCK. WRCK is stopped in one half of these trials and running in the
+  other.
+- ``rst0_ni`` together with the two other resets, in four states of the
+  mux.
+
+Every output phase must last at least half a ``clk_i`` period, every rising
+output edge must be a rising edge of the enabled source, and the enables
+must never be high together. The phase check is off around the reset
+trials, because a reset may cut a phase short. After each select change the
+mux must reach the selected source within 5 WRCK periods plus 6 ``clk_i``
+periods (the settle bound, two request edges of 2.5 WRCK cycles and two
+acknowledges of 3 ``clk_i`` cycles) and stay there while the select holds.
+A fall of the select with the mux settled on WRCK must bring it back on
+``clk_i`` within 8 WRCK cycles. After a switch reset it must be back on
+``clk_i`` within 8 ``clk_i`` cycles, make no WRCK enable for 20 WRCK cycles
+after the releases and then switch in both directions. No output edge may
+come in ``rst0_ni``.
+
+The figures printed by a run with seed 1 are listed below.
+
+=======================================  ==========================================
+Figure                                   Value
+=======================================  ==========================================
+Trials                                   85 switch, 6,800 pulse, 780 reset
+Random select                            7,473 changes, 3,168 settled levels,
+                                         1,512 returns from WRCK
+Worst settle                             0.93 of the bound (306.2 ns of 328.0 ns)
+Worst return from a settled WRCK         4.05 WRCK cycles (half period 13.1 ns)
+Worst return after ``switch_rst_ni``     0.49 ``clk_i`` cycles
+Shortest output phase, switch trials     6.25 ns
+=======================================  ==========================================
+
+The serial port bench (``unit/wsp``) runs ``kz_wsp`` with WRCK at 20 MHz
+and ``clk_i`` half periods of 6.25, 12.5 and 11.9 ns. Its WIR sweep updates
+the WIR to WS_EXTEST or WS_INTEST_RING and then scans WS_BYPASS with an
+update 4 to 10 WRCK cycles later. In one set of cases ``run_busy_i`` falls
+at each ``clk_i`` edge from the first update to 14 edges past the second.
+In the other no run is busy, and the WRCK phase against ``clk_i`` is moved
+in eight steps. Both enables of the mux are checked at every change.
+``wbr_on_clk_o`` must be high within 8 WRCK cycles of the second update, and
+without a run the WRCK enable must be high at the 8th rising WRCK edge after
+the first update when the second comes later. The bench also counts rising
+WBR clock edges inside its two ``rst_ni`` pulses, which must be none, and
+requires the return to ``clk_i`` within 8 ``clk_i`` cycles of ``wrstn_i``
+with WRCK stopped.
+
+The sweep results of a run on the same tree are listed below, as the latest
+return to ``clk_i`` after the second update. No case was late and none had
+both enables high.
+
+=====================  ======  ===============================  ===============================
+``clk_i`` half period  Cases   Return with a run (WRCK cycles)  Return without (WRCK cycles)
+=====================  ======  ===============================  ===============================
+6.25 ns                700     6.11                             3.12
+12.5 ns                504     7.70                             4.74
+11.9 ns                520     7.68                             4.69
+=====================  ======  ===============================  ===============================
 
 Timing run
 ==========
@@ -1278,7 +1372,8 @@ through ``dv/formal/run.py``. It prints one line per proof with its result,
 run time and engine, with the depth for k-induction, and closes with
 ``formal: N passed, N failed``. Every proof uses ``mode prove``, so a bounded
 check alone never passes. The engine is k-induction with smtbmc and Yices,
-except for ``kz_wsp_reset``, which uses the PDR engine of ABC (``abc pdr``).
+except for ``kz_clk_mux`` and the ``kz_wsp_reset`` proofs, which use the PDR
+engine of ABC (``abc pdr``).
 The runner refuses a file with another mode or engine, and counts a proof only
 when SBY reports a successful k-induction or a PASS returned by ``abc pdr``.
 The target fails in each of the cases below.
@@ -1288,17 +1383,21 @@ The target fails in each of the cases below.
 - ``sby``, ``yosys``, ``yosys-smtbmc``, ``yices-smt2`` or the ``read_slang``
   front end of Yosys is missing.
 
+The 16 proof files hold 33 proofs. ``make formal`` runs 30 of them, and
+``make formal-words`` runs the three word checks of ``kz_wsp_reset_words``.
 The work folders are placed in ``$(BUILD)/formal``. Every harness applies
 reset in the first cycle only and leaves all other inputs free, except where
 an assumption is listed. A reset during operation is therefore not covered,
-apart from the wrapper reset in ``kz_wsp_reset``.
+apart from the wrapper reset in ``kz_wsp_reset`` and the three resets of
+``kz_clk_mux``, which its harness asserts in any step.
 
-The handshake proofs and ``kz_wsp_reset`` use ``multiclock on``. The model in
-``dv/formal/kz_formal_clocks.v`` toggles ``clk_i`` on every global step and
-holds each WRCK phase for four to six steps, which is WRCK at 20 MHz against
-``clk_i`` at 80 MHz in any phase. Reset ends after the first rising edge of
-both clocks. Synchronizer flops are ideal in the handshake proofs, so a
-capture that resolves one cycle late is covered by ``kz_wsp_reset`` alone.
+The handshake proofs, ``kz_clk_mux`` and ``kz_wsp_reset`` use ``multiclock
+on``. The model in ``dv/formal/kz_formal_clocks.v`` toggles ``clk_i`` on
+every global step and holds each WRCK phase for four to six steps, which is
+WRCK at 20 MHz against ``clk_i`` at 80 MHz in any phase. Reset ends after the
+first rising edge of both clocks. Synchronizer flops are ideal in the
+handshake proofs, so a capture that resolves one cycle late is covered by
+``kz_clk_mux`` and ``kz_wsp_reset`` alone.
 
 Wrapper reset proof
 -------------------
@@ -1313,7 +1412,9 @@ access of ``kz_wsp_wbr`` included, which is reset by a ``kz_rst_sync`` of
 once after the start and stays high, and ``wrstn_i`` is free in every global
 step. The record FIFO is a model whose head moves only at a pop and carries
 the next sequence number. The status mailbox and the WIR are not part of the
-proof, and the WIR mode is a register of the harness.
+proof, and the WIR mode is a register of the harness. In the modes task WRCK
+passes ``dv/formal/kz_formal_clock_stop.v``, so the tester may stop it for
+good in any step, high or low, without an edge.
 
 ``dv/formal/kz_sync_meta.sv`` is read in place of ``kz_sync``. Each bit
 enters the first stage through ``kz_sync_meta_step``, which may pass the
@@ -1330,6 +1431,32 @@ The model has the limits below.
   covered.
 - The tester keeps the rules listed for ``kz_wsp_reset`` in section
   Assumptions and limits.
+
+Clock mux proof
+---------------
+
+The proof ``kz_clk_mux`` (``dv/formal/kz_clk_mux.sby``) checks the WBR clock
+mux alone on the clock model above, with ``kz_sync_meta`` in both of its
+synchronizers. In the harness ``kz_clk_mux_formal`` the WRCK side runs on a
+WRCK that passes ``kz_formal_clock_stop`` and may stop for good in any step.
+The select is a ``clk_i`` register cleared by the switch reset, as in
+``kz_wsp_wbr``, and its input is free. The harness asserts each of the three
+resets in any step under the rules below, which are the rules of section WBR
+clock mux.
+
+- ``rst0_ni`` is asserted only together with ``rst1_ni`` and
+  ``switch_rst_ni``.
+- Every assertion of ``switch_rst_ni`` begins while ``rst1_ni`` is asserted.
+- ``rst1_ni``, once asserted, holds until ``switch_rst_ni`` has begun.
+- ``rst1_ni`` is released only while WRCK is high, as by a ``kz_rst_sync``
+  flop at a rising WRCK edge. The two ``clk_i`` resets may be released in any
+  step.
+
+The modes task of ``kz_wsp_reset`` proves that the resets, built as in
+``kz_wsp``, keep the first three rules. The settle bound of 37 rising
+``clk_i`` edges covers the longest case in the model, a select that changes
+at the edge that raises the request, so that the handshake runs in both
+directions before ``enable0_q`` rises. The proof fails with a bound of 36.
 
 Proof results
 -------------
@@ -1567,15 +1694,36 @@ in clock cycles, or in global steps for the handshake.
      - n/a
      - 679, 318 and 22
    * - ``kz_wsp_reset`` (modes)
-     - ``kz_wsp_wbr``, late synchronizer bits, ``wrstn_i`` free
+     - ``kz_wsp_wbr``, late synchronizer bits, ``wrstn_i`` free, WRCK may
+       stop
      - The WIR mode outputs show only a mode that the WIR held within the
-       last 8 ``clk_i`` edges, and change only at rising ``clk_i`` edges.
-       The RTL assertions of ``kz_wsp_wbr`` and ``kz_clk_mux`` hold,
-       ``clk_mux_both_a`` included, and each assertion of the ``clk_i``
-       crossing reset begins while the WRCK crossing reset is asserted.
+       last 8 ``clk_i`` edges, change only at rising ``clk_i`` edges, and
+       show the ring mode only with the select (``a_mode_ring``). The cells
+       are on ``clk_i`` from the 8th rising WRCK edge after a WIR update to
+       an instruction other than WS_EXTEST and WS_INTEST_RING
+       (``a_time_leave``), on WRCK from the 8th after an update to one of
+       the two with no run after it (``a_time_enter``), and on ``clk_i``
+       from the 8th rising ``clk_i`` edge after ``wrstn_i`` falls, also with
+       WRCK stopped (``a_time_wrstn``). Each assertion of the ``clk_i``
+       crossing reset begins while the WRCK crossing reset is asserted
+       (``a_switch_rst_in_wrck_rst``), which holds until then
+       (``a_wrck_rst_held``), and the ``clk_i`` reset holds both. The RTL
+       assertions of ``kz_wsp_wbr`` and ``kz_clk_mux`` hold,
+       ``clk_mux_both_a`` included.
      - PDR
      - n/a
-     - 11
+     - 35
+   * - ``kz_clk_mux``
+     - The mux alone, select registered on ``clk_i``, late synchronizer
+       bits, resets in any step, WRCK may stop
+     - At most one enable is high in every step, and each enable changes
+       only while its clock is low, except when its reset clears it. From
+       the 37th rising ``clk_i`` edge after a select change the mux is on
+       the selected clock while no reset is asserted and WRCK runs. The RTL
+       assertions of ``kz_clk_mux`` hold.
+     - PDR
+     - n/a
+     - 14
 
 The multi-port rows were measured by one ``make formal`` run of the
 multi-port tree on the shared machine, where all 20 proofs took 281 s of
@@ -1599,10 +1747,11 @@ passed, in 1,398 s of proof time, of which ``kz_wsp_reset`` took 1,290 s.
 The three word checks did not finish within the 30 minutes of the runner
 as one task, and they take 17 minutes as three. They are therefore kept in
 ``kz_wsp_reset_words.sby``, which ``make formal`` names as not run and
-``make formal-words`` runs, so they are not part of CI. The modes row was
-measured again on the tree with the handshake of the WBR clock mux, by a
-run of ``python3 dv/formal/run.py kz_wsp_reset_modes`` alone, which passed
-in 11 s.
+``make formal-words`` runs, so they are not part of CI. The modes and
+``kz_clk_mux`` rows were measured on the tree with the handshake of the WBR
+clock mux and its early select fall, by a two-core run of these two proofs
+alone. ``a_time_leave`` fails when its bound is cut to 7 WRCK edges, so the
+return to ``clk_i`` has less than one WRCK cycle to spare in the model.
 
 Order strings are written from position 0, as in the Sub-analyzers section
 of the Konstanz-MBIST Interface Specification.
@@ -1612,7 +1761,7 @@ Assumptions and limits
 
 Every proof rests on the environment rules of its property module. The rules
 that go beyond the port protocols are listed below. Each is checked in
-simulation wherever the unit runs.
+simulation wherever the unit runs, except where stated.
 
 .. list-table::
    :header-rows: 1
@@ -1658,6 +1807,10 @@ simulation wherever the unit runs.
        least 4 WRCK cycles apart, and a capture or shift waits as long after
        either. Capture, shift and update come one at a time. No run starts
        while the boundary cells are on WRCK.
+   * - ``kz_clk_mux``
+     - The reset rules of section Clock mux proof. They are not checked in
+       simulation, and the modes task of ``kz_wsp_reset`` proves them of the
+       resets of ``kz_wsp``.
 
 The slot proof treats ``kz_agen``, ``kz_collar`` and ``kz_bira`` as black
 boxes, so the test request is free. ``kz_sched_plan`` is part of the
@@ -1697,13 +1850,16 @@ Drawing rows
 sources, with half of them on control lines and a fixed seed per unit. The
 fault operators swap ``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``,
 ``>`` and ``>=``, ``&`` and ``|``, a ``- 1`` and a ``+ 1``, ``1'b0`` and
-``1'b1``, negate the condition of an ``if`` and make a ``_q`` register hold
-its value instead of taking its ``_d``. Reset branches are not
-drawn, so no row changes a reset value. With ``--since`` only lines added or
-changed since a revision are drawn. New rows are appended with the next
-free number. The fault of a row is never edited. A surviving row's test
-column gains the test or proof that decides it, and the comments of the
-table record every other change to a test column.
+``1'b1`` and negate the condition of an ``if``. A ``_q`` register that is
+loaded from a single signal, such as its ``_d`` or a synchronizer output, is
+made to hold its value (hold). A port connection of a single signal to an
+active-low reset port, whose name contains ``rst`` and ends in ``_ni``, is
+tied to ``1'b1`` (reset-off), so that the instance never sees that reset.
+Reset branches are not drawn, so no row changes a reset value. With
+``--since`` only lines added or changed since a revision are drawn. New rows
+are appended with the next free number. The fault of a row is never edited. A
+surviving row's test column gains the test or proof that decides it, and the
+comments of the table record every other change to a test column.
 
 A row whose line has moved is applied where its old text occurs once in the
 file, or else where that text is the whole line once, or else at the whole
@@ -2068,6 +2224,51 @@ The twelve rows took 230 s of wall time and 273 s of CPU in all. M108
 survived its first run and is killed by the case added for it. The other
 five new rows were killed in their first run.
 
+Clock mux rows
+--------------
+
+Rows M112 to M119 were drawn with ``--since`` on the lines that the
+four-phase handshake of the WBR clock mux added or changed, five on
+``kz_clk_mux.sv`` (``wbr`` unit) and three on ``kz_wsp_wbr.sv`` (``wsp``
+unit). The rows on ``kz_wsp_wbr.sv`` are the three reset connections of the
+mux, drawn by the reset-off operator. Rows M120 to M122 were drawn in the
+same way on the lines of ``kz_wsp_wbr.sv`` that the early fall of the select
+and the ring mode rule added or changed. Six of the eleven rows are in
+control logic. Each row is listed below with its result. The times are wall
+and CPU seconds of one row at a time on 2 cores, without a compiler cache.
+
+=======  ======  =======  ===================================  ==================================  ===========
+Row      Unit    Logic    Fault                                Result                              Time (CPU)
+=======  ======  =======  ===================================  ==================================  ===========
+M112     wbr     control  ``enable1_q`` held                   Killed by ``unit/clk_mux``, never   22 s (28 s)
+                                                               on WRCK
+M113     wbr     control  ``enable0_q`` select term ``&&``     Killed by ``unit/clk_mux``, stays   22 s (27 s)
+                          to ``||``                            on ``clk_i``
+M114     wbr     control  Request falls at the acknowledge     Killed by ``clk_mux_both_a`` in     11 s (17 s)
+                          or with the select low               ``unit/clk_mux``
+M115     wbr     control  Request rises whenever the           Killed by ``clk_mux_both_a`` in     14 s (21 s)
+                          acknowledge is low                   ``unit/clk_mux``
+M116     wbr     data     Acknowledge synchronizer without     Survived, waived                    54 s (80 s)
+                          the switch reset
+M117     wsp     data     ``rst0_ni`` of the mux tied off      Killed by ``unit/wsp``, WBR clock   39 s (59 s)
+                                                               edges in ``rst_ni``
+M118     wsp     data     ``rst1_ni`` of the mux tied off      Killed by ``clk_mux_both_a`` in     31 s (49 s)
+                                                               ``unit/wsp``, ``wrstn_i`` with
+                                                               WRCK stopped
+M119     wsp     data     ``switch_rst_ni`` of the mux tied    Killed by ``unit/wsp``, no return   40 s (59 s)
+                          off                                  to ``clk_i`` after ``wrstn_i``
+                                                               with WRCK stopped
+M120     wsp     control  Ring mode with every select          Killed by ``unit/wsp``, ring mode   39 s (59 s)
+                                                               shown in WS_EXTEST
+M121     wsp     control  ``select_q`` held                    Killed by ``unit/wsp``, never on    45 s (64 s)
+                                                               WRCK
+M122     wsp     data     Select only in the tail of a run     Killed by ``unit/wsp``, not on      44 s (62 s)
+                                                               WRCK at the 8th WRCK edge
+=======  ======  =======  ===================================  ==================================  ===========
+
+The eleven rows took 361 s of wall time and 525 s of CPU in all. M116 and
+M117 are argued under Survivors.
+
 Survivors
 ---------
 
@@ -2103,6 +2304,11 @@ M083     Companion fail return stage of   Proved, ``equiv/kz_bus``
 M108     Acknowledge of                   Killed by ``unit/wsp``
          ``kz_wsp_prefetch`` taken at
          one edge
+M116     Acknowledge synchronizer of      Waived
+         ``kz_clk_mux`` without the
+         switch reset
+M117     ``rst0_ni`` of the WBR clock     Killed by ``unit/wsp``
+         mux tied off
 =======  ===============================  ====================================
 
 M041 reads a bit outside the two-flop vector. Verilator folds a constant
@@ -2158,13 +2364,34 @@ a pulse of no width in simulation that no FIFO edge samples. The case counts
 every rise of ``rec_pop_o`` and fails on one without a confirm, in 4 of its
 8 resets at each clock ratio. Without the fault it passes.
 
-No row is waived.
+M116 leaves the acknowledge synchronizer of ``kz_clk_mux`` out of the
+switch reset. In ``kz_wsp`` every switch reset begins while the WRCK side is
+held, at the second ``clk_i`` edge after a ``wrstn_i`` fall or together
+with ``rst_ni``, and by then the synchronizer has taken the cleared WRCK
+enable. With ideal synchronizers no output of ``kz_wsp_wbr`` changes. A
+first stage that resolves one edge late brings the cells back on ``clk_i``
+one cycle later, within the 8 ``clk_i`` cycles that the WBR clock section
+of the Konstanz-MBIST Interface Specification allows. ``unit/clk_mux``, which
+asserts the switch reset as early as one ``clk_i`` edge after ``rst1_ni``,
+measures a return 1.49 ``clk_i`` cycles after ``switch_rst_ni`` with the
+fault, against 0.49 without it. No check taken from the specification
+fails, so the row is waived. ``equiv.py`` refuses ``kz_clk_mux``, which has
+three clock edges, so the row cannot be proved.
 
-The table holds 93 rows, all run at least once. The last run of the whole
+M117 ties off ``rst0_ni`` of the mux, so ``enable0_q`` rises once the
+crossing reset has cleared the switch and the cells run on ``clk_i`` while
+``rst_ni`` is low. It survived its first run, and the count of WBR clock
+edges in ``rst_ni`` added to ``unit/wsp`` for it kills it (section Clock
+domain crossings, WBR clock mux).
+
+The table holds 104 rows, all run at least once. The last run of the whole
 table, on the tree before the crossing reset change, decided its 87 rows
-(78 killed, 9 proved), and the six rows drawn since are killed. That gives
-84 killed, 9 proved and none waived. The whole table was not run again on
-the changed tree, only the 12 rows of the ``wsp`` unit.
+(78 killed, 9 proved). The six rows drawn for that change are killed, and of
+the eleven rows of the clock mux ten are killed and M116 is waived. That
+gives 94 killed, 9 proved and 1 waived. The whole table was not run again
+on the changed trees. The 12 rows of the ``wsp`` unit were run on the tree
+of the crossing reset change, and the 11 rows of the clock mux on the tree
+with the early select fall.
 
 Coverage
 ========
