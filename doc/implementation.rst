@@ -3496,6 +3496,59 @@ endpoint has less than 0.3 ns of setup slack at the slow corner:
 ``req_reg_q[16]`` of ``kz_apb`` from ``paddr_i[8]`` at +0.285 ns, through
 the hold delay cells of the input.
 
+Run K took version 1.3 with the four-phase handshake of the WBR clock mux
+and the early fall of its select (section Clock domain crossings), with the
+settings of run H, every core of the build machine, and other builds and
+tests on two cores beside it. A run of the handshake without the early fall
+was stopped after clock tree synthesis, when the unit bench of the serial
+port showed a return to ``clk_i`` of 8.74 WRCK cycles at a clock ratio of 2.
+The stage times of run K are listed below.
+
+=======================  ====================
+Stage                    Run K
+=======================  ====================
+Synthesis                186 s, 0.6 GB
+Floorplan                59 s, 0.7 GB
+Placement                683 s, 1.3 GB
+Clock tree synthesis     155 s, 1.1 GB
+Global routing           416 s, 2.3 GB
+Detailed routing         2,362 s, 5.8 GB
+Fill                     12 s, 0.7 GB
+Final report             809 s, 5.2 GB
+Whole run                1 h 19 min
+=======================  ====================
+
+Detailed routing of run K left 32,281, 6,002, 4,641, 95, 5, 4, 4 and 0
+violations after its passes, the first antenna repair 542, 53, 41 and 0, and
+the second 39, 1, 1 and 0. Its figures are listed below.
+
+=========================================  ==============
+Figure                                     Run K
+=========================================  ==============
+Detailed routing violations                0
+Antenna violations, nets and pins          0, 0
+Setup WNS, slow corner, ``clk_i``          +0.468 ns
+Setup WNS, slow corner, ``wrck_i``         +1.647 ns
+Hold WNS, slow corner, ``clk_i``           +0.189 ns
+Hold WNS, slow corner, ``wrck_i``          +0.240 ns
+Setup WNS, fast corner, ``clk_i``          +1.199 ns
+Setup WNS, fast corner, ``wrck_i``         +3.373 ns
+Hold WNS, fast corner, ``clk_i``           +0.037 ns
+Hold WNS, fast corner, ``wrck_i``          +0.072 ns
+Clock skew, setup and hold                 0.81, 0.55 ns
+Cells (without fill, tap and decap)        89,989
+Buffers among them                         15,441
+Flops                                      18,885
+Core                                       2,317 x 2,313
+                                           um
+Utilization                                33.8 %
+=========================================  ==============
+
+``syn/pnr_report.tcl`` passes run K. Its worst setup path at the slow corner
+is the feedthrough from ``mem_port_rdata_i[3]`` to ``sys_port_rdata_o[3]``
+under its max-delay budget, and no endpoint has less than 0.3 ns of setup
+slack at the slow corner.
+
 The flat synthesis gave 124,132 cells, 68,027 of them ABC buffers that the
 floorplan removes, and 15,748 flops against 18,608 in run B, because the
 register bits that only the default cluster uses are now removed. Run C

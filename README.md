@@ -163,7 +163,7 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | Version 1.3: +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, +4.050 ns on `wrck_i`, 0 failing endpoints, 275,092 cells (75,334 buffers), 42,088 flops, 2,156 s on four cores. The first timing step found 7 crossings without an exception (the snapshot number of the status mailbox, which synthesis kept in the mailbox counter); the SDC now covers them, and the timing step run again on the same netlist found none. Version 1.2 had 271,179 cells and 41,999 flops. The layout cluster of version 1.3 with its two ROMs synthesizes to 142,202 cells and 18,871 flops (synthesis stage of the layout flow) | `make synth` |
 | Formal proofs | full proofs, none undecided | 29 of 29 proved by `make formal`: 25 by k-induction (kz_apb, kz_bira_spares at 2 and 4 spares, three kz_bira_sub orders, kz_diag, kz_diag_queue, kz_fuse, kz_handshake both ways, kz_rom on the two ROMs of `KZ_PNR_CFG`, kz_sched_control, kz_sched_passes, kz_sched_rom_control, kz_sched_rom_passes, kz_sched_plan on the default, a wide and a ROM cluster, kz_seq, kz_slot on memories 0 and 3, and kz_slot_ports on a 2RW and a 2R2W memory) and the four tasks of `kz_wsp_reset` by PDR. `kz_wsp_reset` drops `wrstn_i` at any step while a synchronizer bit may resolve one edge late, and shows that the pop, command, microcode and view outputs change only at `clk_i` edges, that nothing is delivered or popped that was not sent or confirmed, and that the WIR mode outputs show only the old or the new instruction. The three word checks of the same harness (every delivered word equals the word sent) are proved by `make formal-words` in 1,292, 188 and 22 s and are not run in CI for their time. `kz_rom` shows that the tested and fail bits of a ROM change only at its end marker and at the start of a run with it, that the fail bit takes the compare of the MISR with the expected signature there, and that every read of a ROM session steps the MISR. `kz_slot_ports` shows that no cycle that the slot drives writes a word through one port while another port of the memory accesses it | `make formal`, `make formal-words` |
 | Mutants | at least 36 rows, three on every unit, at most two waived; new rows of each change drawn with `draw.py --since`, half in control logic, each killed or proved | 93 rows of deliberate test bugs, none waived. The six rows of the crossing reset change (M106 to M111, three in control logic) were each killed when run, M108 by a check added for it (a crossing reset that asserts at the third edge). The six older rows on the changed files were run again and killed. The whole table was run by the CI run below. See Konstanz-MBIST Implementation, section Mutants | `make mutants`, `.ci/run` |
-| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.3 with the ROMs in slots 9 and 11 and the crossing reset of the serial port (run J): 0 DRC and 0 antenna violations, setup +0.285 ns (slow) and +1.201 ns (fast), hold +0.083 ns (slow) and +0.050 ns (fast), 1 endpoint under 0.3 ns of slow-corner setup slack (`req_reg_q[16]` of `kz_apb`, from `paddr_i[8]`, +0.285 ns), 90,158 cells, 18,886 flops, 33.6% of a 2,320 x 2,317 um core, 1 h 39 min on 8 cores beside two-core builds. Run I of the same tree before the APB strobe change had missed slow-corner setup by 0.0004 ns from `penable_i` into the session planner. See Konstanz-MBIST Implementation, section Layout runs | `make pnr` |
+| Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.3 with the ROMs in slots 9 and 11 and the four-phase WBR clock mux (run K, RTL of commit 4bbc58d): 0 DRC and 0 antenna violations, setup +0.468 ns (slow) and +1.199 ns (fast), hold +0.189 ns (slow) and +0.037 ns (fast), no endpoint under 0.3 ns of slow-corner setup slack (the worst is the feedthrough `mem_port_rdata_i[3]` to `sys_port_rdata_o[3]`), 89,989 cells, 18,885 flops, 33.8% of a 2,317 x 2,313 um core, 1 h 19 min on 8 cores beside two-core builds. See Konstanz-MBIST Implementation, section Layout runs | `make pnr` |
 | Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.3 with the crossing fix (run J): reset check from X passes (memories released after 1,663 cycles), and 28 of the 30 tests of `dv/gls/gls.list` passed in one run, among them `diag_wrstn_mid_drain` and `reset_wir_modes`. `apb_soft_repair` failed there because the test expected an analyzer solution for the two ROMs; with the test expecting the all-zero solution of the specification it passed on the same netlist in a run of its own. `reset_wrstn_pop` fails at gate level, see known issues | `make gls` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit 100% of lines and every unit 100% of branches except `kz_seq` at 99.4% (179 of 180, a prediction pass without reads), block 100% (2,738 of 2,738 lines) and 99.9% (1,082 of 1,083 branch arms), 14 exclusions with reasons, 10 of them constant functions of the multi-port code that only set parameters at elaboration. Every line and branch arm that ROM testing added is hit | `make coverage`, coverage phase of `.ci/run` |
 | Cover points and functional bins | every one hit or listed | 11 of 11 `KZ_COVER` points, 452 of 455 bins. Every memory kind (the ROM included), port pass, companion kind, ring conflict kind, program error cause, ROM compare at both read latencies with and without a mismatch, early end of a ROM session and signature readout is hit. The 3 missed bins are listed: the fail counter saturation, and runs of 9 and of 16 sessions, which the session-count test steps over since memories 11 and 14 have more than one port pass | `make coverage`, coverage phase of `.ci/run` |
