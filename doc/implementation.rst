@@ -491,6 +491,19 @@ synthesis stage of the layout flow on ``KZ_PNR_CFG`` of version 1.3, with
 its two ROMs, gave 142,202 cells (78,167 buffers, most of which the
 floorplan removes) and 18,871 flops in 407 s.
 
+The run of version 1.3 with the four-phase handshake of the WBR clock mux
+(RTL of commit 4bbc58d) took 1,873 s on four cores beside the gate-level
+run and other two-core builds. It gave 274,004 cells as synthesized (75,214
+buffers), 42,100 flops and no latch. Its worst setup slack at the slow
+corner is +1.380 ns on the feedthrough budget, +5.213 ns on ``clk_i``
+paths, +4.076 ns on ``wrck_i`` paths, +6.580 ns from ``clk_i`` to
+``wrck_i`` and +6.347 ns from ``wrck_i`` to ``clk_i``. No endpoint fails,
+and the 15,823 crossing endpoints all have an exception. The analyzers of
+memories 3, 7 and 12 take 13,432, 11,815 and 12,593 cells, the largest with
+2 and 2 spares is memory 9 with 3,695, and ``kz_wsp`` takes 9,765 cells and
+3,457 flops. The synthesis stage of layout run K gave ``KZ_PNR_CFG``
+142,527 cells (78,371 buffers) and 18,885 flops in 186 s.
+
 The run of version 1.2 was made on the RTL of the multi-port tree as it is
 released, on a machine that also ran a regression, which explains its run
 time. Its summary (``$(BUILD)/synth/summary.txt``) gives 45,881 cells,

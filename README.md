@@ -156,11 +156,11 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Fail records accepted on consecutive cycles | one per cycle | one per cycle, 32 in a row | `make test`, `dv/unit/diag` and `diag_back_to_back` |
 | BIRA repair rate on random fault maps that the exhaustive allocator repairs with the usable spares | at least 95% for every spare pair | 96.1% or more for all 25 pairs from 0 and 0 to 4 and 4 (lowest 96.1% at 4 and 4, then 97.4% at 3 and 3 and at 3 and 4), 1,000 repairable maps each | `make test`, `dv/unit/bira` |
 | BIRA repair rate as above, on the geometry of memory 3 (1,024 words of 72 bits, mux 4) | at least 95% for every spare pair | 96.0% or more for all 25 pairs (lowest 96.0% at 4 and 4, then 98.0% at 3 and 4), 1,000 repairable maps each, no pair missed | `make bira-rates` (not in CI) |
-| Analyzer cells, memories with 2 and 2 spares | at most 4,000 each | at most 3,835 (memory 9, 72 bits) | `make synth`, per-unit table |
-| Analyzer cells, memories 3, 7 and 12 (4 and 4 spares) | at most 12,000 | 13,531, 11,599 and 13,008 (memories 3 and 12 missed, see known issues) | `make synth`, per-unit table |
+| Analyzer cells, memories with 2 and 2 spares | at most 4,000 each | at most 3,695 (memory 9, 72 bits) | `make synth`, per-unit table |
+| Analyzer cells, memories 3, 7 and 12 (4 and 4 spares) | at most 12,000 | 13,432, 11,815 and 12,593 (memories 3 and 12 missed, see known issues) | `make synth`, per-unit table |
 | Sessions under a cap of 8 weights, all 16 memories, MATS+ | sum of the sessions' depths plus the stated gaps | 7 sessions (the sixth holds pass 1 of memories 0, 5, 6, 11 and 14, the seventh pass 2 of memory 14), 206,126 cycles, equal to the reference model's issue cycles plus gaps, 6 cycles between sessions | `make test`, `session_budget`, `march_session_gap` |
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
-| Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | Version 1.3: +1.380 ns worst (feedthrough), +5.300 ns on `clk_i` paths, +4.050 ns on `wrck_i`, 0 failing endpoints, 275,092 cells (75,334 buffers), 42,088 flops, 2,156 s on four cores. The first timing step found 7 crossings without an exception (the snapshot number of the status mailbox, which synthesis kept in the mailbox counter); the SDC now covers them, and the timing step run again on the same netlist found none. Version 1.2 had 271,179 cells and 41,999 flops. The layout cluster of version 1.3 with its two ROMs synthesizes to 142,202 cells and 18,871 flops (synthesis stage of the layout flow) | `make synth` |
+| Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | Version 1.3 with the four-phase WBR clock mux (RTL of commit 4bbc58d): +1.380 ns worst (feedthrough), +5.213 ns on `clk_i` paths, +4.076 ns on `wrck_i`, +6.347 ns on crossings, 0 failing endpoints, no crossing without an exception, 274,004 cells (75,214 buffers), 42,100 flops, 1,873 s on four cores. The synthesis stage of layout run K gives the layout cluster 142,527 cells and 18,885 flops | `make synth` |
 | Formal proofs | full proofs, none undecided | 29 of 29 proved by `make formal`: 25 by k-induction (kz_apb, kz_bira_spares at 2 and 4 spares, three kz_bira_sub orders, kz_diag, kz_diag_queue, kz_fuse, kz_handshake both ways, kz_rom on the two ROMs of `KZ_PNR_CFG`, kz_sched_control, kz_sched_passes, kz_sched_rom_control, kz_sched_rom_passes, kz_sched_plan on the default, a wide and a ROM cluster, kz_seq, kz_slot on memories 0 and 3, and kz_slot_ports on a 2RW and a 2R2W memory) and the four tasks of `kz_wsp_reset` by PDR. `kz_wsp_reset` drops `wrstn_i` at any step while a synchronizer bit may resolve one edge late, and shows that the pop, command, microcode and view outputs change only at `clk_i` edges, that nothing is delivered or popped that was not sent or confirmed, and that the WIR mode outputs show only the old or the new instruction. The three word checks of the same harness (every delivered word equals the word sent) are proved by `make formal-words` in 1,292, 188 and 22 s and are not run in CI for their time. `kz_rom` shows that the tested and fail bits of a ROM change only at its end marker and at the start of a run with it, that the fail bit takes the compare of the MISR with the expected signature there, and that every read of a ROM session steps the MISR. `kz_slot_ports` shows that no cycle that the slot drives writes a word through one port while another port of the memory accesses it | `make formal`, `make formal-words` |
 | Mutants | at least 36 rows, three on every unit, at most two waived; new rows of each change drawn with `draw.py --since`, half in control logic, each killed or proved | 93 rows of deliberate test bugs, none waived. The six rows of the crossing reset change (M106 to M111, three in control logic) were each killed when run, M108 by a check added for it (a crossing reset that asserts at the third edge). The six older rows on the changed files were run again and killed. The whole table was run by the CI run below. See Konstanz-MBIST Implementation, section Mutants | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.3 with the ROMs in slots 9 and 11 and the four-phase WBR clock mux (run K, RTL of commit 4bbc58d): 0 DRC and 0 antenna violations, setup +0.468 ns (slow) and +1.199 ns (fast), hold +0.189 ns (slow) and +0.037 ns (fast), no endpoint under 0.3 ns of slow-corner setup slack (the worst is the feedthrough `mem_port_rdata_i[3]` to `sys_port_rdata_o[3]`), 89,989 cells, 18,885 flops, 33.8% of a 2,317 x 2,313 um core, 1 h 19 min on 8 cores beside two-core builds. See Konstanz-MBIST Implementation, section Layout runs | `make pnr` |
@@ -189,7 +189,7 @@ that fail, each with its reason.
 | Pin multiplexer selects | The mode levels that select every multiplexer of the memory pins (`ready_q` of `kz_fuse`, the boundary control's `wbr_serial_o`, the owned bits of the scheduler) are decoded in each slot and reach the memory and system pins through a fan-out tree after about 2.5 ns of clock insertion. Run H meets these paths only because the layout flow repairs setup to 0.1 ns of slack; before that setting they came out at 0.00 to 0.05 ns after clock tree synthesis. A registered select in each slot, loaded from the next state of these levels, would give margin by design and has not been built. |
 | CI time | The CI run of the crossing fix took 17,328 s of CPU and 3,257 s of wall time on 8 cores, against the aims of 10,000 s and 30 minutes. On a 2-core machine it would take about 145 minutes, more than CI's 120, so the block passes CI only on the 8-core machine it runs on today. The two earlier attempts at the CPU aim reached 12,484 s (version 1.2) and 17,039 s (version 1.3), and no further attempt was made here. The test phase took 10,418 s (280 entries, the three new reset tests 182 s of them), and the mutant phase 6,359 s for 93 rows. The run shared the machine with the layout report and `make gls`, and no quiet or 2-core run was made. |
 | Fuse program tie in `meet_apb_fuse_pgm` | The test cannot see the cycle in which a KZ_FUSE_PGM request reaches the repair unit, so it sweeps the APB start across it, checks that the outcome switches once from start taken to burn taken within 0 to 4 cycles after the update edge, and accepts either outcome at the switch. The tie itself (start taken, burn refused) is checked only through that switch point. |
-| Analyzer cells at 4 and 4 spares | The `make synth` run of version 1.3 counts 13,531 cells for memory 3, 11,599 for memory 7 and 13,008 for memory 12 against the 12,000 budget. The runs of version 1.2 had 13,020, 11,793 and 12,477 and 13,487, 11,824 and 12,307, and the run of version 1.1 13,565, 12,278 and 12,922 with the same analyzer RTL, so the count varies by about 5% between runs of the flow. A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
+| Analyzer cells at 4 and 4 spares | The `make synth` run of version 1.3 with the four-phase WBR clock mux counts 13,432 cells for memory 3, 11,815 for memory 7 and 12,593 for memory 12 against the 12,000 budget. The earlier run of version 1.3 had 13,531, 11,599 and 13,008, the runs of version 1.2 had 13,020, 11,793 and 12,477 and 13,487, 11,824 and 12,307, and the run of version 1.1 13,565, 12,278 and 12,922 with the same analyzer RTL, so the count varies by about 5% between runs of the flow. A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
 | BIRA margin at 4 and 4 | The 4 and 4 pair repairs 96.1% of the maps on the unit bench geometry (256 words, 16 bits) and 96.0% on the geometry of memory 3 (1,024 words, 72 bits), close to the 95% target. The other memories of the default cluster are not measured. |
 | BIRA rates of memory 3 outside CI | `make bira-rates` measures the rates on the geometry of memory 3 in a run of its own, because it took 1,213 s on the shared machine with its build (863 s of simulation, 696 s of processor time) and the CI run has no room for it on two cores. It is not part of `make test` or `.ci/run`. |
 | BIRA rate against a physical allocator | Against an allocator that may use a faulty spare row whose failing bits the chosen columns cover, six pairs with three or four spare rows reach 91.96% to 94.87% (`make test`, `dv/unit/bira`). The specification counts a faulty spare as unusable. |
