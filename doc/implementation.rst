@@ -492,8 +492,7 @@ its two ROMs, gave 142,202 cells (78,167 buffers, most of which the
 floorplan removes) and 18,871 flops in 407 s.
 
 The run of version 1.3 with the four-phase handshake of the WBR clock mux
-(RTL of commit 4bbc58d) took 1,873 s on four cores beside the gate-level
-run and other two-core builds. It gave 274,004 cells as synthesized (75,214
+(RTL of commit 4bbc58d) took 1,873 s on four cores beside two-core builds. It gave 274,004 cells as synthesized (75,214
 buffers), 42,100 flops and no latch. Its worst setup slack at the slow
 corner is +1.380 ns on the feedthrough budget, +5.213 ns on ``clk_i``
 paths, +4.076 ns on ``wrck_i`` paths, +6.580 ns from ``clk_i`` to
