@@ -116,22 +116,32 @@ module tb_top;
   end
 
   // WRCK starts at a seed-dependent phase, because it is asynchronous.
-  // wrck_hold stops it low, as a tester that parks the clock.
-  bit wrck_hold;
+  // wrck_hold stops it low, as a tester that parks the clock, and
+  // wrck_stretch lengthens the next low phase once, which moves WRCK against
+  // clk_i. +WRCK_PERIOD=<ns> replaces WrckPeriod, which the timed tests assume.
+  bit      wrck_hold;
+  realtime wrck_stretch;
+  realtime wrck_period;
 
   initial begin
     longint unsigned start_seed;
     realtime         phase;
     if (!$value$plusargs("SEED=%d", start_seed)) start_seed = 1;
-    phase     = real'(kz_mix64(start_seed) % 64'd5000) / 100.0;
-    wrck_i    = 1'b0;
-    wrck_hold = 1'b0;
+    if (!$value$plusargs("WRCK_PERIOD=%f", wrck_period)) wrck_period = WrckPeriod;
+    phase        = real'(kz_mix64(start_seed) % 64'd5000) / 100.0;
+    wrck_i       = 1'b0;
+    wrck_hold    = 1'b0;
+    wrck_stretch = 0.0;
     /* verilator lint_off ZERODLY */
     #(phase);
     /* verilator lint_on ZERODLY */
     forever begin
-      #(WrckPeriod / 2);
+      #(wrck_period / 2);
       if (!wrck_hold || wrck_i) wrck_i = ~wrck_i;
+      if (!wrck_i && wrck_stretch > 0.0) begin
+        #(wrck_stretch);
+        wrck_stretch = 0.0;
+      end
     end
   end
 
@@ -664,6 +674,7 @@ module tb_top;
   `include "mp_kinds_tests.svh"
   `include "rom_tests.svh"
   `include "reset_tests.svh"
+  `include "wbr_clock_tests.svh"
 
   // One out-of-line function per group, so that no group is compiled into
   // the dispatch process
@@ -812,6 +823,7 @@ module tb_top;
     if (!known) dispatch_gap(test_name, known);
     if (!known) dispatch_rom(test_name, known);
     if (!known) dispatch_reset(test_name, known);
+    if (!known) dispatch_wbr(test_name, known);
     if (!known) end_test($sformatf("unknown test %s", test_name));
     end_test();
   end
