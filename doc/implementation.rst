@@ -427,6 +427,23 @@ both enables high.
 11.9 ns                520     7.68                             4.69
 =====================  ======  ===============================  ===============================
 
+Three top-level tests load the same update pairs through the serial port
+of the whole block, with WRCK periods of 50.0 to 54.9 ns. In
+``wbr_switch_run_gap`` a MATS+ run on memory 8 is busy when WS_EXTEST or
+WS_INTEST_RING is loaded, and WS_BYPASS, KZ_STATUS or KZ_SETUP follows 4 to
+10 WRCK cycles later. The first update is swept from two ``clk_i`` cycles
+after the natural end of the run to where the abort decides the end.
+``wbr_switch_run_gap_tail`` does the same for gaps of 4 to 6 WRCK cycles on
+memories with a longer run tail, and ``wbr_switch_no_run`` loads the pairs
+with no run. A gap of 4 WRCK cycles shifts only three WIR bits, so WS_BYPASS
+is the only instruction that follows there. After every case STATUS is read
+over APB, and ``wbr_on_wrck`` must be clear in every read that starts 8 WRCK
+cycles or more after the second update. A RUN update at that 8th edge must
+not be refused with KZ_ERR_START_NOT_READY, and its run must match the
+reference model. The aborted run must report KZ_ERR_SERIAL_ABORT. The two run
+tests fail on the mux of version 1.3 before the handshake, through
+``clk_mux_both_a``, in 42 to 53 of their 137 to 177 cases.
+
 Timing run
 ==========
 
