@@ -161,7 +161,7 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Sessions under a cap of 8 weights, all 16 memories, MATS+ | sum of the sessions' depths plus the stated gaps | 7 sessions (the sixth holds pass 1 of memories 0, 5, 6, 11 and 14, the seventh pass 2 of memory 14), 206,126 cycles, equal to the reference model's issue cycles plus gaps, 6 cycles between sessions | `make test`, `session_budget`, `march_session_gap` |
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | Version 1.3 with the four-phase WBR clock mux (RTL of commit 4bbc58d): +1.380 ns worst (feedthrough), +5.213 ns on `clk_i` paths, +4.076 ns on `wrck_i`, +6.347 ns on crossings, 0 failing endpoints, no crossing without an exception, 274,004 cells (75,214 buffers), 42,100 flops, 1,873 s on four cores. The synthesis stage of layout run K gives the layout cluster 142,527 cells and 18,885 flops | `make synth` |
-| Formal proofs | full proofs, none undecided | 29 of 29 proved by `make formal`: 25 by k-induction (kz_apb, kz_bira_spares at 2 and 4 spares, three kz_bira_sub orders, kz_diag, kz_diag_queue, kz_fuse, kz_handshake both ways, kz_rom on the two ROMs of `KZ_PNR_CFG`, kz_sched_control, kz_sched_passes, kz_sched_rom_control, kz_sched_rom_passes, kz_sched_plan on the default, a wide and a ROM cluster, kz_seq, kz_slot on memories 0 and 3, and kz_slot_ports on a 2RW and a 2R2W memory) and the four tasks of `kz_wsp_reset` by PDR. `kz_wsp_reset` drops `wrstn_i` at any step while a synchronizer bit may resolve one edge late, and shows that the pop, command, microcode and view outputs change only at `clk_i` edges, that nothing is delivered or popped that was not sent or confirmed, and that the WIR mode outputs show only the old or the new instruction. The three word checks of the same harness (every delivered word equals the word sent) are proved by `make formal-words` in 1,292, 188 and 22 s and are not run in CI for their time. `kz_rom` shows that the tested and fail bits of a ROM change only at its end marker and at the start of a run with it, that the fail bit takes the compare of the MISR with the expected signature there, and that every read of a ROM session steps the MISR. `kz_slot_ports` shows that no cycle that the slot drives writes a word through one port while another port of the memory accesses it | `make formal`, `make formal-words` |
+| Formal proofs | full proofs, none undecided | 30 of 30 proved by `make formal`: 25 by k-induction (kz_apb, kz_bira_spares at 2 and 4 spares, three kz_bira_sub orders, kz_diag, kz_diag_queue, kz_fuse, kz_handshake both ways, kz_rom on the two ROMs of `KZ_PNR_CFG`, kz_sched_control, kz_sched_passes, kz_sched_rom_control, kz_sched_rom_passes, kz_sched_plan on the default, a wide and a ROM cluster, kz_seq, kz_slot on memories 0 and 3, and kz_slot_ports on a 2RW and a 2R2W memory) and `kz_clk_mux` and the four tasks of `kz_wsp_reset` by PDR. `kz_wsp_reset` drops `wrstn_i` at any step while a synchronizer bit may resolve one edge late, and shows that the pop, command, microcode and view outputs change only at `clk_i` edges, that nothing is delivered or popped that was not sent or confirmed, that the WIR mode outputs show only the old or the new instruction, that the WBR clock mux never enables both clocks and that it switches within the times of the WBR clock table. `kz_clk_mux` takes the mux alone with any select and resets at any step, and shows that at most one enable is high, that each enable changes only while its clock is low, and that the mux reaches a held select within 37 `clk_i` edges. The three word checks of the same harness (every delivered word equals the word sent) are proved by `make formal-words` in 1,292, 188 and 22 s and are not run in CI for their time. `kz_rom` shows that the tested and fail bits of a ROM change only at its end marker and at the start of a run with it, that the fail bit takes the compare of the MISR with the expected signature there, and that every read of a ROM session steps the MISR. `kz_slot_ports` shows that no cycle that the slot drives writes a word through one port while another port of the memory accesses it | `make formal`, `make formal-words` |
 | Mutants | at least 36 rows, three on every unit, at most two waived; new rows of each change drawn with `draw.py --since`, half in control logic, each killed or proved | 93 rows of deliberate test bugs, none waived. The six rows of the crossing reset change (M106 to M111, three in control logic) were each killed when run, M108 by a check added for it (a crossing reset that asserts at the third edge). The six older rows on the changed files were run again and killed. The whole table was run by the CI run below. See Konstanz-MBIST Implementation, section Mutants | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.3 with the ROMs in slots 9 and 11 and the four-phase WBR clock mux (run K, RTL of commit 4bbc58d): 0 DRC and 0 antenna violations, setup +0.468 ns (slow) and +1.199 ns (fast), hold +0.189 ns (slow) and +0.037 ns (fast), no endpoint under 0.3 ns of slow-corner setup slack (the worst is the feedthrough `mem_port_rdata_i[3]` to `sys_port_rdata_o[3]`), 89,989 cells, 18,885 flops, 33.8% of a 2,317 x 2,313 um core, 1 h 19 min on 8 cores beside two-core builds. See Konstanz-MBIST Implementation, section Layout runs | `make pnr` |
 | Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.3 with the crossing fix (run J): reset check from X passes (memories released after 1,663 cycles), and 28 of the 30 tests of `dv/gls/gls.list` passed in one run, among them `diag_wrstn_mid_drain` and `reset_wir_modes`. `apb_soft_repair` failed there because the test expected an analyzer solution for the two ROMs; with the test expecting the all-zero solution of the specification it passed on the same netlist in a run of its own. `reset_wrstn_pop` fails at gate level, see known issues | `make gls` |
@@ -194,7 +194,7 @@ that fail, each with its reason.
 | BIRA rates of memory 3 outside CI | `make bira-rates` measures the rates on the geometry of memory 3 in a run of its own, because it took 1,213 s on the shared machine with its build (863 s of simulation, 696 s of processor time) and the CI run has no room for it on two cores. It is not part of `make test` or `.ci/run`. |
 | BIRA rate against a physical allocator | Against an allocator that may use a faulty spare row whose failing bits the chosen columns cover, six pairs with three or four spare rows reach 91.96% to 94.87% (`make test`, `dv/unit/bira`). The specification counts a faulty spare as unusable. |
 | Soft repair loads the chain in parallel | Power-up loads and burns shift the repair chain, but a soft repair captures the new values into the shift stages of the chain in one cycle and then updates the locked memories. A shift of the whole chain would hold the repair pins back by 554 cycles, while the specification lets them change in the second cycle after the request. |
-| Formal proof limits | Each harness applies reset only at the start, except `kz_wsp_reset`, whose wrapper reset falls at any step. The handshake proofs treat synchronizer flops as ideal. `kz_wsp_reset` lets a synchronizer bit resolve one edge late, but not the first stage of `kz_crossing_rst_sync`, and it covers WRCK at 4 to 6 `clk_i` periods, not the 2:1 ratio that the specification allows. Further, two planner checks (`a_plan_late`, `a_session_empty`) and two record checks of `kz_diag_record` (`a_comp_kind`, `a_comp_step_range`, which check the context that the sequencer and the address generator send with an op) run in simulation only. `kz_wsp_mailbox` and `kz_wsp_regs`, `kz_bira` apart from `kz_bira_sub` and `kz_bira_spares`, and `kz_agen` are covered by simulation only, and so is `kz_collar` apart from its ROM signature, tested and fail bits (`kz_rom`). The MISR of a transparent pass, the base register and the transparent verdict are checked by the slot bench and the top-level tests only. The polynomial that `kz_rom` checks the MISR against comes from the same table as the RTL's. |
+| Formal proof limits | Each harness applies reset only at the start, except `kz_wsp_reset`, whose wrapper reset falls at any step, and `kz_clk_mux`, whose resets fall at any step. The handshake proofs treat synchronizer flops as ideal. `kz_wsp_reset` and `kz_clk_mux` let a synchronizer bit resolve one edge late, but not the first stage of `kz_crossing_rst_sync`, and they cover WRCK at 4 to 6 `clk_i` periods, not the 2:1 ratio that the specification allows, which only the unit bench of the serial port and a scratch simulation ran for the WBR clock. In that model the return to `clk_i` holds at 8 WRCK edges and fails at 7, so the bound has less than one WRCK cycle of margin there. Neither harness models reset skew. Further, two planner checks (`a_plan_late`, `a_session_empty`) and two record checks of `kz_diag_record` (`a_comp_kind`, `a_comp_step_range`, which check the context that the sequencer and the address generator send with an op) run in simulation only. `kz_wsp_mailbox` and `kz_wsp_regs`, `kz_bira` apart from `kz_bira_sub` and `kz_bira_spares`, and `kz_agen` are covered by simulation only, and so is `kz_collar` apart from its ROM signature, tested and fail bits (`kz_rom`). The MISR of a transparent pass, the base register and the transparent verdict are checked by the slot bench and the top-level tests only. The polynomial that `kz_rom` checks the MISR against comes from the same table as the RTL's. |
 | Status snapshot area | `kz_wsp` holds the status three times (the `clk_i` snapshot, the WRCK holding register and the shift stage), 744 bits in version 1.3 with the ROM tested mask and `rom_session`, and 3,376 flops of `kz_wsp` in the `make synth` run of the multi-port tree (727 bits). Dropping a copy would make a repeated capture without an update older than the 8 WRCK cycles the specification allows. |
 | Status age margin | At a `clk_i` to WRCK ratio of 2 the status capture age is bounded by 7.5 WRCK cycles against the 8 allowed, and a synchronizer that resolves late adds about 1.5 more. At 80 and 20 MHz the bound holds with margin. |
 | Counter saturation at top level | No top-level test saturates a 27-bit fail counter, because one run on the default cluster gives a memory at most about 12.2 million failing reads (memory 1), against 134,217,727. Saturation is checked in the diagnosis unit bench, and the bin is listed in `dv/cov/known_misses.txt`. |
