@@ -3947,6 +3947,14 @@ same netlist in a run of its own. ``reset_wrstn_pop`` failed because its
 runs expect thirty records from memory 8 of the default cluster, where the
 layout cluster gives twelve.
 
+The routed netlist of run K, with the four-phase handshake of the WBR clock
+mux, was simulated by ``make gls`` with the testbench of its tree, whose
+list gained ``wbr_switch_run_gap_tail`` and ``wbr_switch_no_run``. The reset
+check passed (memories released 1,663 cycles after time 0), and 31 of the 32
+tests passed. ``reset_wrstn_pop`` failed for the reason given above. The
+netlist was modelled in 18 s and the testbench was built in 364 s with four
+jobs, and the whole run took 482 s.
+
 The results below were measured by ``make gls`` on netlists of the reduced
 cluster. The first two columns are synthesized netlists from ``make pnr``,
 of the tree before the repair chain, the handshake crossings and the

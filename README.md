@@ -164,7 +164,7 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Formal proofs | full proofs, none undecided | 30 of 30 proved by `make formal`: 25 by k-induction (kz_apb, kz_bira_spares at 2 and 4 spares, three kz_bira_sub orders, kz_diag, kz_diag_queue, kz_fuse, kz_handshake both ways, kz_rom on the two ROMs of `KZ_PNR_CFG`, kz_sched_control, kz_sched_passes, kz_sched_rom_control, kz_sched_rom_passes, kz_sched_plan on the default, a wide and a ROM cluster, kz_seq, kz_slot on memories 0 and 3, and kz_slot_ports on a 2RW and a 2R2W memory) and `kz_clk_mux` and the four tasks of `kz_wsp_reset` by PDR. `kz_wsp_reset` drops `wrstn_i` at any step while a synchronizer bit may resolve one edge late, and shows that the pop, command, microcode and view outputs change only at `clk_i` edges, that nothing is delivered or popped that was not sent or confirmed, that the WIR mode outputs show only the old or the new instruction, that the WBR clock mux never enables both clocks and that it switches within the times of the WBR clock table. `kz_clk_mux` takes the mux alone with any select and resets at any step, and shows that at most one enable is high, that each enable changes only while its clock is low, and that the mux reaches a held select within 37 `clk_i` edges. The three word checks of the same harness (every delivered word equals the word sent) are proved by `make formal-words` in 1,292, 188 and 22 s and are not run in CI for their time. `kz_rom` shows that the tested and fail bits of a ROM change only at its end marker and at the start of a run with it, that the fail bit takes the compare of the MISR with the expected signature there, and that every read of a ROM session steps the MISR. `kz_slot_ports` shows that no cycle that the slot drives writes a word through one port while another port of the memory accesses it | `make formal`, `make formal-words` |
 | Mutants | at least 36 rows, three on every unit, at most two waived; new rows of each change drawn with `draw.py --since`, half in control logic, each killed or proved | 93 rows of deliberate test bugs, none waived. The six rows of the crossing reset change (M106 to M111, three in control logic) were each killed when run, M108 by a check added for it (a crossing reset that asserts at the third edge). The six older rows on the changed files were run again and killed. The whole table was run by the CI run below. See Konstanz-MBIST Implementation, section Mutants | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.3 with the ROMs in slots 9 and 11 and the four-phase WBR clock mux (run K, RTL of commit 4bbc58d): 0 DRC and 0 antenna violations, setup +0.468 ns (slow) and +1.199 ns (fast), hold +0.189 ns (slow) and +0.037 ns (fast), no endpoint under 0.3 ns of slow-corner setup slack (the worst is the feedthrough `mem_port_rdata_i[3]` to `sys_port_rdata_o[3]`), 89,989 cells, 18,885 flops, 33.8% of a 2,317 x 2,313 um core, 1 h 19 min on 8 cores beside two-core builds. See Konstanz-MBIST Implementation, section Layout runs | `make pnr` |
-| Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.3 with the crossing fix (run J): reset check from X passes (memories released after 1,663 cycles), and 28 of the 30 tests of `dv/gls/gls.list` passed in one run, among them `diag_wrstn_mid_drain` and `reset_wir_modes`. `apb_soft_repair` failed there because the test expected an analyzer solution for the two ROMs; with the test expecting the all-zero solution of the specification it passed on the same netlist in a run of its own. `reset_wrstn_pop` fails at gate level, see known issues | `make gls` |
+| Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.3 with the four-phase WBR clock mux (run K): reset check from X passes (memories released after 1,663 cycles), and 31 of the 32 tests of `dv/gls/gls.list` pass, among them `wbr_switch_run_gap_tail`, `wbr_switch_no_run`, `reset_wir_modes` and `diag_wrstn_mid_drain`. `reset_wrstn_pop` fails at gate level, see known issues | `make gls` |
 | Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit 100% of lines and every unit 100% of branches except `kz_seq` at 99.4% (179 of 180, a prediction pass without reads), block 100% (2,738 of 2,738 lines) and 99.9% (1,082 of 1,083 branch arms), 14 exclusions with reasons, 10 of them constant functions of the multi-port code that only set parameters at elaboration. Every line and branch arm that ROM testing added is hit | `make coverage`, coverage phase of `.ci/run` |
 | Cover points and functional bins | every one hit or listed | 11 of 11 `KZ_COVER` points, 452 of 455 bins. Every memory kind (the ROM included), port pass, companion kind, ring conflict kind, program error cause, ROM compare at both read latencies with and without a mismatch, early end of a ROM session and signature readout is hit. The 3 missed bins are listed: the fail counter saturation, and runs of 9 and of 16 sessions, which the session-count test steps over since memories 11 and 14 have more than one port pass | `make coverage`, coverage phase of `.ci/run` |
 | `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, at most 10,000 s of CPU (about 83 minutes on 2 cores) | Passed in 3,257 s with 17,328 s of CPU on 8 cores, started while the final report of layout run J and then `make gls` shared the machine: test 1,631 s (280 passed, 0 failed, 10,418 s CPU), coverage met, lint and elaboration clean, formal 29 of 29 in 438 s with the three word checks named as not run, mutants 1,174 s (93 rows decided, 84 killed and 9 proved, 6,359 s CPU). The commits after the run change documents, the gate-level scripts and the expected solution of a ROM in `apb_soft_repair`, which only the gate-level run on `KZ_PNR_CFG` reaches. The wall-time aim is missed and the CPU aim is missed by 7,328 s, see known issues | `.ci/run` |
