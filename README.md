@@ -162,12 +162,12 @@ register, counted from the synchronized RUN command to the last busy cycle.
 | Power-up repair load, blank OTP, read latency 1 | 64 x S x (L + 3) + N + 1 cycles with the 554-bit chain (specification) | 1,579 cycles | `make test`, `fuse_power_up_time` |
 | Synthesis of the default cluster, slow corner (`sg13g2_stdcell_slow_1p08V_125C`), SDC of the layout | 80 MHz, slack at least 0 | Version 1.3 with the four-phase WBR clock mux (RTL of commit 4bbc58d): +1.380 ns worst (feedthrough), +5.213 ns on `clk_i` paths, +4.076 ns on `wrck_i`, +6.347 ns on crossings, 0 failing endpoints, no crossing without an exception, 274,004 cells (75,214 buffers), 42,100 flops, 1,873 s on four cores. The synthesis stage of layout run K gives the layout cluster 142,527 cells and 18,885 flops | `make synth` |
 | Formal proofs | full proofs, none undecided | 30 of 30 proved by `make formal`: 25 by k-induction (kz_apb, kz_bira_spares at 2 and 4 spares, three kz_bira_sub orders, kz_diag, kz_diag_queue, kz_fuse, kz_handshake both ways, kz_rom on the two ROMs of `KZ_PNR_CFG`, kz_sched_control, kz_sched_passes, kz_sched_rom_control, kz_sched_rom_passes, kz_sched_plan on the default, a wide and a ROM cluster, kz_seq, kz_slot on memories 0 and 3, and kz_slot_ports on a 2RW and a 2R2W memory) and `kz_clk_mux` and the four tasks of `kz_wsp_reset` by PDR. `kz_wsp_reset` drops `wrstn_i` at any step while a synchronizer bit may resolve one edge late, and shows that the pop, command, microcode and view outputs change only at `clk_i` edges, that nothing is delivered or popped that was not sent or confirmed, that the WIR mode outputs show only the old or the new instruction, that the WBR clock mux never enables both clocks and that it switches within the times of the WBR clock table. `kz_clk_mux` takes the mux alone with any select and resets at any step, and shows that at most one enable is high, that each enable changes only while its clock is low, and that the mux reaches a held select within 37 `clk_i` edges. The three word checks of the same harness (every delivered word equals the word sent) are proved by `make formal-words` in 1,292, 188 and 22 s and are not run in CI for their time. `kz_rom` shows that the tested and fail bits of a ROM change only at its end marker and at the start of a run with it, that the fail bit takes the compare of the MISR with the expected signature there, and that every read of a ROM session steps the MISR. `kz_slot_ports` shows that no cycle that the slot drives writes a word through one port while another port of the memory accesses it | `make formal`, `make formal-words` |
-| Mutants | at least 36 rows, three on every unit, at most two waived; new rows of each change drawn with `draw.py --since`, half in control logic, each killed or proved | 93 rows of deliberate test bugs, none waived. The six rows of the crossing reset change (M106 to M111, three in control logic) were each killed when run, M108 by a check added for it (a crossing reset that asserts at the third edge). The six older rows on the changed files were run again and killed. The whole table was run by the CI run below. See Konstanz-MBIST Implementation, section Mutants | `make mutants`, `.ci/run` |
+| Mutants | at least 36 rows, three on every unit, at most two waived; new rows of each change drawn with `draw.py --since`, half in control logic, each killed or proved | 104 rows of deliberate test bugs. The eleven rows of the WBR clock mux change (M112 to M122, four in control logic) were drawn on its lines; ten are killed, M117 by a count of WBR clock edges in `rst_ni` added for it, and M116 (the switch reset of the acknowledge synchronizer tied off) is waived, because with the resets of `kz_wsp` it changes no output and only a late-resolving synchronizer would return the cells one cycle later, inside the specification's 8 cycles. The whole table was run by the CI run below: 94 killed, 9 proved, 1 waived. See Konstanz-MBIST Implementation, section Mutants | `make mutants`, `.ci/run` |
 | Layout of `KZ_PNR_CFG` (layout top `kz_top_pnr`, synthesized flat), slow and fast corner | every net routed, no DRC or antenna violation, no negative setup or hold slack | Version 1.3 with the ROMs in slots 9 and 11 and the four-phase WBR clock mux (run K, RTL of commit 4bbc58d): 0 DRC and 0 antenna violations, setup +0.468 ns (slow) and +1.199 ns (fast), hold +0.189 ns (slow) and +0.037 ns (fast), no endpoint under 0.3 ns of slow-corner setup slack (the worst is the feedthrough `mem_port_rdata_i[3]` to `sys_port_rdata_o[3]`), 89,989 cells, 18,885 flops, 33.8% of a 2,317 x 2,313 um core, 1 h 19 min on 8 cores beside two-core builds. See Konstanz-MBIST Implementation, section Layout runs | `make pnr` |
 | Gate-level tests on the routed netlist of `KZ_PNR_CFG` | pass | Version 1.3 with the four-phase WBR clock mux (run K): reset check from X passes (memories released after 1,663 cycles), and 31 of the 32 tests of `dv/gls/gls.list` pass, among them `wbr_switch_run_gap_tail`, `wbr_switch_no_run`, `reset_wir_modes` and `diag_wrstn_mid_drain`. `reset_wrstn_pop` fails at gate level, see known issues | `make gls` |
-| Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit 100% of lines and every unit 100% of branches except `kz_seq` at 99.4% (179 of 180, a prediction pass without reads), block 100% (2,738 of 2,738 lines) and 99.9% (1,082 of 1,083 branch arms), 14 exclusions with reasons, 10 of them constant functions of the multi-port code that only set parameters at elaboration. Every line and branch arm that ROM testing added is hit | `make coverage`, coverage phase of `.ci/run` |
+| Line and branch coverage, unit benches and top-level tests together | at least 90% per unit and for the block | Every unit 100% of lines and every unit 100% of branches except `kz_seq` at 99.4% (179 of 180, a prediction pass without reads), block 100% (2,778 of 2,778 lines) and 99.9% (1,099 of 1,100 branch arms), 14 exclusions with reasons, 10 of them constant functions of the multi-port code that only set parameters at elaboration. Every line and branch arm that ROM testing added is hit | `make coverage`, coverage phase of `.ci/run` |
 | Cover points and functional bins | every one hit or listed | 11 of 11 `KZ_COVER` points, 452 of 455 bins. Every memory kind (the ROM included), port pass, companion kind, ring conflict kind, program error cause, ROM compare at both read latencies with and without a mismatch, early end of a ROM session and signature readout is hit. The 3 missed bins are listed: the fail counter saturation, and runs of 9 and of 16 sessions, which the session-count test steps over since memories 11 and 14 have more than one port pass | `make coverage`, coverage phase of `.ci/run` |
-| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, at most 10,000 s of CPU (about 83 minutes on 2 cores) | Passed in 3,257 s with 17,328 s of CPU on 8 cores, started while the final report of layout run J and then `make gls` shared the machine: test 1,631 s (280 passed, 0 failed, 10,418 s CPU), coverage met, lint and elaboration clean, formal 29 of 29 in 438 s with the three word checks named as not run, mutants 1,174 s (93 rows decided, 84 killed and 9 proved, 6,359 s CPU). The commits after the run change documents, the gate-level scripts and the expected solution of a ROM in `apb_soft_repair`, which only the gate-level run on `KZ_PNR_CFG` reaches. The wall-time aim is missed and the CPU aim is missed by 7,328 s, see known issues | `.ci/run` |
+| `bash .ci/run` on a clean clone, empty HOME | under 30 minutes on 8 cores, at most 10,000 s of CPU (about 83 minutes on 2 cores) | Passed in 3,019 s with 16,948 s of CPU on 8 cores (commit c2cbac6, started beside `make gls` of run K): test 1,347 s (287 passed, 0 failed, 9,618 s CPU), coverage met, lint and elaboration clean, formal 30 of 30 in 413 s with the three word checks named as not run, mutants 1,241 s (104 rows decided, 94 killed, 9 proved, 1 waived, 6,818 s CPU). The commits after it change documents only. The wall-time aim is missed and the CPU aim is missed by 6,948 s, see known issues | `.ci/run` |
 
 The repair rate counts a faulty spare as unusable, as the analyzer does.
 Counted against an allocator that may also use a faulty spare row whose
@@ -187,7 +187,7 @@ that fail, each with its reason.
 | Transparent model scope | The reference model of transparent runs leaves out retention faults (its fault timing uses issue cycles) and checks `run_cycles` against the bounds of the specification, not to the cycle. Aborts, external-test loads and resets in mid-run are checked by the control tests against the specification, not by the model. |
 | Unit-by-unit layout | The second layout attempt is set up (`make pnr KZ_UNIT=...`) but was not needed. Only `kz_apb` was routed with it (0 DRC, setup +0.477 ns, hold +0.127 ns at the fast corner), `kz_slot` was placed and `kz_wsp` passed clock tree synthesis. Each unit port may use 40% of its clock period, so two units on one path may together use more than a period, and an assembled block would have to be timed again. |
 | Pin multiplexer selects | The mode levels that select every multiplexer of the memory pins (`ready_q` of `kz_fuse`, the boundary control's `wbr_serial_o`, the owned bits of the scheduler) are decoded in each slot and reach the memory and system pins through a fan-out tree after about 2.5 ns of clock insertion. Run H meets these paths only because the layout flow repairs setup to 0.1 ns of slack; before that setting they came out at 0.00 to 0.05 ns after clock tree synthesis. A registered select in each slot, loaded from the next state of these levels, would give margin by design and has not been built. |
-| CI time | The CI run of the crossing fix took 17,328 s of CPU and 3,257 s of wall time on 8 cores, against the aims of 10,000 s and 30 minutes. On a 2-core machine it would take about 145 minutes, more than CI's 120, so the block passes CI only on the 8-core machine it runs on today. The two earlier attempts at the CPU aim reached 12,484 s (version 1.2) and 17,039 s (version 1.3), and no further attempt was made here. The test phase took 10,418 s (280 entries, the three new reset tests 182 s of them), and the mutant phase 6,359 s for 93 rows. The run shared the machine with the layout report and `make gls`, and no quiet or 2-core run was made. |
+| CI time | The CI run of the clock mux change took 16,948 s of CPU and 3,019 s of wall time on 8 cores, against the aims of 10,000 s and 30 minutes. On a 2-core machine it would take about 141 minutes, more than CI's 120, so the block passes CI only on the 8-core machine it runs on today. The two earlier attempts at the CPU aim reached 12,484 s (version 1.2) and 17,039 s (version 1.3), and no further attempt was made here. The test phase took 9,618 s (287 entries, the seven new WBR switch entries 267 s of them), and the mutant phase 6,818 s for 104 rows. The run shared the machine with `make gls` at its start, and no quiet or 2-core run was made. |
 | Fuse program tie in `meet_apb_fuse_pgm` | The test cannot see the cycle in which a KZ_FUSE_PGM request reaches the repair unit, so it sweeps the APB start across it, checks that the outcome switches once from start taken to burn taken within 0 to 4 cycles after the update edge, and accepts either outcome at the switch. The tie itself (start taken, burn refused) is checked only through that switch point. |
 | Analyzer cells at 4 and 4 spares | The `make synth` run of version 1.3 with the four-phase WBR clock mux counts 13,432 cells for memory 3, 11,815 for memory 7 and 12,593 for memory 12 against the 12,000 budget. The earlier run of version 1.3 had 13,531, 11,599 and 13,008, the runs of version 1.2 had 13,020, 11,793 and 12,477 and 13,487, 11,824 and 12,307, and the run of version 1.1 13,565, 12,278 and 12,922 with the same analyzer RTL, so the count varies by about 5% between runs of the flow. A scratch Yosys run with ABC had given 11,698 for memory 3, while the flow synthesizes with `-noabc`. The 4 and 4 pair was cut from 29 to 14 order strings for this budget, and fewer strings would cost repair rate (96.1% today). Every memory with 2 and 2 spares is within 4,000. |
 | BIRA margin at 4 and 4 | The 4 and 4 pair repairs 96.1% of the maps on the unit bench geometry (256 words, 16 bits) and 96.0% on the geometry of memory 3 (1,024 words, 72 bits), close to the 95% target. The other memories of the default cluster are not measured. |
